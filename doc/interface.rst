@@ -1,0 +1,503 @@
+Interface
+=========
+
+Minas-RMT is delivered as two tops built from one core, ``mns_core``. The
+NIC build (``mns_nic_top``) takes one 1,024-bit stream from the MAC and
+sends one 1,024-bit stream to host DMA, with ``tdest`` naming the module's
+queue and a credit port from host DMA. The switch build
+(``mns_switch_top``) has four 256-bit receive and four 256-bit transmit
+ports. Both tops have a 64-bit management stream, an AXI4-Lite slave and a
+level interrupt. This page is what you see at those ports. The units and
+the signals between them are described in :doc:`units`.
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk`` (400 MHz, 2.5 ns), and one synchronous
+active-low reset, ``i_rst_n``. Every port is sampled on the rising edge of
+``i_clk``.
+
+Reset returns every control register to its reset value, empties every
+queue, clears the free lists, sets every module to bank 0 with drop mode
+off, and zeroes the counters and host credits. Table contents are not reset
+by ``i_rst_n``. When reset is released each unit sweeps its RAMs, writing
+zero data with valid check bits to every row, and the buffer refills its
+free lists. The sweep is done when ``STATUS.INIT_DONE`` reads 1 (about
+33,000 cycles, set by the largest table).
+
+While ``i_rst_n`` is low and until the sweep is done, ``o_rx_tready``,
+``o_mgmt_tready`` and ``o_credit_tready`` are low, so no stream accepts a
+transfer. The transmit streams are idle. The AXI4-Lite port answers from
+the first cycle after reset, also during the sweep. Host credits are zero
+after reset, so the host must post its receive descriptors again after
+every reset of the block.
+
+Because a reset can cut a frame or a management record in half, the
+receive and management streams carry a start bit in ``tuser``. After reset
+the block discards beats until one has its start bit set.
+
+NIC build ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_rx_tvalid``
+     - in
+     - 1
+     - receive stream from the MAC, AXI4-Stream
+   * - ``o_rx_tready``
+     - out
+     - 1
+     - low only in reset and during the sweep
+   * - ``i_rx_tdata``
+     - in
+     - 1024
+     - frame bytes, byte 0 in bits 7:0
+   * - ``i_rx_tkeep``
+     - in
+     - 128
+     - contiguous from bit 0. Only the last beat of a frame may be partial
+   * - ``i_rx_tlast``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``i_rx_tuser``
+     - in
+     - 2
+     - bit 0: MAC error, sampled on the last beat. Bit 1: start, set on the
+       first beat of every frame
+   * - ``o_tx_tvalid``
+     - out
+     - 1
+     - transmit stream to host DMA, AXI4-Stream
+   * - ``i_tx_tready``
+     - in
+     - 1
+     - backpressure from host DMA. It stalls only the egress side
+   * - ``o_tx_tdata``
+     - out
+     - 1024
+     - packet bytes, byte 0 in bits 7:0
+   * - ``o_tx_tkeep``
+     - out
+     - 128
+     - contiguous from bit 0. Only the last beat of a packet is partial
+   * - ``o_tx_tlast``
+     - out
+     - 1
+     - last beat of a packet
+   * - ``o_tx_tdest``
+     - out
+     - 6
+     - module ID, which is the host queue
+   * - ``i_credit_tvalid``
+     - in
+     - 1
+     - credit return from host DMA
+   * - ``o_credit_tready``
+     - out
+     - 1
+     - low in reset and during the sweep
+   * - ``i_credit_tdata``
+     - in
+     - 32
+     - bits 5:0 queue (module ID), bits 31:16 number of receive
+       descriptors posted
+   * - ``i_mgmt_tvalid``
+     - in
+     - 1
+     - management stream, AXI4-Stream of 64-bit words
+   * - ``o_mgmt_tready``
+     - out
+     - 1
+     - low in reset, during the sweep and while the decoder waits
+   * - ``i_mgmt_tdata``
+     - in
+     - 64
+     - record words
+   * - ``i_mgmt_tlast``
+     - in
+     - 1
+     - last word of a record
+   * - ``i_mgmt_tuser``
+     - in
+     - 1
+     - start, set on the header word of every record
+   * - ``i_axil_*``, ``o_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (``awvalid``,
+       ``awready``, ``awaddr``, ``awprot``, ``wvalid``, ``wready``,
+       ``wdata``, ``wstrb``, ``bvalid``, ``bready``, ``bresp``,
+       ``arvalid``, ``arready``, ``araddr``, ``arprot``, ``rvalid``,
+       ``rready``, ``rdata``, ``rresp``)
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, ``IRQ_STATUS`` AND ``IRQ_ENABLE`` not zero
+
+Switch build ports
+------------------
+
+The switch build has the same clock, reset, management, AXI4-Lite and
+interrupt ports. Its receive ports are ``i_rx_tvalid[3:0]``,
+``o_rx_tready[3:0]``, ``i_rx_tdata[4*256-1:0]``, ``i_rx_tkeep[4*32-1:0]``,
+``i_rx_tlast[3:0]`` and ``i_rx_tuser[4*2-1:0]``, one 256-bit AXI4-Stream
+per port with the same ``tuser`` bits as the NIC build. Its transmit ports
+are ``o_tx_tvalid[3:0]``, ``i_tx_tready[3:0]``, ``o_tx_tdata[4*256-1:0]``,
+``o_tx_tkeep[4*32-1:0]``, ``o_tx_tlast[3:0]`` and ``o_tx_tdest[4*6-1:0]``.
+It has no credit port. The output port of a packet comes from M1, and a
+port number of 4 or more drops the packet as an invalid egress port.
+
+A port accepts the first beat of a frame only at a fixed phase of its slot
+on the internal bus, so it may hold ``tready`` low for up to three cycles
+before a frame.
+
+Frames
+------
+
+Streams carry frames without the FCS. A frame's size is its stream length
+plus 4 bytes of FCS, so a minimum-size Ethernet frame of 64 bytes arrives
+as 60 bytes. Line-rate figures add 20 bytes of preamble and gap to the
+size, so 64-byte frames at 200 Gb/s arrive at 297.6 Mpps.
+
+A frame shorter than 60 stream bytes is dropped as a runt, and one longer
+than 9,212 stream bytes (9,216 bytes with the FCS) is dropped as oversize.
+
+Management records
+------------------
+
+Configuration enters only on the management stream, as records. A record
+is one header word followed by ``length`` data words, with ``tuser`` set
+on the header word and ``tlast`` on the last word. Records take effect in
+the order they arrive.
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 63:60
+     - opcode
+     - 1 write, 2 commit, 3 drop mode on, 4 drop mode off, 5 sync
+   * - 59:52
+     - resource
+     - table written, see below. Zero for other opcodes
+   * - 51:48
+     - 
+     - zero
+   * - 47:45
+     - stage
+     - match-action stage of a stage resource, otherwise zero
+   * - 44:39
+     - module
+     - module ID (0 to 32)
+   * - 38
+     - bank
+     - bank of an overlay row
+   * - 37:32
+     - 
+     - zero
+   * - 31:16
+     - index
+     - row within the resource
+   * - 15:5
+     - 
+     - zero
+   * - 4:0
+     - length
+     - data words that follow (0 to 16)
+
+Data word ``k`` holds row bits ``[64k+63:64k]``. Row bits beyond the data
+words are zero, and data bits beyond the row width are ignored.
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - opcode
+     - effect
+   * - write
+     - writes one whole row. A write to a stateful word is carried to its
+       stage in a maintenance slot, ordered with packets
+   * - commit
+     - waits until every earlier write has taken effect, then flips the
+       module's active bank. Every packet of the module admitted from then
+       on uses the new bank. Commit done is posted once the last packet on
+       the old bank has left the pipeline, and a write to the old bank is
+       held until then
+   * - drop mode on
+     - from the next packet on, the module's packets are dropped as module
+       reloading. Later records wait until the module's packets in the
+       pipeline have drained
+   * - drop mode off
+     - ends drop mode
+   * - sync
+     - waits until every earlier record has taken effect, then increments
+       ``SYNC_COUNT`` and raises the sync interrupt
+
+A record is malformed when its opcode or resource is unknown, its module is
+above 32, its stage above 7, its length above 16, its length is not zero
+for commit, drop mode or sync, its index is at or above the resource's
+depth, a zero field is not zero, or its framing is wrong (a start word
+inside a record, or ``tlast`` not on the last word). A malformed record is
+discarded, counted in ``MGMT_ERROR_COUNT``, its header word is kept in
+``MGMT_ERROR_HEADER`` and the record-error interrupt is raised.
+
+Resources
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - resource
+     - depth
+     - kind
+     - layout
+   * - 0x01
+     - VLAN map
+     - 4,096
+     - global
+     - :doc:`rows/ingress`
+   * - 0x02
+     - VNI map
+     - 64
+     - global
+     - :doc:`rows/ingress`
+   * - 0x03
+     - port default module
+     - 4
+     - global
+     - :doc:`rows/ingress`
+   * - 0x04
+     - module enable
+     - 1
+     - per module
+     - :doc:`rows/ingress`
+   * - 0x05
+     - reserved UDP port
+     - 1
+     - global
+     - :doc:`rows/ingress`
+   * - 0x06
+     - policer parameters
+     - 1
+     - per module
+     - :doc:`rows/ingress`
+   * - 0x07
+     - buffer quota and alpha
+     - 1
+     - per module
+     - :doc:`rows/buffer`
+   * - 0x08
+     - DWRR quantum
+     - 4 (output)
+     - per module
+     - :doc:`rows/egress`
+   * - 0x10
+     - parser state
+     - 16
+     - overlay
+     - :doc:`rows/parser`
+   * - 0x11
+     - parser transition
+     - 32
+     - overlay
+     - :doc:`rows/parser`
+   * - 0x20
+     - key extractor
+     - 1
+     - overlay, per stage
+     - :doc:`rows/stage`
+   * - 0x21
+     - key mask
+     - 1
+     - overlay, per stage
+     - :doc:`rows/stage`
+   * - 0x22
+     - segment entry
+     - 1
+     - overlay, per stage
+     - :doc:`rows/stage`
+   * - 0x23
+     - VLIW row
+     - 16
+     - overlay, per stage
+     - :doc:`rows/stage`
+   * - 0x24
+     - exact bucket row
+     - 2,048
+     - partitioned, per stage
+     - :doc:`rows/stage`
+   * - 0x25
+     - stash entry
+     - 16
+     - partitioned, per stage
+     - :doc:`rows/stage`
+   * - 0x26
+     - ternary entry
+     - 256
+     - partitioned, per stage
+     - :doc:`rows/stage`
+   * - 0x27
+     - action row
+     - 8,464
+     - partitioned, per stage
+     - :doc:`rows/stage`
+   * - 0x28
+     - stateful word
+     - 65,536
+     - partitioned, per stage
+     - :doc:`rows/stage`
+   * - 0x30
+     - deparser program
+     - 16
+     - overlay
+     - :doc:`rows/deparser`
+
+An overlay row is addressed by module and bank, and a packet reads the
+row of its own module and of the bank sampled when it was admitted. A
+partitioned table is addressed by its absolute index, and the module's
+segment entry gives the part that its packets may use. Global and
+per-module rows have no bank, so a write to them takes effect for the next
+packet.
+
+Configuration image
+-------------------
+
+The configuration image is the management stream written to a text file,
+and both the testbench and the reference model read it. Each line holds
+one 64-bit word as 16 hexadecimal digits. A header word is preceded by
+``S``, a data word by ``D``, and the last word of a record is followed by
+``L``. Everything after ``#`` is a comment, and blank lines are ignored.
+
+.. code-block:: text
+
+   # enable module 3
+   S 1040018000000001
+   D 0000000000000001 L
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests
+     - outcome
+   * - a configuration write and a lookup of the same row in the same cycle
+     - the lookup reads the old row. Every lookup table is 1R1W, so a
+       write never takes a lookup cycle
+   * - a match entry and its action row
+     - software writes the action row before the match entry that points
+       to it, and removes them in the reverse order. A lookup then never
+       finds an entry whose action row is not yet written
+   * - a stateful configuration write and a packet's update of the same
+       word
+     - the write travels in a maintenance slot between packets, so it is
+       ordered with them. Packets ahead of it update the word before the
+       write, and packets behind it see the written value
+   * - a commit and in-flight packets of the module
+     - a packet uses the bank sampled at admission to its last stage, so
+       packets admitted before the flip finish on the old bank and those
+       admitted after it use the new one. Writes to the old bank wait for
+       commit done
+   * - a scrubber correction and a configuration write of the same row
+     - the correction is written back only if the row has not been written
+       since the scrubber read it, so the configuration write wins
+   * - the buffer's writers and the reader on one bank
+     - the writers take different banks in the same cycle and write in
+       that cycle. A read of a bank taken by a writer is retried in the
+       next cycle
+   * - a credit return and a scheduling decision on the same queue
+     - the decision uses the credit count of the start of the cycle, and
+       the return is added in the same cycle. A queue with zero credits is
+       not scheduled in the cycle its first credit arrives
+
+Drop reasons
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - reason
+     - raised by
+   * - 1
+     - unclassified (counted against module 32)
+     - ingress
+   * - 2
+     - module disabled
+     - ingress
+   * - 3
+     - module reloading (drop mode)
+     - ingress
+   * - 4
+     - reserved UDP port on a data port
+     - ingress
+   * - 5
+     - MAC error, or a frame cut by a new start beat
+     - ingress
+   * - 6
+     - runt (under 60 stream bytes)
+     - ingress
+   * - 7
+     - oversize (over 9,212 stream bytes)
+     - ingress
+   * - 8
+     - packet-rate policer
+     - ingress
+   * - 9
+     - bit-rate policer
+     - ingress
+   * - 10
+     - buffer quota
+     - buffer admission
+   * - 11
+     - buffer full
+     - buffer admission
+   * - 12
+     - parse error
+     - parser
+   * - 13
+     - partition violation
+     - stages
+   * - 14
+     - stateful range violation
+     - stages
+   * - 15
+     - ECC double-bit error
+     - parser, stages, deparser
+   * - 16
+     - program drop (M1)
+     - deparser
+   * - 17
+     - invalid egress port (switch build)
+     - deparser
+
+The ingress checks run at the end of a frame in the order of the table,
+and the first failure names the reason. A frame is counted as received by
+the module it is classified to, or by module 32 when it is unclassified.
+
+Registers
+---------
+
+The AXI4-Lite register map, with the counters and interrupt causes, is
+given in :doc:`registers`. The C header ``sw/mns_regs.h`` carries the same
+offsets and fields.

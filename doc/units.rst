@@ -1,0 +1,296 @@
+Unit boundaries
+===============
+
+This page fixes the signals between the units of ``mns_core``. Types come
+from ``mns_pkg``. Every unit runs on ``i_clk`` with the synchronous
+active-low ``i_rst_n``. Cycle numbers are relative to the cycle ``L`` in
+which a header window enters the parser.
+
+Byte order
+----------
+
+Byte ``i`` of a frame, a window, a cell or a header sits at bits
+``[8*i+7:8*i]`` of its bus, as on an AXI4-Stream ``tdata``. A container
+loaded from header bytes ``[o, o+n)`` holds them in network order, so byte
+``o`` is its most significant byte.
+
+Header path timing
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - ``A``
+     - first beat of the packet accepted on the rx stream
+   * - ``L - 2``
+     - ingress drives ``ahead_t`` (module and bank, bank sampled here)
+   * - ``L = A + 5``
+     - window and sideband enter the parser (64-byte packet)
+   * - ``L + 9``
+     - parser drives ``ahead_t`` to stage 0
+   * - ``L + 11``
+     - vector enters stage 0
+   * - ``L + 11 + 10 * k``
+     - vector enters stage ``k``, its ``ahead_t`` two cycles earlier
+   * - ``L + 91``
+     - vector enters the deparser
+   * - ``L + 98``
+     - header leaves the deparser for the header writer
+   * - ``L + 101``
+     - descriptor linked into its egress queue (``A + 106``)
+
+Every unit on the header path has a constant latency and no stall input.
+A vector whose sideband has ``valid`` set, or whose ``maint.op`` is not
+``MAINT_NONE``, is always preceded by an ``ahead_t`` with ``valid`` set
+exactly ``T_AHEAD`` cycles earlier. Ingress sends ``ahead_t`` before the
+admission answer is known, so an ``ahead_t`` can be followed by an idle
+vector. Units use ``ahead_t`` only to read overlays and never count it. A
+cycle with an idle vector is ignored by every unit.
+
+Ingress to parser
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - ``o_ahead``
+     - ``ahead_t``
+     - module and bank, ``T_AHEAD`` cycles before the window
+   * - ``o_window``
+     - ``logic [WINDOW_W-1:0]``
+     - the first 256 bytes of the frame. Bytes at or beyond the frame
+       length are zero
+   * - ``o_side``
+     - ``hv_side_t``
+     - ``valid``, ``module_id``, ``bank``, ``desc`` (with ``length`` and
+       ``in_port``) and ``maint``. ``drop`` is zero, ``extracted`` and
+       ``written`` are zero
+
+Only admitted packets are launched. A packet dropped by ingress or by
+admission is counted there and never reaches the parser.
+
+Parser, stages and deparser
+---------------------------
+
+The parser, each stage and the deparser take ``i_ahead``, ``i_hv``
+(``hv_t``) and ``i_side`` (``hv_side_t``) and drive ``o_ahead``, ``o_hv``
+and ``o_side`` with the latencies of the table above. The parser drives a
+zeroed vector with its extracted containers and M0 filled. A stage passes
+``drop`` and ``reason`` on unchanged once set, and sets them only when
+``drop`` is clear, so the first reason stands. A dropped packet still
+travels to the deparser, but no stage writes a table, a stateful word or a
+container for it. ``extracted`` marks containers loaded by the parser.
+``written`` marks containers written by an action. The header cache slot
+is ``i_side.slot``, assigned by the parser.
+
+Deparser to buffer header writer
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - ``o_header_valid``
+     - ``logic``
+     - a header or a release request this cycle
+   * - ``o_header_release``
+     - ``logic``
+     - the packet was dropped after launch. Its payload chain and its
+       header-cell reservation are returned, and nothing is enqueued
+   * - ``o_header_data``
+     - ``logic [HEADER_MAX_BYTES*8-1:0]``
+     - the new header, byte 0 first
+   * - ``o_header_len``
+     - ``logic [HEADER_LEN_W-1:0]``
+     - header bytes (1 to 320)
+   * - ``o_header_side``
+     - ``hv_side_t``
+     - module, descriptor, drop reason
+   * - ``o_header_port``
+     - ``port_t``
+     - output port (M1 on the switch build, zero on the NIC)
+
+The header writer takes one cell for a header of up to 256 bytes and two
+cells for a longer one, writes them in the same cycle, and returns a
+reserved but unused header cell at once.
+
+Header writer to egress
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - ``o_enq_valid``
+     - ``logic``
+     - one descriptor for an egress queue
+   * - ``o_enq_module``
+     - ``module_id_t``
+     - queue within the output
+   * - ``o_enq_port``
+     - ``port_t``
+     - output
+   * - ``o_enq_header_cell``
+     - ``cell_t [1:0]``
+     - header cells, the second used only when the header exceeds 256
+       bytes
+   * - ``o_enq_header_len``
+     - ``logic [HEADER_LEN_W-1:0]``
+     - header bytes
+   * - ``o_enq_payload_head``
+     - ``cell_t``
+     - first payload cell
+   * - ``o_enq_payload_cells``
+     - ``logic [5:0]``
+     - payload cells, zero for a frame of at most 256 bytes
+   * - ``o_enq_length``
+     - ``len_t``
+     - bytes sent on the output: header bytes plus frame bytes beyond the
+       window
+
+Egress cell reader
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction (egress)
+     - meaning
+   * - ``o_read_valid``
+     - out
+     - read one cell this cycle
+   * - ``o_read_cell``
+     - out
+     - ``cell_t`` to read
+   * - ``o_read_release``
+     - out
+     - free the cell after the read
+   * - ``o_read_module``
+     - out
+     - module charged for the cell, used when it is freed
+   * - ``i_read_ready``
+     - in
+     - the read was taken this cycle. Low when a writer holds the bank,
+       and the reader retries
+   * - ``i_read_data_valid``
+     - in
+     - returned data, ``BUFFER_READ_LATENCY`` cycles after a taken read
+   * - ``i_read_data``
+     - in
+     - the 2048-bit cell
+   * - ``i_read_next``
+     - in
+     - ``cell_t`` linked after the cell in its payload chain
+
+Configuration bus and events
+----------------------------
+
+``mns_cfg`` drives one ``cfg_wr_t`` to every unit. A unit takes the writes
+whose ``res`` it owns (and, for stage resources, whose ``stage`` matches
+its own) and writes the full row. It registers the bus before use. A row
+write sets the row's check bits from the data, flipping bit 0 of the code
+word when ``inject_single`` is set and bits 0 and 1 when ``inject_double``
+is set.
+
+Each unit with protected RAMs drives ``o_ecc`` (``ecc_ev_t``) for one cycle
+per corrected or uncorrectable read. Ingress drives ``o_rx_event``
+(``count_ev_t``) for every classified frame and ``o_drop_event``
+(``drop_ev_t``) for its own and admission drops. The deparser drives
+``o_drop_event`` for drops after launch, and egress drives ``o_tx_event``
+for every transmitted packet.
+
+Each unit sweeps its own RAMs after reset, writing zero data with valid
+check bits to every row, and then raises ``o_init_done``. ``mns_cfg`` ANDs
+the units' flags into the status register and into the rx and management
+``tready``.
+
+Ingress to buffer
+-----------------
+
+Admission, payload and the end of a packet cross this boundary. At most
+one admission request, one payload word and one end request arrive per
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - ``o_admit_valid``
+     - ``logic``
+     - reserve cells for one packet
+   * - ``o_admit_module``
+     - ``module_id_t``
+     - module charged
+   * - ``o_admit_cells``
+     - ``cell_count_t``
+     - ``LONG_RESERVE_CELLS`` at the second word of a packet that does not
+       end there, otherwise ``ceil((L + 64) / 256)`` at its end
+   * - ``o_admit_port``
+     - ``port_t``
+     - port of the packet
+   * - ``i_admit_result``
+     - ``admit_result_t``
+     - answer in the cycle after the request. ``ADMIT_QUOTA`` and
+       ``ADMIT_FULL`` reserve nothing
+   * - ``o_payload_valid``
+     - ``logic``
+     - one payload word (the third and later words of an admitted long
+       packet)
+   * - ``o_payload_port``
+     - ``port_t``
+     - port of the word
+   * - ``o_payload_data``
+     - ``logic [WORD_W-1:0]``
+     - bytes, byte 0 first
+   * - ``o_payload_bytes``
+     - ``logic [WORD_COUNT_W-1:0]``
+     - valid bytes (1 to 128). Only the last word of a packet is short
+   * - ``o_payload_last``
+     - ``logic``
+     - last word of the packet
+   * - ``o_end_valid``
+     - ``logic``
+     - end of a long packet whose reservation was granted, at least one
+       cycle after its last payload word
+   * - ``o_end_port``
+     - ``port_t``
+     - port of the packet
+   * - ``o_end_module``
+     - ``module_id_t``
+     - module charged
+   * - ``o_end_keep``
+     - ``logic``
+     - one when the packet is launched: the reservation is trimmed to its
+       payload cells plus two header cells. Zero when it is dropped: its
+       payload chain and whole reservation are returned
+   * - ``i_end_payload_head``
+     - ``cell_t``
+     - first payload cell, in the cycle after ``o_end_valid``
+   * - ``i_end_payload_cells``
+     - ``logic [5:0]``
+     - payload cells written, in the cycle after ``o_end_valid``
+
+Releases and accounting
+-----------------------
+
+A release request from the deparser returns ``desc.header_cells`` reserved
+cells to the module at once and queues the payload chain (``payload_head``,
+``payload_cells``) for the release path, which frees one cell per cycle.
+A cell read with ``o_read_release`` set is freed in the same way and is
+charged back to ``o_read_module``. The buffer drives ``o_free_cells`` (cells on
+the free lists that no reservation covers), ``o_reserved_cells`` (reserved
+and not yet taken) and ``o_held_cells`` (taken and not yet back on a free
+list, including cells waiting in the release path). The three always add
+up to 8,192.
