@@ -1,0 +1,28 @@
+"""Egress unit tests on the NIC and switch shapes."""
+
+import json
+import os
+
+import pytest
+
+from dv.common.harness import run_unit
+
+BUILDS = {
+    "nic": {"N_OUTPUTS": 1, "OUT_BYTES": 128},
+    "switch": {"N_OUTPUTS": 4, "OUT_BYTES": 32},
+}
+
+
+@pytest.mark.parametrize("build", sorted(BUILDS))
+def test_egress(build, monkeypatch):
+    """Every cocotb test of egress_tb in one simulation per build."""
+    parameters = BUILDS[build]
+    monkeypatch.setenv("MNS_PARAMETERS", json.dumps(parameters))
+    run_unit(
+        toplevel="mns_egress",
+        sources=["rtl/common/common.f", "rtl/egress/egress.f"],
+        test_module="dv.egress.egress_tb",
+        build_dir=f"egress/{build}",
+        parameters=parameters,
+        testcase=os.environ.get("EGRESS_TESTCASE"),
+    )

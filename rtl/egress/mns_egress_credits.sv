@@ -1,0 +1,79 @@
+// Host receive credits
+
+module mns_egress_credits
+  import mns_pkg::*;
+  import mns_egress_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_init_done,
+    input  logic                      i_credit_valid,
+    output logic                      o_credit_ready,
+    input  module_id_t                i_credit_queue,
+    input  logic       [CREDIT_W-1:0] i_credit_count,
+    input  logic                      i_spend_valid,
+    input  module_id_t                i_spend_queue,
+    output logic       [N_QUEUES-1:0] o_credit_ok
+);
+
+  localparam int SUM_W = CREDIT_W + 1;
+  localparam logic [SUM_W-1:0] CREDIT_MAX = {1'b0, {CREDIT_W{1'b1}}};
+
+  typedef logic [SUM_W-1:0] sum_t;
+
+  logic    ready_r;
+  logic    accept;
+  credit_t credit_r[N_QUEUES];
+
+  // Accept returns once the block is initialized
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= i_init_done;
+    end
+  end
+
+  assign o_credit_ready = ready_r;
+  assign accept = i_credit_valid && ready_r;
+
+  // Add returns and take one per scheduled packet, saturating at the top
+  for (genvar queue = 0; queue < N_QUEUES; queue++) begin : g_queue
+    logic add_here;
+    logic spend_here;
+    sum_t sum;
+
+    assign add_here = accept && i_credit_queue == MODULE_W'(queue);
+    assign spend_here = i_spend_valid && i_spend_queue == MODULE_W'(queue);
+    assign sum = SUM_W'(credit_r[queue]) + (add_here ? SUM_W'(i_credit_count) : '0) -
+        SUM_W'(spend_here);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        credit_r[queue] <= '0;
+      end else begin
+        credit_r[queue] <= sum > CREDIT_MAX ? CREDIT_MAX[CREDIT_W-1:0] : sum[CREDIT_W-1:0];
+      end
+    end
+
+    assign o_credit_ok[queue] = credit_r[queue] != '0;
+
+`ifndef SYNTHESIS
+    a_spend_has_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spend_here |-> credit_r[queue] != '0);
+`endif
+  end
+
+`ifndef SYNTHESIS
+  a_spend_queue_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spend_valid |-> i_spend_queue < QUEUE_LIMIT);
+  a_credit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_credit_valid && !o_credit_ready |=> i_credit_valid && $stable(
+      i_credit_queue
+  ) && $stable(
+      i_credit_count
+  ));
+`endif
+
+endmodule
