@@ -1,0 +1,513 @@
+Configuration controller
+========================
+
+``mns_cfg`` turns the management stream into row writes on the
+configuration bus, flips each module's active bank on commit, drives drop
+mode, and serves the AXI4-Lite registers, the per-module counters, the
+interrupt and the ECC log. It also sweeps its own counter RAMs after reset
+and combines the init flags of every unit into ``o_init_done``.
+
+The unit is split into these files in ``rtl/cfg/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - content
+   * - ``mns_cfg_pkg.sv``
+     - record header type, cause codes, resource depths, delays, register
+       offsets
+   * - ``mns_cfg_decoder.sv``
+     - stream framing, header checks, record assembly, error log
+   * - ``mns_cfg_sequencer.sv``
+     - configuration bus, maintenance slots, commit, drop mode, sync,
+       error injection
+   * - ``mns_cfg_regs.sv``
+     - AXI4-Lite slave and register map
+   * - ``mns_cfg_counters.sv``, ``mns_cfg_counter_bank.sv``
+     - counter RAMs, read-modify-write pipelines, init sweep
+   * - ``mns_cfg_irq.sv``
+     - interrupt causes, commit-done and ECC flags, ECC log
+   * - ``mns_cfg_init.sv``
+     - init-done aggregation
+   * - ``mns_cfg.sv``
+     - top of the unit
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - port
+     - type
+     - meaning
+   * - ``i_clk``, ``i_rst_n``
+     - ``logic``
+     - clock, synchronous reset (active low)
+   * - ``i_mgmt_tvalid``, ``o_mgmt_tready``
+     - ``logic``
+     - management stream handshake
+   * - ``i_mgmt_tdata``
+     - ``logic [63:0]``
+     - record word
+   * - ``i_mgmt_tlast``
+     - ``logic``
+     - last word of a record
+   * - ``i_mgmt_tuser``
+     - ``logic``
+     - start, set on the header word of every record
+   * - ``i_axil_aw*``, ``i_axil_w*``, ``o_axil_b*``, ``i_axil_ar*``, ``o_axil_r*``
+     - AXI4-Lite
+     - slave port, 16-bit address, 32-bit data, ``awprot`` and ``arprot``
+       ignored
+   * - ``o_irq``
+     - ``logic``
+     - level interrupt
+   * - ``o_cfg``
+     - ``cfg_wr_t``
+     - configuration bus, one row write per valid cycle
+   * - ``o_active_bank``
+     - ``logic [32:0]``
+     - active bank of each module
+   * - ``o_drop_mode``
+     - ``logic [32:0]``
+     - drop mode of each module
+   * - ``o_maint_valid``, ``o_maint``, ``i_maint_ready``
+     - ``maint_t``
+     - stateful writes for ingress to insert as maintenance slots
+   * - ``i_rx_event``, ``i_tx_event``
+     - ``count_ev_t``
+     - one received or transmitted frame and its length
+   * - ``i_drop_event_ingress``
+     - ``drop_ev_t``
+     - a drop by ingress or admission (reasons 1 to 11)
+   * - ``i_drop_event_pipe``
+     - ``drop_ev_t``
+     - a drop after launch (reasons 12 to 17)
+   * - ``i_ecc``
+     - ``ecc_ev_t [N_ECC_SOURCES-1:0]``
+     - ECC reports of the units
+   * - ``i_unit_init_done``
+     - ``logic [N_INIT_SOURCES-1:0]``
+     - init flags of the units
+   * - ``o_init_done``
+     - ``logic``
+     - every unit and the counter sweep have finished
+   * - ``i_buffer_free_cells``, ``i_buffer_reserved_cells``, ``i_buffer_held_cells``
+     - ``cell_count_t``
+     - buffer occupancy for the status registers
+
+The parameters ``N_ECC_SOURCES`` and ``N_INIT_SOURCES`` give the number of
+ECC reporters and init flags that the top level connects.
+
+Management records
+------------------
+
+A record is one header word followed by ``length`` data words. The header
+word carries ``tuser`` set, and the last word of the record carries
+``tlast``.
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 63:60
+     - opcode
+     - 1 write, 2 commit, 3 drop mode on, 4 drop mode off, 5 sync
+   * - 59:52
+     - resource
+     - ``cfg_res_t`` code of the table written
+   * - 51:48
+     - zero
+     - must be zero
+   * - 47:45
+     - stage
+     - stage of a stage resource
+   * - 44:39
+     - module
+     - module ID, 0 to 32
+   * - 38
+     - bank
+     - bank of an overlay row
+   * - 37:32
+     - zero
+     - must be zero
+   * - 31:16
+     - index
+     - row of the resource
+   * - 15:5
+     - zero
+     - must be zero
+   * - 4:0
+     - length
+     - data words that follow, 0 to 16
+
+Data word ``k`` holds row bits ``[64k+63:64k]``. Missing words are zero, so
+``o_cfg.data`` carries the concatenated words and zero above them. A unit
+ignores data bits beyond the width of its row.
+
+Resource, stage, bank and index are used by writes only. Commit, drop mode
+on and drop mode off use the module field, and sync uses nothing. The
+controller ignores the unused fields of these control records, but still
+checks the module number, the zero fields and the length of every record.
+
+Writes
+------
+
+A write record leaves as one ``cfg_wr_t`` on ``o_cfg`` with ``valid`` set
+for exactly one cycle. ``res``, ``stage``, ``module_id``, ``bank`` and
+``index`` are copied from the header and ``data`` holds the record's words.
+The bus is registered in ``mns_cfg`` and once more in every unit, which
+writes its RAM in the following cycle. A write on ``o_cfg`` in cycle ``t``
+is therefore in the RAM from cycle ``t + 2``.
+
+A write to ``RES_STATEFUL`` does not use the bus. It is loaded into
+``o_maint`` and held with ``o_maint_valid`` until ``i_maint_ready``
+accepts it. Ingress inserts it into the pipeline as a maintenance slot.
+
+.. list-table:: Maintenance slot from a stateful write
+   :header-rows: 1
+
+   * - ``maint_t`` field
+     - value
+   * - ``op``
+     - ``MAINT_WRITE``
+   * - ``stage``
+     - record stage
+   * - ``alu``
+     - index bit 15
+   * - ``addr``
+     - index bits 14:0
+   * - ``data``
+     - data bits 31:0
+   * - ``inject_single``, ``inject_double``
+     - error injection, as for the bus
+
+Only one maintenance slot is outstanding. A second stateful write waits in
+the decoder until the first one has been accepted, and the stream waits
+behind it. Other writes do not wait for the maintenance port.
+
+Records are issued in the order they arrive, at most one per cycle. A
+record of ``n`` data words occupies the stream for ``n + 1`` cycles, and
+records that follow each other without gaps reach ``o_cfg`` without gaps.
+
+Commit, drop mode and sync
+--------------------------
+
+All sequencing delays derive from ``PIPE_DRAIN``, the number of cycles
+from the bank sample of a packet to the cycle in which its header has left
+the deparser, with the ingress latency added as margin for the sample:
+
+.. code-block:: text
+
+   PIPE_DRAIN = T_AHEAD + INGRESS_LATENCY + PARSER_LATENCY
+              + 8 * STAGE_LATENCY + DEPARSER_LATENCY
+              = 2 + 5 + 11 + 80 + 7 = 105 cycles
+
+A commit waits until every earlier bus write is in its RAM and every
+earlier stateful write has been accepted and has had ``PIPE_DRAIN`` cycles
+to pass the stages. It then flips ``o_active_bank[module]``. Ingress
+samples the bit for each packet, so the flip falls between two packets of
+the module. Commit done is posted ``PIPE_DRAIN`` cycles after the flip,
+when the last packet on the old bank has left the deparser. It sets the
+module's ``COMMIT_DONE`` flag and the commit-done interrupt cause, and
+clears its ``COMMIT_PENDING`` flag.
+
+While a commit is pending, a write record whose module and bank fields
+name the module's old bank is held, and the stream waits behind it. The
+hold applies to every resource, so software can also protect a partition
+that is still in use by labelling its writes with the old bank. Writes to
+the new bank, and records for other modules, pass. A second commit of the
+same module waits for the first commit done. Commits of different modules
+overlap.
+
+Drop mode on sets ``o_drop_mode[module]``, and ingress drops the module's
+new packets as module reloading. The controller then holds every later
+record for ``PIPE_DRAIN`` cycles, so that the module's packets already in
+the pipeline drain first. Drop mode on for a module that is already in
+drop mode starts the drain again. Drop mode off clears the bit at once.
+
+Sync waits until every earlier record has taken effect, which includes bus
+writes, accepted stateful writes and their drain, pending commits and a
+drop-mode drain. It then increments ``SYNC_COUNT`` and sets the sync
+interrupt cause.
+
+Timing
+------
+
+The relations below are exact where they say "equal" and lower bounds
+otherwise. Cycle numbers are the cycles in which the signal is seen at the
+port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - event
+     - consequence
+   * - bus write on ``o_cfg`` in cycle ``t``
+     - RAM holds the row from ``t + 2``. A commit that follows flips
+       ``o_active_bank`` no earlier than ``t + 3``
+   * - maintenance handshake in cycle ``h``
+     - a commit that follows flips no earlier than ``h + 107``, and a sync
+       that follows increments ``SYNC_COUNT`` no earlier than ``h + 107``
+   * - ``o_active_bank`` changes in cycle ``F``
+     - ``COMMIT_DONE`` flag and interrupt status set in cycle ``F + 105``.
+       A held write to the old bank is issued no earlier than ``F + 106``,
+       and equal to it when it was waiting. A second commit of the module
+       flips no earlier than ``F + 106``
+   * - ``o_drop_mode`` set in cycle ``D``
+     - the next record is issued no earlier than ``D + 106``, and equal to
+       it when it was waiting
+   * - interrupt status bit set in cycle ``s``
+     - ``o_irq`` follows in ``s + 1`` when the cause is enabled
+   * - counter event at the port in cycle ``e``
+     - included in every counter read whose address is accepted in cycle
+       ``e + 3`` or later, and in none accepted earlier
+
+A record is "issued" in the cycle its effect is first seen: the ``o_cfg``
+cycle of a write, the first ``o_maint_valid`` cycle of a stateful write,
+and the change of ``o_active_bank`` or ``o_drop_mode``.
+
+Malformed records
+-----------------
+
+The decoder checks each header word as it arrives and the framing of each
+record. A malformed record is discarded. ``MGMT_ERROR_COUNT`` is
+incremented, ``MGMT_ERROR_HEADER`` receives the logged word,
+``MGMT_ERROR_CAUSE`` the cause, and the record-error interrupt cause is
+set. When a header word fails several checks, the lowest code is logged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - code
+     - rule
+     - logged word
+   * - 1
+     - opcode not 1 to 5
+     - header
+   * - 2
+     - a zero field (bits 51:48, 37:32 or 15:5) is not zero
+     - header
+   * - 3
+     - module above 32
+     - header
+   * - 4
+     - write to an unknown resource code
+     - header
+   * - 5
+     - length above 16, or length not 0 for commit, drop mode or sync
+     - header
+   * - 6
+     - write index at or above the resource's depth
+     - header
+   * - 7
+     - ``tlast`` on a word before the record's last word
+     - header
+   * - 8
+     - record's last word without ``tlast``
+     - header
+   * - 9
+     - a start word inside a record
+     - header of the partial record
+   * - 10
+     - a word without start where a header word is expected
+     - that word
+
+The stage field is three bits wide, so a stage above 7 cannot be encoded.
+The resource depths are those of :doc:`interface`. ``RES_STATEFUL`` has
+65,536 rows (index bit 15 selects the ALU), so every index is valid for it.
+
+After a malformed record the decoder discards words without logging them
+until the next word with start set, which opens a new record. A start word
+always opens a new record, so a start word inside a record logs the partial
+record (code 9) and is then checked as a header. If that header is also
+malformed, both errors are counted in the same cycle and the header's error
+is the one logged.
+
+Reset in mid-record
+-------------------
+
+A reset can cut a record, and the sender may go on with the rest of its
+words after reset. A leftover data word must never be decoded as a header,
+however much it looks like one. After reset, and after the init sweep, the
+decoder therefore discards words silently until one has ``tuser`` set.
+These words are not counted as malformed. The first word with start set
+opens a record as usual.
+
+Error injection
+---------------
+
+``ERR_INJECT`` selects a resource code, a stage and a single-bit or
+double-bit error, and its arm bit enables it. The next write record whose
+resource and stage fields both match carries ``inject_single`` or
+``inject_double`` on ``o_cfg`` (or on ``o_maint`` for a stateful write),
+and the arm bit clears in the same cycle. The stage field of the record is
+compared for every resource, so for a resource outside the stages you set
+the injection stage to the stage field that the record carries, normally
+0. When both error kinds are selected, only ``inject_double`` is driven.
+An arming write in the cycle that a matching record clears the arm bit
+leaves it armed.
+
+Counters
+--------
+
+Each module has 21 counters of 64 bits: received packets and bytes,
+transmitted packets and bytes, and dropped packets for each reason 1 to 17.
+They count from zero after reset and wrap at 2^64. Their register addresses
+are given in :doc:`registers`.
+
+The counters sit in four RAMs, one per event port, so each port updates
+one counter row per cycle without arbitration. The received and the
+transmitted RAM hold packets and bytes of a module in one 128-bit row. The
+ingress drop RAM has a row per module and reason 1 to 11, and the pipeline
+drop RAM a row per module and reason 12 to 17.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - rows
+     - row
+     - row width
+   * - received
+     - 33
+     - module
+     - 128 (packets in 63:0, bytes in 127:64)
+   * - transmitted
+     - 33
+     - module
+     - 128
+   * - ingress drops
+     - 363
+     - ``module * 11 + reason - 1``
+     - 64
+   * - pipeline drops
+     - 198
+     - ``module * 6 + reason - 12``
+     - 64
+
+Events are registered at the port. The update pipeline reads the row in
+the next cycle, adds the increment one cycle later and writes it back in
+the same cycle. Two events for one row in consecutive cycles, or one cycle
+apart, take the sum of the older event from the pipeline instead of the
+RAM, so no increment is lost. Each RAM has a second copy that receives
+every write and serves only register reads. A read therefore never waits
+for events and can never be starved, even with events on every port in
+every cycle.
+
+An event with a module above 32, or with a reason outside its port's
+range, is ignored. Events are also ignored until the counter sweep has
+finished, because every stream is closed until then.
+
+A counter is read low word first. Reading the low word returns bits 31:0
+and latches bits 63:32 in one register that all counters share. A read of
+any high-word address returns that latch, so you read the high word
+straight after the low word.
+
+Interrupts and ECC
+------------------
+
+``IRQ_STATUS`` has one sticky bit per cause: commit done, ECC double-bit
+error, ECC correction, malformed record and sync. A bit is set by its event
+and cleared by writing 1 to it. When an event and the clear of its bit
+fall in the same cycle, the bit stays set. ``o_irq`` is high while any bit
+set in ``IRQ_STATUS`` is also set in ``IRQ_ENABLE``, one cycle after the
+status changes.
+
+``i_ecc`` is registered before use. Every source that reports a single-bit
+error without a double-bit error in a cycle adds 1 to ``ECC_CORRECTED``.
+A double-bit report with ``module_valid`` sets that module's
+``ECC_DOUBLE`` flag. The last double-bit report is kept in ``ECC_LOG``
+(RAM, row, module), and when several sources report one in the same cycle,
+the lowest-numbered source is logged. A report without a valid module is
+logged but flags no module.
+
+Init and reset
+--------------
+
+After reset the counter RAMs are swept, one row per cycle in all four
+RAMs at once, which takes 363 cycles. ``o_init_done`` rises within two
+cycles once the sweep has finished and every ``i_unit_init_done`` flag is
+high.
+``o_mgmt_tready`` is low during reset, until ``o_init_done`` and while the
+decoder waits on the sequencer. ``CONTROL.MGMT_PAUSE`` also holds it low.
+
+The AXI4-Lite port accepts a read or a write in the first cycle after
+reset and answers during the sweep. Counter reads return zero until the
+sweep has finished.
+
+Reset returns every module to bank 0 with drop mode off, clears every
+pending commit, drain and maintenance slot, zeroes the counters, the
+interrupt state and the logs, disarms error injection and disables every
+interrupt.
+
+Verification
+------------
+
+The testbench is ``dv/cfg/``. A thin wrapper, ``tb_cfg.sv``, renames the
+ports for cocotbext-axi, and ``cfg_model.py`` is a model of this page and
+of :doc:`registers`. A monitor samples every output once per cycle, feeds
+each accepted stream word to the model's decoder, and compares the bus
+writes, maintenance slots, bank flips and drop-mode changes with the model
+in order and value. The timing relations above are checked on every run.
+Run the tests with ``pytest dv/cfg``. They build the unit twice, with the
+counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - checks
+   * - ``test_first_cycle_and_reset_values``
+     - a read and a write in the first cycle after reset, every register's
+       reset value during the sweep, counters zero, stream closed until
+       every unit's init flag is high
+   * - ``test_every_record_type``
+     - random writes to every resource, stateful writes with the
+       maintenance port throttled, commits, drop mode and sync
+   * - ``test_back_to_back_records``
+     - records without gaps reach the bus without stalls
+   * - ``test_malformed_records``
+     - every rule of the table above, with its log, count and interrupt,
+       and recovery on the next record
+   * - ``test_reset_mid_record``
+     - a leftover word shaped as a valid header is discarded after reset
+   * - ``test_commit_sequencing``
+     - flip after the last write, held old-bank writes (bus and stateful),
+       commit done and its interrupt, W1C, serialized commits of one
+       module, overlapping commits of two
+   * - ``test_drop_mode``
+     - the drain after drop mode on, no drain after drop mode off
+   * - ``test_sync``
+     - sync after commit done and after a throttled stateful write
+   * - ``test_stateful_backpressure``
+     - maintenance slots in order under backpressure
+   * - ``test_error_injection``
+     - one marked write per arming, on the bus and on maintenance slots
+   * - ``test_register_access``
+     - RO, RW and W1C behaviour, byte strobes, SLVERR, buffer status,
+       pause
+   * - ``test_interrupts_and_ecc``
+     - corrected count, double-bit flags and log, enable gating, a clear
+       meeting an event
+   * - ``test_counters``
+     - events on every port in every cycle with reads interleaved, each
+       read checked against the model at its accept cycle, the latched
+       high word, the carry into the high word and the 64-bit wrap (from
+       preset values), ignored events, all 693 counters at the end
+   * - ``test_reset_mid_traffic``
+     - reset with records, events and reads in flight, reset values after
+       it, traffic resumed
+
+Both builds pass all 14 tests. A run takes about 50 seconds from scratch
+and 22 seconds with the builds in place. ``test_regs_header.py`` checks
+the offsets and fields of ``sw/mns_regs.h`` against the model and compiles
+the header.

@@ -1,0 +1,313 @@
+Registers
+=========
+
+The AXI4-Lite slave has a 16-bit byte address and 32-bit data. Registers
+are 32 bits wide and word aligned, and the two low address bits are
+ignored. Writes honour ``wstrb`` byte by byte. The port takes one read and
+one write at a time, and a read returns its data three cycles after its
+address is accepted when ``rready`` is high. It answers from the first
+cycle after reset, also during the init sweep.
+
+A read or write of an offset that is not in this map gets ``SLVERR``, and
+a read of it returns zero. Writes to read-only registers, counters
+included, are ignored and get ``OKAY``. No read has a side effect except
+the counter low words, which latch the high word.
+
+The C header ``sw/mns_regs.h`` gives every offset and field below with the
+prefix ``MNS_``.
+
+Access types:
+
+* RO: read only.
+* RW: read and write.
+* W1C: a bit is set by hardware and cleared by writing 1 to it. A hardware
+  event in the cycle of the clear leaves the bit set.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 14 44
+
+   * - offset
+     - name
+     - access
+     - reset
+     - content
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D4E5352
+     - "MNSR"
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - major version in 31:16, minor in 15:0
+   * - 0x0008
+     - ``CONTROL``
+     - RW
+     - 0
+     - see below
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - see below
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt causes, see below
+   * - 0x0014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x0018
+     - ``COMMIT_DONE_LO``
+     - W1C
+     - 0
+     - bit ``m``: a commit of module ``m`` (0 to 31) has completed
+   * - 0x001C
+     - ``COMMIT_DONE_HI``
+     - W1C
+     - 0
+     - bit 0: a commit of module 32 has completed
+   * - 0x0020
+     - ``ECC_DOUBLE_LO``
+     - W1C
+     - 0
+     - bit ``m``: a double-bit error was reported for module ``m`` (0 to 31)
+   * - 0x0024
+     - ``ECC_DOUBLE_HI``
+     - W1C
+     - 0
+     - bit 0: a double-bit error was reported for module 32
+   * - 0x0028
+     - ``ECC_CORRECTED``
+     - RO
+     - 0
+     - corrected single-bit errors, wraps at 2^32
+   * - 0x002C
+     - ``ECC_LOG``
+     - RO
+     - 0
+     - last double-bit error, see below
+   * - 0x0030
+     - ``ERR_INJECT``
+     - RW
+     - 0
+     - error injection, see below
+   * - 0x0034
+     - ``MGMT_ERROR_COUNT``
+     - RO
+     - 0
+     - malformed records, wraps at 2^32
+   * - 0x0038
+     - ``MGMT_ERROR_HEADER_LO``
+     - RO
+     - 0
+     - bits 31:0 of the last logged word
+   * - 0x003C
+     - ``MGMT_ERROR_HEADER_HI``
+     - RO
+     - 0
+     - bits 63:32 of the last logged word
+   * - 0x0040
+     - ``MGMT_ERROR_CAUSE``
+     - RO
+     - 0
+     - cause of the last malformed record in 3:0, codes in :doc:`cfg`
+   * - 0x0044
+     - ``SYNC_COUNT``
+     - RO
+     - 0
+     - sync records completed, wraps at 2^32
+   * - 0x0048
+     - ``BUFFER_FREE``
+     - RO
+     - input
+     - free cells not covered by a reservation, in 13:0
+   * - 0x004C
+     - ``BUFFER_RESERVED``
+     - RO
+     - input
+     - reserved cells not yet taken, in 13:0
+   * - 0x0050
+     - ``BUFFER_HELD``
+     - RO
+     - input
+     - cells taken and not yet freed, in 13:0
+   * - 0x0054
+     - ``ACTIVE_BANK_LO``
+     - RO
+     - 0
+     - bit ``m``: active bank of module ``m`` (0 to 31)
+   * - 0x0058
+     - ``ACTIVE_BANK_HI``
+     - RO
+     - 0
+     - bit 0: active bank of module 32
+   * - 0x005C
+     - ``DROP_MODE_LO``
+     - RO
+     - 0
+     - bit ``m``: module ``m`` (0 to 31) is in drop mode
+   * - 0x0060
+     - ``DROP_MODE_HI``
+     - RO
+     - 0
+     - bit 0: module 32 is in drop mode
+   * - 0x0064
+     - ``COMMIT_PENDING_LO``
+     - RO
+     - 0
+     - bit ``m``: a commit of module ``m`` (0 to 31) waits for commit done
+   * - 0x0068
+     - ``COMMIT_PENDING_HI``
+     - RO
+     - 0
+     - bit 0: a commit of module 32 waits for commit done
+   * - 0x1000 to 0x30A7
+     - counters
+     - RO
+     - 0
+     - 64-bit counters, see below
+
+Unused bits read as zero. The buffer registers show the buffer's outputs
+one cycle late and have no reset value of their own.
+
+Fields
+------
+
+.. list-table:: ``CONTROL``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``MGMT_PAUSE``
+     - holds ``tready`` of the management stream low. Words already
+       accepted are still applied
+
+.. list-table:: ``STATUS``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``INIT_DONE``
+     - every unit has finished its init sweep
+   * - 1
+     - ``BUSY``
+     - a record is being received or waits, or an issued record has not
+       yet taken effect (bus settle, maintenance slot and its drain,
+       pending commit, drop-mode drain). It is 0 when everything accepted
+       so far has taken effect
+
+.. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - set by
+   * - 0
+     - ``COMMIT_DONE``
+     - commit done of any module
+   * - 1
+     - ``ECC_DOUBLE``
+     - a double-bit error report
+   * - 2
+     - ``ECC_CORRECTED``
+     - a single-bit error report
+   * - 3
+     - ``MGMT_ERROR``
+     - a malformed management record
+   * - 4
+     - ``SYNC``
+     - a completed sync record
+
+.. list-table:: ``ECC_LOG``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 15:0
+     - ``ROW``
+     - row of the RAM
+   * - 23:16
+     - ``RAM``
+     - RAM identifier of the reporting unit
+   * - 29:24
+     - ``MODULE``
+     - module of the packet
+   * - 30
+     - ``MODULE_VALID``
+     - the report named a module
+   * - 31
+     - ``VALID``
+     - a double-bit error has been logged since reset
+
+.. list-table:: ``ERR_INJECT``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 7:0
+     - ``RES``
+     - resource code of the write to mark
+   * - 10:8
+     - ``STAGE``
+     - stage field of the write to mark
+   * - 16
+     - ``SINGLE``
+     - flip one check bit (``inject_single``)
+   * - 17
+     - ``DOUBLE``
+     - flip two check bits (``inject_double``), takes precedence
+   * - 31
+     - ``ARM``
+     - written 1 to arm. Hardware clears it when a write record with
+       matching resource and stage has been marked
+
+Counters
+--------
+
+Counter ``index`` of module ``m`` is at::
+
+   0x1000 + m * 0x100 + index * 8
+
+with the low word at that address and the high word 4 bytes above it.
+Module 32 ends at 0x30A7. Indices 21 to 31 of each module are unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - counter
+   * - 0
+     - received packets
+   * - 1
+     - received bytes
+   * - 2
+     - transmitted packets
+   * - 3
+     - transmitted bytes
+   * - 3 + ``r``
+     - packets dropped with reason ``r`` (1 to 17, see :doc:`interface`)
+
+Counters are 64 bits wide and wrap at 2^64. Reading the low word returns
+bits 31:0 and latches bits 63:32. A read of any high-word address returns
+the latched value, so you read a counter low word first and high word
+second. The latch is shared by all counters and is zero after reset.
+
+A read includes every event presented to ``mns_cfg`` at least 3 cycles
+before its address is accepted. At the ports of the block, the counting
+unit's own latency adds to this, so you wait a few cycles after traffic
+stops before you read final values.

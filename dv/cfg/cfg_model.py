@@ -1,0 +1,446 @@
+"""Transaction model of the configuration controller, from doc/cfg.rst and doc/registers.rst."""
+
+from dataclasses import dataclass, field
+
+# Opcodes
+OP_WRITE = 1
+OP_COMMIT = 2
+OP_DROP_ON = 3
+OP_DROP_OFF = 4
+OP_SYNC = 5
+OPCODES = (OP_WRITE, OP_COMMIT, OP_DROP_ON, OP_DROP_OFF, OP_SYNC)
+
+# Resource codes and their row counts
+RES_VLAN_MAP = 0x01
+RES_VNI_MAP = 0x02
+RES_PORT_DEFAULT = 0x03
+RES_MODULE_ENABLE = 0x04
+RES_RESERVED_PORT = 0x05
+RES_POLICER = 0x06
+RES_BUFFER_QUOTA = 0x07
+RES_DWRR_QUANTUM = 0x08
+RES_PARSE_STATE = 0x10
+RES_PARSE_TRANS = 0x11
+RES_KEY_EXTRACT = 0x20
+RES_KEY_MASK = 0x21
+RES_SEGMENT = 0x22
+RES_VLIW = 0x23
+RES_EXACT_BUCKET = 0x24
+RES_STASH = 0x25
+RES_TERNARY = 0x26
+RES_ACTION = 0x27
+RES_STATEFUL = 0x28
+RES_DEPARSE = 0x30
+
+RESOURCE_ROWS = {
+    RES_VLAN_MAP: 4096,
+    RES_VNI_MAP: 64,
+    RES_PORT_DEFAULT: 4,
+    RES_MODULE_ENABLE: 1,
+    RES_RESERVED_PORT: 1,
+    RES_POLICER: 1,
+    RES_BUFFER_QUOTA: 1,
+    RES_DWRR_QUANTUM: 4,
+    RES_PARSE_STATE: 16,
+    RES_PARSE_TRANS: 32,
+    RES_KEY_EXTRACT: 1,
+    RES_KEY_MASK: 1,
+    RES_SEGMENT: 1,
+    RES_VLIW: 16,
+    RES_EXACT_BUCKET: 2048,
+    RES_STASH: 16,
+    RES_TERNARY: 256,
+    RES_ACTION: 8464,
+    RES_STATEFUL: 65536,
+    RES_DEPARSE: 16,
+}
+
+N_MODULES = 33
+MAX_WORDS = 16
+
+# Sequencing delays (doc/cfg.rst, Timing)
+PIPE_DRAIN = 105
+WRITE_TO_FLIP = 3
+COUNTER_READ_LAG = 3
+
+# Malformed record causes
+ERR_BAD_OPCODE = 1
+ERR_RESERVED_BITS = 2
+ERR_BAD_MODULE = 3
+ERR_BAD_RESOURCE = 4
+ERR_BAD_LENGTH = 5
+ERR_BAD_INDEX = 6
+ERR_EARLY_LAST = 7
+ERR_MISSING_LAST = 8
+ERR_START_IN_RECORD = 9
+ERR_MISSING_START = 10
+
+# Maintenance slot opcode
+MAINT_WRITE = 1
+
+MASK64 = (1 << 64) - 1
+
+
+@dataclass
+class Header:
+    opcode: int = OP_WRITE
+    res: int = 0
+    stage: int = 0
+    module: int = 0
+    bank: int = 0
+    index: int = 0
+    length: int = 0
+    reserved: int = 0  # OR-ed into the reserved bit positions as given
+
+    def pack(self) -> int:
+        word = (self.opcode & 0xF) << 60
+        word |= (self.res & 0xFF) << 52
+        word |= (self.stage & 0x7) << 45
+        word |= (self.module & 0x3F) << 39
+        word |= (self.bank & 1) << 38
+        word |= (self.index & 0xFFFF) << 16
+        word |= self.length & 0x1F
+        return word | self.reserved
+
+    @staticmethod
+    def unpack(word: int) -> "Header":
+        return Header(
+            opcode=(word >> 60) & 0xF,
+            res=(word >> 52) & 0xFF,
+            stage=(word >> 45) & 0x7,
+            module=(word >> 39) & 0x3F,
+            bank=(word >> 38) & 1,
+            index=(word >> 16) & 0xFFFF,
+            length=word & 0x1F,
+            reserved=word & RESERVED_MASK,
+        )
+
+
+RESERVED_MASK = (0xF << 48) | (0x3F << 32) | (0x7FF << 5)
+
+
+def header_error(word: int) -> int:
+    """Cause of a malformed header word, 0 if its fields are valid."""
+    header = Header.unpack(word)
+    write = header.opcode == OP_WRITE
+    if header.opcode not in OPCODES:
+        return ERR_BAD_OPCODE
+    if word & RESERVED_MASK:
+        return ERR_RESERVED_BITS
+    if header.module >= N_MODULES:
+        return ERR_BAD_MODULE
+    if write and header.res not in RESOURCE_ROWS:
+        return ERR_BAD_RESOURCE
+    if header.length > MAX_WORDS or (not write and header.length != 0):
+        return ERR_BAD_LENGTH
+    if write and header.index >= RESOURCE_ROWS[header.res]:
+        return ERR_BAD_INDEX
+    return 0
+
+
+@dataclass
+class Record:
+    header_word: int
+    words: list[int] = field(default_factory=list)
+
+    @property
+    def header(self) -> Header:
+        return Header.unpack(self.header_word)
+
+    @property
+    def data(self) -> int:
+        value = 0
+        for position, word in enumerate(self.words):
+            value |= word << (64 * position)
+        return value
+
+
+class DecoderModel:
+    """Frames stream words into records and malformed-record reports."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.state = "discard"
+        self.header_word = 0
+        self.words: list[int] = []
+        self.length = 0
+
+    def _open(self, word: int, last: bool, out: list):
+        cause = header_error(word)
+        header = Header.unpack(word)
+        if cause:
+            out.append(("error", cause, word))
+            self.state = "discard"
+        elif header.length == 0:
+            if last:
+                out.append(("record", Record(word, [])))
+                self.state = "header"
+            else:
+                out.append(("error", ERR_MISSING_LAST, word))
+                self.state = "discard"
+        elif last:
+            out.append(("error", ERR_EARLY_LAST, word))
+            self.state = "discard"
+        else:
+            self.header_word = word
+            self.words = []
+            self.length = header.length
+            self.state = "data"
+
+    def feed(self, word: int, start: bool, last: bool) -> list:
+        out: list = []
+        if start:
+            if self.state == "data":
+                out.append(("error", ERR_START_IN_RECORD, self.header_word))
+            self._open(word, last, out)
+        elif self.state == "header":
+            out.append(("error", ERR_MISSING_START, word))
+            self.state = "discard"
+        elif self.state == "data":
+            self.words.append(word)
+            if len(self.words) == self.length:
+                if last:
+                    out.append(("record", Record(self.header_word, self.words)))
+                    self.state = "header"
+                else:
+                    out.append(("error", ERR_MISSING_LAST, self.header_word))
+                    self.state = "discard"
+            elif last:
+                out.append(("error", ERR_EARLY_LAST, self.header_word))
+                self.state = "discard"
+        return out
+
+
+@dataclass
+class Injection:
+    armed: bool = False
+    res: int = 0
+    stage: int = 0
+    single: bool = False
+    double: bool = False
+
+    def word(self) -> int:
+        return (
+            (self.res & 0xFF)
+            | (self.stage & 7) << 8
+            | int(self.single) << 16
+            | int(self.double) << 17
+            | int(self.armed) << 31
+        )
+
+    @staticmethod
+    def from_word(word: int) -> "Injection":
+        return Injection(
+            armed=bool(word >> 31 & 1),
+            res=word & 0xFF,
+            stage=word >> 8 & 7,
+            single=bool(word >> 16 & 1),
+            double=bool(word >> 17 & 1),
+        )
+
+
+class SequencerModel:
+    """Applies records in order and lists what each output must show."""
+
+    def __init__(self):
+        self.cfg_writes: list[dict] = []
+        self.maint_writes: list[dict] = []
+        self.bank_flips: list[tuple[int, int]] = []
+        self.drop_changes: list[tuple[int, int]] = []
+        self.active_bank = [0] * N_MODULES
+        self.drop_mode = [0] * N_MODULES
+        self.sync_count = 0
+        self.commits = 0
+        self.injection = Injection()
+
+    def _inject(self, header: Header) -> tuple[int, int]:
+        inj = self.injection
+        if inj.armed and header.res == inj.res and header.stage == inj.stage:
+            inj.armed = False
+            return int(inj.single and not inj.double), int(inj.double)
+        return 0, 0
+
+    def apply(self, record: Record):
+        header = record.header
+        if header.opcode == OP_WRITE:
+            single, double = self._inject(header)
+            if header.res == RES_STATEFUL:
+                self.maint_writes.append(
+                    dict(
+                        op=MAINT_WRITE,
+                        stage=header.stage,
+                        alu=header.index >> 15,
+                        addr=header.index & 0x7FFF,
+                        data=record.data & 0xFFFFFFFF,
+                        inject_single=single,
+                        inject_double=double,
+                    )
+                )
+            else:
+                self.cfg_writes.append(
+                    dict(
+                        res=header.res,
+                        stage=header.stage,
+                        module=header.module,
+                        bank=header.bank,
+                        index=header.index,
+                        inject_single=single,
+                        inject_double=double,
+                        data=record.data,
+                    )
+                )
+        elif header.opcode == OP_COMMIT:
+            self.active_bank[header.module] ^= 1
+            self.bank_flips.append((header.module, self.active_bank[header.module]))
+            self.commits += 1
+        elif header.opcode in (OP_DROP_ON, OP_DROP_OFF):
+            value = int(header.opcode == OP_DROP_ON)
+            if self.drop_mode[header.module] != value:
+                self.drop_changes.append((header.module, value))
+            self.drop_mode[header.module] = value
+        elif header.opcode == OP_SYNC:
+            self.sync_count += 1
+
+
+# Counter indices (doc/registers.rst, Counters)
+CTR_RX_PACKETS = 0
+CTR_RX_BYTES = 1
+CTR_TX_PACKETS = 2
+CTR_TX_BYTES = 3
+N_COUNTERS = 21
+INGRESS_REASONS = range(1, 12)
+PIPE_REASONS = range(12, 18)
+
+
+def drop_index(reason: int) -> int:
+    return 3 + reason
+
+
+class CounterModel:
+    """64-bit counters with the cycle of every increment."""
+
+    def __init__(self):
+        self.history: dict[tuple[int, int], list[tuple[int, int]]] = {}
+        self.preset: dict[tuple[int, int], int] = {}
+
+    def add(self, cycle: int, module: int, index: int, amount: int):
+        self.history.setdefault((module, index), []).append((cycle, amount))
+
+    def rx(self, cycle, module, length):
+        if module < N_MODULES:
+            self.add(cycle, module, CTR_RX_PACKETS, 1)
+            self.add(cycle, module, CTR_RX_BYTES, length)
+
+    def tx(self, cycle, module, length):
+        if module < N_MODULES:
+            self.add(cycle, module, CTR_TX_PACKETS, 1)
+            self.add(cycle, module, CTR_TX_BYTES, length)
+
+    def drop(self, cycle, module, reason, reasons):
+        if module < N_MODULES and reason in reasons:
+            self.add(cycle, module, drop_index(reason), 1)
+
+    def value(self, module: int, index: int, last_cycle: int | None = None) -> int:
+        total = self.preset.get((module, index), 0)
+        for cycle, amount in self.history.get((module, index), []):
+            if last_cycle is None or cycle <= last_cycle:
+                total += amount
+        return total & MASK64
+
+
+def counter_address(module: int, index: int, high: bool = False) -> int:
+    return 0x1000 + module * 0x100 + index * 8 + (4 if high else 0)
+
+
+# Register map (doc/registers.rst)
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_CONTROL = 0x008
+REG_STATUS = 0x00C
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_COMMIT_DONE_LO = 0x018
+REG_COMMIT_DONE_HI = 0x01C
+REG_ECC_DOUBLE_LO = 0x020
+REG_ECC_DOUBLE_HI = 0x024
+REG_ECC_CORRECTED = 0x028
+REG_ECC_LOG = 0x02C
+REG_ERR_INJECT = 0x030
+REG_MGMT_ERROR_COUNT = 0x034
+REG_MGMT_ERROR_HEADER_LO = 0x038
+REG_MGMT_ERROR_HEADER_HI = 0x03C
+REG_MGMT_ERROR_CAUSE = 0x040
+REG_SYNC_COUNT = 0x044
+REG_BUFFER_FREE = 0x048
+REG_BUFFER_RESERVED = 0x04C
+REG_BUFFER_HELD = 0x050
+REG_ACTIVE_BANK_LO = 0x054
+REG_ACTIVE_BANK_HI = 0x058
+REG_DROP_MODE_LO = 0x05C
+REG_DROP_MODE_HI = 0x060
+REG_COMMIT_PENDING_LO = 0x064
+REG_COMMIT_PENDING_HI = 0x068
+
+IRQ_COMMIT_DONE = 1 << 0
+IRQ_ECC_DOUBLE = 1 << 1
+IRQ_ECC_CORRECTED = 1 << 2
+IRQ_MGMT_ERROR = 1 << 3
+IRQ_SYNC = 1 << 4
+IRQ_ALL = 0x1F
+
+STATUS_INIT_DONE = 1 << 0
+STATUS_BUSY = 1 << 1
+CONTROL_MGMT_PAUSE = 1 << 0
+
+ID_VALUE = 0x4D4E5352
+VERSION_VALUE = 0x00010000
+
+# name, offset, access, reset value, writable bits
+REGISTERS = [
+    ("ID", REG_ID, "RO", ID_VALUE, 0),
+    ("VERSION", REG_VERSION, "RO", VERSION_VALUE, 0),
+    ("CONTROL", REG_CONTROL, "RW", 0, CONTROL_MGMT_PAUSE),
+    ("STATUS", REG_STATUS, "RO", None, 0),
+    ("IRQ_STATUS", REG_IRQ_STATUS, "W1C", 0, IRQ_ALL),
+    ("IRQ_ENABLE", REG_IRQ_ENABLE, "RW", 0, IRQ_ALL),
+    ("COMMIT_DONE_LO", REG_COMMIT_DONE_LO, "W1C", 0, 0xFFFFFFFF),
+    ("COMMIT_DONE_HI", REG_COMMIT_DONE_HI, "W1C", 0, 0x1),
+    ("ECC_DOUBLE_LO", REG_ECC_DOUBLE_LO, "W1C", 0, 0xFFFFFFFF),
+    ("ECC_DOUBLE_HI", REG_ECC_DOUBLE_HI, "W1C", 0, 0x1),
+    ("ECC_CORRECTED", REG_ECC_CORRECTED, "RO", 0, 0),
+    ("ECC_LOG", REG_ECC_LOG, "RO", 0, 0),
+    ("ERR_INJECT", REG_ERR_INJECT, "RW", 0, 0x800307FF),
+    ("MGMT_ERROR_COUNT", REG_MGMT_ERROR_COUNT, "RO", 0, 0),
+    ("MGMT_ERROR_HEADER_LO", REG_MGMT_ERROR_HEADER_LO, "RO", 0, 0),
+    ("MGMT_ERROR_HEADER_HI", REG_MGMT_ERROR_HEADER_HI, "RO", 0, 0),
+    ("MGMT_ERROR_CAUSE", REG_MGMT_ERROR_CAUSE, "RO", 0, 0),
+    ("SYNC_COUNT", REG_SYNC_COUNT, "RO", 0, 0),
+    ("BUFFER_FREE", REG_BUFFER_FREE, "RO", None, 0),
+    ("BUFFER_RESERVED", REG_BUFFER_RESERVED, "RO", None, 0),
+    ("BUFFER_HELD", REG_BUFFER_HELD, "RO", None, 0),
+    ("ACTIVE_BANK_LO", REG_ACTIVE_BANK_LO, "RO", 0, 0),
+    ("ACTIVE_BANK_HI", REG_ACTIVE_BANK_HI, "RO", 0, 0),
+    ("DROP_MODE_LO", REG_DROP_MODE_LO, "RO", 0, 0),
+    ("DROP_MODE_HI", REG_DROP_MODE_HI, "RO", 0, 0),
+    ("COMMIT_PENDING_LO", REG_COMMIT_PENDING_LO, "RO", 0, 0),
+    ("COMMIT_PENDING_HI", REG_COMMIT_PENDING_HI, "RO", 0, 0),
+]
+
+
+def ecc_log_word(ram: int, row: int, module: int, module_valid: int) -> int:
+    return (row & 0xFFFF) | (ram & 0xFF) << 16 | (module & 0x3F) << 24 | module_valid << 30 | 1 << 31
+
+
+def is_counter_address(address: int) -> bool:
+    if address < 0x1000:
+        return False
+    module = (address - 0x1000) >> 8
+    index = (address & 0xFF) >> 3
+    return module < N_MODULES and index < N_COUNTERS
+
+
+def is_mapped(address: int) -> bool:
+    word = address & ~3
+    return is_counter_address(word) or any(offset == word for _, offset, *_ in REGISTERS)

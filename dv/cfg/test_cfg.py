@@ -1,0 +1,19 @@
+"""Configuration controller unit tests."""
+
+import pytest
+
+from dv.common.harness import run_unit
+
+
+@pytest.mark.parametrize("macros", [False, True], ids=["flops", "macros"])
+def test_cfg(macros):
+    """Every cocotb test of cfg_tb in one simulation of tb_cfg, with the
+    counter RAMs as flop arrays and as PDK macro tiles."""
+    run_unit(
+        toplevel="tb_cfg",
+        sources=["rtl/common/common.f", "rtl/cfg/cfg.f", "dv/cfg/tb_cfg.sv"],
+        test_module="dv.cfg.cfg_tb",
+        build_dir="cfg/macros" if macros else "cfg/flops",
+        parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},
+        defines={"MNS_MACROS": 1} if macros else None,
+    )

@@ -1,0 +1,163 @@
+// Configuration controller types
+
+package mns_cfg_pkg;
+
+  import mns_pkg::*;
+
+  // Management record header word
+  typedef struct packed {
+    logic [3:0]             opcode;
+    logic [7:0]             res;
+    logic [3:0]             zero_high;
+    logic [STAGE_W-1:0]     stage;
+    module_id_t             module_id;
+    logic                   bank;
+    logic [5:0]             zero_mid;
+    logic [CFG_INDEX_W-1:0] index;
+    logic [10:0]            zero_low;
+    logic [4:0]             length;
+  } record_header_t;
+
+  localparam int RECORD_WORD_W = 64;
+  localparam int RECORD_LENGTH_W = 5;
+  localparam int WORD_INDEX_W = 4;
+
+  // Malformed record causes, lowest code checked first
+  typedef enum logic [3:0] {
+    MGMT_OK              = 4'd0,
+    MGMT_BAD_OPCODE      = 4'd1,
+    MGMT_RESERVED_BITS   = 4'd2,
+    MGMT_BAD_MODULE      = 4'd3,
+    MGMT_BAD_RESOURCE    = 4'd4,
+    MGMT_BAD_LENGTH      = 4'd5,
+    MGMT_BAD_INDEX       = 4'd6,
+    MGMT_EARLY_LAST      = 4'd7,
+    MGMT_MISSING_LAST    = 4'd8,
+    MGMT_START_IN_RECORD = 4'd9,
+    MGMT_MISSING_START   = 4'd10
+  } mgmt_error_t;
+
+  // Rows of each resource, zero for an unknown code
+  localparam int DEPTH_W = CFG_INDEX_W + 1;
+
+  function automatic logic [DEPTH_W-1:0] resource_depth(logic [7:0] res);
+    case (res)
+      RES_VLAN_MAP:      return DEPTH_W'(4096);
+      RES_VNI_MAP:       return DEPTH_W'(64);
+      RES_PORT_DEFAULT:  return DEPTH_W'(4);
+      RES_MODULE_ENABLE: return DEPTH_W'(1);
+      RES_RESERVED_PORT: return DEPTH_W'(1);
+      RES_POLICER:       return DEPTH_W'(1);
+      RES_BUFFER_QUOTA:  return DEPTH_W'(1);
+      RES_DWRR_QUANTUM:  return DEPTH_W'(4);
+      RES_PARSE_STATE:   return DEPTH_W'(16);
+      RES_PARSE_TRANS:   return DEPTH_W'(32);
+      RES_KEY_EXTRACT:   return DEPTH_W'(1);
+      RES_KEY_MASK:      return DEPTH_W'(1);
+      RES_SEGMENT:       return DEPTH_W'(1);
+      RES_VLIW:          return DEPTH_W'(16);
+      RES_EXACT_BUCKET:  return DEPTH_W'(2048);
+      RES_STASH:         return DEPTH_W'(16);
+      RES_TERNARY:       return DEPTH_W'(256);
+      RES_ACTION:        return DEPTH_W'(8464);
+      RES_STATEFUL:      return DEPTH_W'(65536);
+      RES_DEPARSE:       return DEPTH_W'(16);
+      default:           return '0;
+    endcase
+  endfunction
+
+  // Sequencing delays in cycles
+  localparam int PIPE_DRAIN = T_AHEAD + INGRESS_LATENCY + PARSER_LATENCY +
+      N_STAGES * STAGE_LATENCY + DEPARSER_LATENCY;
+  localparam int DRAIN_W = $clog2(PIPE_DRAIN + 1);
+  localparam int CFG_WRITE_SETTLE = 2;
+  localparam int SETTLE_W = 2;
+
+  // Counter layout per module
+  localparam int N_COUNTERS = 21;
+  localparam int COUNTER_INDEX_W = 5;
+  localparam int COUNTER_W = 64;
+  localparam int CTR_RX_PACKETS = 0;
+  localparam int CTR_RX_BYTES = 1;
+  localparam int CTR_TX_PACKETS = 2;
+  localparam int CTR_TX_BYTES = 3;
+  localparam int CTR_DROP_BASE = 3;
+  localparam int FIRST_INGRESS_REASON = 1;
+  localparam int N_INGRESS_REASONS = 11;
+  localparam int FIRST_PIPE_REASON = 12;
+  localparam int N_PIPE_REASONS = 6;
+  localparam int CTR_FIRST_INGRESS_DROP = CTR_DROP_BASE + FIRST_INGRESS_REASON;
+  localparam int CTR_FIRST_PIPE_DROP = CTR_DROP_BASE + FIRST_PIPE_REASON;
+
+  // Interrupt causes
+  localparam int IRQ_COMMIT_DONE = 0;
+  localparam int IRQ_ECC_DOUBLE = 1;
+  localparam int IRQ_ECC_CORRECTED = 2;
+  localparam int IRQ_MGMT_ERROR = 3;
+  localparam int IRQ_SYNC = 4;
+  localparam int N_IRQ = 5;
+
+  // Register offsets
+  localparam int AXIL_ADDR_W = 16;
+  localparam int AXIL_DATA_W = 32;
+  localparam int AXIL_STRB_W = AXIL_DATA_W / 8;
+
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 16'h0004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CONTROL = 16'h0008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 16'h000C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_DONE_LO = 16'h0018;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_DONE_HI = 16'h001C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_DOUBLE_LO = 16'h0020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_DOUBLE_HI = 16'h0024;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_CORRECTED = 16'h0028;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_LOG = 16'h002C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_INJECT = 16'h0030;
+  localparam logic [AXIL_ADDR_W-1:0] REG_MGMT_ERROR_COUNT = 16'h0034;
+  localparam logic [AXIL_ADDR_W-1:0] REG_MGMT_ERROR_HEADER_LO = 16'h0038;
+  localparam logic [AXIL_ADDR_W-1:0] REG_MGMT_ERROR_HEADER_HI = 16'h003C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_MGMT_ERROR_CAUSE = 16'h0040;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SYNC_COUNT = 16'h0044;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUFFER_FREE = 16'h0048;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUFFER_RESERVED = 16'h004C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUFFER_HELD = 16'h0050;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACTIVE_BANK_LO = 16'h0054;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACTIVE_BANK_HI = 16'h0058;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DROP_MODE_LO = 16'h005C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DROP_MODE_HI = 16'h0060;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_PENDING_LO = 16'h0064;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_PENDING_HI = 16'h0068;
+  localparam logic [AXIL_ADDR_W-1:0] REG_COUNTER_BASE = 16'h1000;
+
+  localparam int COUNTER_MODULE_SHIFT = 8;
+  localparam int COUNTER_INDEX_SHIFT = 3;
+
+  localparam logic [AXIL_DATA_W-1:0] ID_VALUE = 32'h4D4E_5352;
+  localparam logic [AXIL_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Register fields
+  localparam int CONTROL_MGMT_PAUSE = 0;
+  localparam int STATUS_INIT_DONE = 0;
+  localparam int STATUS_BUSY = 1;
+  localparam int INJECT_RES_LSB = 0;
+  localparam int INJECT_STAGE_LSB = 8;
+  localparam int INJECT_SINGLE = 16;
+  localparam int INJECT_DOUBLE = 17;
+  localparam int INJECT_ARM = 31;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   module_valid;
+    module_id_t             module_id;
+    logic [RAM_ID_W-1:0]    ram;
+    logic [CFG_INDEX_W-1:0] row;
+  } ecc_log_t;
+
+  typedef enum logic [1:0] {
+    AXIL_OKAY   = 2'b00,
+    AXIL_SLVERR = 2'b10
+  } axil_resp_t;
+
+endpackage
