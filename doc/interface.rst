@@ -197,13 +197,13 @@ the order they arrive.
      - 1 write, 2 commit, 3 drop mode on, 4 drop mode off, 5 sync
    * - 59:52
      - resource
-     - table written, see below. Zero for other opcodes
+     - table written, see below. Ignored by other opcodes
    * - 51:48
      - 
      - zero
    * - 47:45
      - stage
-     - match-action stage of a stage resource, otherwise zero
+     - match-action stage of a stage resource, otherwise ignored
    * - 44:39
      - module
      - module ID (0 to 32)
@@ -256,7 +256,8 @@ for commit, drop mode or sync, its index is at or above the resource's
 depth, a zero field is not zero, or its framing is wrong (a start word
 inside a record, or ``tlast`` not on the last word). A malformed record is
 discarded, counted in ``MGMT_ERROR_COUNT``, its header word is kept in
-``MGMT_ERROR_HEADER`` and the record-error interrupt is raised.
+``MGMT_ERROR_HEADER_LO`` and ``MGMT_ERROR_HEADER_HI`` with the cause in
+``MGMT_ERROR_CAUSE``, and the record-error interrupt is raised.
 
 Resources
 ---------
