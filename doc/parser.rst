@@ -1,0 +1,299 @@
+Parser
+======
+
+``mns_parser`` walks each packet's first 256 bytes with its module's parse
+program and builds a zeroed header vector with the extracted containers and
+M0 filled in. It takes one packet per cycle, never stalls, and every packet
+leaves exactly ``PARSER_LATENCY`` (11) cycles after its window arrives. The
+raw window and a parse record go into the header cache,
+``mns_header_cache``, which the deparser reads about 90 cycles later. The
+row layouts of the parse program are given in :doc:`rows/parser`.
+
+The parse program is an overlay with one program per module and bank. It
+holds 16 states and 32 ternary transitions. The walk is unrolled into eight
+parse steps, one header each, so the walk of one packet takes eight
+pipeline cycles while the next packet follows one cycle behind it.
+
+Ports
+-----
+
+.. list-table:: ``mns_parser``
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - port
+     - type
+     - meaning
+   * - ``i_clk``
+     - ``logic``
+     - clock
+   * - ``i_rst_n``
+     - ``logic``
+     - synchronous reset, active low
+   * - ``i_ahead``
+     - ``ahead_t``
+     - module and bank, ``T_AHEAD`` (2) cycles before the window
+   * - ``i_window``
+     - ``logic [2047:0]``
+     - first 256 bytes of the frame, byte 0 in bits 7:0
+   * - ``i_side``
+     - ``hv_side_t``
+     - sideband from ingress, with ``desc.length`` and ``desc.in_port``
+   * - ``o_ahead``
+     - ``ahead_t``
+     - ``i_ahead`` delayed by 11 cycles
+   * - ``o_hv``
+     - ``hv_t``
+     - header vector, 11 cycles after the window
+   * - ``o_side``
+     - ``hv_side_t``
+     - sideband, 11 cycles after ``i_side``
+   * - ``o_hc_wr_en``
+     - ``logic``
+     - write of one header cache slot
+   * - ``o_hc_wr_slot``
+     - ``hc_slot_t``
+     - slot written
+   * - ``o_hc_wr_window``
+     - ``logic [2047:0]``
+     - window of the packet, as received
+   * - ``o_hc_wr_record``
+     - ``parse_record_t``
+     - parse record of the packet
+   * - ``i_cfg``
+     - ``cfg_wr_t``
+     - configuration bus
+   * - ``o_ecc``
+     - ``ecc_ev_t``
+     - one event per packet whose program read saw an ECC error
+   * - ``o_init_done``
+     - ``logic``
+     - the init sweep has finished
+
+.. list-table:: ``mns_header_cache``
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - port
+     - type
+     - meaning
+   * - ``i_clk``, ``i_rst_n``
+     - ``logic``
+     - clock and reset. The reset only disables the assertions
+   * - ``i_wr_en``, ``i_wr_slot``, ``i_wr_window``, ``i_wr_record``
+     - 
+     - write port, driven by the parser's ``o_hc_wr_*``
+   * - ``i_rd_en``
+     - ``logic``
+     - read one slot
+   * - ``i_rd_slot``
+     - ``hc_slot_t``
+     - slot to read, the packet's ``side.slot``
+   * - ``o_rd_window``
+     - ``logic [2047:0]``
+     - window, one cycle after ``i_rd_en``, held until the next read
+   * - ``o_rd_record``
+     - ``parse_record_t``
+     - parse record, with ``o_rd_window``
+
+Pipeline
+--------
+
+Cycle ``L`` is the cycle in which the window is on ``i_window``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - ``L - 2``
+     - ``i_ahead`` registered
+   * - ``L - 1``
+     - program row read, all 16 states and 32 transitions of the module and
+       bank
+   * - ``L``
+     - ECC correction of the program, window and sideband registered, slot
+       assigned
+   * - ``L + 1`` to ``L + 8``
+     - parse steps 0 to 7, one header each. The program travels beside the
+       packet in flops
+   * - ``L + 9``
+     - drop decision, container extraction from the window, M0
+   * - ``L + 10``
+     - header cache write, zeroing of idle slots
+   * - ``L + 11``
+     - ``o_hv`` and ``o_side`` valid, ``o_ahead`` two cycles earlier
+
+The ECC event of a packet is driven on ``o_ecc`` in cycle ``L + 2``.
+
+The walk
+--------
+
+The walk starts in state 0 at byte 0 of the window. Each parse step handles
+one header in the current state:
+
+1. It reads the state's row and the 16-bit lookahead at the state's
+   lookahead offset from the header start, first byte most significant.
+2. It computes the header length, a constant or a scaled field of the
+   header.
+3. It records the header's start, length and kind, and it performs the
+   state's extractions.
+4. It matches the transitions on the current state and the lookahead. The
+   lowest-numbered matching transition is taken.
+
+Accept is the outcome of a transition, taken after the current header. A
+transition with ``accept`` set ends the walk, and the header that accepted is
+recorded and extracted like every other header. A transition without it
+moves to ``next_state`` at the byte just past the current header. A program
+must therefore end each path with a transition that accepts, and a catch-all
+transition (state mask set, lookahead mask zero) is the usual way to accept
+an unknown next protocol.
+
+Later extractions overwrite earlier ones into the same container: a later
+step wins over an earlier one, and within one state a higher extraction
+slot wins over a lower one. The container then holds the bytes of the last
+extraction and ``offset`` in the parse record points at them.
+
+Header vector and sideband
+--------------------------
+
+Every valid packet gets a vector that is zero except for what this packet
+extracted and M0. An extracted container holds its bytes in network order
+(the byte at the extraction offset is the most significant) and has its bit
+set in ``side.extracted``.
+
+.. list-table:: M0
+   :header-rows: 1
+
+   * - bits
+     - content
+   * - 13:0
+     - frame length in bytes (``desc.length``)
+   * - 17:16
+     - ingress port (``desc.in_port``)
+   * - 29:24
+     - module ID
+   * - other
+     - zero
+
+M1 to M7 are zero and ``side.written`` is zero. The parser sets
+``side.slot`` and passes ``module_id``, ``bank``, ``desc`` and ``maint``
+unchanged. A dropped packet keeps M0 but has no extracted container, so its
+vector is zero apart from M0 and ``side.extracted`` is zero.
+
+Parse record and header cache
+-----------------------------
+
+The header cache is a delay line of ``HC_DEPTH`` (128) entries in one 1R1W
+RAM. Every valid packet writes its window and parse record to the slot given
+by a free-running counter of its input cycle, and ``side.slot`` carries the
+slot to the deparser. The counter restarts at zero after reset. Because the
+path to the deparser has a fixed length of well under 128 cycles, a slot is
+never rewritten before it is read. The cache holds no ECC. Its contents live
+for about 100 cycles, and an error in them affects one packet only, so it is
+not a table RAM and the scrubber does not cover it.
+
+.. list-table:: Parse record (``parse_record_t``)
+   :header-rows: 1
+
+   * - field
+     - content
+   * - ``offset[c]``
+     - window byte of the first byte of container ``c``, meaningful only
+       where ``side.extracted[c]`` is set, zero otherwise
+   * - ``header_valid[k]``
+     - parse step ``k`` handled a header (the steps up to and including the
+       one that accepted)
+   * - ``header_start[k]``
+     - first byte of header ``k``
+   * - ``header_len[k]``
+     - length of header ``k`` in bytes
+   * - ``header_kind[k]``
+     - kind from the state row
+
+Steps past the accepting one have every field zero. A dropped packet writes
+its window and an all-zero record.
+
+Parse errors
+------------
+
+A packet is dropped with ``DROP_PARSE_ERROR`` when any of the following
+holds. The limit is the smaller of the frame length (``desc.length``) and
+256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - condition in a step
+   * - no accept within eight headers
+     - step 7 takes a transition without ``accept``
+   * - no matching transition
+     - no valid transition matches the state and lookahead
+   * - header past the limit
+     - header start plus header length is above the limit, or the header
+       starts at byte 256
+   * - lookahead past the limit
+     - ``lookahead_enable`` is set and lookahead offset plus 2 from the
+       header start is above the limit
+   * - length field past the limit
+     - ``len_field`` is set and the length byte is at or beyond the limit
+   * - extraction past the limit
+     - an enabled extraction ends beyond the limit (container bytes 2, 4 or
+       8)
+
+The checks use the frame length, so a program never reads bytes beyond the
+frame end, even though ingress zeroes them in the window. For example, when
+module 1 sends a 256-byte frame and module 2 then sends a 64-byte frame whose
+program has a state of constant length 128, the 64-byte frame is dropped in
+its first step, and none of the 256-byte frame's bytes can reach module 2's
+vector. A walk that ends exactly at the limit is legal, and so is a header
+of length zero.
+
+Errors, maintenance and configuration
+-------------------------------------
+
+**Drop precedence.** A packet that arrives with ``drop`` set keeps its
+reason. Otherwise an uncorrectable ECC error in its program drops it with
+``DROP_ECC``, and only then can a parse error drop it.
+
+**ECC.** Every program row is stored as a SECDED code word. A single-bit
+error is corrected on read. A double-bit error in any row of the program
+drops the packet with ``DROP_ECC``. One event is reported per packet on
+``o_ecc`` in cycle ``L + 2``, with ``module_id`` and ``module_valid`` set.
+It names a double-bit error before a single-bit one, state rows before
+transition rows, and the lowest index first. The ``ram`` field is the
+resource code (0x10 or 0x11), and ``row`` is ``index * 128 + module * 2 +
+bank``. The parser does not write corrected rows back.
+
+**Maintenance and idle slots.** A slot with ``side.valid`` clear passes
+through with the same latency, its sideband unchanged and a zero vector.
+Nothing is written to the header cache and no ECC event is raised for it.
+
+**Configuration.** The parser registers ``i_cfg`` and writes the row in the
+next cycle. A row written on ``i_cfg`` in cycle ``W`` is used by packets
+whose window arrives in cycle ``W + 3`` or later, and earlier packets read
+the old row. Rewriting the bank in use therefore changes the program between
+two packets and never inside one walk. The usual update writes the inactive
+bank and commits.
+
+**Reset.** Reset clears the pipeline, so ``o_side.valid`` is low from the
+first cycle after reset is asserted. After reset the parser writes zero
+code words to all 66 program rows in 66 cycles and then raises
+``o_init_done``. Configuration writes during the sweep are ignored, and
+``mns_cfg`` must hold them back until ``o_init_done`` is high. A packet of
+a module whose program has not been written after reset has no valid
+transition, so it is dropped with a parse error.
+
+Implementation notes
+--------------------
+
+The program is read once per packet, two cycles before the window, from
+48 RAMs (one per state and one per transition) of 66 rows each. It then
+travels beside the packet through the eight steps in flops, which is far
+smaller than a copy of the RAMs per step. A parse step is one cycle: a
+16-way state row select, a 256-way byte select for the lookahead and the
+length byte, 32 ternary compares and a priority select. This is the
+critical path of the unit. Container extraction is done once after the walk
+with one 256-way byte select per container byte, instead of eight selects
+per step.

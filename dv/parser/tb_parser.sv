@@ -1,0 +1,59 @@
+// Parser testbench top
+
+module tb_parser
+  import mns_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  ahead_t                       i_ahead,
+    input  logic          [WINDOW_W-1:0] i_window,
+    input  hv_side_t                     i_side,
+    output ahead_t                       o_ahead,
+    output hv_t                          o_hv,
+    output hv_side_t                     o_side,
+    input  cfg_wr_t                      i_cfg,
+    output ecc_ev_t                      o_ecc,
+    output logic                         o_init_done,
+    input  logic                         i_rd_en,
+    input  hc_slot_t                     i_rd_slot,
+    output logic          [WINDOW_W-1:0] o_rd_window,
+    output parse_record_t                o_rd_record
+);
+
+  logic                         hc_wr_en;
+  hc_slot_t                     hc_wr_slot;
+  logic          [WINDOW_W-1:0] hc_wr_window;
+  parse_record_t                hc_wr_record;
+
+  mns_parser u_parser (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ahead       (i_ahead),
+      .i_window      (i_window),
+      .i_side        (i_side),
+      .o_ahead       (o_ahead),
+      .o_hv          (o_hv),
+      .o_side        (o_side),
+      .o_hc_wr_en    (hc_wr_en),
+      .o_hc_wr_slot  (hc_wr_slot),
+      .o_hc_wr_window(hc_wr_window),
+      .o_hc_wr_record(hc_wr_record),
+      .i_cfg         (i_cfg),
+      .o_ecc         (o_ecc),
+      .o_init_done   (o_init_done)
+  );
+
+  mns_header_cache u_cache (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_en    (hc_wr_en),
+      .i_wr_slot  (hc_wr_slot),
+      .i_wr_window(hc_wr_window),
+      .i_wr_record(hc_wr_record),
+      .i_rd_en    (i_rd_en),
+      .i_rd_slot  (i_rd_slot),
+      .o_rd_window(o_rd_window),
+      .o_rd_record(o_rd_record)
+  );
+
+endmodule

@@ -1,0 +1,315 @@
+// Parser
+
+module mns_parser
+  import mns_pkg::*;
+  import mns_parser_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  ahead_t                       i_ahead,
+    input  logic          [WINDOW_W-1:0] i_window,
+    input  hv_side_t                     i_side,
+    output ahead_t                       o_ahead,
+    output hv_t                          o_hv,
+    output hv_side_t                     o_side,
+    output logic                         o_hc_wr_en,
+    output hc_slot_t                     o_hc_wr_slot,
+    output logic          [WINDOW_W-1:0] o_hc_wr_window,
+    output parse_record_t                o_hc_wr_record,
+    input  cfg_wr_t                      i_cfg,
+    output ecc_ev_t                      o_ecc,
+    output logic                         o_init_done
+);
+
+  // Pipeline positions, stage 0 is the cycle after the window arrives
+  localparam int AHEAD_DEPTH = PARSER_LATENCY;
+  localparam int EXTRACT_STAGE = N_PARSE_STEPS;
+  localparam int SIDE_DEPTH = EXTRACT_STAGE + 1;
+
+  ahead_t        [ AHEAD_DEPTH-1:0] ahead_q;
+  hc_slot_t                         slot_r;
+
+  logic          [    WINDOW_W-1:0] window_q       [     SIDE_DEPTH];
+  hv_side_t                         side_q         [     SIDE_DEPTH];
+  program_t                         program_q      [  N_PARSE_STEPS];
+  pos_t                             limit_q        [  N_PARSE_STEPS];
+  walk_t                            walk_q         [N_PARSE_STEPS+1];
+  parse_record_t                    record_q       [N_PARSE_STEPS+1];
+  logic          [N_CONTAINERS-1:0] extracted_q    [N_PARSE_STEPS+1];
+
+  program_t                         program_read;
+  logic                             program_double;
+  ecc_ev_t                          program_ecc;
+  ecc_ev_t                          ecc_r;
+
+  hv_side_t                         side_in;
+  hv_side_t                         side_start;
+  hv_side_t                         side_end;
+  logic                             parse_error;
+  logic                             packet_drop;
+  logic          [N_CONTAINERS-1:0] extract_mask;
+  hv_t                              containers;
+  logic          [            31:0] meta0;
+
+  hv_t                              hv_r;
+  hv_side_t                         side_r;
+  hv_t                              hv_out_r;
+  hv_side_t                         side_out_r;
+  logic                             hc_wr_en_r;
+  hc_slot_t                         hc_wr_slot_r;
+  logic          [    WINDOW_W-1:0] hc_wr_window_r;
+  parse_record_t                    hc_wr_record_r;
+
+  // Delay the module ID to stage 0's ahead position
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_q <= '0;
+    end else begin
+      ahead_q <= {ahead_q[AHEAD_DEPTH-2:0], i_ahead};
+    end
+  end
+
+  assign o_ahead = ahead_q[AHEAD_DEPTH-1];
+
+  // Read the program with the module ID ahead
+  mns_parser_program u_program (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_read     (ahead_q[0]),
+      .i_cfg      (i_cfg),
+      .o_program  (program_read),
+      .o_double   (program_double),
+      .o_ecc      (program_ecc),
+      .o_init_done(o_init_done)
+  );
+
+  // Assign the header cache slot from the input cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else begin
+      slot_r <= slot_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    side_in = i_side;
+    if (i_side.valid) begin
+      side_in.slot = slot_r;
+      side_in.extracted = '0;
+      side_in.written = '0;
+    end
+  end
+
+  // Input registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_q[0] <= '0;
+    end else begin
+      side_q[0] <= side_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    window_q[0] <= i_window;
+  end
+
+  // Drop on an uncorrectable program row
+  always_comb begin
+    side_start = side_q[0];
+    if (side_q[0].valid && !side_q[0].drop && program_double) begin
+      side_start.drop   = 1'b1;
+      side_start.reason = DROP_ECC;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_r <= '0;
+    end else begin
+      ecc_r <= side_q[0].valid ? program_ecc : '0;
+    end
+  end
+
+  assign o_ecc = ecc_r;
+
+  // Start the walk in state 0 at byte 0
+  assign program_q[0] = program_read;
+  assign limit_q[0] = side_q[0].desc.length > len_t'(WINDOW_LIMIT) ?
+      pos_t'(WINDOW_LIMIT) : pos_t'(side_q[0].desc.length);
+  assign record_q[0] = '0;
+  assign extracted_q[0] = '0;
+
+  always_comb begin
+    walk_q[0] = '0;
+    walk_q[0].active = side_q[0].valid;
+  end
+
+  // Carry the packet beside the steps
+  for (genvar stage = 1; stage < SIDE_DEPTH; stage++) begin : g_carry
+    hv_side_t side_prev;
+
+    if (stage == 1) begin : g_first
+      assign side_prev = side_start;
+    end else begin : g_later
+      assign side_prev = side_q[stage-1];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        side_q[stage] <= '0;
+      end else begin
+        side_q[stage] <= side_prev;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      window_q[stage] <= window_q[stage-1];
+    end
+  end
+
+  for (genvar stage = 1; stage < N_PARSE_STEPS; stage++) begin : g_carry_program
+    always_ff @(posedge i_clk) begin
+      program_q[stage] <= program_q[stage-1];
+      limit_q[stage]   <= limit_q[stage-1];
+    end
+  end
+
+  // Eight parse steps, one header each
+  for (genvar step = 0; step < N_PARSE_STEPS; step++) begin : g_step
+    mns_parser_step #(
+        .STEP(step)
+    ) u_step (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_walk     (walk_q[step]),
+        .i_limit    (limit_q[step]),
+        .i_program  (program_q[step]),
+        .i_window   (window_q[step]),
+        .i_record   (record_q[step]),
+        .i_extracted(extracted_q[step]),
+        .o_walk     (walk_q[step+1]),
+        .o_record   (record_q[step+1]),
+        .o_extracted(extracted_q[step+1])
+    );
+  end
+
+  // Resolve the drop, a walk still active after eight headers never accepted
+  assign parse_error = walk_q[N_PARSE_STEPS].error || walk_q[N_PARSE_STEPS].active;
+
+  always_comb begin
+    side_end = side_q[EXTRACT_STAGE];
+    if (side_end.valid) begin
+      if (!side_end.drop && parse_error) begin
+        side_end.drop   = 1'b1;
+        side_end.reason = DROP_PARSE_ERROR;
+      end
+      side_end.extracted = side_end.drop ? '0 : extracted_q[N_PARSE_STEPS];
+    end
+  end
+
+  assign packet_drop  = side_end.drop;
+  assign extract_mask = side_end.valid ? side_end.extracted : '0;
+
+  // Extract containers
+  mns_parser_extract u_extract (
+      .i_window   (window_q[EXTRACT_STAGE]),
+      .i_offset   (record_q[N_PARSE_STEPS].offset),
+      .i_extracted(extract_mask),
+      .o_hv       (containers)
+  );
+
+  // Intrinsic metadata
+  always_comb begin
+    meta0 = '0;
+    meta0[M0_LEN_LSB+:LEN_W] = side_end.desc.length;
+    meta0[M0_PORT_LSB+:PORT_W] = side_end.desc.in_port;
+    meta0[M0_MODULE_LSB+:MODULE_W] = side_end.module_id;
+  end
+
+  always_ff @(posedge i_clk) begin
+    hv_r      <= containers;
+    hv_r.m[0] <= meta0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_r <= '0;
+    end else begin
+      side_r <= side_end;
+    end
+  end
+
+  // Write the window and record to the header cache
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hc_wr_en_r <= 1'b0;
+    end else begin
+      hc_wr_en_r <= side_end.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hc_wr_slot_r   <= side_end.slot;
+    hc_wr_window_r <= window_q[EXTRACT_STAGE];
+    hc_wr_record_r <= packet_drop ? '0 : record_q[N_PARSE_STEPS];
+  end
+
+  assign o_hc_wr_en     = hc_wr_en_r;
+  assign o_hc_wr_slot   = hc_wr_slot_r;
+  assign o_hc_wr_window = hc_wr_window_r;
+  assign o_hc_wr_record = hc_wr_record_r;
+
+  // Output registers, an idle slot carries a zero vector also right after reset
+  always_ff @(posedge i_clk) begin
+    hv_out_r <= side_r.valid ? hv_r : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_out_r <= '0;
+    end else begin
+      side_out_r <= side_r;
+    end
+  end
+
+  assign o_hv   = hv_out_r;
+  assign o_side = side_out_r;
+
+`ifndef SYNTHESIS
+  a_ahead_before_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.valid |-> $past(
+      i_ahead.valid, T_AHEAD
+  ) && $past(
+      i_ahead.module_id, T_AHEAD
+  ) == i_side.module_id && $past(
+      i_ahead.bank, T_AHEAD
+  ) == i_side.bank);
+
+  a_no_drop_at_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.valid |-> !i_side.drop);
+
+  a_ahead_before_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_side.valid |-> $past(
+      o_ahead.valid, T_AHEAD
+  ) && $past(
+      o_ahead.module_id, T_AHEAD
+  ) == o_side.module_id);
+
+  a_drop_clears_extracted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_side.drop |-> o_side.extracted == '0);
+
+  a_nothing_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_side.valid |-> o_side.written == '0);
+
+  a_idle_vector_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_side.valid |-> o_hv == '0);
+
+  a_cache_slot_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hc_wr_en |=> o_side.valid && o_side.slot == $past(
+      o_hc_wr_slot
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,302 @@
+// Parse program overlay
+
+module mns_parser_program
+  import mns_pkg::*;
+  import mns_parser_pkg::*;
+(
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  ahead_t   i_read,
+    // Stage field and data bits past the state row are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_wr_t  i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output program_t o_program,
+    output logic     o_double,
+    output ecc_ev_t  o_ecc,
+    output logic     o_init_done
+);
+
+  localparam logic [PROGRAM_ADDR_W-1:0] LAST_ROW = PROGRAM_ADDR_W'(PROGRAM_ROWS - 1);
+
+  logic                               cfg_valid_r;
+  cfg_res_t                           cfg_res_r;
+  module_id_t                         cfg_module_r;
+  logic                               cfg_bank_r;
+  logic       [      CFG_INDEX_W-1:0] cfg_index_r;
+  logic                               cfg_single_r;
+  logic                               cfg_double_r;
+  logic       [      STATE_ROW_W-1:0] cfg_data_r;
+  logic                               init_busy_r;
+  logic       [   PROGRAM_ADDR_W-1:0] init_row_r;
+  logic                               init_done_r;
+
+  logic                               state_write;
+  logic                               transition_write;
+  logic       [   PROGRAM_ADDR_W-1:0] write_row;
+  logic       [      STATE_ROW_W-1:0] state_data;
+  logic       [ TRANSITION_ROW_W-1:0] transition_data;
+  logic       [     STATE_CODE_W-1:0] state_code;
+  logic       [     STATE_CODE_W-1:0] state_code_flip;
+  logic       [TRANSITION_CODE_W-1:0] transition_code;
+  logic       [TRANSITION_CODE_W-1:0] transition_code_flip;
+  logic       [     STATE_CODE_W-1:0] inject_state;
+  logic       [TRANSITION_CODE_W-1:0] inject_transition;
+
+  logic                               read_en;
+  logic       [   PROGRAM_ADDR_W-1:0] read_row;
+  logic                               read_valid_r;
+  module_id_t                         read_module_r;
+  logic                               read_bank_r;
+
+  logic       [     STATE_CODE_W-1:0] state_read           [     N_STATES];
+  logic       [TRANSITION_CODE_W-1:0] transition_read      [N_TRANSITIONS];
+  program_t                           program_fix;
+  logic       [         N_STATES-1:0] state_single;
+  logic       [         N_STATES-1:0] state_double;
+  logic       [    N_TRANSITIONS-1:0] transition_single;
+  logic       [    N_TRANSITIONS-1:0] transition_double;
+
+  ecc_ev_t                            ecc_nxt;
+  program_t                           program_r;
+  logic                               double_r;
+  ecc_ev_t                            ecc_r;
+
+  // Register the configuration bus
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_valid_r <= 1'b0;
+    end else begin
+      cfg_valid_r <= i_cfg.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cfg_res_r    <= i_cfg.res;
+    cfg_module_r <= i_cfg.module_id;
+    cfg_bank_r   <= i_cfg.bank;
+    cfg_index_r  <= i_cfg.index;
+    cfg_single_r <= i_cfg.inject_single;
+    cfg_double_r <= i_cfg.inject_double;
+    cfg_data_r   <= i_cfg.data[STATE_ROW_W-1:0];
+  end
+
+  // Sweep every row after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_row_r  <= '0;
+      init_done_r <= 1'b0;
+    end else if (init_busy_r) begin
+      init_row_r <= init_row_r + 1'b1;
+      if (init_row_r == LAST_ROW) begin
+        init_busy_r <= 1'b0;
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // Decode configuration writes
+  assign write_row = init_busy_r ? init_row_r : {cfg_module_r, cfg_bank_r};
+
+  always_comb begin
+    state_write = 1'b0;
+    transition_write = 1'b0;
+    if (cfg_valid_r && !init_busy_r && cfg_module_r < module_id_t'(N_MODULES)) begin
+      state_write = cfg_res_r == RES_PARSE_STATE && cfg_index_r < CFG_INDEX_W'(N_STATES);
+      transition_write = cfg_res_r == RES_PARSE_TRANS && cfg_index_r < CFG_INDEX_W'(N_TRANSITIONS);
+    end
+  end
+
+  // Encode rows, the sweep writes zero data
+  assign state_data      = init_busy_r ? '0 : cfg_data_r[STATE_ROW_W-1:0];
+  assign transition_data = init_busy_r ? '0 : cfg_data_r[TRANSITION_ROW_W-1:0];
+
+  mns_secded_enc #(
+      .DATA_W(STATE_ROW_W)
+  ) u_state_enc (
+      .i_data(state_data),
+      .o_code(state_code)
+  );
+
+  mns_secded_enc #(
+      .DATA_W(TRANSITION_ROW_W)
+  ) u_transition_enc (
+      .i_data(transition_data),
+      .o_code(transition_code)
+  );
+
+  // Apply error injection to configuration writes only
+  always_comb begin
+    inject_state = '0;
+    inject_transition = '0;
+    if (!init_busy_r) begin
+      inject_state[0] = cfg_single_r || cfg_double_r;
+      inject_state[1] = cfg_double_r;
+      inject_transition[0] = cfg_single_r || cfg_double_r;
+      inject_transition[1] = cfg_double_r;
+    end
+  end
+
+  assign state_code_flip = state_code ^ inject_state;
+  assign transition_code_flip = transition_code ^ inject_transition;
+
+  // Read the row of the module ahead of its window
+  assign read_en = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
+  assign read_row = {i_read.module_id, i_read.bank};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= read_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_en) begin
+      read_module_r <= i_read.module_id;
+      read_bank_r   <= i_read.bank;
+    end
+  end
+
+  // Event row is entry * 128 + module * 2 + bank
+  function automatic logic [CFG_INDEX_W-1:0] row_code(logic [TRANSITION_W-1:0] entry);
+    return CFG_INDEX_W'({entry, read_module_r, read_bank_r});
+  endfunction
+
+  // State rows
+  for (genvar state = 0; state < N_STATES; state++) begin : g_state
+    logic wr_en;
+
+    assign wr_en = init_busy_r || (state_write && cfg_index_r[STATE_W-1:0] == STATE_W'(state));
+
+    mns_ram_1r1w #(
+        .DEPTH(PROGRAM_ROWS),
+        .WIDTH(STATE_CODE_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (wr_en),
+        .i_wr_addr(write_row),
+        .i_wr_data(state_code_flip),
+        .i_rd_en  (read_en),
+        .i_rd_addr(read_row),
+        .o_rd_data(state_read[state])
+    );
+
+    mns_secded_dec #(
+        .DATA_W(STATE_ROW_W)
+    ) u_dec (
+        .i_code  (state_read[state]),
+        .o_data  (program_fix.states[state]),
+        .o_single(state_single[state]),
+        .o_double(state_double[state])
+    );
+  end
+
+  // Transition rows
+  for (genvar index = 0; index < N_TRANSITIONS; index++) begin : g_transition
+    logic wr_en;
+
+    assign wr_en = init_busy_r ||
+        (transition_write && cfg_index_r[TRANSITION_W-1:0] == TRANSITION_W'(index));
+
+    mns_ram_1r1w #(
+        .DEPTH(PROGRAM_ROWS),
+        .WIDTH(TRANSITION_CODE_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (wr_en),
+        .i_wr_addr(write_row),
+        .i_wr_data(transition_code_flip),
+        .i_rd_en  (read_en),
+        .i_rd_addr(read_row),
+        .o_rd_data(transition_read[index])
+    );
+
+    mns_secded_dec #(
+        .DATA_W(TRANSITION_ROW_W)
+    ) u_dec (
+        .i_code  (transition_read[index]),
+        .o_data  (program_fix.transitions[index]),
+        .o_single(transition_single[index]),
+        .o_double(transition_double[index])
+    );
+  end
+
+  // Report one error per read, double before single, states before transitions
+  always_comb begin
+    ecc_nxt = '0;
+    for (int index = N_TRANSITIONS - 1; index >= 0; index--) begin
+      if (transition_single[index]) begin
+        ecc_nxt.single_bit = 1'b1;
+        ecc_nxt.ram = RAM_ID_TRANSITION;
+        ecc_nxt.row = row_code(TRANSITION_W'(index));
+      end
+    end
+    for (int state = N_STATES - 1; state >= 0; state--) begin
+      if (state_single[state]) begin
+        ecc_nxt.single_bit = 1'b1;
+        ecc_nxt.ram = RAM_ID_STATE;
+        ecc_nxt.row = row_code(TRANSITION_W'(state));
+      end
+    end
+    for (int index = N_TRANSITIONS - 1; index >= 0; index--) begin
+      if (transition_double[index]) begin
+        ecc_nxt.single_bit = 1'b0;
+        ecc_nxt.double_bit = 1'b1;
+        ecc_nxt.ram = RAM_ID_TRANSITION;
+        ecc_nxt.row = row_code(TRANSITION_W'(index));
+      end
+    end
+    for (int state = N_STATES - 1; state >= 0; state--) begin
+      if (state_double[state]) begin
+        ecc_nxt.single_bit = 1'b0;
+        ecc_nxt.double_bit = 1'b1;
+        ecc_nxt.ram = RAM_ID_STATE;
+        ecc_nxt.row = row_code(TRANSITION_W'(state));
+      end
+    end
+    if (ecc_nxt.single_bit || ecc_nxt.double_bit) begin
+      ecc_nxt.module_id = read_module_r;
+      ecc_nxt.module_valid = 1'b1;
+    end
+  end
+
+  // Register the corrected program
+  always_ff @(posedge i_clk) begin
+    program_r <= program_fix;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      double_r <= 1'b0;
+      ecc_r    <= '0;
+    end else begin
+      double_r <= read_valid_r && |{state_double, transition_double};
+      ecc_r    <= read_valid_r ? ecc_nxt : '0;
+    end
+  end
+
+  assign o_program   = program_r;
+  assign o_double    = double_r;
+  assign o_ecc       = ecc_r;
+  assign o_init_done = init_done_r;
+
+`ifndef SYNTHESIS
+  a_no_write_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_busy_r |-> !(cfg_valid_r &&
+      (cfg_res_r == RES_PARSE_STATE || cfg_res_r == RES_PARSE_TRANS)));
+
+  a_ecc_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ecc_r.single_bit && ecc_r.double_bit));
+
+  a_double_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) double_r == ecc_r.double_bit);
+
+  a_init_done_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |=> init_done_r);
+`endif
+
+endmodule
