@@ -1,0 +1,352 @@
+// Packet buffer
+
+module mns_buffer
+  import mns_pkg::*;
+  import mns_buffer_pkg::*;
+#(
+    parameter int N_PORTS = 1
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  cfg_wr_t                                i_cfg,
+    // Admission
+    input  logic                                   i_admit_valid,
+    input  module_id_t                             i_admit_module,
+    input  cell_count_t                            i_admit_cells,
+    input  port_t                                  i_admit_port,
+    output admit_result_t                          o_admit_result,
+    // Payload words
+    input  logic                                   i_payload_valid,
+    input  port_t                                  i_payload_port,
+    input  logic          [            WORD_W-1:0] i_payload_data,
+    input  logic          [      WORD_COUNT_W-1:0] i_payload_bytes,
+    input  logic                                   i_payload_last,
+    // End of a long packet
+    input  logic                                   i_end_valid,
+    input  port_t                                  i_end_port,
+    input  module_id_t                             i_end_module,
+    input  logic                                   i_end_keep,
+    output cell_t                                  o_end_payload_head,
+    output logic          [                   5:0] o_end_payload_cells,
+    // Header from the deparser
+    input  logic                                   i_header_valid,
+    input  logic                                   i_header_release,
+    input  logic          [HEADER_MAX_BYTES*8-1:0] i_header_data,
+    input  logic          [      HEADER_LEN_W-1:0] i_header_len,
+    input  hv_side_t                               i_header_side,
+    input  port_t                                  i_header_port,
+    // Descriptor to egress
+    output logic                                   o_enq_valid,
+    output enq_t                                   o_enq,
+    // Egress cell reader
+    input  logic                                   i_read_valid,
+    input  cell_t                                  i_read_cell,
+    input  logic                                   i_read_release,
+    input  module_id_t                             i_read_module,
+    output logic                                   o_read_ready,
+    output logic                                   o_read_data_valid,
+    output logic          [            CELL_W-1:0] o_read_data,
+    output cell_t                                  o_read_next,
+    // Cell counts
+    output cell_count_t                            o_free_cells,
+    output cell_count_t                            o_reserved_cells,
+    output cell_count_t                            o_held_cells,
+    output logic                                   o_init_done
+);
+
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(BANK_ROWS - 1);
+
+  // Init sweep
+  logic                                            sweep_valid_r;
+  logic         [           ROW_W-1:0]             sweep_row_r;
+  logic                                            init_done_r;
+
+  // Free lists
+  logic         [         N_BANKS-1:0]             bank_take;
+  logic         [         N_BANKS-1:0]             bank_put;
+  logic         [         N_BANKS-1:0][ ROW_W-1:0] bank_head;
+  bank_count_t  [         N_BANKS-1:0]             bank_count;
+  logic         [         N_BANKS-1:0]             bank_ready;
+
+  // Writers
+  logic         [       N_WRITERS-1:0]             write_want;
+  logic         [       N_WRITERS-1:0][CELL_W-1:0] write_data;
+  logic         [       N_WRITERS-1:0][BANK_W-1:0] write_bank;
+  cell_t        [       N_WRITERS-1:0]             write_cell;
+  logic         [  WRITER_COUNT_W-1:0]             take_count;
+  logic         [MAX_HEADER_CELLS-1:0]             header_want;
+  logic         [MAX_HEADER_CELLS-1:0][CELL_W-1:0] header_cell_data;
+  logic                                            payload_want;
+  logic         [          CELL_W-1:0]             payload_cell_data;
+
+  // Links
+  logic                                            link_valid;
+  cell_t                                           link_addr;
+  cell_t                                           link_data;
+
+  // Reader
+  logic                                            read_clear;
+  logic                                            store_read;
+  logic         [          CELL_W-1:0]             store_data;
+  logic                                            read_release_valid;
+  release_t                                        read_release;
+  logic                                            release_full;
+
+  // Returns and releases
+  cell_return_t                                    end_return;
+  cell_return_t                                    header_return;
+  logic                                            end_chain_valid;
+  chain_t                                          end_chain;
+  logic                                            header_chain_valid;
+  chain_t                                          header_chain;
+  logic                                            free_valid;
+  release_t                                        free_cell;
+
+  // Sweep every row of every bank, then wait for the free lists to prefetch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_valid_r <= 1'b1;
+      sweep_row_r   <= '0;
+      init_done_r   <= 1'b0;
+    end else begin
+      if (sweep_valid_r) begin
+        sweep_row_r <= sweep_row_r + 1'b1;
+        if (sweep_row_r == LAST_ROW) begin
+          sweep_valid_r <= 1'b0;
+        end
+      end
+      init_done_r <= bank_ready == '1;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // Free list per bank
+  for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_free_list
+    assign bank_put[bank] = free_valid && free_cell.cell_id.bank == BANK_W'(bank);
+
+    mns_buffer_free_list u_free_list (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_sweep_valid(sweep_valid_r),
+        .i_sweep_row  (sweep_row_r),
+        .i_sweep_done (!sweep_valid_r),
+        .i_take       (bank_take[bank]),
+        .o_head       (bank_head[bank]),
+        .i_put        (bank_put[bank]),
+        .i_put_row    (free_cell.cell_id.row),
+        .o_count      (bank_count[bank]),
+        .o_ready      (bank_ready[bank])
+    );
+  end
+
+  // Writers of this cycle
+  assign write_want[WRITER_HEADER0] = header_want[0];
+  assign write_want[WRITER_HEADER1] = header_want[1];
+  assign write_want[WRITER_PAYLOAD] = payload_want;
+  assign write_data[WRITER_HEADER0] = header_cell_data[0];
+  assign write_data[WRITER_HEADER1] = header_cell_data[1];
+  assign write_data[WRITER_PAYLOAD] = payload_cell_data;
+
+  // Choose a bank for each writer
+  mns_buffer_bank_arbiter u_bank_arbiter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_count       (bank_count),
+      .i_want        (write_want),
+      .i_read_valid  (i_read_valid),
+      .i_read_bank   (i_read_cell.bank),
+      .o_bank        (write_bank),
+      .o_bank_written(bank_take),
+      .o_read_clear  (read_clear)
+  );
+
+  // Hand each writer the head of its bank's free list
+  always_comb begin
+    take_count = '0;
+    for (int writer = 0; writer < N_WRITERS; writer++) begin
+      write_cell[writer].bank = write_bank[writer];
+      write_cell[writer].row = bank_head[write_bank[writer]];
+      take_count = take_count + WRITER_COUNT_W'(write_want[writer]);
+    end
+  end
+
+  // Cell banks
+  mns_buffer_cell_store u_cell_store (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sweep_valid(sweep_valid_r),
+      .i_sweep_row  (sweep_row_r),
+      .i_write_valid(write_want),
+      .i_write_bank (write_bank),
+      .i_write_data (write_data),
+      .i_bank_row   (bank_head),
+      .i_read_valid (store_read),
+      .i_read_cell  (i_read_cell),
+      .o_read_data  (store_data)
+  );
+
+  // Payload writer
+  mns_buffer_payload_writer #(
+      .N_PORTS(N_PORTS)
+  ) u_payload_writer (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_payload_valid    (i_payload_valid),
+      .i_payload_port     (i_payload_port),
+      .i_payload_data     (i_payload_data),
+      .i_payload_bytes    (i_payload_bytes),
+      .i_payload_last     (i_payload_last),
+      .i_end_valid        (i_end_valid),
+      .i_end_port         (i_end_port),
+      .i_end_module       (i_end_module),
+      .i_end_keep         (i_end_keep),
+      .o_end_payload_head (o_end_payload_head),
+      .o_end_payload_cells(o_end_payload_cells),
+      .o_cell_want        (payload_want),
+      .o_cell_data        (payload_cell_data),
+      .i_cell             (write_cell[WRITER_PAYLOAD]),
+      .o_link_valid       (link_valid),
+      .o_link_addr        (link_addr),
+      .o_link_data        (link_data),
+      .o_return           (end_return),
+      .o_chain_valid      (end_chain_valid),
+      .o_chain            (end_chain)
+  );
+
+  // Header writer
+  mns_buffer_header_writer u_header_writer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_header_valid  (i_header_valid),
+      .i_header_release(i_header_release),
+      .i_header_data   (i_header_data),
+      .i_header_len    (i_header_len),
+      .i_header_side   (i_header_side),
+      .i_header_port   (i_header_port),
+      .o_cell_want     (header_want),
+      .o_cell_data     (header_cell_data),
+      .i_cell          (write_cell[WRITER_HEADER1:WRITER_HEADER0]),
+      .o_enq_valid     (o_enq_valid),
+      .o_enq           (o_enq),
+      .o_return        (header_return),
+      .o_chain_valid   (header_chain_valid),
+      .o_chain         (header_chain)
+  );
+
+  // Reader port
+  mns_buffer_reader u_reader (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (init_done_r),
+      .i_read_valid     (i_read_valid),
+      .i_read_cell      (i_read_cell),
+      .i_read_release   (i_read_release),
+      .i_read_module    (i_read_module),
+      .o_read_ready     (o_read_ready),
+      .i_bank_clear     (read_clear),
+      .i_release_full   (release_full),
+      .o_store_read     (store_read),
+      .i_store_data     (store_data),
+      .i_link_valid     (link_valid),
+      .i_link_addr      (link_addr),
+      .i_link_data      (link_data),
+      .o_release_valid  (read_release_valid),
+      .o_release        (read_release),
+      .o_read_data_valid(o_read_data_valid),
+      .o_read_data      (o_read_data),
+      .o_read_next      (o_read_next)
+  );
+
+  // Release path
+  mns_buffer_release u_release (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cell_valid        (read_release_valid),
+      .i_cell              (read_release),
+      .o_cell_full         (release_full),
+      .i_header_chain_valid(header_chain_valid),
+      .i_header_chain      (header_chain),
+      .i_end_chain_valid   (end_chain_valid),
+      .i_end_chain         (end_chain),
+      .i_link_valid        (link_valid),
+      .i_link_addr         (link_addr),
+      .i_link_data         (link_data),
+      .o_free_valid        (free_valid),
+      .o_free              (free_cell)
+  );
+
+  // Admission and accounting
+  mns_buffer_admission #(
+      .N_PORTS(N_PORTS)
+  ) u_admission (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_admit_valid   (i_admit_valid),
+      .i_admit_module  (i_admit_module),
+      .i_admit_cells   (i_admit_cells),
+      .i_admit_port    (i_admit_port),
+      .o_admit_result  (o_admit_result),
+      .i_bank_count    (bank_count),
+      .i_take_count    (take_count),
+      .i_end_return    (end_return),
+      .i_header_return (header_return),
+      .i_free_valid    (free_valid),
+      .i_free_module   (free_cell.module_id),
+      .o_free_cells    (o_free_cells),
+      .o_reserved_cells(o_reserved_cells),
+      .o_held_cells    (o_held_cells)
+  );
+
+`ifndef SYNTHESIS
+  // Cells taken and not yet back on a free list
+  logic [N_CELLS-1:0] held_r;
+  logic [N_CELLS-1:0] held_nxt;
+  logic               take_of_held;
+  logic               put_of_free;
+
+  always_comb begin
+    held_nxt = held_r;
+    take_of_held = 1'b0;
+    put_of_free = 1'b0;
+    for (int writer = 0; writer < N_WRITERS; writer++) begin
+      if (write_want[writer]) begin
+        take_of_held = take_of_held || held_r[write_cell[writer]];
+        held_nxt[write_cell[writer]] = 1'b1;
+      end
+    end
+    if (free_valid) begin
+      put_of_free = !held_r[free_cell.cell_id];
+      held_nxt[free_cell.cell_id] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_nxt;
+    end
+  end
+
+  a_take_only_free_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !take_of_held);
+  a_free_only_held_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !put_of_free);
+  // A read or a descriptor in cycle t needs its cells written before t
+  a_read_of_written_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_read |-> held_r[i_read_cell]);
+  a_enq_of_written_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_enq_valid |-> held_r[o_enq.header_cell[0]] &&
+      (o_enq.header_len <= HEADER_LEN_W'(CELL_BYTES) || held_r[o_enq.header_cell[1]]) &&
+      (o_enq.payload_cells == '0 || held_r[o_enq.payload_head]));
+  a_writers_wait_for_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !init_done_r |-> write_want == '0 && !i_admit_valid && !i_header_valid && !i_end_valid);
+  a_held_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(held_r) == 32'(o_held_cells));
+`endif
+
+endmodule
