@@ -1,0 +1,329 @@
+Deparser and editor
+===================
+
+``mns_deparser`` turns the header vector that leaves stage 7 back into
+packet bytes. It reads the packet's raw window and parse record from the
+header cache, writes the modified containers back into the window,
+updates the IPv4, TCP and UDP checksums, pops leading headers, pushes a
+template from the module's deparser program, and hands the new header and
+the descriptor to the buffer's header writer. It takes one vector per
+cycle, never stalls, and every packet leaves exactly ``DEPARSER_LATENCY``
+(7) cycles after its vector arrives, at ``L + 98``. The row layout of the
+program is given in :doc:`rows/deparser`.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - meaning
+   * - ``i_clk``
+     - ``logic``
+     - clock
+   * - ``i_rst_n``
+     - ``logic``
+     - synchronous reset, active low
+   * - ``i_ahead``
+     - ``ahead_t``
+     - module and bank, ``T_AHEAD`` (2) cycles before the vector
+   * - ``i_hv``
+     - ``hv_t``
+     - header vector from stage 7
+   * - ``i_side``
+     - ``hv_side_t``
+     - sideband of the vector
+   * - ``i_cfg``
+     - ``cfg_wr_t``
+     - configuration bus, ``RES_DEPARSE`` records only
+   * - ``o_hc_rd_en``
+     - ``logic``
+     - header cache read, in the cycle the vector arrives
+   * - ``o_hc_rd_slot``
+     - ``hc_slot_t``
+     - ``i_side.slot``
+   * - ``i_hc_window``
+     - ``logic [WINDOW_W-1:0]``
+     - raw window, one cycle after the read
+   * - ``i_hc_record``
+     - ``parse_record_t``
+     - parse record, one cycle after the read
+   * - ``o_header_valid``
+     - ``logic``
+     - a header or a release request
+   * - ``o_header_release``
+     - ``logic``
+     - the packet was dropped after launch
+   * - ``o_header_data``
+     - ``logic [HEADER_MAX_BYTES*8-1:0]``
+     - new header, byte 0 at bits 7:0. Bytes at and past the header length
+       are zero
+   * - ``o_header_len``
+     - ``logic [HEADER_LEN_W-1:0]``
+     - header bytes, 1 to 320, and zero for a release request
+   * - ``o_header_side``
+     - ``hv_side_t``
+     - ``i_side`` with ``drop`` and ``reason`` set for a release request.
+       The descriptor is passed on unchanged
+   * - ``o_header_port``
+     - ``port_t``
+     - output port, M1 bits 9:8 on the switch build and zero on the NIC
+   * - ``o_drop_event``
+     - ``drop_ev_t``
+     - one event per release request, in the same cycle
+   * - ``o_ecc``
+     - ``ecc_ev_t``
+     - corrected or uncorrectable program read
+   * - ``o_init_done``
+     - ``logic``
+     - the program rows have been swept after reset
+
+The parameter ``N_OUTPUTS`` is 1 for the NIC build and 4 for the switch
+build.
+
+Pipeline
+--------
+
+Cycle 0 is the cycle in which the vector arrives. The program row was read
+with ``i_ahead`` two cycles earlier and is corrected by then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - -2 to -1
+     - program overlay read and SECDED correction
+   * - 0
+     - header cache read, M1 decode, overlay field sources
+   * - 1
+     - pop offset and drop decision, write-back byte selection, template
+       overlay fields, header geometry
+   * - 2
+     - write-back, template length fields, checksum field tags
+   * - 3
+     - pop shift, checksum scan inputs, pushed IPv4 header sum
+   * - 4
+     - prefix sums, changed IPv4 headers, L4 regions
+   * - 5
+     - region sums, push shift with the template
+   * - 6
+     - fold and complement, checksum insertion, output register
+
+Header
+------
+
+The header is built from the first ``min(frame length, 256)`` bytes of the
+window. You get the following steps, in order:
+
+#. Write-back of the containers.
+#. IPv4 header checksums, then TCP and UDP checksums.
+#. Pop of the leading bytes.
+#. Push of the template in front.
+
+The header length is the window bytes minus the popped bytes plus the
+pushed bytes. Frame bytes past the window stay in the buffer and are
+appended by egress, so the frame length in the descriptor is not changed.
+
+Write-back
+~~~~~~~~~~
+
+A container is written into the window at its recorded offset
+(``record.offset[c]``) only if it was both extracted (``side.extracted``)
+and written by an action (``side.written``). A container that was only
+extracted holds the bytes it was loaded from, so writing it back would
+change nothing, and it may be stale where a narrower container covering
+the same bytes was rewritten. A container that was written but never
+extracted has no offset, and it is used only by the push template.
+
+When two written-back containers cover the same byte, the container with
+the higher number wins (H0 to H15 are 0 to 15, W0 to W15 are 16 to 31, D0
+to D7 are 32 to 39). Bytes at or past the frame length are never written.
+
+Checksums
+~~~~~~~~~
+
+Checksums are handled for parsed headers whose ``header_kind`` is
+``HDR_IPV4``, ``HDR_TCP`` or ``HDR_UDP`` and that start at an even offset.
+Every standard encapsulation keeps these headers at even offsets. A header
+at an odd offset, an IPv4 header that extends past the window, and a TCP
+or UDP header whose checksum field lies past the window keep the bytes
+they have after write-back.
+
+The IPv4 header checksum of a parsed IPv4 header is recomputed from
+scratch over ``header_len`` bytes when any byte of the header differs from
+the raw window after write-back. An unchanged header keeps its checksum,
+even a wrong one.
+
+The TCP and UDP checksums are updated incrementally as in RFC 1624,
+equation 3: the new checksum is ``~(~HC + D)`` in ones' complement
+arithmetic, where ``HC`` is the checksum in the raw window and ``D`` is the
+ones' complement sum of the changes of every 16-bit word it covers. A
+ones' complement sum that is zero is taken as 0xFFFF. A TCP or UDP header
+covers its own bytes to the end of the window (except its checksum field)
+and the source and destination addresses of the preceding IP header. The
+preceding IP header is the parsed ``HDR_IPV4`` or ``HDR_IPV6`` header with
+the highest step number below the TCP or UDP header. The covered changes
+include the new checksums of IPv4, TCP and UDP headers nested inside it,
+so the checksums are settled from the innermost header outwards. The
+result equals a full recomputation whenever the original checksum was
+correct, including for frames longer than the window, because the bytes
+past the window never change.
+
+Note the following special cases:
+
+- A UDP checksum of zero in the raw window stays zero. A computed UDP
+  checksum of zero is sent as 0xFFFF.
+- A TCP or UDP checksum field written by an action is ignored. The field
+  always starts from its raw value.
+- Changes of the protocol or length fields of an IP header are not carried
+  into the pseudo-header part of a TCP or UDP checksum.
+- Pushed headers are not covered by any inner checksum.
+
+Pop and push
+~~~~~~~~~~~~
+
+M1 controls the editor (``mns_pkg`` field positions):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``M1_DROP``
+     - drop the packet (program drop)
+   * - 1
+     - ``M1_POP_EN``
+     - pop the bytes before parsed header ``k``
+   * - 4:2
+     - ``M1_POP_HDR``
+     - ``k``, 0 to 7
+   * - 5
+     - ``M1_PUSH_EN``
+     - push the module's template
+   * - 15:8
+     - egress port
+     - output port on the switch build
+
+A pop removes the first ``record.header_start[k]`` bytes. Popping to a
+header that was not parsed, or that starts at or past the window bytes,
+drops the packet as a program drop. A push puts ``push_len`` template
+bytes in front of the header, built as described in :doc:`rows/deparser`,
+and the pushed IPv4 total length and UDP length count the new frame
+length, which is the descriptor length minus the popped bytes plus the
+pushed bytes. For a VXLAN encapsulation you push a 50-byte Ethernet,
+IPv4, UDP and VXLAN template with ``ipv4_offset`` 14 and ``udp_offset``
+34, and lay the outer destination address and the VNI over it from
+containers written by an action.
+
+Drops
+-----
+
+A packet dropped after launch leaves as a release request
+(``o_header_valid`` and ``o_header_release``) with a drop event in the
+same cycle. The first reason in the table below names the drop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - condition
+     - reason
+   * - 1
+     - ``side.drop`` set by the parser or a stage
+     - ``side.reason``
+   * - 2
+     - ``M1_DROP``
+     - program drop (16)
+   * - 3
+     - double-bit error in the program row
+     - ECC double-bit error (15)
+   * - 4
+     - pop to a header that was not parsed
+     - program drop (16)
+   * - 5
+     - egress port of ``N_OUTPUTS`` or more, switch build only
+     - invalid egress port (17)
+
+On the NIC build the egress port field is ignored. A vector whose sideband
+``valid`` is clear, such as a maintenance slot, produces no output.
+
+Configuration and errors
+------------------------
+
+The program rows sit in one ``mns_ram_1r1w`` of 66 rows (module times two
+plus bank) behind SECDED. A configuration write takes effect for the
+packets whose program read starts at least one cycle after the write
+reaches the RAM, which is two cycles after the record is on ``i_cfg``.
+Software writes the bank that is not active and commits, so a packet never
+sees a half-written program.
+
+A single-bit error is corrected and reported on ``o_ecc``. A double-bit
+error is reported and drops the packet. The event carries ``RAM_ID``
+0x30 and the row ``module * 2 + bank``.
+
+After reset the deparser writes zero to every program row, one row per
+cycle, and then raises ``o_init_done``. No packet or configuration write
+may arrive before that, which ``mns_cfg`` ensures by holding the streams.
+A reset clears every packet in flight, and no header of a packet that
+arrived before the reset leaves after it.
+
+Verification
+------------
+
+The testbench in ``dv/deparser`` drives the deparser directly, with a
+behavioural header cache, and checks every output against a Python model
+of this page (``deparser_model.py``). The model settles L4 checksums one
+header at a time from the innermost, byte by byte, which is a different
+method from the hardware's prefix sums. scapy builds the packets, gives
+the expected bytes of the rewrites, pops and pushes, and confirms every
+checksum of each complete packet, with the frame bytes past the window
+appended for long frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``test_header_rewrites``
+     - MAC swap, TTL or hop limit, destination address and ports over
+       IPv4/TCP, VLAN/IPv4/UDP, QinQ/IPv4 with options/TCP with options,
+       IPv6/TCP and IPv6/UDP
+   * - ``test_address_only_rewrite``
+     - pseudo-header address changes alone
+   * - ``test_udp_zero_checksum``
+     - a zero UDP checksum stays zero
+   * - ``test_tunnels``
+     - inner rewrites under VXLAN and under Geneve with options, inner and
+       outer checksums
+   * - ``test_vxlan_decapsulation``
+     - pop to the inner Ethernet header
+   * - ``test_vxlan_encapsulation``
+     - 50-byte push with lengths, IPv4 checksum and overlay fields, frames
+       of 60 to 206 bytes
+   * - ``test_written_not_extracted``
+     - written-only containers change no header byte
+   * - ``test_overlap_priority``
+     - W over H and D over W where they overlap
+   * - ``test_drops``
+     - release requests and their reasons, double-bit and single-bit
+       program errors
+   * - ``test_egress_port``
+     - ports 0 to 3 pass, 4 and above drop on the switch build
+   * - ``test_back_to_back``
+     - 400 random packets one per cycle with idle cycles and maintenance
+       slots, random writes, pops and pushes
+   * - ``test_random_rewrites_confirmed``
+     - 150 random well-formed rewrites of plain, VXLAN and Geneve packets
+       one per cycle, every result confirmed by scapy
+   * - ``test_jumbo_frames``
+     - rewrites of 1,400-byte frames, checksums over the whole frame
+   * - ``test_reset_mid_traffic``
+     - reset with packets in flight, the sweep, traffic afterwards
+
+``dv/deparser/test_deparser.py`` runs all of them on the NIC build and
+the port, drop and random tests on the switch build, in about one minute.

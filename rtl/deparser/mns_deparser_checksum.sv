@@ -1,0 +1,387 @@
+// IPv4 and L4 checksum update
+
+module mns_deparser_checksum
+  import mns_pkg::*;
+  import mns_deparser_pkg::*;
+(
+    input  logic                                    i_clk,
+    // Cycle 1, the header cache answer, container offsets unused here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  parse_record_t                           i_record,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Cycle 3, the window before and after write-back
+    input  logic          [ WINDOW_BYTES-1:0][ 7:0] i_old,
+    input  logic          [ WINDOW_BYTES-1:0][ 7:0] i_new,
+    output checksum_tag_t [ WINDOW_BYTES-1:0]       o_tag,
+    // Cycle 6
+    output logic          [N_PARSE_STEPS-1:0][15:0] o_checksum,
+    output logic          [N_PARSE_STEPS-1:0]       o_insert
+);
+
+  localparam int HEADER_W = $clog2(N_PARSE_STEPS);
+  localparam int POSITION_W = OFFSET_W + 2;
+  localparam int DELTA_W = 17;
+  localparam int NEGATE_W = 32;
+  localparam int L4_TERMS = 5 + N_PARSE_STEPS;
+
+  typedef logic [WORD_INDEX_W-1:0] word_index_t;
+  typedef logic [HEADER_W-1:0] header_index_t;
+
+  // Header geometry
+  typedef struct packed {
+    logic                  ipv4_ok;
+    logic                  l4_ok;
+    logic                  ip_ok;
+    logic                  tcp;
+    logic                  udp;
+    logic                  ip_before;
+    header_index_t         ip_index;
+    logic [POSITION_W-1:0] check_position;
+    word_index_t           start_word;
+    word_index_t           end_word;
+    word_index_t           check_word;
+    word_index_t           address_start_word;
+    word_index_t           address_end_word;
+  } geometry_t;
+
+  geometry_t     [N_PARSE_STEPS-1:0]                    geometry;
+  geometry_t     [N_PARSE_STEPS-1:0]                    geometry_c2_r;
+  geometry_t     [N_PARSE_STEPS-1:0]                    geometry_c3_r;
+  geometry_t     [N_PARSE_STEPS-1:0]                    geometry_c4_r;
+
+  checksum_tag_t [ WINDOW_BYTES-1:0]                    tag;
+  logic          [ WINDOW_WORDS-1:0]                    check_mask;
+  checksum_tag_t [ WINDOW_BYTES-1:0]                    tag_c3_r;
+  logic          [ WINDOW_WORDS-1:0]                    check_mask_c3_r;
+
+  logic          [ WINDOW_WORDS-1:0][             15:0] old_word;
+  logic          [ WINDOW_WORDS-1:0][             15:0] new_word;
+  logic          [ WINDOW_WORDS-1:0][             15:0] sum_input;
+  logic          [ WINDOW_WORDS-1:0][      DELTA_W-1:0] delta_input;
+  logic          [ WINDOW_WORDS-1:0]                    changed;
+  logic          [N_PARSE_STEPS-1:0][             15:0] old_check;
+  logic          [ WINDOW_WORDS-1:0]                    changed_c4_r;
+  logic          [N_PARSE_STEPS-1:0][             15:0] old_check_c4_r;
+
+  logic          [   WINDOW_WORDS:0][     PREFIX_W-1:0] sum_prefix;
+  logic          [   WINDOW_WORDS:0][     PREFIX_W-1:0] delta_prefix;
+
+  logic          [N_PARSE_STEPS-1:0]                    recompute;
+  logic          [N_PARSE_STEPS-1:0]                    active;
+  logic          [N_PARSE_STEPS-1:0]                    next_valid;
+  header_index_t [N_PARSE_STEPS-1:0]                    next_index;
+  word_index_t   [N_PARSE_STEPS-1:0]                    region_end;
+  logic          [N_PARSE_STEPS-1:0][N_PARSE_STEPS-1:0] inner_ipv4;
+  logic          [N_PARSE_STEPS-1:0]                    own_pseudo;
+  logic          [N_PARSE_STEPS-1:0]                    next_pseudo;
+  header_index_t [N_PARSE_STEPS-1:0]                    next_ip_index;
+
+  geometry_t     [N_PARSE_STEPS-1:0]                    geometry_c5_r;
+  logic          [N_PARSE_STEPS-1:0]                    recompute_c5_r;
+  logic          [N_PARSE_STEPS-1:0]                    active_c5_r;
+  word_index_t   [N_PARSE_STEPS-1:0]                    region_end_c5_r;
+  logic          [N_PARSE_STEPS-1:0][N_PARSE_STEPS-1:0] inner_ipv4_c5_r;
+  logic          [N_PARSE_STEPS-1:0]                    own_pseudo_c5_r;
+  logic          [N_PARSE_STEPS-1:0]                    next_pseudo_c5_r;
+  header_index_t [N_PARSE_STEPS-1:0]                    next_ip_index_c5_r;
+  logic          [N_PARSE_STEPS-1:0][             15:0] old_check_c5_r;
+
+  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] sum_start;
+  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] sum_end;
+  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] delta_start;
+  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] delta_end;
+  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] address_start;
+  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] address_end;
+  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] ipv4_negated;
+  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] pseudo;
+  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] pseudo_negated;
+  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] total;
+
+  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] total_c6_r;
+  logic          [N_PARSE_STEPS-1:0]                    recompute_c6_r;
+  logic          [N_PARSE_STEPS-1:0]                    active_c6_r;
+  logic          [N_PARSE_STEPS-1:0]                    l4_ok_c6_r;
+  logic          [N_PARSE_STEPS-1:0]                    udp_c6_r;
+  logic          [N_PARSE_STEPS-1:0][             15:0] old_check_c6_r;
+
+  // 2^32 - 1 is a multiple of 0xFFFF, so this is minus value in ones' complement
+  function automatic logic [TOTAL_W-1:0] negate(logic [PREFIX_W-1:0] value);
+    logic [NEGATE_W-1:0] complement;
+    complement = ~NEGATE_W'(value);
+    return TOTAL_W'(complement);
+  endfunction
+
+  function automatic logic [TOTAL_W-1:0] widen(logic [PREFIX_W-1:0] value);
+    return TOTAL_W'(value);
+  endfunction
+
+  function automatic logic [TOTAL_W-1:0] negate_word(logic [15:0] value);
+    logic [15:0] complement;
+    complement = ~value;
+    return TOTAL_W'(complement);
+  endfunction
+
+  function automatic logic [15:0] fold(logic [TOTAL_W-1:0] value);
+    logic [17:0] once;
+    logic [16:0] twice;
+    once  = 18'(value[15:0]) + 18'(value[31:16]) + 18'(value[TOTAL_W-1:32]);
+    twice = 17'(once[15:0]) + 17'(once[17:16]);
+    return twice[15:0] + 16'(twice[16]);
+  endfunction
+
+  function automatic word_index_t clip_word(logic [POSITION_W-1:0] position);
+    if (position >= POSITION_W'(WINDOW_BYTES)) begin
+      return word_index_t'(WINDOW_WORDS);
+    end
+    return word_index_t'(position >> 1);
+  endfunction
+
+  // Measure every parsed header
+  always_comb begin
+    logic                           ip_seen;
+    header_index_t                  ip_last;
+    logic          [POSITION_W-1:0] start;
+    logic          [POSITION_W-1:0] finish;
+    logic                           even;
+    ip_seen = 1'b0;
+    ip_last = '0;
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      header_kind_t kind;
+      logic         valid;
+      kind = i_record.header_kind[header];
+      valid = i_record.header_valid[header];
+      start = POSITION_W'(i_record.header_start[header]);
+      finish = start + POSITION_W'(i_record.header_len[header]);
+      even = !start[0];
+
+      geometry[header].tcp = kind == HDR_TCP;
+      geometry[header].udp = kind == HDR_UDP;
+      geometry[header].ipv4_ok = valid && kind == HDR_IPV4 && even &&
+          i_record.header_len[header] >= HEADER_SPAN_W'(IPV4_MIN_LEN) &&
+          !i_record.header_len[header][0] && finish <= POSITION_W'(WINDOW_BYTES);
+      geometry[header].ip_ok = valid && (kind == HDR_IPV4 || kind == HDR_IPV6) && even;
+      geometry[header].ip_before = ip_seen;
+      geometry[header].ip_index = ip_last;
+
+      case (kind)
+        HDR_TCP: geometry[header].check_position = start + POSITION_W'(TCP_CHECKSUM_OFFSET);
+        HDR_UDP: geometry[header].check_position = start + POSITION_W'(UDP_CHECKSUM_OFFSET);
+        default: geometry[header].check_position = start + POSITION_W'(IPV4_CHECKSUM_OFFSET);
+      endcase
+      geometry[header].l4_ok = valid && (kind == HDR_TCP || kind == HDR_UDP) && even &&
+          geometry[header].check_position + POSITION_W'(2) <= POSITION_W'(WINDOW_BYTES);
+
+      geometry[header].start_word = word_index_t'(start >> 1);
+      geometry[header].end_word = clip_word(finish);
+      geometry[header].check_word = word_index_t'(geometry[header].check_position >> 1);
+      if (kind == HDR_IPV6) begin
+        geometry[header].address_start_word = clip_word(start + POSITION_W'(IPV6_ADDR_OFFSET));
+        geometry[header].address_end_word   = clip_word(start + POSITION_W'(IPV6_ADDR_END));
+      end else begin
+        geometry[header].address_start_word = clip_word(start + POSITION_W'(IPV4_ADDR_OFFSET));
+        geometry[header].address_end_word   = clip_word(start + POSITION_W'(IPV4_ADDR_END));
+      end
+
+      if (valid && (kind == HDR_IPV4 || kind == HDR_IPV6)) begin
+        ip_seen = 1'b1;
+        ip_last = header_index_t'(header);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    geometry_c2_r <= geometry;
+  end
+
+  // Tag the checksum field bytes and words
+  always_comb begin
+    tag = '0;
+    check_mask = '0;
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      if (geometry_c2_r[header].ipv4_ok || geometry_c2_r[header].l4_ok) begin
+        for (int position = 0; position < WINDOW_BYTES; position += 2) begin
+          if (geometry_c2_r[header].check_position == POSITION_W'(position)) begin
+            tag[position].valid = 1'b1;
+            tag[position].header = header_index_t'(header);
+            tag[position].high = 1'b1;
+            tag[position+1].valid = 1'b1;
+            tag[position+1].header = header_index_t'(header);
+            tag[position+1].high = 1'b0;
+            check_mask[position/2] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_c3_r        <= tag;
+    check_mask_c3_r <= check_mask;
+    geometry_c3_r   <= geometry_c2_r;
+  end
+
+  assign o_tag = tag_c3_r;
+
+  // Form the scan inputs, checksum fields excluded
+  always_comb begin
+    for (int word = 0; word < WINDOW_WORDS; word++) begin
+      old_word[word] = {i_old[2*word], i_old[2*word+1]};
+      new_word[word] = {i_new[2*word], i_new[2*word+1]};
+      changed[word] = old_word[word] != new_word[word];
+      sum_input[word] = check_mask_c3_r[word] ? '0 : new_word[word];
+      delta_input[word] = check_mask_c3_r[word] ? '0 :
+          {1'b0, new_word[word]} + {1'b0, ~old_word[word]};
+    end
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      old_check[header] = old_word[geometry_c3_r[header].check_word[WORD_INDEX_W-2:0]];
+    end
+  end
+
+  mns_deparser_prefix #(
+      .IN_W(16)
+  ) u_sum_prefix (
+      .i_clk   (i_clk),
+      .i_word  (sum_input),
+      .o_prefix(sum_prefix)
+  );
+
+  mns_deparser_prefix #(
+      .IN_W(DELTA_W)
+  ) u_delta_prefix (
+      .i_clk   (i_clk),
+      .i_word  (delta_input),
+      .o_prefix(delta_prefix)
+  );
+
+  always_ff @(posedge i_clk) begin
+    changed_c4_r   <= changed;
+    old_check_c4_r <= old_check;
+    geometry_c4_r  <= geometry_c3_r;
+  end
+
+  // Decide which checksums change and which regions they sum
+  always_comb begin
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      logic touched;
+      touched = 1'b0;
+      for (int word = 0; word < WINDOW_WORDS; word++) begin
+        if (word_index_t'(word) >= geometry_c4_r[header].start_word &&
+            word_index_t'(word) < geometry_c4_r[header].end_word && changed_c4_r[word]) begin
+          touched = 1'b1;
+        end
+      end
+      recompute[header] = geometry_c4_r[header].ipv4_ok && touched;
+      active[header] = geometry_c4_r[header].l4_ok &&
+          (geometry_c4_r[header].tcp || old_check_c4_r[header] != '0);
+    end
+
+    // An inner L4 checksum with a correct update cancels the changes it covers
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      next_valid[header] = 1'b0;
+      next_index[header] = '0;
+      for (int inner = N_PARSE_STEPS - 1; inner > header; inner--) begin
+        if (active[inner]) begin
+          next_valid[header] = 1'b1;
+          next_index[header] = header_index_t'(inner);
+        end
+      end
+      region_end[header] = next_valid[header] ?
+          geometry_c4_r[next_index[header]].start_word : word_index_t'(WINDOW_WORDS);
+      for (int inner = 0; inner < N_PARSE_STEPS; inner++) begin
+        inner_ipv4[header][inner] = recompute[inner] && inner > header &&
+            (!next_valid[header] || header_index_t'(inner) < next_index[header]);
+      end
+      own_pseudo[header] = geometry_c4_r[header].ip_before &&
+          geometry_c4_r[geometry_c4_r[header].ip_index].ip_ok;
+      next_ip_index[header] = geometry_c4_r[next_index[header]].ip_index;
+      next_pseudo[header] = next_valid[header] &&
+          geometry_c4_r[next_index[header]].ip_before &&
+          geometry_c4_r[next_ip_index[header]].ip_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    geometry_c5_r      <= geometry_c4_r;
+    recompute_c5_r     <= recompute;
+    active_c5_r        <= active;
+    region_end_c5_r    <= region_end;
+    inner_ipv4_c5_r    <= inner_ipv4;
+    own_pseudo_c5_r    <= own_pseudo;
+    next_pseudo_c5_r   <= next_pseudo;
+    next_ip_index_c5_r <= next_ip_index;
+    old_check_c5_r     <= old_check_c4_r;
+  end
+
+  // Read the prefix arrays at the region edges
+  always_comb begin
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      sum_start[header]     = sum_prefix[geometry_c5_r[header].start_word];
+      sum_end[header]       = sum_prefix[geometry_c5_r[header].end_word];
+      delta_start[header]   = delta_prefix[geometry_c5_r[header].start_word];
+      delta_end[header]     = delta_prefix[region_end_c5_r[header]];
+      address_start[header] = delta_prefix[geometry_c5_r[header].address_start_word];
+      address_end[header]   = delta_prefix[geometry_c5_r[header].address_end_word];
+    end
+  end
+
+  // Sum each checksum's terms, in ones' complement up to a multiple of 0xFFFF
+  always_comb begin
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      // Change of an IPv4 checksum field from its original value
+      ipv4_negated[header] = negate(sum_end[header]) + widen(sum_start[header]) +
+          negate_word(old_check_c5_r[header]);
+      pseudo[header] = widen(address_end[header]) + negate(address_start[header]);
+      pseudo_negated[header] = negate(address_end[header]) + widen(address_start[header]);
+    end
+
+    // Masked terms feed one multi-operand sum per checksum
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      logic [TOTAL_W-1:0] terms[L4_TERMS];
+      if (geometry_c5_r[header].l4_ok) begin
+        terms[0] = negate_word(old_check_c5_r[header]);
+        terms[1] = widen(delta_end[header]);
+        terms[2] = negate(delta_start[header]);
+        terms[3] = own_pseudo_c5_r[header] ? pseudo[geometry_c5_r[header].ip_index] : '0;
+        terms[4] = next_pseudo_c5_r[header] ? pseudo_negated[next_ip_index_c5_r[header]] : '0;
+        for (int inner = 0; inner < N_PARSE_STEPS; inner++) begin
+          terms[5+inner] = inner_ipv4_c5_r[header][inner] ? ipv4_negated[inner] : '0;
+        end
+      end else begin
+        terms = '{default: '0};
+        terms[0] = widen(sum_end[header]);
+        terms[1] = negate(sum_start[header]);
+      end
+      total[header] = '0;
+      for (int term = 0; term < L4_TERMS; term++) begin
+        total[header] = total[header] + terms[term];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    total_c6_r     <= total;
+    recompute_c6_r <= recompute_c5_r;
+    active_c6_r    <= active_c5_r;
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      l4_ok_c6_r[header] <= geometry_c5_r[header].l4_ok;
+      udp_c6_r[header]   <= geometry_c5_r[header].udp;
+    end
+    old_check_c6_r <= old_check_c5_r;
+  end
+
+  // Fold and complement, a computed UDP zero is sent as all ones
+  always_comb begin
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      logic [15:0] result;
+      result = ~fold(total_c6_r[header]);
+      if (l4_ok_c6_r[header] && !active_c6_r[header]) begin
+        result = old_check_c6_r[header];
+      end else if (udp_c6_r[header] && result == '0) begin
+        result = '1;
+      end
+      o_checksum[header] = result;
+      o_insert[header]   = recompute_c6_r[header] || l4_ok_c6_r[header];
+    end
+  end
+
+endmodule
