@@ -367,7 +367,7 @@ Resources
      - :doc:`rows/stage`
    * - 0x30
      - deparser program
-     - 16
+     - 1
      - overlay
      - :doc:`rows/deparser`
 

@@ -61,7 +61,7 @@ package mns_cfg_pkg;
       RES_TERNARY:       return DEPTH_W'(256);
       RES_ACTION:        return DEPTH_W'(8464);
       RES_STATEFUL:      return DEPTH_W'(65536);
-      RES_DEPARSE:       return DEPTH_W'(16);
+      RES_DEPARSE:       return DEPTH_W'(1);
       default:           return '0;
     endcase
   endfunction

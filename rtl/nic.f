@@ -1,0 +1,36 @@
+// NIC build, top mns_nic_top
+// Paths are relative to this file, read it with -F
+
+// Common library, same order as common/common.f
+common/mns_pkg.sv
+common/mns_ram_1r1w.sv
+common/mns_ram_sp.sv
+common/mns_tcam.sv
+common/mns_secded_enc.sv
+common/mns_secded_dec.sv
+common/mns_fifo.sv
+
+// Ingress
+-F ingress/ingress.f
+
+// Packet buffer
+-F buffer/buffer.f
+
+// Parser
+-F parser/parser.f
+
+// Match-action stage
+-F stage/stage.f
+
+// Deparser
+-F deparser/deparser.f
+
+// Egress
+-F egress/egress.f
+
+// Configuration
+-F cfg/cfg.f
+
+// Top
+top/mns_core.sv
+top/mns_nic_top.sv
