@@ -5,6 +5,7 @@ Minas-RMT
    :maxdepth: 1
 
    interface
+   switch
    registers
    units
    ingress

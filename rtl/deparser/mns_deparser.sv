@@ -320,9 +320,10 @@ module mns_deparser
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_header_valid && !o_header_release |->
           o_header_len >= HEADER_LEN_W'(1) && o_header_len <= HEADER_LEN_W'(HEADER_MAX_BYTES));
-  a_nic_port_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      N_OUTPUTS == 1 && o_header_valid |-> o_header_port == '0);
+  if (N_OUTPUTS == 1) begin : g_nic_port_check
+    a_nic_port_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |-> o_header_port == '0);
+  end
 `endif
 
 endmodule

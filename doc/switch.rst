@@ -1,0 +1,283 @@
+Switch port stage
+=================
+
+The switch build (``mns_switch_top``) has four 256-bit receive ports. The
+port stage ``mns_switch_port`` packs up to four beats of a port into one
+1,024-bit ``rx_word_t`` word and hands the words to ``mns_ingress`` on one
+word bus. The bus is time-shared in fixed slots: the port of a word is the
+slot number of its cycle, so each port owns every fourth cycle and no port
+waits for another. Behind the port stage the switch build is the same core
+as the NIC build, ``mns_core`` with four ports, four outputs and 32-byte
+output beats.
+
+The stage is ``rtl/ingress/mns_switch_port.sv`` with its constants in
+``rtl/ingress/mns_switch_pkg.sv``. The file list of the whole build is
+``rtl/switch.f``. The stage has no configuration rows.
+
+Ports
+-----
+
+.. list-table:: ``mns_switch_port``
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - port
+     - dir
+     - meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - clock, synchronous active-low reset
+   * - ``i_init_done``
+     - in
+     - every unit has finished its init sweep
+   * - ``i_rx_tvalid[3:0]``
+     - in
+     - one AXI4-Stream valid per port
+   * - ``o_rx_tready[3:0]``
+     - out
+     - ready per port, low in reset, until ``i_init_done`` and while a
+       first beat waits for its phase
+   * - ``i_rx_tdata[1023:0]``
+     - in
+     - port ``p`` at bits ``[256p+255:256p]``, byte 0 of a beat at bits 7:0
+   * - ``i_rx_tkeep[127:0]``
+     - in
+     - port ``p`` at bits ``[32p+31:32p]``, contiguous from bit 0
+   * - ``i_rx_tlast[3:0]``
+     - in
+     - last beat of a frame
+   * - ``i_rx_tuser[7:0]``
+     - in
+     - port ``p`` at bits ``[2p+1:2p]``. Bit 0 is the MAC error, sampled on
+       the last beat. Bit 1 is the start, set on the first beat of every
+       frame
+   * - ``o_word``
+     - out
+     - ``rx_word_t`` to ``mns_ingress``, registered
+
+``mns_switch_top`` has the ports of the switch build listed in
+:doc:`interface`. It ties the core's credit inputs to zero, because the
+switch build has no host credits.
+
+Slots
+-----
+
+Cycle 0 is the first cycle with ``i_rst_n`` high after a reset. In cycle
+``n`` the word bus belongs to port ``n mod 4``, so ``o_word.port`` always
+equals ``n mod 4`` when ``o_word.valid`` is set. A port's word is loaded
+into the output register in the cycle before its slot.
+
+Packing
+-------
+
+Each port packs its beats in arrival order. Beat ``k`` of a word lands in
+bytes ``32k`` to ``32k+31`` of ``o_word.data``, and ``o_word.bytes`` counts
+every byte of the word. A word is complete when one of these holds:
+
+* it has four beats
+* its beat has ``tlast`` set
+* its beat has fewer than 32 bytes kept, which is allowed only on the last
+  beat of a frame
+* a start beat is waiting while the word holds beats of an open frame, so
+  the frame is cut at the word
+
+A word never holds bytes of two frames, and only the last word of a frame
+can be short. The word's ``start`` is the start bit of its first beat,
+``last`` is ``tlast`` of its final beat and ``error`` is the MAC error of
+a last beat. Bytes past ``o_word.bytes`` are undefined, and ``mns_ingress``
+zeroes them.
+
+The port stage passes every beat on, also beats outside a frame. After a
+reset every port is outside a frame, and the rest of a frame that the reset
+cut arrives as words without ``start``. The ingress applies the start-bit
+rules of :doc:`ingress` to the words exactly as it does on the NIC build.
+It discards such a run and counts it once, and a word with ``start`` inside
+an open frame cuts that frame. A short beat before the last ends its word
+early, so the ingress sees a short word before the last and drops the
+frame as a MAC error.
+
+Phase rule
+----------
+
+A beat that can begin a word of a new frame is a first beat. It is a beat
+with the start bit set, or any beat while the port is outside a frame. Port
+``p`` accepts a first beat only in a cycle ``n`` with ``(n + 1) mod 4 = p``,
+the cycle that loads the port's word for its next slot, and only when the
+port holds no beat of an incomplete word and at most one complete word,
+which leaves in that cycle. Other beats are accepted in any cycle in which
+the port has a free word buffer.
+
+When the beats of the first word arrive back to back, the fourth beat is
+accepted in cycle ``A + 3`` and the word is in the port's slot in cycle
+``A + 5``, where ``A`` is the cycle that accepted the first beat. A shorter
+first word waits for the same slot. The latency from the first beat to the
+first word is therefore always five cycles, and it does not depend on the
+other ports.
+
+.. list-table:: Timing of a frame whose beats come back to back
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - ``A``
+     - first beat accepted, ``(A + 1) mod 4`` is the port
+   * - ``A + 1`` to ``A + 3``
+     - beats 2 to 4 of the first word
+   * - ``A + 5``
+     - first word on ``o_word``
+   * - ``A + 5 + 4k``
+     - word ``k`` of the frame
+   * - ``A + 4w``
+     - earliest first beat of the next frame, for a frame of ``w`` words
+
+In general a word that is completed by a beat accepted in cycle ``c`` (or
+cut in cycle ``c``) appears in the first slot of its port at or after cycle
+``c + 2``, behind the older words of the port.
+
+Latency
+-------
+
+A 64-byte frame is 60 stream bytes, two beats and one word. Its first beat
+is accepted in cycle ``A``, its word reaches ``mns_ingress`` in ``A + 5``
+and the ingress launches it in ``A + 9``, four cycles later than on the NIC
+build. With the rest of the header path it reaches egress enqueue in cycle
+``A + 110``, the most the specification allows.
+
+.. list-table:: Switch latency budget for a 64-byte frame
+   :header-rows: 1
+
+   * - section
+     - cycles
+   * - beat packing and slot phase
+     - 4
+   * - NIC header path from the first beat
+     - 106
+   * - total
+     - 110
+
+Line rate
+---------
+
+A port whose beats come back to back takes a frame of ``b`` beats in
+``4 * ceil(b / 4)`` cycles, because a frame starts only at its phase and
+each of its words takes one slot. One slot every four cycles carries a
+word of up to 128 bytes, which is 100 M words/s per port. The table
+compares this with the frame time at 50 Gb/s, which adds 24 bytes of FCS,
+preamble and gap to each frame.
+
+.. list-table:: Cycles per frame at 400 MHz
+   :header-rows: 1
+
+   * - stream bytes
+     - beats
+     - words
+     - port stage
+     - 50 Gb/s
+   * - 60 to 64
+     - 2
+     - 1
+     - 4
+     - 5.4 to 5.6
+   * - 125 to 128
+     - 4
+     - 1
+     - 4
+     - 9.5 to 9.7
+   * - 129
+     - 5
+     - 2
+     - 8
+     - 9.8
+   * - 257
+     - 9
+     - 3
+     - 12
+     - 18.0
+   * - 9,212
+     - 288
+     - 72
+     - 288
+     - 591.1
+
+The port stage is faster than the link for every size, so it holds
+``tready`` low only in front of a frame, for at most three cycles. A MAC
+that spreads the beats of a frame over its whole frame time must be able to
+send the next beats back to back after those cycles, which a few beats of
+FIFO in the MAC allow.
+
+Special cases
+-------------
+
+Gaps inside a frame delay the word being filled. A complete word still
+leaves in the next slot of its port, so the first word of a frame with a
+gap is late by the gap rounded up to the slot. The port has two word
+buffers, one being filled and one waiting for its slot, so it does not
+hold ``tready`` low inside a frame because of such a gap. A first beat then
+waits until the older words have left, which can take up to seven cycles.
+
+When a frame is cut, or a short beat ends words early, more than one word
+can complete within four cycles. The port then holds ``tready`` low for
+the frame's next beat until a buffer is free.
+
+``o_rx_tready`` depends on ``i_rx_tvalid`` and the start bit of the same
+port within the cycle, because a start beat inside a frame must wait for
+its phase. It also follows ``i_rst_n`` and ``i_init_done`` directly, so no
+port accepts a beat while the logic behind it is in reset or sweeping. The
+timing constraints of the top must budget this input-to-output path.
+
+Reset clears the slot counter, every buffer and the frame state, and
+``o_word`` stays invalid until words of new beats are complete. Words held
+at the reset are lost with the frames they belong to.
+
+The two word buffers of each port are 2,070 flops, 8,280 for the four
+ports. They are written one 256-bit lane per beat, which the RAM wrappers
+do not support without a write mask, and they are read every fourth cycle
+as a whole word.
+
+Verification
+------------
+
+``dv/switch_port/test_switch_port.py`` runs two simulations. The first
+builds ``mns_switch_port`` alone, drives its four ports from MAC models
+and compares ``o_rx_tready`` and ``o_word`` in every cycle with
+``dv/switch_port/switch_port_model.py``, a cycle model written from this
+page. It also rebuilds the frames of every port from the words, checks the
+first-word latency and, with the MACs paced at 50 Gb/s, checks that no
+port falls more than four cycles behind its line-rate schedule. The second
+builds ``tb_switch_ingress``, the port stage feeding ``mns_ingress`` with
+four ports. There the words predicted by the port model drive the ingress
+model of ``dv/ingress``, and the launches, admissions, payload, end
+requests and events of the ingress are compared with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``first_transfer_after_init``
+     - frames offered during reset, ``tready`` low in reset and the sweep,
+       each port's first beat in the first cycle of its phase after init
+   * - ``minimum_frames_back_to_back``
+     - 60-byte frames on four ports, one frame every four cycles per port
+   * - ``frame_sizes_at_line_rate``
+     - every beat and word size class from 60 to 9,212 bytes at 50 Gb/s
+   * - ``size_sweep_line_rate``
+     - every size from 60 to 700 bytes and a sweep up to 9,212 at 50 Gb/s
+   * - ``random_frames_line_rate``
+     - random frames of 60 to 9,212 bytes at 50 Gb/s on four ports
+   * - ``latency_independent_of_other_ports``
+     - one port's acceptance cycles and latency with the others idle and
+       loaded, which must be identical
+   * - ``gaps_errors_and_cuts``
+     - gaps inside frames, MAC errors, short beats, cut frames and stray
+       runs at 50 Gb/s
+   * - ``reset_in_mid_frame``
+     - reset with frames open on every port, the rest arriving without
+       start after init
+   * - ``four_ports_into_ingress``
+     - random frames with errors, cuts and strays through ``mns_ingress``,
+       one-word frames launched nine cycles after their first beat
+   * - ``minimum_frames_all_ports``
+     - 200 frames of 60 bytes on four ports launched on consecutive cycles
+
+The two simulations take about 50 seconds together, builds included.
