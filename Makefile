@@ -1,0 +1,93 @@
+# Minas-RMT lint, elaboration, test and implementation
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+VENV := .venv
+PYTHON := $(VENV)/bin/python
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+STA ?= sta
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
+# Builds and the tops checked in each. A build names its own top here once
+# that module exists.
+BUILDS := nic switch
+nic_FLIST := rtl/nic.f
+switch_FLIST := rtl/switch.f
+nic_TOPS ?= mns_nic_top
+switch_TOPS ?= mns_switch_top
+WAIVERS := rtl/lint_waivers.vlt
+
+# Units whose mutants run in CI
+MUTANT_CI_UNITS ?=
+
+# One block for synthesis and layout
+TOP ?= mns_ram_1r1w
+FLIST ?= rtl/common/common.f
+PARAMS ?= DEPTH=1024 WIDTH=64
+DESIGN ?= $(TOP)
+
+.PHONY: ci venv lint elab test mutants synth pnr clean
+
+ci: lint elab test
+	$(MAKE) mutants MUTANTS_ARGS=--ci
+
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: requirements-dv.txt
+	@echo "== venv"
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r requirements-dv.txt
+	touch $@
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(if $($*_TOPS),,$(error no tops listed for build $*))
+	@echo "== lint $* with Verilator: $($*_TOPS)"
+	@for top in $($*_TOPS); do \
+	  echo "   $$top"; \
+	  $(VERILATOR) --lint-only --quiet-stats -Wall --top-module $$top -F $($*_FLIST) $(WAIVERS); \
+	done
+	@echo "== lint $* with slang"
+	$(SLANG) --quiet -Werror -F $($*_FLIST) $(addprefix --top ,$($*_TOPS))
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(if $($*_TOPS),,$(error no tops listed for build $*))
+	@echo "== elab $*: $($*_TOPS)"
+	@mkdir -p build/elab/$*
+	FLIST=$($*_FLIST) TOPS="$($*_TOPS)" OUT_DIR=build/elab/$* \
+	  $(YOSYS) -q -l build/elab/$*/elab.log -c syn/elab.tcl
+
+test: venv
+	@echo "== test"
+	$(PYTHON) -m pytest -n auto -v dv
+
+mutants: venv
+	@echo "== mutants"
+	$(PYTHON) scripts/mutants.py run $(MUTANTS_ARGS) --ci-units "$(MUTANT_CI_UNITS)"
+
+synth:
+	@echo "== synth $(TOP) $(PARAMS)"
+	@mkdir -p build/synth
+	TMPDIR=/tmp TOP=$(TOP) FLIST=$(FLIST) PARAMS="$(PARAMS)" OUT_DIR=build/synth \
+	  $(YOSYS) -q -l build/synth/$(TOP).log -c syn/synth.tcl
+	TOP=$(TOP) OUT_DIR=build/synth $(STA) -no_init -no_splash -exit syn/sta.tcl > build/synth/$(TOP).sta.log
+	@cat build/synth/$(TOP).wns.rpt
+	@grep -i "chip area" build/synth/$(TOP).stat.rpt
+
+pnr:
+	@echo "== pnr $(DESIGN) $(PARAMS)"
+	@mkdir -p build/pnr
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+	  WORK_HOME=$(CURDIR)/build/pnr DESIGN=$(DESIGN) FLIST=$(CURDIR)/$(FLIST) PARAMS="$(PARAMS)" \
+	  NUM_CORES=$$(nproc)
+
+clean:
+	rm -rf build

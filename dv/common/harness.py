@@ -1,0 +1,180 @@
+"""Verilator build and cocotb run for unit tests."""
+
+import json
+import os
+import shlex
+import shutil
+from pathlib import Path
+from typing import Iterable, Mapping, Sequence
+
+from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+
+# Fixed seeds, so every run of a test sees the same stimulus and power-up state
+COCOTB_SEED = 20261220
+VERILATOR_SEED = 7
+
+BUILD_FAILED_MARKER = "BUILD_FAILED"
+
+
+def rtl_root() -> Path:
+    """The rtl/ tree to build from. MNS_RTL_ROOT points at a mutated copy."""
+    override = os.environ.get("MNS_RTL_ROOT")
+    return Path(override).resolve() if override else REPO_ROOT / "rtl"
+
+
+def build_root() -> Path:
+    override = os.environ.get("MNS_BUILD_ROOT")
+    return Path(override).resolve() if override else REPO_ROOT / "build"
+
+
+def resolve_source(path: str | Path) -> Path:
+    """Map a repository path to a file, taking rtl/ from rtl_root()."""
+    path = Path(path)
+    if path.is_absolute():
+        return path
+    if path.parts and path.parts[0] == "rtl":
+        return rtl_root().joinpath(*path.parts[1:])
+    return REPO_ROOT / path
+
+
+def read_file_list(flist: Path) -> list[Path]:
+    """Expand a .f file. Entries of -F files are relative to the file itself."""
+    files: list[Path] = []
+    tokens = []
+    for line in flist.read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line:
+            tokens.extend(shlex.split(line))
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-F", "-f"):
+            nested = Path(tokens[index + 1])
+            if not nested.is_absolute():
+                nested = (flist.parent if token == "-F" else Path.cwd()) / nested
+            files.extend(read_file_list(nested))
+            index += 2
+            continue
+        if token.startswith(("+", "-")):
+            raise ValueError(f"{flist}: option {token} is not supported in file lists")
+        files.append((flist.parent / token).resolve())
+        index += 1
+    return files
+
+
+def expand_sources(sources: str | Path | Sequence[str | Path]) -> list[Path]:
+    if isinstance(sources, (str, Path)):
+        sources = [sources]
+    files: list[Path] = []
+    for source in sources:
+        path = resolve_source(source)
+        if path.suffix == ".f":
+            files.extend(read_file_list(path))
+        else:
+            files.append(path)
+    missing = [str(path) for path in files if not path.is_file()]
+    if missing:
+        raise FileNotFoundError(f"missing sources: {', '.join(missing)}")
+    return files
+
+
+def macro_models() -> list[Path]:
+    return sorted((rtl_root() / "common" / "macros").glob("*.sv"))
+
+
+def run_unit(
+    toplevel: str,
+    sources: str | Path | Sequence[str | Path],
+    test_module: str,
+    build_dir: str,
+    parameters: Mapping[str, object] | None = None,
+    defines: Mapping[str, object] | None = None,
+    extra_args: Iterable[str] | None = None,
+    timescale: tuple[str, str] = ("1ns", "1ps"),
+    testcase: str | None = None,
+) -> None:
+    """Build toplevel with Verilator into build/<build_dir>/ and run test_module.
+
+    test_module is a dotted module path from the repository root, such as
+    dv.common_units.fifo_tb. Defining MNS_MACROS adds the PDK macro models.
+    """
+    defines = dict(defines or {})
+    files = expand_sources(sources)
+    if "MNS_MACROS" in defines:
+        files.extend(macro_models())
+    waivers = rtl_root() / "lint_waivers.vlt"
+    control = [VerilatorControlFile(waivers)] if waivers.is_file() else []
+
+    target = build_root() / build_dir
+    target.mkdir(parents=True, exist_ok=True)
+    marker = target / BUILD_FAILED_MARKER
+    marker.unlink(missing_ok=True)
+
+    build_args = [
+        "--assert",
+        "--x-assign",
+        "unique",
+        "--x-initial",
+        "unique",
+        *(extra_args or []),
+    ]
+
+    # Share compiled Verilator runtime objects between builds
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", str(REPO_ROOT / "build" / "ccache"))
+
+    print(f"building {toplevel} in {target}", flush=True)
+    runner = get_runner("verilator")
+    try:
+        runner.build(
+            sources=[*control, *files],
+            hdl_toplevel=toplevel,
+            build_dir=target,
+            parameters=dict(parameters or {}),
+            defines=defines,
+            build_args=build_args,
+            timescale=timescale,
+            log_file=target / "build.log",
+        )
+    except (RuntimeError, SystemExit) as error:
+        marker.write_text(f"{error}\n")
+        log = (target / "build.log").read_text(errors="replace")
+        raise AssertionError(f"Verilator build of {toplevel} failed:\n{log[-6000:]}") from None
+
+    print(f"running {test_module} on {toplevel}", flush=True)
+    results = target / "results.xml"
+    results.unlink(missing_ok=True)
+    env = {
+        "PYTHONPATH": os.pathsep.join(filter(None, [str(REPO_ROOT), os.environ.get("PYTHONPATH")])),
+        "MNS_PARAMETERS": json.dumps(dict(parameters or {})),
+    }
+    # A test that expects an assertion to stop the simulator leaves a non-zero
+    # exit code, so the results file decides.
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            build_dir=target,
+            test_dir=target,
+            seed=COCOTB_SEED,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{VERILATOR_SEED}"],
+            extra_env=env,
+            testcase=testcase,
+            results_xml=str(results),
+            log_file=target / "sim.log",
+        )
+    except (RuntimeError, SystemExit):
+        pass
+
+    log = (target / "sim.log").read_text(errors="replace") if (target / "sim.log").exists() else ""
+    if not results.exists():
+        raise AssertionError(f"simulation of {toplevel} left no results:\n{log[-6000:]}")
+    total, failed = get_results(results)
+    if total == 0:
+        raise AssertionError(f"{test_module} ran no cocotb test")
+    if failed:
+        raise AssertionError(f"{failed} of {total} cocotb tests failed in {test_module}:\n{log[-6000:]}")
+    print(f"{total} cocotb tests passed in {test_module}", flush=True)

@@ -1,0 +1,25 @@
+// ASAP7 fakeram7_2048x39 model
+
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  logic [38:0] mem_r[2048];
+
+  // The output is taken to change only on a read and to hold through writes
+  // and idle cycles. The library gives no read-during-write behaviour.
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem_r[addr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,186 @@
+// Two-port RAM wrapper
+
+module mns_ram_1r1w #(
+    parameter int DEPTH = 1024,
+    parameter int WIDTH = 64
+) (
+    input  logic                     i_clk,
+    input  logic                     i_wr_en,
+    input  logic [$clog2(DEPTH)-1:0] i_wr_addr,
+    input  logic [        WIDTH-1:0] i_wr_data,
+    input  logic                     i_rd_en,
+    input  logic [$clog2(DEPTH)-1:0] i_rd_addr,
+    output logic [        WIDTH-1:0] o_rd_data
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int FLOP_MAX_BITS = 4096;
+
+`ifdef SYNTHESIS
+  localparam bit MACROS_ENABLED = 1'b1;
+`elsif MNS_MACROS
+  localparam bit MACROS_ENABLED = 1'b1;
+`else
+  localparam bit MACROS_ENABLED = 1'b0;
+`endif
+  localparam bit USE_MACRO = MACROS_ENABLED && DEPTH * WIDTH > FLOP_MAX_BITS;
+
+  // Candidate fakeregfile macros, area in units of 0.01 um2
+  localparam int N_MACROS = 3;
+  localparam int RF_32X46 = 0;
+  localparam int RF_64X64 = 1;
+  localparam int RF_128X64 = 2;
+  localparam int MACRO_DEPTH[N_MACROS] = '{32, 64, 128};
+  localparam int MACRO_WIDTH[N_MACROS] = '{46, 64, 64};
+  localparam int MACRO_AREA[N_MACROS] = '{10214, 23408, 28090};
+
+  // Pick the macro that tiles the array in the least area
+  function automatic int pick_macro();
+    int best;
+    longint best_area;
+    longint area;
+    int tiles;
+    best = 0;
+    best_area = 0;
+    for (int macro = 0; macro < N_MACROS; macro++) begin
+      tiles = ((DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro]) *
+          ((WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro]);
+      area = longint'(tiles) * longint'(MACRO_AREA[macro]);
+      if (macro == 0 || area < best_area) begin
+        best = macro;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int MACRO = pick_macro();
+  localparam int TILE_DEPTH = MACRO_DEPTH[MACRO];
+  localparam int TILE_WIDTH = MACRO_WIDTH[MACRO];
+  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int ROW_W = ADDR_W > TILE_ADDR_W ? ADDR_W - TILE_ADDR_W : 1;
+
+  if (DEPTH < 2 || WIDTH < 1) begin : g_bad_size
+    $error("mns_ram_1r1w needs DEPTH >= 2 and WIDTH >= 1");
+  end
+
+  if (USE_MACRO) begin : g_macro
+    // Each tile is a true two-port fakeregfile, so a read and a write of any
+    // two rows proceed in the same cycle and a same-row pair reads old data.
+    logic [    TILE_ADDR_W-1:0] tile_wr_addr;
+    logic [    TILE_ADDR_W-1:0] tile_rd_addr;
+    logic [          ROW_W-1:0] wr_row;
+    logic [          ROW_W-1:0] rd_row;
+    logic [          ROW_W-1:0] rd_row_r;
+    logic [           ROWS-1:0] row_wr_en;
+    logic [           ROWS-1:0] row_rd_en;
+    logic [COLS*TILE_WIDTH-1:0] wr_data_padded;
+    logic [COLS*TILE_WIDTH-1:0] rd_data_rows   [ROWS];
+
+    // Split row and tile address
+    if (ADDR_W > TILE_ADDR_W) begin : g_rows
+      assign tile_wr_addr = i_wr_addr[TILE_ADDR_W-1:0];
+      assign tile_rd_addr = i_rd_addr[TILE_ADDR_W-1:0];
+      assign wr_row = i_wr_addr[ADDR_W-1:TILE_ADDR_W];
+      assign rd_row = i_rd_addr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign tile_wr_addr = TILE_ADDR_W'(i_wr_addr);
+      assign tile_rd_addr = TILE_ADDR_W'(i_rd_addr);
+      assign wr_row = '0;
+      assign rd_row = '0;
+    end
+
+    assign wr_data_padded = (COLS * TILE_WIDTH)'(i_wr_data);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign row_wr_en[row] = i_wr_en && wr_row == ROW_W'(row);
+      assign row_rd_en[row] = i_rd_en && rd_row == ROW_W'(row);
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        case (MACRO)
+          RF_32X46: begin : g_rf_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (row_rd_en[row]),
+                .raddr_in (tile_rd_addr),
+                .rdata_out(rd_data_rows[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wclk     (i_clk),
+                .wen_in   (row_wr_en[row]),
+                .waddr_in (tile_wr_addr),
+                .wdata_in (wr_data_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end
+          RF_64X64: begin : g_rf_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (row_rd_en[row]),
+                .raddr_in (tile_rd_addr),
+                .rdata_out(rd_data_rows[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wclk     (i_clk),
+                .wen_in   (row_wr_en[row]),
+                .waddr_in (tile_wr_addr),
+                .wdata_in (wr_data_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end
+          RF_128X64: begin : g_rf_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (row_rd_en[row]),
+                .raddr_in (tile_rd_addr),
+                .rdata_out(rd_data_rows[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wclk     (i_clk),
+                .wen_in   (row_wr_en[row]),
+                .waddr_in (tile_wr_addr),
+                .wdata_in (wr_data_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in ({TILE_WIDTH{1'b1}})
+            );
+          end
+          default:
+          begin : g_no_macro
+            $error("mns_ram_1r1w has no macro %0d", MACRO);
+          end
+        endcase
+      end
+    end
+
+    // Keep the row of the last read, the macros hold their outputs
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_row_r <= rd_row;
+      end
+    end
+
+    assign o_rd_data = rd_data_rows[rd_row_r][WIDTH-1:0];
+  end else begin : g_array
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem_r[i_wr_addr] <= i_wr_data;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_data_r <= mem_r[i_rd_addr];
+      end
+    end
+
+    assign o_rd_data = rd_data_r;
+  end
+
+`ifndef SYNTHESIS
+  // The first edge is skipped because the driving flops may still hold
+  // their random power-up state while reset is applied.
+  a_wr_addr_range :
+  assert property (@(posedge i_clk) (##1 i_wr_en) |-> 32'(i_wr_addr) < DEPTH);
+  a_rd_addr_range :
+  assert property (@(posedge i_clk) (##1 i_rd_en) |-> 32'(i_rd_addr) < DEPTH);
+`endif
+
+endmodule

@@ -1,0 +1,40 @@
+# OpenROAD flow settings for one block of Minas-RMT
+
+PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+
+export PLATFORM = asap7
+export DESIGN ?= mns_ram_1r1w
+export DESIGN_NAME = $(DESIGN)
+export DESIGN_NICKNAME = $(DESIGN)
+
+# Sources from a file list, expanding nested -F lists, with paths relative
+# to the list that names them
+FLIST ?= $(PROJECT_ROOT)/rtl/common/common.f
+expand_flist = $(foreach entry,$(shell sed -e 's#//.*##' -e 's#^[[:space:]]*-F[[:space:]]*#@#' $(1)),$(if $(filter @%,$(entry)),$(call expand_flist,$(dir $(1))$(patsubst @%,%,$(entry))),$(dir $(1))$(entry)))
+export VERILOG_FILES = $(call expand_flist,$(FLIST))
+PARAMS ?= DEPTH=1024 WIDTH=64
+export VERILOG_TOP_PARAMS = $(subst =, ,$(PARAMS))
+export SDC_FILE = $(PROJECT_ROOT)/syn/orfs/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Every macro that has a model in rtl/common/macros
+MACROS := $(basename $(notdir $(wildcard $(PROJECT_ROOT)/rtl/common/macros/*.sv)))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners, macros included
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# No adder map, adders take the generic mapping
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

@@ -1,0 +1,31 @@
+# Worst setup paths of a synthesized netlist at the slow corner
+
+set top $::env(TOP)
+set out_dir $::env(OUT_DIR)
+set root [file normalize [file join [file dirname [info script]] ..]]
+set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
+
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
+  read_liberty [file join $lib_dir asap7sc7p5t_$group]
+}
+foreach model [lsort [glob [file join $root rtl common macros *.sv]]] {
+  read_liberty [file join $lib_dir "[file rootname [file tail $model]].lib"]
+}
+read_verilog [file join $out_dir $top.v]
+link_design $top
+read_sdc [file join $root syn orfs constraints.sdc]
+
+# Time data pins only, because the reset net is buffered at placement
+set reset_ports [get_ports -quiet i_rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+# Report the worst path to each of the worst endpoints
+set report [file join $out_dir $top.paths.rpt]
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout net} -digits 1 > $report
+report_worst_slack -max -digits 1
+report_tns -digits 1
+puts "paths in $report"
+exit
