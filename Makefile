@@ -33,7 +33,10 @@ DESIGN ?= $(TOP)
 
 .PHONY: ci venv lint elab test mutants synth pnr clean
 
-ci: lint elab test
+# Lint and elaborate both builds side by side, then test
+ci:
+	$(MAKE) -j4 --output-sync=target lint elab
+	$(MAKE) test
 	$(MAKE) mutants MUTANTS_ARGS=--ci
 
 venv: $(VENV)/.installed

@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -18,6 +19,7 @@ WORK = ROOT / "build" / "mutants"
 TABLE_NOTE = "# Deliberate one-line RTL bugs, each applied to a copy of rtl/ to show that its test catches it"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test", "status"]
 RETIRED = ("gone", "no-build")
+MAX_WAIVED = 2
 
 # Signals whose next-state logic counts as control
 CONTROL_NAME = re.compile(
@@ -277,7 +279,7 @@ def run_one(row: dict) -> str:
     log = work / "pytest.log"
     with log.open("w") as handle:
         result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-x", "-q", "-n", "auto", row["test"]],
+            [sys.executable, "-m", "pytest", "-x", "-q", "-n", "2", row["test"]],
             cwd=ROOT,
             env=env,
             stdout=handle,
@@ -291,7 +293,14 @@ def run_one(row: dict) -> str:
 def run(args) -> int:
     table = Path(args.table)
     rows = read_table(table)
-    selected = [row for row in rows if row["status"] not in RETIRED]
+    # Equivalent mutants stay in the table with their reason, at most two
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    for row in waived:
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {row['status']}")
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} may be")
+        return 1
+    selected = [row for row in rows if row["status"] not in RETIRED and row not in waived]
     if args.ci:
         units = args.ci_units.split()
         if not units:
@@ -307,12 +316,18 @@ def run(args) -> int:
         return 1
 
     WORK.mkdir(parents=True, exist_ok=True)
-    outcomes = []
-    for row in selected:
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} against {row['test']}", flush=True)
+    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    print(f"mutants: {len(selected)} rows, {jobs} at a time", flush=True)
+
+    # Run rows side by side, each with its own copy of rtl/ and build folder
+    def attempt(row):
         outcome = run_one(row)
-        print(f"    {outcome}", flush=True)
-        outcomes.append((row, outcome))
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} against {row['test']}: {outcome}", flush=True)
+        return row, outcome
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(attempt, selected))
+    for row, outcome in outcomes:
         if outcome == "gone":
             row["status"] = "gone"
         elif outcome == "build-error":

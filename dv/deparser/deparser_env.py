@@ -316,6 +316,8 @@ class DeparserEnv:
                 self.errors.append(f"cycle {self.cycle}: drop event {event}, expected reason {expected.reason}")
             if side["reason"] != expected.reason or not side["drop"]:
                 self.errors.append(f"cycle {self.cycle}: sideband reason {side['reason']}")
+            if int(dut.o_header_len.value) != 0:
+                self.errors.append(f"cycle {self.cycle}: release with header length {int(dut.o_header_len.value)}, not 0")
             self.results.append((packet, expected, None))
             return
         if event["valid"]:
