@@ -34,7 +34,9 @@ test does not exist yet says so.
      - A packet of length L up to 256 bytes reserves ceil((L + 64) / 256)
        header cells. Longer packets keep two header cells through the
        trim, and the spare is returned.
-     - not yet covered
+     - Buffer unit tests ``encapsulation_at_the_limit`` and
+       ``admission_at_the_limit`` (``dv/buffer``), with the assertion
+       that free cells never fall below the reservations.
    * - 3
      - A jumbo launched at its second word shows 256 bytes to M0, the
        bit-rate policer and the outer length fields. Dropped in stage 7, it
@@ -45,7 +47,11 @@ test does not exist yet says so.
        frame is admitted and launched only then. Payload streams into cells
        under a worst-case reservation taken at the second word. A drop
        after launch is a release request that spends no credit.
-     - not yet covered
+     - Ingress ``long_frames`` and ``drop_reasons`` (launch only at the
+       frame end, end requests with keep or drop), buffer
+       ``drops_after_launch``, and the cell audit at the end of every
+       buffer and egress test. The top-level jumbo case with a stateful
+       byte counter is not yet covered.
    * - 4
      - A header write waits in a bank's write queue while the reader
        streams from that bank. The packet is enqueued and read before its
@@ -54,7 +60,9 @@ test does not exist yet says so.
      - No write queues. Every writer writes in the cycle it takes a cell,
        on different banks, and the reader retries. Admission counts four
        times the smallest bank's free count.
-     - not yet covered
+     - Buffer ``skewed_banks_at_the_limit`` with every byte checked, and
+       the assertions that no read or descriptor names a cell written in
+       the same or a later cycle.
    * - 5
      - A configuration write clears a stateful word between a packet's
        read and write-back of it, and the write-back restores the old
@@ -73,7 +81,9 @@ test does not exist yet says so.
      - Each port owns every fourth cycle of the internal bus and accepts a
        first beat only at a fixed phase of its slot. The NIC budget is 106
        cycles so that the switch build fits 110.
-     - not yet covered
+     - Switch port stage ``latency_independent_of_other_ports`` (first
+       word at a constant 5 cycles). The end-to-end latency on the
+       switch build is not yet covered.
    * - 7
      - DWRR on one queue of 64-byte packets follows a linked list whose
        next-pointer read takes two cycles, so one queue drains at 200 Mpps
@@ -81,13 +91,16 @@ test does not exist yet says so.
      - high
      - Each queue is two interleaved linked lists with prefetched heads, so
        one queue issues a packet every cycle.
-     - not yet covered
+     - Egress ``single_queue_rate`` (one queue of 60-byte packets at one
+       per cycle). The top-level line-rate runs are listed in
+       :doc:`verification`.
    * - 8
      - The block is reset in mid-traffic, and host credits restart at zero
        while the host still counts its posted credits as outstanding.
      - medium
      - Credits are zero after reset, and the host posts them again.
-     - not yet covered
+     - Egress ``credits`` and ``reset_mid_traffic``, with a credit
+       return in the first cycle after reset.
    * - 9
      - A MAC that strips the FCS delivers a minimum-size frame as 60 bytes,
        and a 64-byte runt limit on the stream drops every one of them.
@@ -95,7 +108,8 @@ test does not exist yet says so.
      - The runt limit is 60 stream bytes (64 with the FCS), the frame size
        is the stream length plus 4, and the minimum-size tests use 60-byte
        frames.
-     - not yet covered
+     - Ingress ``back_to_back_minimum_frames`` (60-byte frames at one
+       per cycle) and ``drop_reasons`` (59 bytes is a runt).
    * - 10
      - A 256-byte frame with a 64-byte push needs two header cells, and
        the next packet's header arrives one cycle later. With one cell per
@@ -104,7 +118,8 @@ test does not exist yet says so.
      - The header writer writes both cells of a two-cell header in one
        cycle, so a cycle may take three cells on three different banks.
        The bank argument of the buffer covers three writers.
-     - not yet covered
+     - Buffer ``two_cell_header_then_short`` and the assertion that the
+       writers of one cycle never share a bank.
    * - 11
      - A short frame after a long one leaves stale bytes of the long frame
        in the port's window register, and a parse program that walks past
@@ -112,7 +127,8 @@ test does not exist yet says so.
      - high
      - Window bytes at or beyond the frame length are zero, and a header,
        lookahead or extraction past the frame length is a parse error.
-     - not yet covered
+     - Ingress ``window_zeroing``, parser ``short_frame_after_long`` and
+       ``parse_errors``.
    * - 12
      - An action writes a container that was never extracted, which then
        lands at offset 0 of the header. A wide container extracted over
@@ -120,7 +136,8 @@ test does not exist yet says so.
      - high
      - Only containers both extracted and written are written back. Where
        two of them cover one byte, the higher container number wins.
-     - not yet covered
+     - Deparser ``test_written_not_extracted`` and
+       ``test_overlap_priority``.
    * - 13
      - A packet whose action runs no stateful operation is dropped because
        its speculative stateful address is out of range, and a module with
@@ -138,4 +155,5 @@ test does not exist yet says so.
      - high
      - The receive and management streams carry a start bit in ``tuser``.
        After reset, beats are discarded until one has it set.
-     - not yet covered
+     - Ingress ``start_bit_rules`` and configuration
+       ``test_reset_mid_record``.
