@@ -1,0 +1,469 @@
+Match-action stage
+==================
+
+``mns_stage`` looks up one header vector per cycle in an exact table and a
+ternary table, reads the action that the lookup selects and applies it to
+the vector with one ALU per container. It never stalls, and every vector
+leaves exactly ``STAGE_LATENCY`` (10) cycles after it arrives. Eight
+stages are chained in ``mns_core``, each with its own ``STAGE_ID``. The
+row layouts of the stage's tables are given in :doc:`rows/stage`.
+
+Every per-module table is either an overlay, addressed by the packet's
+module ID and bank bit, or a partition of a shared table, described by the
+module's segment entry. The overlays are the key extractor, the key mask,
+the segment entry and the VLIW rows. The exact buckets, stash, ternary
+entries and action rows are partitioned.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - meaning
+   * - ``i_clk``
+     - ``logic``
+     - clock
+   * - ``i_rst_n``
+     - ``logic``
+     - synchronous reset, active low
+   * - ``i_ahead``
+     - ``ahead_t``
+     - module and bank, ``T_AHEAD`` (2) cycles before the vector
+   * - ``i_hv``
+     - ``hv_t``
+     - header vector
+   * - ``i_side``
+     - ``hv_side_t``
+     - sideband of the vector
+   * - ``i_cfg``
+     - ``cfg_wr_t``
+     - configuration bus
+   * - ``o_ahead``
+     - ``ahead_t``
+     - ``i_ahead`` delayed by 10 cycles
+   * - ``o_hv``
+     - ``hv_t``
+     - vector, 10 cycles after ``i_hv``
+   * - ``o_side``
+     - ``hv_side_t``
+     - sideband, 10 cycles after ``i_side``
+   * - ``o_ecc``
+     - ``ecc_ev_t``
+     - one event per packet or scrub that saw an ECC error, with
+       ``o_side``
+   * - ``o_init_done``
+     - ``logic``
+     - the init sweep has finished
+
+Lookup
+------
+
+The key extractor row of the packet's module and bank selects two
+containers of each width and a predicate. The predicate compares two words
+of the vector, or a word and a constant, as unsigned 64-bit numbers. The
+225-bit key is ANDed with the module's key mask, and the 6-bit module ID
+is appended, so every lookup compares 231 bits and a module can never hit
+another module's entry.
+
+Exact match
+~~~~~~~~~~~
+
+The exact table has two ways of 1,024 buckets with four slots each. Each
+way hashes the 231-bit key with its own H3 function to 10 bits, and the
+bucket in way ``w`` is::
+
+   bucket_w = exact_base + (hash_w AND (exact_count - 1))
+
+computed on 11 bits, with base and count from the segment entry. Both
+bucket rows are read and the eight slots are compared. The first hit in
+the order way 0 slots 0 to 3, then way 1 slots 0 to 3 wins. A module whose
+``exact_count`` is zero makes no bucket read. Placement of keys (cuckoo
+moves, overflow into the stash) is done by the software that builds the
+configuration image, and the stage only looks up.
+
+Hash way ``w`` is the XOR of the rows of a 231 x 10 bit matrix selected by
+the one bits of the key, where row ``r`` (key bit ``r``) is the low 10 bits
+of the ``(r+1)``-th output of splitmix64 started from the way's seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - way
+     - seed
+   * - 0
+     - ``0x6D6E735F68335F30``
+   * - 1
+     - ``0x6D6E735F68335F31``
+
+Splitmix64 adds ``0x9E3779B97F4A7C15`` to its state and returns the state
+mixed by ``z ^= z >> 30; z *= 0xBF58476D1CE4E5B9; z ^= z >> 27; z *=
+0x94D049BB133111EB; z ^= z >> 31``, all modulo 2\ :sup:`64`. The matrices
+are kept in ``rtl/stage/mns_h3_pkg.sv``, which ``scripts/gen_h3.py``
+writes. Run the script again after changing a seed, and you get the same
+file for the same seeds.
+
+Stash and ternary match
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The 16 stash entries are compared in parallel with the key like slots. The
+256 ternary entries are compared in ``mns_tcam``, with the module-ID bits
+always compared, whatever the entry's mask. Before any priority is taken,
+the stash hits are ANDed with the packet's stash range and the ternary
+hits with its ternary range, both from the segment entry of the packet's
+own module and bank. Entries of another bank's partition, such as a shadow
+partition being loaded, are therefore never seen. The lowest index wins in
+each table.
+
+Result and action
+~~~~~~~~~~~~~~~~~
+
+An exact hit wins over a stash hit, and a stash hit over a ternary hit.
+The winning entry selects its action row (see :doc:`rows/stage`), which
+holds a 4-bit action index and 128 bits of action data. On a miss, the
+module's ``default_action`` index is used with all-zero action data, and
+no action row is read.
+
+The action index selects one of the 16 VLIW rows of the packet's module
+and bank. A row holds one instruction for each of the 47 writable words
+(H0 to H15, W0 to W15, D0 to D7 and M1 to M7) and one for each stateful
+ALU. Each ALU takes two operands through a crossbar from the containers of
+its own width (M0 to M7 count as 32-bit containers), from a slice of the
+action data, or from a 6-bit immediate. Every ALU reads the vector as it
+arrived in the stage, and all results are written together. Writing a
+container sets its bit in ``o_side.written``. M0 is read-only. The control
+requests in M1 (drop, pop, push, egress port) are ordinary writes of M1,
+acted on by the deparser.
+
+Pipeline
+--------
+
+Cycle 0 is the cycle in which the vector is on ``i_hv``. The vector is on
+``o_hv`` in cycle 10.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - -2
+     - key extractor, key mask and segment rows read with ``i_ahead``
+   * - -1
+     - ECC correction of the overlay rows
+   * - 0
+     - key extraction, predicate, mask, stateful address and range check
+   * - 1
+     - H3 hashes and bucket numbers, bucket rows read, stash compare,
+       ternary search, range masks, stateful reads
+   * - 2
+     - bucket ECC correction, stash and ternary priority
+   * - 3
+     - slot compare, hit select, action row number
+   * - 4
+     - action row read
+   * - 5
+     - action ECC correction, action index and data
+   * - 6
+     - VLIW row read
+   * - 7
+     - VLIW ECC correction, stateful drop rule, operand crossbar
+   * - 8
+     - stateful ALUs with forwarding, container ALUs, vector update
+   * - 9
+     - stateful write-back, vector registered to the outputs
+
+The vector and its sideband wait in an eight-row ``mns_ram_1r1w`` from
+cycle 0 to cycle 7, where the crossbar reads them.
+
+A record on ``i_cfg`` in cycle ``t`` is registered in cycle ``t`` and
+written to its table in cycle ``t + 1``. A read issued in cycle ``t + 2``
+or later sees the new row, and a read issued earlier sees the old one,
+because every table RAM returns the old row when a row is read and written
+in the same cycle. The table below gives the cycle of each read, relative
+to the vector's arrival, so a packet arriving in cycle ``c`` sees a
+record of cycle ``t`` if ``c + read cycle >= t + 2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - read cycle
+   * - key extractor, key mask, segment
+     - -2
+   * - stash, ternary, exact buckets
+     - 1
+   * - action rows
+     - 4
+   * - VLIW rows
+     - 6
+
+Software writes an action row before the match entry that points at it,
+and a bucket row is written whole, so every entry write is atomic.
+
+Drops and range checks
+----------------------
+
+A packet that arrives with ``drop`` set, or with ``valid`` clear, passes
+unchanged. The stage makes no table read for it and reports no event. A
+maintenance slot (``valid`` clear, ``maint.op`` not ``MAINT_NONE``) passes
+with the same latency and acts on its stateful word as described below.
+
+A stage drops a packet by setting ``drop`` and ``reason`` in its
+sideband. It then makes no further table read for it and applies no
+action, so a dropped vector passes unchanged. The first failing check
+names the reason, in pipeline order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - check
+     - reason
+   * - 0
+     - double-bit error in the key extractor, key mask or segment row
+     - ``DROP_ECC``
+   * - 2
+     - either bucket number is 1,024 or more (``exact_count`` not zero)
+     - ``DROP_PARTITION``
+   * - 3
+     - double-bit error in either bucket row
+     - ``DROP_ECC``
+   * - 3
+     - the winning stash or ternary index lies outside the packet's range
+     - ``DROP_PARTITION``
+   * - 5
+     - double-bit error in the action row
+     - ``DROP_ECC``
+   * - 7
+     - double-bit error in the VLIW row
+     - ``DROP_ECC``
+   * - 7
+     - the VLIW row uses a stateful ALU whose address is out of range
+     - ``DROP_STATEFUL_RANGE``
+   * - 8
+     - double-bit error in a stateful word that the VLIW row uses
+     - ``DROP_ECC``
+
+Bucket numbers always fall inside ``[exact_base, exact_base +
+exact_count)`` by construction, so the bucket check catches a partition
+that runs past the end of the table. The stash and ternary checks repeat
+the range masks on the winning index to catch an upset in the mask
+pipeline, and cannot fire otherwise. An action row is derived from a
+checked bucket, stash or ternary index, so it always lies inside the
+module's partition of the action RAM.
+
+Stateful addresses
+~~~~~~~~~~~~~~~~~~
+
+The index for stateful ALU ``k`` is the word named by ``sfk_container``
+in the segment entry. At cycle 0 it is checked: the index must be below
+``sfk_range`` and ``sfk_offset + index`` below 32,768. The address is
+``sfk_offset + index``. Only the VLIW instruction, read at cycle 7, tells
+whether the stateful ALU runs, so the violation flag of each stateful ALU
+travels with the packet to cycle 7. The packet is dropped with
+``DROP_STATEFUL_RANGE`` only if its instruction uses that ALU (``op`` not
+zero). A module whose ``sfk_range`` is zero therefore drops only the
+packets whose instruction uses ALU ``k``. An out-of-range address is never
+read or written. A double-bit error in a stateful word follows the same
+rule: its flag is carried to cycle 8 and drops the packet with ``DROP_ECC``
+only if the instruction uses that ALU and the forwarding window does not
+supersede the word.
+
+Stateful ALUs
+-------------
+
+Each of the two stateful ALUs owns an array of 32,768 words of 32 bits.
+The word of a packet is read at cycle 1, updated at cycle 8 and written
+back at cycle 9. The operations are below, with ``old`` the word,
+``operand`` the 32-bit operand chosen by the instruction and all
+comparisons unsigned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``op``
+     - operation
+     - new word
+   * - 1
+     - add
+     - ``old + operand``, wrapping
+   * - 2
+     - saturating add
+     - ``old + operand``, or ``0xFFFFFFFF`` on overflow
+   * - 3
+     - min
+     - the smaller of ``old`` and ``operand``
+   * - 4
+     - max
+     - the larger of ``old`` and ``operand``
+   * - 5
+     - conditional write
+     - ``operand`` if the packet's predicate is true, else ``old``. The
+       predicate is the one computed by the key extractor, before the key
+       mask
+   * - 6, 7
+     - read
+     - no write
+
+With ``dst_en`` set, the old word (or the new one with ``return_new``) is
+written to the 32-bit word named by ``dst``. This write lands after the
+container ALUs, so it wins over an ALU that writes the same word, and ALU 1
+wins over ALU 0.
+
+Between a word's read and its own write-back, up to eight older slots may
+write the same word. The ALU therefore keeps the addresses and values of
+the write-backs of the last eight cycles, including the one in progress,
+and takes the youngest one that matches in place of the RAM word. Stateful
+results are thus those of sequential execution in arrival order, also for
+the same word updated in consecutive cycles.
+
+Maintenance slots
+~~~~~~~~~~~~~~~~~
+
+A maintenance slot acts on the array ``maint.alu`` of the stage
+``maint.stage`` at the same cycles as a packet, so it is ordered with
+packets and enters the forwarding window. ``MAINT_WRITE`` writes
+``maint.data`` to word ``maint.addr`` at cycle 9, with the check bits
+flipped as ``maint.inject_single`` and ``maint.inject_double`` ask.
+``MAINT_SCRUB`` reads the word at cycle 1. If the word was not superseded
+by the window and has a single-bit error, the corrected word is written
+back at cycle 9. A scrub reports its error in ``o_ecc`` with
+``module_valid`` clear. Other stages pass the slot on unchanged.
+
+ECC
+---
+
+Every table RAM (key extractor, key mask, segment, both bucket ways, action
+rows and VLIW rows) and both stateful arrays store SECDED code words from
+``mns_secded_enc``. A
+single-bit error is corrected on the read and reported. A double-bit error
+drops the packet with ``DROP_ECC`` and is reported with the packet's
+module. The stash (16 entries) and the ternary entries are held in flops
+and carry no check bits. A record with ``inject_single`` or
+``inject_double`` flips bit 0, or bits 0 and 1, of the code word it
+writes. These bits are ignored for the stash and ternary entries.
+
+A packet or scrub gets one ``o_ecc`` event, driven in the cycle its
+vector leaves the stage. ``single_bit`` is set if any of its reads was corrected and
+``double_bit`` if any had a double-bit error. ``ram`` and ``row`` name the
+first read with a double-bit error, or without one the first corrected
+read, in the order key extractor, key mask, segment, bucket way 0, bucket
+way 1, action row, VLIW row, stateful array 0, stateful array 1.
+``module_valid`` is set and ``module_id`` is the packet's module. A
+stateful word counts only when the packet's instruction uses that ALU and
+the word was not superseded by the forwarding window. In a cycle without an event, ``o_ecc`` is zero.
+Because the event is per packet, a packet that sees corrected errors in
+two RAMs is counted once.
+
+.. list-table:: RAM numbers
+   :header-rows: 1
+
+   * - ``ram``
+     - RAM
+     - ``row``
+   * - ``0x40 + 8 * STAGE_ID + 0``
+     - key extractor
+     - ``module * 2 + bank``
+   * - ``0x40 + 8 * STAGE_ID + 1``
+     - key mask
+     - ``module * 2 + bank``
+   * - ``0x40 + 8 * STAGE_ID + 2``
+     - segment
+     - ``module * 2 + bank``
+   * - ``0x40 + 8 * STAGE_ID + 3``
+     - bucket way 0
+     - bucket
+   * - ``0x40 + 8 * STAGE_ID + 4``
+     - bucket way 1
+     - bucket
+   * - ``0x40 + 8 * STAGE_ID + 5``
+     - action rows
+     - action row
+   * - ``0x40 + 8 * STAGE_ID + 6``
+     - VLIW rows
+     - ``(module * 2 + bank) * 16 + action index``
+   * - ``0x40 + 8 * STAGE_ID + 7``
+     - stateful words
+     - ``alu * 32768 + address``
+
+Reset and init sweep
+--------------------
+
+Reset clears the control pipeline, so no vector, ahead or event leaves the
+stage in the cycles after reset. Table contents are not reset. When reset
+is released, the stage writes zero data with valid check bits to every row
+of every table and every stateful word (32,768 cycles, set by the stateful
+arrays), clears the stash and ternary valid bits, and then raises
+``o_init_done``. The stage must see no
+vector and no configuration record for its stage before ``o_init_done``.
+A zeroed table gives every module a segment entry with no partitions and
+default action 0, and all-zero VLIW rows, which write nothing, so an
+unconfigured module's packets pass unchanged.
+
+Timing
+------
+
+The stage was synthesized at full size with ``make synth TOP=mns_stage
+FLIST=rtl/stage/mns_stage.f PARAMS="STAGE_ID=0"`` (RAMs as fakeregfile
+macros, 733,000 cells, 70 minutes) and timed at the ASAP7 slow corner
+after OpenROAD ``repair_design`` had buffered the high-fanout nets. The
+worst register-to-register slack was -534 ps, on the 64-bit add of the D
+ALUs, before the changes below. The D ALUs now add in two carry-selected
+halves, and the bucket rows are read from the hash in cycle 1 and corrected
+in cycle 2. After these changes the blocks were timed on their own in the
+same way: a 64-bit ALU takes 2.05 ns from its operands to its result, the
+exact match has 754 ps of slack with its 600 ps input budget, and the
+stateful ALU has 608 ps of register-to-register slack. The full stage has
+not been timed again since, so its worst slack with the current RTL is
+not measured.
+
+Verification
+------------
+
+The stage has its own cocotb testbench in ``dv/stage``, which you run with
+``pytest dv/stage``. It checks every output cycle (``o_ahead``, ``o_hv``,
+``o_side`` and ``o_ecc``) against a Python model of the stage,
+``dv/stage/stage_model.py``, which is written from this page and
+:doc:`rows/stage`. The model's functions for the key, the H3 hashes, the
+lookup and the action are meant to be reused by the top-level reference
+model. Every test uses a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``random_traffic``
+     - four modules with random key extractors, masks, entries and VLIW
+       rows, 2,500 vectors back to back with idle cycles, ahead-only
+       cycles, maintenance slots, vectors already dropped and records for
+       other stages
+   * - ``precedence``
+     - way 0 over way 1 over stash over the lower and then the higher
+       ternary index over the default action, with another module's
+       entries at lower indices
+   * - ``partitions``
+     - a bucket range that runs past bucket 1,023, stateful indices on
+       and around the limit, and a stateful range of zero with and
+       without an instruction that uses the ALU
+   * - ``shadow_swap``
+     - stash and ternary entries loaded into a shadow range under traffic
+       on the active bank and then flipped, with the shadow range below
+       and then above the active one. No packet of the module is dropped
+       or sees the other bank's entries
+   * - ``ecc_errors``
+     - injected single and double errors on bucket, action, VLIW, key
+       mask and segment rows
+   * - ``cfg_race``
+     - a bucket row, an action row and a stash entry written in the cycles
+       around the lookups that read them, checked against the read cycles
+       above
+   * - ``stateful``
+     - every stateful operation with returns, a counter updated in 20
+       consecutive cycles, random same-word traffic with maintenance writes
+       and scrubs, and single, double and superseded double errors
+   * - ``reset_in_traffic``
+     - reset with vectors in flight, no output after it, a new sweep, and
+       configuration and traffic from the first cycle after the sweep

@@ -1,0 +1,629 @@
+"""Match-action stage tests, checked against the stage model."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from dv.common.tb import parameter, reset, start_clock
+from dv.stage import stage_model as sm
+from dv.stage.stage_env import (
+    Bench,
+    Stimulus,
+    TableBuilder,
+    copy_hv,
+    new_rng,
+    packet_side,
+    random_hv,
+    random_key_extract,
+    random_vliw,
+)
+
+STAGE_ID = parameter("STAGE_ID", 0)
+TRAFFIC_START = 3000
+
+# H0 := action data bits 15:0, W0 := W0 + 1
+MARKER_VLIW = sm.VLIW.pack(
+    alu=[sm.ALU_INSTR.pack(op=sm.ALU_SET, a=0x20)]
+    + [0] * 15
+    + [sm.ALU_INSTR.pack(op=sm.ALU_ADD, a=0, b=0x41)]
+    + [0] * (sm.N_ALUS - 17)
+)
+
+
+def segment(**fields):
+    values = {name: 0 for name, _, _, _ in sm.SEGMENT.fields}
+    values.update(fields)
+    return values
+
+
+async def start(dut):
+    """Clock, reset and init sweep; returns a bench, a model and an empty stimulus."""
+    start_clock(dut.i_clk)
+    bench = Bench(dut, STAGE_ID)
+    bench.idle_inputs()
+    await reset(dut.i_clk, dut.i_rst_n)
+    await bench.wait_init()
+    dut._log.info("init sweep done")
+    model = sm.StageModel(STAGE_ID)
+    return bench, model, Stimulus()
+
+
+def hits(results):
+    counts = {}
+    for result in results.values():
+        if result.side["valid"]:
+            counts[result.hit] = counts.get(result.hit, 0) + 1
+    return counts
+
+
+def dropped(results, reason=None):
+    return [
+        cycle
+        for cycle, result in results.items()
+        if result.side["valid"] and result.side["drop"] and (reason is None or result.side["reason"] == reason)
+    ]
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random keys, entries and actions for four modules, one vector every cycle."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(101)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    layout = {
+        (1, 0): segment(exact_base=0, exact_count=256, stash_base=0, stash_count=4,
+                        ternary_base=0, ternary_count=32, default_action=1),
+        (5, 1): segment(exact_base=256, exact_count=128, stash_base=4, stash_count=4,
+                        ternary_base=32, ternary_count=32, default_action=2),
+        (12, 0): segment(exact_base=512, exact_count=256, stash_base=8, stash_count=4,
+                         ternary_base=64, ternary_count=64, default_action=0),
+        (32, 1): segment(exact_base=768, exact_count=64, stash_base=12, stash_count=4,
+                         ternary_base=128, ternary_count=16, default_action=15),
+    }
+    stored = {key: [] for key in layout}
+    for (module_id, bank), seg in layout.items():
+        tables.module(module_id, bank, seg, key_mask=rng.choice([sm.mask(sm.KEY_W), rng.getrandbits(sm.KEY_W)]))
+        for index in range(sm.N_ACTIONS):
+            tables.vliw(module_id, bank, index, random_vliw(rng))
+        for _ in range(40):
+            hv = random_hv(rng)
+            key = tables.key_of(hv, module_id, bank)
+            if tables.exact(key, module_id, bank, rng.randrange(16), rng.getrandbits(128)) is not None:
+                stored[(module_id, bank)].append(hv)
+        for index in range(seg["stash_base"], seg["stash_base"] + 3):
+            hv = random_hv(rng)
+            tables.stash(index, tables.key_of(hv, module_id, bank), rng.randrange(16), rng.getrandbits(128))
+            stored[(module_id, bank)].append(hv)
+        for index in range(seg["ternary_base"], seg["ternary_base"] + 12):
+            hv = random_hv(rng)
+            key_mask = rng.getrandbits(sm.KEY_W) & rng.getrandbits(sm.KEY_W)
+            tables.ternary(index, tables.key_of(hv, module_id, bank), key_mask, rng.randrange(16),
+                           rng.getrandbits(128))
+            stored[(module_id, bank)].append(hv)
+    # Records for other stages must leave this one alone
+    for (module_id, bank) in layout:
+        other = (STAGE_ID + 1 + rng.randrange(7)) % 8
+        tables.write(sm.RES_SEGMENT, module_id, bank, 0, rng.getrandbits(sm.SEGMENT.width), stage=other)
+        tables.write(sm.RES_KEY_MASK, module_id, bank, 0, 0, stage=other)
+        tables.write(sm.RES_TERNARY, 0, 0, layout[(module_id, bank)]["ternary_base"], 0, stage=other)
+    assert tables.cycle < TRAFFIC_START
+    dut._log.info("configuration: %d records", len(stim.cfg))
+
+    cycle = TRAFFIC_START
+    for _ in range(2500):
+        choice = rng.random()
+        module_id, bank = rng.choice(list(layout))
+        if choice < 0.6:
+            hv = copy_hv(rng.choice(stored[(module_id, bank)]))
+        else:
+            hv = random_hv(rng)
+        if choice < 0.03:
+            side = packet_side(module_id, bank, rng, drop=1, reason=12)
+        elif choice < 0.05:
+            side = packet_side(module_id, bank, rng, valid=0, maint=sm.MAINT.pack(op=1, stage=STAGE_ID, addr=77, data=5))
+        else:
+            side = packet_side(module_id, bank, rng, written=rng.getrandbits(sm.N_CONTAINERS))
+        stim.packet(cycle, hv, side)
+        if rng.random() < 0.05:
+            cycle += 1
+            stim.spurious_ahead(cycle - 2, rng.choice([3, 9]), rng.getrandbits(1))
+        cycle += 1
+    results = await bench.run(stim, model, "random traffic")
+    counts = hits(results)
+    dut._log.info("hit kinds: %s", counts)
+    for kind in ("exact", "stash", "ternary", "miss"):
+        assert counts.get(kind, 0) > 20, f"too few {kind} lookups: {counts}"
+    assert not dropped(results, sm.DROP_PARTITION), "no packet may leave its partition here"
+
+
+@cocotb.test()
+async def precedence(dut):
+    """Exact over stash over ternary, lowest ternary index, then the default action."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(202)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    module_id, bank = 9, 0
+    seg = segment(exact_base=40, exact_count=8, stash_base=2, stash_count=6, ternary_base=100,
+                  ternary_count=20, default_action=3)
+    tables.module(module_id, bank, seg, extract=random_key_extract(rng))
+    for index in range(sm.N_ACTIONS):
+        tables.vliw(module_id, bank, index, MARKER_VLIW)
+    hv = random_hv(rng)
+    key = tables.key_of(hv, module_id, bank)
+    tables.ternary(110, key, rng.getrandbits(sm.KEY_W), 0, 0x1110)
+    tables.ternary(104, key, sm.mask(sm.KEY_W), 0, 0x1104)
+    tables.stash(5, key, 0, 0x5005)
+    way1_row = tables.exact(key, module_id, bank, 0, 0xE1E1, way=1)
+    exact_row = tables.exact(key, module_id, bank, 0, 0xE0E0, way=0)
+    # Another module's entries at lower indices must not hit
+    tables.ternary(10, key & sm.mask(sm.KEY_W) | (4 << sm.KEY_W), sm.mask(sm.KEY_W), 0, 0xBAD1)
+    tables.stash(0, key & sm.mask(sm.KEY_W) | (4 << sm.KEY_W), 0, 0xBAD2)
+
+    expected = []
+    cycle = TRAFFIC_START
+
+    def burst(marker, kind):
+        nonlocal cycle
+        for _ in range(4):
+            stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+            expected.append((cycle, marker, kind))
+            cycle += 1
+        cycle += 20
+        tables.cycle = max(tables.cycle, cycle)
+
+    burst(0xE0E0, "exact")
+    for row, marker in ((exact_row, 0xE1E1), (way1_row, 0x5005)):
+        way, bucket, slot = row // 4096, (row // 4) % 1024, row % 4
+        tables.bucket_rows[way][bucket][slot] = 0
+        tables.write_bucket(way, bucket)
+        cycle = tables.cycle + 5
+        if marker == 0xE1E1:
+            burst(marker, "exact")
+    burst(0x5005, "stash")
+    tables.write(sm.RES_STASH, 0, 0, 5, 0)
+    cycle = tables.cycle + 5
+    burst(0x1104, "ternary")
+    tables.write(sm.RES_TERNARY, 0, 0, 104, 0)
+    cycle = tables.cycle + 5
+    burst(0x1110, "ternary")
+    tables.write(sm.RES_TERNARY, 0, 0, 110, 0)
+    cycle = tables.cycle + 5
+    burst(0, "miss")
+
+    results = await bench.run(stim, model, "precedence")
+    for packet_cycle, marker, kind in expected:
+        result = results[packet_cycle]
+        assert result.hit == kind, f"cycle {packet_cycle}: model hit {result.hit}, expected {kind}"
+        assert result.hv["h"][0] == marker, f"cycle {packet_cycle}: H0 {result.hv['h'][0]:#x}"
+        assert result.side["written"] & 1
+
+
+@cocotb.test()
+async def partitions(dut):
+    """Buckets past the table, stateful indices at the limit, unused stateful ALUs."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(303)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    # Module 2: exact partition runs past bucket 1023
+    tables.module(2, 0, segment(exact_base=1000, exact_count=64, default_action=0))
+    # Module 3: stateful ALU 0 over W3 with 100 words at 32,700; ALU 1 has no words
+    tables.module(
+        3,
+        1,
+        segment(default_action=0, sf0_offset=32700, sf0_range=100, sf0_container=16 + 3,
+                sf1_offset=0, sf1_range=0, sf1_container=40 + 2),
+    )
+    # Module 4: stateful ALU 0 with 32,768 words
+    tables.module(4, 0, segment(default_action=1, sf0_offset=0, sf0_range=32768, sf0_container=16))
+    tables.vliw(2, 0, 0, MARKER_VLIW)
+    for action_index, ops in enumerate([(0, 0), (1, 0), (0, 6), (5, 5)]):
+        tables.vliw(3, 1, action_index, random_vliw(rng, stateful=ops))
+    tables.vliw(4, 0, 1, random_vliw(rng, stateful=(2, 0)))
+
+    cycle = TRAFFIC_START
+    expected = {}
+    for _ in range(200):
+        hv = random_hv(rng)
+        stim.packet(cycle, hv, packet_side(2, 0, rng))
+        over = any(sm.bucket_index(w, tables.key_of(hv, 2, 0), tables.segment[(2, 0)]) >= 1024 for w in (0, 1))
+        expected[cycle] = sm.DROP_PARTITION if over else 0
+        cycle += 1
+    for default_action, ops in enumerate([(0, 0), (1, 0), (0, 6), (5, 5)]):
+        tables.write(sm.RES_SEGMENT, 3, 1, 0, sm.SEGMENT.pack(**dict(
+            tables.segment[(3, 1)], default_action=default_action)))
+        tables.cycle = max(tables.cycle, cycle)
+        cycle = tables.cycle + 5
+        for index in (0, 66, 67, 68, 99, 100, 1 << 40):
+            hv = random_hv(rng)
+            hv["w"][3] = index & 0xFFFFFFFF
+            if index >= 1 << 32:
+                hv["w"][3] = 0xFFFFFFFF
+            stim.packet(cycle, hv, packet_side(3, 1, rng))
+            violation0 = hv["w"][3] >= 100 or 32700 + hv["w"][3] >= 32768
+            if ops[0] and violation0 or ops[1]:
+                expected[cycle] = sm.DROP_STATEFUL_RANGE
+            else:
+                expected[cycle] = 0
+            cycle += 1
+        tables.cycle = max(tables.cycle, cycle)
+    cycle += 5
+    for value in (0, 32767, 32768, 0xFFFFFFFF):
+        hv = random_hv(rng)
+        hv["w"][0] = value
+        stim.packet(cycle, hv, packet_side(4, 0, rng))
+        expected[cycle] = sm.DROP_STATEFUL_RANGE if value >= 32768 else 0
+        cycle += 1
+
+    results = await bench.run(stim, model, "partitions")
+    for packet_cycle, reason in expected.items():
+        side = results[packet_cycle].side
+        assert side["reason"] == reason and side["drop"] == int(reason != 0), (
+            f"cycle {packet_cycle}: drop {side['drop']} reason {side['reason']}, expected {reason}"
+        )
+        if reason:
+            assert results[packet_cycle].hv == stim.packets[packet_cycle][0], "a dropped vector must pass unchanged"
+    count = len(dropped(results, sm.DROP_PARTITION))
+    dut._log.info("partition drops: %d of 200", count)
+    assert 0 < count < 200
+    assert len(dropped(results, sm.DROP_STATEFUL_RANGE)) >= 10
+
+
+async def shadow_swap_phase(bench, model, stim, tables, rng, module_id, active, shadow_ranges, generation):
+    """Load the shadow bank under traffic on the active bank, then flip."""
+    shadow = 1 - active
+    seg_active = tables.segment[(module_id, active)]
+    stash_base, ternary_base = shadow_ranges
+    seg_shadow = dict(seg_active, stash_base=stash_base, ternary_base=ternary_base)
+    keys = tables.keys
+    markers = {}
+    cycle = tables.cycle
+    # Shadow entries go in while the active bank serves traffic
+    traffic_cycle = cycle + 2
+    tables.module(module_id, shadow, seg_shadow, extract=tables.extract[(module_id, active)],
+                  key_mask=tables.mask[(module_id, active)])
+    for index in range(sm.N_ACTIONS):
+        tables.vliw(module_id, shadow, index, MARKER_VLIW)
+    for position, hv in enumerate(keys):
+        key = tables.key_of(hv, module_id, shadow)
+        marker = (generation << 8) | position
+        if position < 4:
+            tables.stash(stash_base + position, key, 0, marker)
+        else:
+            tables.ternary(ternary_base + position - 4, key, sm.mask(sm.KEY_W), 0, marker)
+        markers[position] = marker
+    flip = tables.cycle + 4
+    while traffic_cycle < flip + 300:
+        bank = active if traffic_cycle < flip else shadow
+        position = rng.randrange(len(keys))
+        stim.packet(traffic_cycle, keys[position], packet_side(module_id, bank, rng))
+        bench.expect[traffic_cycle] = (bank, position)
+        traffic_cycle += 1
+    tables.cycle = traffic_cycle + 4
+    return markers
+
+
+@cocotb.test()
+async def shadow_swap(dut):
+    """Shadow-range swap of stash and ternary entries under traffic, both range orders."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(404)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    module_id = 7
+    keys = [random_hv(rng) for _ in range(12)]
+    tables.keys = keys
+    # Bank 0 starts on the upper ranges with generation 1 entries
+    seg0 = segment(stash_base=8, stash_count=4, ternary_base=40, ternary_count=8, default_action=0)
+    tables.module(module_id, 0, seg0, extract=random_key_extract(rng, predicate=False))
+    for index in range(sm.N_ACTIONS):
+        tables.vliw(module_id, 0, index, MARKER_VLIW)
+    markers = {0: {}, 1: {}}
+    for position, hv in enumerate(keys):
+        key = tables.key_of(hv, module_id, 0)
+        marker = (1 << 8) | position
+        if position < 4:
+            tables.stash(8 + position, key, 0, marker)
+        else:
+            tables.ternary(40 + position - 4, key, sm.mask(sm.KEY_W), 0, marker)
+        markers[0][position] = marker
+    tables.cycle = max(tables.cycle, TRAFFIC_START)
+    bench.expect = {}
+    # Lower shadow ranges first, then upper ones again
+    markers[1] = await shadow_swap_phase(bench, model, stim, tables, rng, module_id, 0, (0, 16), 2)
+    expect_first = dict(bench.expect)
+    bench.expect = {}
+    markers[0] = await shadow_swap_phase(bench, model, stim, tables, rng, module_id, 1, (8, 40), 3)
+    expect_second = dict(bench.expect)
+
+    results = await bench.run(stim, model, "shadow swap")
+    for phase, (expect, bank_markers) in enumerate(
+        [(expect_first, {0: {p: (1 << 8) | p for p in range(12)}, 1: markers[1]}),
+         (expect_second, {1: markers[1], 0: markers[0]})]
+    ):
+        for packet_cycle, (bank, position) in expect.items():
+            result = results[packet_cycle]
+            assert not result.side["drop"], f"phase {phase} cycle {packet_cycle}: dropped"
+            assert result.hv["h"][0] == bank_markers[bank][position], (
+                f"phase {phase} cycle {packet_cycle}: bank {bank} key {position} "
+                f"H0 {result.hv['h'][0]:#x}, expected {bank_markers[bank][position]:#x}"
+            )
+    dut._log.info("shadow swap: %d + %d packets", len(expect_first), len(expect_second))
+
+
+@cocotb.test()
+async def ecc_errors(dut):
+    """Single and double errors on bucket, action, VLIW and overlay rows."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(505)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    seg = segment(exact_base=0, exact_count=1024, stash_base=0, stash_count=16, ternary_base=0,
+                  ternary_count=256, default_action=0)
+    for module_id in (6, 8, 10, 11, 13):
+        tables.module(module_id, 0, dict(seg, default_action=module_id & 15),
+                      extract=random_key_extract(rng))
+        for index in range(sm.N_ACTIONS):
+            tables.vliw(module_id, 0, index, MARKER_VLIW)
+    entries = []
+    for _ in range(8):
+        hv = random_hv(rng)
+        key = tables.key_of(hv, 6, 0)
+        row = tables.exact(key, 6, 0, rng.randrange(4), rng.getrandbits(128))
+        entries.append((hv, row))
+    (hv_a, row_a), (hv_b, row_b), (hv_c, row_c), (hv_d, row_d) = entries[:4]
+    # Bucket rows: single on A's, double on B's
+    tables.write_bucket(row_a // 4096, (row_a // 4) % 1024, inject="single")
+    tables.write_bucket(row_b // 4096, (row_b // 4) % 1024, inject="double")
+    # Action rows: single on C's, double on D's
+    for row, inject in ((row_c, "single"), (row_d, "double")):
+        data = tables.model.action.read(row, 10**9).value
+        tables.write(sm.RES_ACTION, 0, 0, row, data, inject)
+    # VLIW rows of module 8: single on action 0; module 10: double on its default action
+    tables.write(sm.RES_VLIW, 8, 0, 8, MARKER_VLIW, "single")
+    tables.write(sm.RES_VLIW, 10, 0, 10, MARKER_VLIW, "double")
+    # Overlays: single on module 11's key mask, double on module 13's segment
+    tables.write(sm.RES_KEY_MASK, 11, 0, 0, sm.mask(sm.KEY_W), "single")
+    tables.write(sm.RES_SEGMENT, 13, 0, 0, sm.SEGMENT.pack(**dict(seg, default_action=13)), "double")
+
+    cycle = max(tables.cycle, TRAFFIC_START)
+    for _ in range(300):
+        pick = rng.randrange(10)
+        if pick < 6:
+            hv, module_id = entries[rng.randrange(len(entries))][0], 6
+        else:
+            hv, module_id = random_hv(rng), (8, 10, 11, 13)[pick - 6]
+        stim.packet(cycle, hv, packet_side(module_id, 0, rng))
+        cycle += rng.choice([1, 1, 1, 2])
+    results = await bench.run(stim, model, "ECC errors")
+    events = {}
+    for result in results.values():
+        ecc = result.ecc
+        if ecc.single_bit or ecc.double_bit:
+            events[(ecc.ram, "double" if ecc.double_bit else "single")] = True
+    dut._log.info("ECC cases seen: %s", sorted(events))
+    for case in [(3 + row_a // 4096, "single"), (3 + row_b // 4096, "double"), (sm.RAM_ACTION, "single"),
+                 (sm.RAM_ACTION, "double"), (sm.RAM_VLIW, "single"), (sm.RAM_VLIW, "double"),
+                 (sm.RAM_KEY_MASK, "single"), (sm.RAM_SEGMENT, "double")]:
+        assert case in events, f"ECC case {case} not exercised"
+    assert len(dropped(results, sm.DROP_ECC)) > 20
+
+
+@cocotb.test()
+async def cfg_race(dut):
+    """Configuration writes of rows that lookups read in the same cycle."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(606)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    module_id, bank = 20, 1
+    tables.module(module_id, bank, segment(exact_base=64, exact_count=64, stash_base=0, stash_count=16,
+                                           ternary_base=0, ternary_count=256, default_action=0))
+    tables.vliw(module_id, bank, 0, MARKER_VLIW)
+    tables.vliw(module_id, bank, 1, MARKER_VLIW)
+    hv = random_hv(rng)
+    key = tables.key_of(hv, module_id, bank)
+    row = tables.exact(key, module_id, bank, 1, 0xAAAA)
+    way, bucket, slot = row // 4096, (row // 4) % 1024, row % 4
+    checks = []
+    base = max(tables.cycle, TRAFFIC_START)
+    # Bucket row cleared in cycle t: packets from t + 1 on miss
+    t_bucket = base + 10
+    for cycle in range(t_bucket - 4, t_bucket + 4):
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+        checks.append((cycle, 0xAAAA if cycle < t_bucket + 1 else 0))
+    tables.bucket_rows[way][bucket][slot] = 0
+    tables.cycle = t_bucket
+    tables.write_bucket(way, bucket)
+    # Entry back, then its action row rewritten in cycle t: packets from t - 2 on see new data
+    tables.cycle = t_bucket + 20
+    tables.bucket_rows[way][bucket][slot] = sm.SLOT.pack(valid=1, key=key & sm.mask(sm.KEY_W), module_id=module_id)
+    tables.write_bucket(way, bucket)
+    t_action = t_bucket + 40
+    for cycle in range(t_action - 6, t_action + 3):
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+        checks.append((cycle, 0xAAAA if cycle < t_action - 2 else 0xBBBB))
+    tables.cycle = t_action
+    tables.action(row, 1, 0xBBBB)
+    # Stash entry written in cycle t: packets from t + 1 on hit it
+    key2_hv = random_hv(rng)
+    key2 = tables.key_of(key2_hv, module_id, bank)
+    tables.cycle = t_action + 10
+    tables.action(sm.ACTION_STASH_FIRST + 3, 0, 0xCCCC)
+    t_stash = t_action + 30
+    for cycle in range(t_stash - 4, t_stash + 4):
+        stim.packet(cycle, key2_hv, packet_side(module_id, bank, rng))
+        checks.append((cycle, 0xCCCC if cycle >= t_stash + 1 else 0))
+    tables.cycle = t_stash
+    tables.write(sm.RES_STASH, 0, 0, 3,
+                 sm.SLOT.pack(valid=1, key=key2 & sm.mask(sm.KEY_W), module_id=module_id))
+    results = await bench.run(stim, model, "configuration race")
+    for cycle, marker in checks:
+        assert results[cycle].hv["h"][0] == marker, (
+            f"cycle {cycle}: H0 {results[cycle].hv['h'][0]:#x}, expected {marker:#x}"
+        )
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset with vectors in flight, then the sweep, then traffic from the first free cycle."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(707)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    module_id, bank = 14, 0
+    tables.module(module_id, bank, segment(exact_base=0, exact_count=16, default_action=2))
+    tables.vliw(module_id, bank, 2, MARKER_VLIW)
+    tables.vliw(module_id, bank, 5, MARKER_VLIW)
+    hv = random_hv(rng)
+    tables.exact(tables.key_of(hv, module_id, bank), module_id, bank, 5, 0x5151)
+    for cycle in range(TRAFFIC_START, TRAFFIC_START + 200):
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+    # Stop driving (and checking) with vectors in the pipeline
+    await bench.run(stim, model, "before reset", stop_at=TRAFFIC_START + 100)
+    dut.i_rst_n.value = 0
+    for cycle in range(3):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    for cycle in range(sm.STAGE_LATENCY + 5):
+        await FallingEdge(dut.i_clk)
+        side = sm.SIDE.unpack(int(dut.o_side.value))
+        assert side["valid"] == 0 and sm.MAINT.unpack(side["maint"])["op"] == 0, f"vector after reset: {side}"
+        assert int(dut.o_ahead.value) == 0 and int(dut.o_ecc.value) == 0
+        assert int(dut.o_init_done.value) == 0, "sweep must restart after reset"
+    await bench.wait_init()
+    dut._log.info("sweep done after reset, tables cleared")
+    # Configuration and traffic from the first cycle after the sweep
+    model = sm.StageModel(STAGE_ID)
+    stim = Stimulus()
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    tables.module(module_id, bank, segment(exact_base=0, exact_count=16, default_action=2))
+    tables.vliw(module_id, bank, 2, MARKER_VLIW)
+    for cycle in range(2, 40):
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+    results = await bench.run(stim, model, "after reset")
+    late = [results[cycle].hv["h"][0] for cycle in range(30, 40)]
+    assert all(value == 0 for value in late), "old entries must be gone after the sweep"
+    assert all(results[cycle].side["written"] & 1 for cycle in range(30, 40))
+
+
+def stateful_instr(op, operand=0, dst=None, return_new=0):
+    return sm.STATEFUL_INSTR.pack(
+        op=op, operand=operand, dst_en=int(dst is not None), dst=dst or 0, return_new=return_new
+    )
+
+
+def maint_side(op, alu, addr, data=0, inject=None, stage=None):
+    return packet_side(
+        0,
+        0,
+        valid=0,
+        maint=sm.MAINT.pack(
+            op=op,
+            stage=STAGE_ID if stage is None else stage,
+            alu=alu,
+            addr=addr,
+            data=data,
+            inject_single=int(inject == "single"),
+            inject_double=int(inject == "double"),
+        ),
+    )
+
+
+@cocotb.test()
+async def stateful(dut):
+    """Stateful ALUs: same-word updates every cycle, maintenance writes and scrubs, ECC."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(808)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    module_id, bank = 21, 0
+    extract = dict(random_key_extract(rng), h0_sel=0, pred_op=sm.PRED_GT, pred_a=16 + 3, pred_b_const=1,
+                   pred_const=0x80000000)
+    tables.module(
+        module_id,
+        bank,
+        segment(ternary_base=0, ternary_count=8, sf0_offset=1000, sf0_range=64, sf0_container=16 + 1,
+                sf1_offset=32760, sf1_range=8, sf1_container=2),
+        extract=extract,
+        key_mask=0x7,
+    )
+    programs = [
+        (stateful_instr(sm.SF_ADD, 0x41, dst=5, return_new=1), stateful_instr(sm.SF_NONE)),
+        (stateful_instr(sm.SF_SAT_ADD, 0x20, dst=19), stateful_instr(sm.SF_MAX, 0, dst=4, return_new=1)),
+        (stateful_instr(sm.SF_MIN, 0), stateful_instr(sm.SF_COND_WRITE, 2, dst=6, return_new=1)),
+        (stateful_instr(sm.SF_READ, 0, dst=7), stateful_instr(sm.SF_READ, 0, dst=8, return_new=1)),
+        (stateful_instr(sm.SF_ADD, 0x21, dst=5), stateful_instr(sm.SF_NONE)),
+    ]
+    for index, (sf0, sf1) in enumerate(programs):
+        alus = sm.VLIW.unpack(random_vliw(rng, density=0.2))["alu"]
+        if index == 4:
+            alus[16 + 5] = sm.ALU_INSTR.pack(op=sm.ALU_SET, a=0x40 | 9)
+        tables.vliw(module_id, bank, index, sm.VLIW.pack(alu=alus, stateful=[sf0, sf1]))
+    for entry in range(8):
+        data = rng.getrandbits(128)
+        if entry == 1:
+            data |= 0xFFFFFF00
+        tables.ternary(entry, (module_id << sm.KEY_W) | entry, 0x7, entry % len(programs), data)
+
+    def packet(cycle, entry, w1, h2, **fields):
+        hv = random_hv(rng)
+        hv["h"][0] = (rng.getrandbits(13) << 3) | entry
+        hv["w"][1] = w1
+        hv["h"][2] = h2
+        for name, value in fields.items():
+            hv[name[0]][int(name[1:])] = value
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+
+    cycle = TRAFFIC_START
+    # Counter on one word, updated every cycle
+    counter_cycles = []
+    for _ in range(20):
+        packet(cycle, 0, 3, 0)
+        counter_cycles.append(cycle)
+        cycle += 1
+    cycle += 12
+    # Random same-word traffic with maintenance slots mixed in
+    for _ in range(1500):
+        pick = rng.random()
+        if pick < 0.05:
+            stim.packet(cycle, {}, maint_side(sm.MAINT_WRITE, rng.getrandbits(1), 1000 + rng.randrange(4),
+                                              rng.getrandbits(32)))
+        elif pick < 0.08:
+            stim.packet(cycle, {}, maint_side(sm.MAINT_SCRUB, rng.getrandbits(1), 1000 + rng.randrange(4)))
+        elif pick < 0.09:
+            stim.packet(cycle, {}, maint_side(sm.MAINT_WRITE, 0, 1000, 7, stage=(STAGE_ID + 1) % 8))
+        else:
+            packet(cycle, rng.randrange(8), rng.choice([0, 1, 2, 3, 63, 64]), rng.choice([0, 1, 7, 8]),
+                   w0=rng.choice([0, 5, 0xFFFFFFFF, rng.getrandbits(32)]),
+                   w3=rng.getrandbits(32))
+        cycle += 1
+    cycle += 12
+    # ECC: single read, double read, double superseded, scrub of a single, scrub of a double
+    for addr, inject in ((10, "single"), (11, "double"), (13, "single")):
+        stim.packet(cycle, {}, maint_side(sm.MAINT_WRITE, 0, 1000 + addr, 0x1234, inject))
+        cycle += 1
+    stim.packet(cycle, {}, maint_side(sm.MAINT_WRITE, 0, 1012, 0x99, "double"))
+    packet(cycle + 1, 0, 12, 0)
+    stim.packet(cycle + 2, {}, maint_side(sm.MAINT_WRITE, 1, 32761, 0x55, "double"))
+    cycle += 15
+    ecc_cycles = {}
+    for name, entry, w1 in (("single", 3, 10), ("double", 0, 11), ("superseded", 3, 12)):
+        packet(cycle, entry, w1, 0)
+        ecc_cycles[name] = cycle
+        cycle += 1
+    stim.packet(cycle, {}, maint_side(sm.MAINT_SCRUB, 0, 1013))
+    ecc_cycles["scrub single"] = cycle
+    stim.packet(cycle + 1, {}, maint_side(sm.MAINT_SCRUB, 1, 32761))
+    ecc_cycles["scrub double"] = cycle + 1
+    cycle += 15
+    packet(cycle, 3, 13, 0)
+    ecc_cycles["after scrub"] = cycle
+
+    results = await bench.run(stim, model, "stateful")
+    counts = [results[c].hv["w"][5] for c in counter_cycles]
+    assert counts == list(range(counts[0], counts[0] + 20)), f"counter not sequential: {counts}"
+    assert not results[ecc_cycles["single"]].side["drop"] and results[ecc_cycles["single"]].ecc.single_bit
+    assert results[ecc_cycles["single"]].hv["w"][7] == 0x1234
+    assert results[ecc_cycles["double"]].side["reason"] == sm.DROP_ECC
+    superseded = results[ecc_cycles["superseded"]]
+    assert not superseded.side["drop"] and not superseded.ecc.double_bit
+    assert results[ecc_cycles["scrub single"]].ecc.single_bit
+    assert results[ecc_cycles["scrub double"]].ecc.double_bit
+    assert not results[ecc_cycles["after scrub"]].ecc.single_bit
+    drops = dropped(results, sm.DROP_STATEFUL_RANGE)
+    dut._log.info("stateful: %d range drops, counter %d..%d", len(drops), counts[0], counts[-1])
+    assert drops

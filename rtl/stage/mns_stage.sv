@@ -1,0 +1,626 @@
+// Match-action stage
+
+module mns_stage
+  import mns_pkg::*;
+  import mns_stage_pkg::*;
+#(
+    parameter int STAGE_ID = 0
+) (
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  ahead_t   i_ahead,
+    input  hv_t      i_hv,
+    input  hv_side_t i_side,
+    input  cfg_wr_t  i_cfg,
+    output ahead_t   o_ahead,
+    output hv_t      o_hv,
+    output hv_side_t o_side,
+    output ecc_ev_t  o_ecc,
+    output logic     o_init_done
+);
+
+  localparam int AHEAD_DELAY = STAGE_LATENCY;
+  localparam int DELAY_DEPTH = 8;
+  localparam int DELAY_PTR_W = 3;
+  localparam int DELAY_READ_CYCLE = 6;
+  localparam int DELAY_W = $bits(hv_side_t) + HV_W;
+  localparam int LAST_CYCLE = STAGE_LATENCY - 1;
+
+  // Packet state carried down the pipeline
+  typedef struct packed {
+    logic                      valid;
+    logic                      live;
+    logic                      drop;
+    drop_reason_t              reason;
+    module_id_t                module_id;
+    logic                      bank;
+    maint_op_t                 maint_op;
+    logic [N_STATEFUL-1:0]     stateful_violation;
+    logic                      predicate;
+    logic [ACTION_INDEX_W-1:0] default_action;
+    logic                      action_hit;
+    stage_ecc_t                ecc;
+  } control_t;
+
+  // Drop a live packet with a reason
+  function automatic control_t drop_packet(control_t control, logic condition,
+                                           drop_reason_t reason);
+    control_t result;
+    result = control;
+    if (control.live && condition) begin
+      result.live   = 1'b0;
+      result.drop   = 1'b1;
+      result.reason = reason;
+    end
+    return result;
+  endfunction
+
+  // Configuration writes
+  logic            [       N_TABLES-1:0]                      wr_en;
+  logic            [  ACTION_ADDR_W-1:0]                      wr_row;
+  logic            [      ROW_MAX_W-1:0]                      wr_data;
+  logic                                                       wr_inject_single;
+  logic                                                       wr_inject_double;
+
+  // Overlays and key
+  key_extract_t                                               key_extract;
+  key_t                                                       key_mask;
+  segment_t                                                   segment;
+  stage_ecc_t                                                 overlay_ecc;
+  lookup_key_t                                                key;
+  logic            [     N_STATEFUL-1:0]                      stateful_violation;
+  logic            [       BUCKET_W-1:0]                      exact_base_r;
+  logic            [         BUCKET_W:0]                      exact_count_r;
+  logic            [    STASH_SEL_W-1:0]                      stash_base_r;
+  logic            [      STASH_SEL_W:0]                      stash_count_r;
+  logic            [  TERNARY_SEL_W-1:0]                      ternary_base_r;
+  logic            [    TERNARY_SEL_W:0]                      ternary_count_r;
+
+  // Match results
+  logic                                                       exact_violation;
+  logic                                                       exact_hit;
+  logic            [  ACTION_ADDR_W-1:0]                      exact_row;
+  stage_ecc_t                                                 exact_ecc;
+  logic                                                       stash_hit;
+  logic            [    STASH_SEL_W-1:0]                      stash_index;
+  logic                                                       stash_violation;
+  logic                                                       ternary_hit;
+  logic            [  TERNARY_SEL_W-1:0]                      ternary_index;
+  logic                                                       ternary_violation;
+  logic                                                       match_hit;
+  logic            [  ACTION_ADDR_W-1:0]                      action_row;
+  logic            [  ACTION_ADDR_W-1:0]                      action_row_r;
+  logic                                                       action_read_r;
+
+  // Action and instruction
+  action_row_t                                                action;
+  stage_ecc_t                                                 action_ecc;
+  logic            [ ACTION_INDEX_W-1:0]                      action_index_r;
+  logic            [  ACTION_DATA_W-1:0]                      action_data_r;
+  logic            [  ACTION_DATA_W-1:0]                      action_data_vliw_r;
+  vliw_t                                                      vliw;
+  stage_ecc_t                                                 vliw_ecc;
+  logic            [     N_STATEFUL-1:0]                      stateful_used;
+  operands_t                                                  operands;
+
+  // Vector delay line and output
+  logic            [    DELAY_PTR_W-1:0]                      delay_ptr_r;
+  logic            [        DELAY_W-1:0]                      delay_out;
+  hv_side_t                                                   side_delayed;
+  hv_t                                                        hv_delayed;
+  hv_t                                                        hv_alu_r;
+  hv_side_t                                                   side_alu_r;
+  hv_t                                                        hv_result;
+  logic            [   N_CONTAINERS-1:0]                      written_result;
+  hv_side_t                                                   side_result_r;
+  hv_t                                                        hv_out_r;
+  hv_side_t                                                   side_out_r;
+  ecc_ev_t                                                    ecc_out_r;
+  logic                                                       ecc_seen;
+  ahead_t                                                     ahead_r              [ AHEAD_DELAY];
+
+  control_t                                                   control_in;
+  control_t                                                   control_r            [1:LAST_CYCLE];
+  control_t                                                   control_partition;
+  control_t                                                   control_match;
+  control_t                                                   control_action;
+  control_t                                                   control_vliw;
+  control_t                                                   control_stateful;
+
+  // Stateful ALUs
+  logic                                                       sweep_en;
+  logic            [STATEFUL_ADDR_W-1:0]                      sweep_row;
+  logic                                                       predicate;
+  logic            [     N_STATEFUL-1:0][STATEFUL_ADDR_W-1:0] stateful_address;
+  maint_op_t                                                  maint_read_op_r;
+  logic            [        STAGE_W-1:0]                      maint_read_stage_r;
+  logic                                                       maint_read_alu_r;
+  logic            [STATEFUL_ADDR_W-1:0]                      maint_read_addr_r;
+  logic            [     N_STATEFUL-1:0][               31:0] stateful_operands;
+  logic            [     N_STATEFUL-1:0]                      stateful_read;
+  logic            [     N_STATEFUL-1:0][STATEFUL_ADDR_W-1:0] stateful_read_addr;
+  stateful_instr_t [     N_STATEFUL-1:0]                      stateful_instr_r;
+  logic            [     N_STATEFUL-1:0]                      stateful_use;
+  logic            [     N_STATEFUL-1:0]                      stateful_scrub;
+  logic            [     N_STATEFUL-1:0]                      stateful_maint_write;
+  logic            [     N_STATEFUL-1:0][               31:0] stateful_old;
+  logic            [     N_STATEFUL-1:0][               31:0] stateful_new;
+  logic            [     N_STATEFUL-1:0]                      stateful_single;
+  logic            [     N_STATEFUL-1:0]                      stateful_double;
+  logic            [     N_STATEFUL-1:0][STATEFUL_ADDR_W-1:0] stateful_addr;
+  logic            [     N_STATEFUL-1:0]                      stateful_return;
+  logic            [     N_STATEFUL-1:0][                4:0] stateful_dst;
+  logic            [     N_STATEFUL-1:0][               31:0] stateful_value;
+  logic                                                       maint_here;
+
+  mns_stage_cfg #(
+      .STAGE_ID(STAGE_ID)
+  ) u_cfg (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .o_wr_en           (wr_en),
+      .o_wr_row          (wr_row),
+      .o_wr_data         (wr_data),
+      .o_wr_inject_single(wr_inject_single),
+      .o_wr_inject_double(wr_inject_double),
+      .o_sweep_en        (sweep_en),
+      .o_sweep_row       (sweep_row),
+      .o_init_done       (o_init_done)
+  );
+
+  // Cycles -2 and -1: overlay reads with the ID ahead
+  mns_stage_overlay u_overlay (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ahead           (i_ahead),
+      .i_wr_key_extract  (wr_en[TABLE_KEY_EXTRACT]),
+      .i_wr_key_mask     (wr_en[TABLE_KEY_MASK]),
+      .i_wr_segment      (wr_en[TABLE_SEGMENT]),
+      .i_wr_row          (wr_row[OVERLAY_ADDR_W-1:0]),
+      .i_wr_data         (wr_data[KEY_W-1:0]),
+      .i_wr_inject_single(wr_inject_single),
+      .i_wr_inject_double(wr_inject_double),
+      .o_key_extract     (key_extract),
+      .o_key_mask        (key_mask),
+      .o_segment         (segment),
+      .o_ecc             (overlay_ecc)
+  );
+
+  // Cycle 0: key, stateful range check, packet state
+  mns_stage_key u_key (
+      .i_clk        (i_clk),
+      .i_hv         (i_hv),
+      .i_module_id  (i_side.module_id),
+      .i_key_extract(key_extract),
+      .i_key_mask   (key_mask),
+      .o_key        (key),
+      .o_predicate  (predicate)
+  );
+
+  mns_stage_range u_range (
+      .i_clk      (i_clk),
+      .i_hv       (i_hv),
+      .i_segment  (segment.stateful),
+      .o_violation(stateful_violation),
+      .o_address  (stateful_address)
+  );
+
+  always_comb begin
+    control_in                = '0;
+    control_in.valid          = i_side.valid;
+    control_in.live           = i_side.valid && !i_side.drop;
+    control_in.drop           = i_side.drop;
+    control_in.reason         = i_side.reason;
+    control_in.module_id      = i_side.module_id;
+    control_in.bank           = i_side.bank;
+    control_in.maint_op       = i_side.maint.op;
+    control_in.default_action = segment.default_action;
+    control_in.ecc            = control_in.live ? overlay_ecc : '0;
+    control_in                = drop_packet(control_in, overlay_ecc.double_bit, DROP_ECC);
+  end
+
+  always_ff @(posedge i_clk) begin
+    exact_base_r    <= segment.exact_base;
+    exact_count_r   <= segment.exact_count;
+    stash_base_r    <= segment.stash_base;
+    stash_count_r   <= segment.stash_count;
+    ternary_base_r  <= segment.ternary_base;
+    ternary_count_r <= segment.ternary_count;
+  end
+
+  // Cycles 1 to 3: exact, stash and ternary lookups
+  mns_stage_exact u_exact (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_live            (control_r[1].live),
+      .i_key             (key),
+      .i_base            (exact_base_r),
+      .i_count           (exact_count_r),
+      .i_wr_en           (wr_en[TABLE_BUCKET_1:TABLE_BUCKET_0]),
+      .i_wr_row          (wr_row[BUCKET_W-1:0]),
+      .i_wr_data         (wr_data[BUCKET_ROW_W-1:0]),
+      .i_wr_inject_single(wr_inject_single),
+      .i_wr_inject_double(wr_inject_double),
+      .o_violation       (exact_violation),
+      .o_hit             (exact_hit),
+      .o_action_row      (exact_row),
+      .o_ecc             (exact_ecc)
+  );
+
+  mns_stage_stash u_stash (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_live     (control_r[1].live),
+      .i_key      (key),
+      .i_base     (stash_base_r),
+      .i_count    (stash_count_r),
+      .i_wr_en    (wr_en[TABLE_STASH]),
+      .i_wr_row   (wr_row[STASH_SEL_W-1:0]),
+      .i_wr_data  (wr_data[SLOT_W-1:0]),
+      .o_hit      (stash_hit),
+      .o_index    (stash_index),
+      .o_violation(stash_violation)
+  );
+
+  mns_stage_ternary u_ternary (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_live     (control_r[1].live),
+      .i_key      (key),
+      .i_base     (ternary_base_r),
+      .i_count    (ternary_count_r),
+      .i_wr_en    (wr_en[TABLE_TERNARY]),
+      .i_wr_row   (wr_row[TERNARY_SEL_W-1:0]),
+      .i_wr_data  (wr_data[TERNARY_ENTRY_W-1:0]),
+      .o_hit      (ternary_hit),
+      .o_index    (ternary_index),
+      .o_violation(ternary_violation)
+  );
+
+  always_comb begin
+    control_partition = drop_packet(control_r[2], exact_violation, DROP_PARTITION);
+  end
+
+  // Cycle 3: exact, then stash, then ternary
+  always_comb begin
+    control_match = control_r[3];
+    control_match.ecc = ecc_merge(control_r[3].ecc, exact_ecc.single_bit, exact_ecc.double_bit,
+                                  exact_ecc.ram, exact_ecc.row);
+    control_match = drop_packet(control_match, exact_ecc.double_bit, DROP_ECC);
+    control_match =
+        drop_packet(control_match, stash_violation || ternary_violation, DROP_PARTITION);
+
+    match_hit = exact_hit || stash_hit || ternary_hit;
+    if (exact_hit) begin
+      action_row = exact_row;
+    end else if (stash_hit) begin
+      action_row = ACTION_ADDR_W'(ACTION_STASH_FIRST) + ACTION_ADDR_W'(stash_index);
+    end else begin
+      action_row = ACTION_ADDR_W'(ACTION_TERNARY_FIRST) + ACTION_ADDR_W'(ternary_index);
+    end
+    control_match.action_hit = control_match.live && match_hit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      action_read_r <= 1'b0;
+    end else begin
+      action_read_r <= control_match.action_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    action_row_r <= action_row;
+  end
+
+  // Cycles 4 and 5: action row, or the default action on a miss
+  mns_stage_action u_action (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rd_en           (action_read_r),
+      .i_rd_row          (action_row_r),
+      .i_wr_en           (wr_en[TABLE_ACTION]),
+      .i_wr_row          (wr_row[ACTION_ADDR_W-1:0]),
+      .i_wr_data         (wr_data[ACTION_ROW_W-1:0]),
+      .i_wr_inject_single(wr_inject_single),
+      .i_wr_inject_double(wr_inject_double),
+      .o_row             (action),
+      .o_ecc             (action_ecc)
+  );
+
+  always_comb begin
+    control_action = control_r[5];
+    control_action.ecc = ecc_merge(control_r[5].ecc, action_ecc.single_bit, action_ecc.double_bit,
+                                   action_ecc.ram, action_ecc.row);
+    control_action = drop_packet(control_action, action_ecc.double_bit, DROP_ECC);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (control_r[5].action_hit) begin
+      action_index_r <= action.index;
+      action_data_r  <= action.data;
+    end else begin
+      action_index_r <= control_r[5].default_action;
+      action_data_r  <= '0;
+    end
+    action_data_vliw_r <= action_data_r;
+  end
+
+  // Cycles 6 and 7: instruction, stateful drop rule, operand crossbar
+  mns_stage_vliw u_vliw (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rd_en           (control_r[6].live),
+      .i_rd_row          ({control_r[6].module_id, control_r[6].bank, action_index_r}),
+      .i_wr_en           (wr_en[TABLE_VLIW]),
+      .i_wr_row          (wr_row[VLIW_ADDR_W-1:0]),
+      .i_wr_data         (wr_data[VLIW_W-1:0]),
+      .i_wr_inject_single(wr_inject_single),
+      .i_wr_inject_double(wr_inject_double),
+      .o_vliw            (vliw),
+      .o_ecc             (vliw_ecc)
+  );
+
+  for (genvar alu = 0; alu < N_STATEFUL; alu++) begin : g_stateful_used
+    assign stateful_used[alu] = vliw.stateful[alu].op != '0;
+  end
+
+  always_comb begin
+    control_vliw = control_r[7];
+    control_vliw.ecc = ecc_merge(control_r[7].ecc, vliw_ecc.single_bit, vliw_ecc.double_bit,
+                                 vliw_ecc.ram, vliw_ecc.row);
+    control_vliw = drop_packet(control_vliw, vliw_ecc.double_bit, DROP_ECC);
+    control_vliw = drop_packet(
+        control_vliw, (stateful_used & control_r[7].stateful_violation) != '0, DROP_STATEFUL_RANGE);
+  end
+
+  mns_stage_crossbar u_crossbar (
+      .i_clk              (i_clk),
+      .i_hv               (hv_delayed),
+      .i_action_data      (action_data_vliw_r),
+      .i_vliw             (vliw.alu),
+      .i_stateful_sel     ({vliw.stateful[1].operand, vliw.stateful[0].operand}),
+      .o_operands         (operands),
+      .o_stateful_operands(stateful_operands)
+  );
+
+  // Vector and sideband wait in a RAM until the crossbar needs them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_ptr_r <= '0;
+    end else begin
+      delay_ptr_r <= delay_ptr_r + DELAY_PTR_W'(1);
+    end
+  end
+
+  mns_ram_1r1w #(
+      .DEPTH(DELAY_DEPTH),
+      .WIDTH(DELAY_W)
+  ) u_delay (
+      .i_clk    (i_clk),
+      .i_wr_en  (1'b1),
+      .i_wr_addr(delay_ptr_r),
+      .i_wr_data({i_side, i_hv}),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(delay_ptr_r - DELAY_PTR_W'(DELAY_READ_CYCLE)),
+      .o_rd_data(delay_out)
+  );
+
+  assign {side_delayed, hv_delayed} = delay_out;
+
+  always_ff @(posedge i_clk) begin
+    hv_alu_r   <= hv_delayed;
+    side_alu_r <= side_delayed;
+  end
+
+  // Cycle 1: stateful reads, for a packet in range or a scrub of this stage
+  always_ff @(posedge i_clk) begin
+    maint_read_op_r    <= i_side.maint.op;
+    maint_read_stage_r <= i_side.maint.stage;
+    maint_read_alu_r   <= i_side.maint.alu;
+    maint_read_addr_r  <= i_side.maint.addr;
+  end
+
+  for (genvar alu = 0; alu < N_STATEFUL; alu++) begin : g_stateful_read
+    logic maint_slot;
+    assign maint_slot = !control_r[1].valid && maint_read_stage_r == STAGE_W'(STAGE_ID) &&
+        maint_read_alu_r == alu[0];
+    assign stateful_read[alu] = (control_r[1].live && !stateful_violation[alu]) ||
+        (maint_slot && maint_read_op_r == MAINT_SCRUB);
+    assign stateful_read_addr[alu] = maint_slot ? maint_read_addr_r : stateful_address[alu];
+  end
+
+  always_ff @(posedge i_clk) begin
+    stateful_instr_r <= vliw.stateful;
+  end
+
+  // Cycle 8: stateful ALUs, then the container ALUs
+  assign maint_here = !control_r[8].valid && side_alu_r.maint.stage == STAGE_W'(STAGE_ID);
+
+  for (genvar alu = 0; alu < N_STATEFUL; alu++) begin : g_stateful
+    assign stateful_use[alu] = control_r[8].live && stateful_instr_r[alu].op != STATEFUL_NONE;
+    assign stateful_scrub[alu] = maint_here && side_alu_r.maint.alu == alu[0] &&
+        control_r[8].maint_op == MAINT_SCRUB;
+    assign stateful_maint_write[alu] = maint_here && side_alu_r.maint.alu == alu[0] &&
+        control_r[8].maint_op == MAINT_WRITE;
+
+    mns_stage_stateful u_stateful (
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_sweep_en           (sweep_en),
+        .i_sweep_row          (sweep_row),
+        .i_read_en            (stateful_read[alu]),
+        .i_read_addr          (stateful_read_addr[alu]),
+        .i_use                (stateful_use[alu]),
+        .i_scrub              (stateful_scrub[alu]),
+        .i_maint_write        (stateful_maint_write[alu]),
+        .i_op                 (stateful_instr_r[alu].op),
+        .i_operand            (stateful_operands[alu]),
+        .i_predicate          (control_r[8].predicate),
+        .i_maint_data         (side_alu_r.maint.data),
+        .i_maint_inject_single(side_alu_r.maint.inject_single),
+        .i_maint_inject_double(side_alu_r.maint.inject_double),
+        .i_commit             (control_stateful.live),
+        .o_old                (stateful_old[alu]),
+        .o_new                (stateful_new[alu]),
+        .o_single             (stateful_single[alu]),
+        .o_double             (stateful_double[alu]),
+        .o_addr               (stateful_addr[alu])
+    );
+
+    assign stateful_return[alu] = stateful_use[alu] && control_stateful.live &&
+        stateful_instr_r[alu].dst_en;
+    assign stateful_dst[alu] = stateful_instr_r[alu].dst;
+    assign stateful_value[alu] = stateful_instr_r[alu].return_new ? stateful_new[alu] :
+        stateful_old[alu];
+  end
+
+  // Word errors count for a packet whose instruction uses the ALU, and for a scrub
+  always_comb begin
+    control_stateful = control_r[8];
+    for (int alu = 0; alu < N_STATEFUL; alu++) begin
+      if (stateful_use[alu] || stateful_scrub[alu]) begin
+        control_stateful.ecc = ecc_merge(
+          control_stateful.ecc,
+          stateful_single[alu],
+          stateful_double[alu],
+          RAM_STATEFUL,
+          CFG_INDEX_W'({
+            alu[0], stateful_addr[alu]
+          })
+        );
+      end
+    end
+    control_stateful =
+        drop_packet(control_stateful, (stateful_use & stateful_double) != '0, DROP_ECC);
+  end
+
+  mns_stage_alu_array u_alu_array (
+      .i_clk           (i_clk),
+      .i_apply         (control_stateful.live),
+      .i_hv            (hv_alu_r),
+      .i_written       (side_alu_r.written),
+      .i_operands      (operands),
+      .i_stateful_write(stateful_return),
+      .i_stateful_dst  (stateful_dst),
+      .i_stateful_value(stateful_value),
+      .o_hv            (hv_result),
+      .o_written       (written_result)
+  );
+
+  always_ff @(posedge i_clk) begin
+    side_result_r <= side_alu_r;
+  end
+
+  // Packet state pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int cycle = 1; cycle <= LAST_CYCLE; cycle++) begin
+        control_r[cycle] <= '0;
+      end
+    end else begin
+      control_r[1] <= control_in;
+      control_r[2] <= control_r[1];
+      control_r[2].stateful_violation <= stateful_violation;
+      control_r[2].predicate <= predicate;
+      control_r[3] <= control_partition;
+      control_r[4] <= control_match;
+      control_r[5] <= control_r[4];
+      control_r[6] <= control_action;
+      control_r[7] <= control_r[6];
+      control_r[8] <= control_vliw;
+      control_r[9] <= control_stateful;
+    end
+  end
+
+  // Cycle 9: vector out
+  always_ff @(posedge i_clk) begin
+    hv_out_r <= hv_result;
+    side_out_r <= side_result_r;
+    side_out_r.valid <= control_r[LAST_CYCLE].valid;
+    side_out_r.drop <= control_r[LAST_CYCLE].drop;
+    side_out_r.reason <= control_r[LAST_CYCLE].reason;
+    side_out_r.maint.op <= control_r[LAST_CYCLE].maint_op;
+    side_out_r.written <= written_result;
+  end
+
+  // One ECC event per packet, all zero without an error
+  assign ecc_seen = control_r[LAST_CYCLE].ecc.single_bit || control_r[LAST_CYCLE].ecc.double_bit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !ecc_seen) begin
+      ecc_out_r <= '0;
+    end else begin
+      ecc_out_r.single_bit   <= control_r[LAST_CYCLE].ecc.single_bit;
+      ecc_out_r.double_bit   <= control_r[LAST_CYCLE].ecc.double_bit;
+      ecc_out_r.module_id    <= control_r[LAST_CYCLE].valid ? control_r[LAST_CYCLE].module_id : '0;
+      ecc_out_r.module_valid <= control_r[LAST_CYCLE].valid;
+      ecc_out_r.ram          <= {RAM_STAGE_TAG, STAGE_W'(STAGE_ID), control_r[LAST_CYCLE].ecc.ram};
+      ecc_out_r.row          <= control_r[LAST_CYCLE].ecc.row;
+    end
+  end
+
+  // ID ahead, two cycles before the vector
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int cycle = 0; cycle < AHEAD_DELAY; cycle++) begin
+        ahead_r[cycle] <= '0;
+      end
+    end else begin
+      ahead_r[0] <= i_ahead;
+      for (int cycle = 1; cycle < AHEAD_DELAY; cycle++) begin
+        ahead_r[cycle] <= ahead_r[cycle-1];
+      end
+    end
+  end
+
+  assign o_ahead = ahead_r[AHEAD_DELAY-1];
+  assign o_hv    = hv_out_r;
+  assign o_side  = side_out_r;
+  assign o_ecc   = ecc_out_r;
+
+`ifndef SYNTHESIS
+  a_ahead_before_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_side.valid |-> ahead_r[T_AHEAD-1].valid &&
+                   ahead_r[T_AHEAD-1].module_id == i_side.module_id &&
+                   ahead_r[T_AHEAD-1].bank == i_side.bank);
+  a_no_traffic_during_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.valid |-> o_init_done);
+  a_live_is_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   control_r[LAST_CYCLE].live |-> control_r[LAST_CYCLE].valid &&
+                   !control_r[LAST_CYCLE].drop);
+  // Outputs follow inputs only once the pipeline has refilled after reset
+  logic [$clog2(STAGE_LATENCY+1)-1:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (32'(settle_r) < STAGE_LATENCY) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
+  a_drop_stands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(settle_r) == STAGE_LATENCY && o_side.valid &&
+                   $past(
+      i_side.drop, STAGE_LATENCY
+  ) |-> o_side.drop && o_side.reason == $past(
+      i_side.reason, STAGE_LATENCY
+  ));
+  a_fixed_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(settle_r) == STAGE_LATENCY |->
+                   o_side.valid == $past(
+      i_side.valid, STAGE_LATENCY
+  ));
+  a_one_action_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) action_read_r |-> control_r[4].live);
+  a_ecc_needs_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ecc.module_valid |-> o_side.valid);
+`endif
+
+endmodule

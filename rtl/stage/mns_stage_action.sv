@@ -1,0 +1,48 @@
+// Action RAM
+
+module mns_stage_action
+  import mns_pkg::*;
+  import mns_stage_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_rd_en,
+    input  logic        [ACTION_ADDR_W-1:0] i_rd_row,
+    input  logic                            i_wr_en,
+    input  logic        [ACTION_ADDR_W-1:0] i_wr_row,
+    input  action_row_t                     i_wr_data,
+    input  logic                            i_wr_inject_single,
+    input  logic                            i_wr_inject_double,
+    output action_row_t                     o_row,
+    output stage_ecc_t                      o_ecc
+);
+
+  logic [ACTION_ADDR_W-1:0] rd_row_r;
+  logic                     single_bit;
+  logic                     double_bit;
+
+  mns_stage_ecc_ram #(
+      .DEPTH (ACTION_ROWS),
+      .DATA_W(ACTION_ROW_W)
+  ) u_ram (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_en           (i_wr_en),
+      .i_wr_addr         (i_wr_row),
+      .i_wr_data         (i_wr_data),
+      .i_wr_inject_single(i_wr_inject_single),
+      .i_wr_inject_double(i_wr_inject_double),
+      .i_rd_en           (i_rd_en),
+      .i_rd_addr         (i_rd_row),
+      .o_rd_data         (o_row),
+      .o_rd_single       (single_bit),
+      .o_rd_double       (double_bit)
+  );
+
+  always_ff @(posedge i_clk) begin
+    rd_row_r <= i_rd_row;
+  end
+
+  assign o_ecc = ecc_merge('0, single_bit, double_bit, RAM_ACTION, CFG_INDEX_W'(rd_row_r));
+
+endmodule

@@ -1,0 +1,133 @@
+// Key extractor, key mask and segment overlays
+
+module mns_stage_overlay
+  import mns_pkg::*;
+  import mns_stage_pkg::*;
+(
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  ahead_t                            i_ahead,
+    input  logic                              i_wr_key_extract,
+    input  logic                              i_wr_key_mask,
+    input  logic                              i_wr_segment,
+    input  logic         [OVERLAY_ADDR_W-1:0] i_wr_row,
+    input  logic         [         KEY_W-1:0] i_wr_data,
+    input  logic                              i_wr_inject_single,
+    input  logic                              i_wr_inject_double,
+    output key_extract_t                      o_key_extract,
+    output key_t                              o_key_mask,
+    output segment_t                          o_segment,
+    output stage_ecc_t                        o_ecc
+);
+
+  logic                              rd_en;
+  logic         [OVERLAY_ADDR_W-1:0] rd_row;
+  logic         [OVERLAY_ADDR_W-1:0] rd_row_r;
+  key_extract_t                      key_extract;
+  key_t                              key_mask;
+  segment_t                          segment;
+  logic         [               2:0] single_bit;
+  logic         [               2:0] double_bit;
+  stage_ecc_t                        ecc;
+  key_extract_t                      key_extract_r;
+  key_t                              key_mask_r;
+  segment_t                          segment_r;
+  stage_ecc_t                        ecc_r;
+
+  // Read the rows of the module and bank ahead of the vector
+  assign rd_en  = i_ahead.valid && 32'(i_ahead.module_id) < N_MODULES;
+  assign rd_row = {i_ahead.module_id, i_ahead.bank};
+
+  always_ff @(posedge i_clk) begin
+    rd_row_r <= rd_row;
+  end
+
+  mns_stage_ecc_ram #(
+      .DEPTH (OVERLAY_ROWS),
+      .DATA_W(KEY_EXTRACT_W)
+  ) u_key_extract (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_en           (i_wr_key_extract),
+      .i_wr_addr         (i_wr_row),
+      .i_wr_data         (i_wr_data[KEY_EXTRACT_W-1:0]),
+      .i_wr_inject_single(i_wr_inject_single),
+      .i_wr_inject_double(i_wr_inject_double),
+      .i_rd_en           (rd_en),
+      .i_rd_addr         (rd_row),
+      .o_rd_data         (key_extract),
+      .o_rd_single       (single_bit[0]),
+      .o_rd_double       (double_bit[0])
+  );
+
+  mns_stage_ecc_ram #(
+      .DEPTH (OVERLAY_ROWS),
+      .DATA_W(KEY_W)
+  ) u_key_mask (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_en           (i_wr_key_mask),
+      .i_wr_addr         (i_wr_row),
+      .i_wr_data         (i_wr_data[KEY_W-1:0]),
+      .i_wr_inject_single(i_wr_inject_single),
+      .i_wr_inject_double(i_wr_inject_double),
+      .i_rd_en           (rd_en),
+      .i_rd_addr         (rd_row),
+      .o_rd_data         (key_mask),
+      .o_rd_single       (single_bit[1]),
+      .o_rd_double       (double_bit[1])
+  );
+
+  mns_stage_ecc_ram #(
+      .DEPTH (OVERLAY_ROWS),
+      .DATA_W(SEGMENT_W)
+  ) u_segment (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_en           (i_wr_segment),
+      .i_wr_addr         (i_wr_row),
+      .i_wr_data         (i_wr_data[SEGMENT_W-1:0]),
+      .i_wr_inject_single(i_wr_inject_single),
+      .i_wr_inject_double(i_wr_inject_double),
+      .i_rd_en           (rd_en),
+      .i_rd_addr         (rd_row),
+      .o_rd_data         (segment),
+      .o_rd_single       (single_bit[2]),
+      .o_rd_double       (double_bit[2])
+  );
+
+  // Merge the three reads into one error record
+  always_comb begin
+    ecc = '0;
+    ecc = ecc_merge(ecc, single_bit[0], double_bit[0], RAM_KEY_EXTRACT, CFG_INDEX_W'(rd_row_r));
+    ecc = ecc_merge(ecc, single_bit[1], double_bit[1], RAM_KEY_MASK, CFG_INDEX_W'(rd_row_r));
+    ecc = ecc_merge(ecc, single_bit[2], double_bit[2], RAM_SEGMENT, CFG_INDEX_W'(rd_row_r));
+  end
+
+  // Hold the corrected rows for the vector's first cycle
+  always_ff @(posedge i_clk) begin
+    key_extract_r <= key_extract;
+    key_mask_r    <= key_mask;
+    segment_r     <= segment;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_r <= '0;
+    end else begin
+      ecc_r <= ecc;
+    end
+  end
+
+  assign o_key_extract = key_extract_r;
+  assign o_key_mask    = key_mask_r;
+  assign o_segment     = segment_r;
+  assign o_ecc         = ecc_r;
+
+`ifndef SYNTHESIS
+  a_ahead_module :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_ahead.valid |-> 32'(i_ahead.module_id) < N_MODULES);
+`endif
+
+endmodule
