@@ -25,7 +25,9 @@ test does not exist yet says so.
      - The ternary hit vector and the stash compares are masked with the
        ranges of the packet's own module and bank before the priority
        encoder.
-     - not yet covered
+     - Stage ``shadow_swap`` (``dv/stage``): stash and ternary entries
+       loaded into the shadow range under traffic and swapped by the
+       bank flip, with both range orders.
    * - 2
      - A 240-byte packet gets a 50-byte VXLAN push and needs two header
        cells, but admission reserved one. At the buffer limit the header
@@ -72,7 +74,10 @@ test does not exist yet says so.
      - Stateful configuration writes and scrubber accesses travel as
        maintenance slots in cycles with no launch, ordered with packets and
        part of the forwarding window.
-     - not yet covered
+     - Stage ``stateful``: same-word updates every cycle with
+       maintenance writes and scrub slots mixed in, against the model's
+       sequential execution. The scrub slots are made by the test,
+       because the scrubber that issues them is not built yet.
    * - 6
      - On the switch build a 64-byte frame is two beats, and round-robin
        port arbitration adds zero to three cycles that depend on the other
@@ -146,7 +151,9 @@ test does not exist yet says so.
      - Range and double-bit flags of each stateful read are carried to the
        ALU cycle and drop the packet only when the instruction enables
        that stateful ALU. Out-of-range reads stay blocked.
-     - not yet covered
+     - Stage ``stateful``: addresses at and beyond the segment range on
+       packets whose instruction enables only one stateful ALU, and a
+       module range of 8 words at the top of an array.
    * - 14
      - A reset of the block in mid-frame leaves the MAC holding the rest of
        the frame, which is then taken as a new frame and classified from
