@@ -23,7 +23,7 @@ switch_TOPS ?= mns_switch_top
 WAIVERS := rtl/lint_waivers.vlt
 
 # Units whose mutants run in CI
-MUTANT_CI_UNITS ?= ingress buffer deparser egress cfg
+MUTANT_CI_UNITS ?= ingress buffer deparser egress cfg stage
 
 # One block for synthesis and layout
 TOP ?= mns_ram_1r1w
@@ -31,7 +31,7 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint elab test mutants synth pnr clean
+.PHONY: ci venv lint elab test mutants synth stage-timing pnr clean
 
 # Lint and elaborate both builds side by side, then test
 ci:
@@ -84,6 +84,11 @@ synth:
 	TOP=$(TOP) OUT_DIR=build/synth $(STA) -no_init -no_splash -exit syn/sta.tcl > build/synth/$(TOP).sta.log
 	@cat build/synth/$(TOP).wns.rpt
 	@grep -i "chip area" build/synth/$(TOP).stat.rpt
+
+# Full-size stage with buffered fanout at the slow corner, about an hour
+stage-timing:
+	@echo "== stage timing"
+	OUT_DIR=$(CURDIR)/build/stage_timing YOSYS=$(YOSYS) syn/stage_timing.sh
 
 pnr:
 	@echo "== pnr $(DESIGN) $(PARAMS)"

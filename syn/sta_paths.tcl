@@ -5,6 +5,9 @@ set out_dir $::env(OUT_DIR)
 set root [file normalize [file join [file dirname [info script]] ..]]
 set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
 
+# Skip the warning on timing groups of output pins in the ASAP7 libraries
+suppress_msg 1212
+
 foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
   read_liberty [file join $lib_dir asap7sc7p5t_$group]
 }
@@ -26,6 +29,27 @@ set report [file join $out_dir $top.paths.rpt]
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
     -fields {fanout net} -digits 1 > $report
 report_worst_slack -max -digits 1
+
+# Name the worst path by the nets its flops drive, since mapping renames them
+proc flop_net {pin} {
+  set inst [get_full_name [$pin instance]]
+  set outputs [get_pins -quiet $inst/Q*]
+  if {[llength $outputs] == 0} {
+    return [get_full_name $pin]
+  }
+  return [get_full_name [get_nets -of_objects [lindex $outputs 0]]]
+}
+foreach path [find_timing_paths -path_delay max -group_path_count 1] {
+  set pins [[$path path] pins]
+  set names [lmap pin $pins {get_full_name $pin}]
+  set launch [lsearch -inline -glob $names */CLK]
+  if {$launch eq ""} {
+    set start [lindex $pins end]
+  } else {
+    set start [get_pins $launch]
+  }
+  puts "worst path from [flop_net $start] to [flop_net [$path pin]]"
+}
 report_tns -digits 1
 puts "paths in $report"
 exit

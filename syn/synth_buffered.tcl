@@ -55,5 +55,5 @@ yosys opt_clean -purge
 yosys check -assert
 
 # Reports and netlist
-yosys tee -q -o [file join $out_dir $top.stat.rpt] stat {*}$cell_args {*}$liberty_args
+yosys tee -q -o [file join $out_dir $top.stat.rpt] stat -top $top {*}$cell_args {*}$liberty_args
 yosys write_verilog -noattr -noexpr [file join $out_dir $top.v]

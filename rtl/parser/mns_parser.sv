@@ -26,39 +26,41 @@ module mns_parser
   localparam int EXTRACT_STAGE = N_PARSE_STEPS;
   localparam int SIDE_DEPTH = EXTRACT_STAGE + 1;
 
-  ahead_t        [ AHEAD_DEPTH-1:0] ahead_q;
-  hc_slot_t                         slot_r;
+  ahead_t         [ AHEAD_DEPTH-1:0] ahead_q;
+  hc_slot_t                          slot_r;
 
-  logic          [    WINDOW_W-1:0] window_q       [     SIDE_DEPTH];
-  hv_side_t                         side_q         [     SIDE_DEPTH];
-  program_t                         program_q      [  N_PARSE_STEPS];
-  pos_t                             limit_q        [  N_PARSE_STEPS];
-  walk_t                            walk_q         [N_PARSE_STEPS+1];
-  parse_record_t                    record_q       [N_PARSE_STEPS+1];
-  logic          [N_CONTAINERS-1:0] extracted_q    [N_PARSE_STEPS+1];
+  logic           [    WINDOW_W-1:0] window_q       [     SIDE_DEPTH];
+  hv_side_t                          side_q         [     SIDE_DEPTH];
+  program_t                          program_q      [  N_PARSE_STEPS];
+  successors_t                       successors_q   [  N_PARSE_STEPS];
+  pos_t                              limit_q        [  N_PARSE_STEPS];
+  walk_t                             walk_q         [N_PARSE_STEPS+1];
+  window_select_t                    select_q       [N_PARSE_STEPS+1];
+  parse_record_t                     record_q       [N_PARSE_STEPS+1];
+  logic           [N_CONTAINERS-1:0] extracted_q    [N_PARSE_STEPS+1];
 
-  program_t                         program_read;
-  logic                             program_double;
-  ecc_ev_t                          program_ecc;
-  ecc_ev_t                          ecc_r;
+  program_t                          program_read;
+  logic                              program_double;
+  ecc_ev_t                           program_ecc;
+  ecc_ev_t                           ecc_r;
 
-  hv_side_t                         side_in;
-  hv_side_t                         side_start;
-  hv_side_t                         side_end;
-  logic                             parse_error;
-  logic                             packet_drop;
-  logic          [N_CONTAINERS-1:0] extract_mask;
-  hv_t                              containers;
-  logic          [            31:0] meta0;
+  hv_side_t                          side_in;
+  hv_side_t                          side_start;
+  hv_side_t                          side_end;
+  logic                              parse_error;
+  logic                              packet_drop;
+  logic           [N_CONTAINERS-1:0] extract_mask;
+  hv_t                               containers;
+  logic           [            31:0] meta0;
 
-  hv_t                              hv_r;
-  hv_side_t                         side_r;
-  hv_t                              hv_out_r;
-  hv_side_t                         side_out_r;
-  logic                             hc_wr_en_r;
-  hc_slot_t                         hc_wr_slot_r;
-  logic          [    WINDOW_W-1:0] hc_wr_window_r;
-  parse_record_t                    hc_wr_record_r;
+  hv_t                               hv_r;
+  hv_side_t                          side_r;
+  hv_t                               hv_out_r;
+  hv_side_t                          side_out_r;
+  logic                              hc_wr_en_r;
+  hc_slot_t                          hc_wr_slot_r;
+  logic           [    WINDOW_W-1:0] hc_wr_window_r;
+  parse_record_t                     hc_wr_record_r;
 
   // Delay the module ID to stage 0's ahead position
   always_ff @(posedge i_clk) begin
@@ -73,14 +75,15 @@ module mns_parser
 
   // Read the program with the module ID ahead
   mns_parser_program u_program (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_read     (ahead_q[0]),
-      .i_cfg      (i_cfg),
-      .o_program  (program_read),
-      .o_double   (program_double),
-      .o_ecc      (program_ecc),
-      .o_init_done(o_init_done)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_read        (ahead_q[0]),
+      .i_cfg         (i_cfg),
+      .o_program     (program_read),
+      .o_first_select(select_q[0]),
+      .o_double      (program_double),
+      .o_ecc         (program_ecc),
+      .o_init_done   (o_init_done)
   );
 
   // Assign the header cache slot from the input cycle
@@ -133,6 +136,16 @@ module mns_parser
 
   assign o_ecc = ecc_r;
 
+  // Look up the offsets of every transition's next state once per packet
+  always_comb begin
+    for (int index = 0; index < N_TRANSITIONS; index++) begin
+      successors_q[0][index].lookahead_offset =
+          program_read.states[program_read.transitions[index].next_state].lookahead_offset;
+      successors_q[0][index].len_offset =
+          program_read.states[program_read.transitions[index].next_state].len_offset;
+    end
+  end
+
   // Start the walk in state 0 at byte 0
   assign program_q[0] = program_read;
   assign limit_q[0] = side_q[0].desc.length > len_t'(WINDOW_LIMIT) ?
@@ -143,6 +156,8 @@ module mns_parser
   always_comb begin
     walk_q[0] = '0;
     walk_q[0].active = side_q[0].valid;
+    walk_q[0].lookahead_pos = pos_t'(program_read.states[0].lookahead_offset);
+    walk_q[0].field_pos = pos_t'(program_read.states[0].len_offset);
   end
 
   // Carry the packet beside the steps
@@ -170,8 +185,9 @@ module mns_parser
 
   for (genvar stage = 1; stage < N_PARSE_STEPS; stage++) begin : g_carry_program
     always_ff @(posedge i_clk) begin
-      program_q[stage] <= program_q[stage-1];
-      limit_q[stage]   <= limit_q[stage-1];
+      program_q[stage]    <= program_q[stage-1];
+      successors_q[stage] <= successors_q[stage-1];
+      limit_q[stage]      <= limit_q[stage-1];
     end
   end
 
@@ -180,17 +196,20 @@ module mns_parser
     mns_parser_step #(
         .STEP(step)
     ) u_step (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_walk     (walk_q[step]),
-        .i_limit    (limit_q[step]),
-        .i_program  (program_q[step]),
-        .i_window   (window_q[step]),
-        .i_record   (record_q[step]),
-        .i_extracted(extracted_q[step]),
-        .o_walk     (walk_q[step+1]),
-        .o_record   (record_q[step+1]),
-        .o_extracted(extracted_q[step+1])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_walk      (walk_q[step]),
+        .i_select    (select_q[step]),
+        .i_limit     (limit_q[step]),
+        .i_program   (program_q[step]),
+        .i_successors(successors_q[step]),
+        .i_window    (window_q[step]),
+        .i_record    (record_q[step]),
+        .i_extracted (extracted_q[step]),
+        .o_walk      (walk_q[step+1]),
+        .o_select    (select_q[step+1]),
+        .o_record    (record_q[step+1]),
+        .o_extracted (extracted_q[step+1])
     );
   end
 

@@ -71,13 +71,31 @@ package mns_parser_pkg;
     state_row_t [N_STATES-1:0]           states;
   } program_t;
 
-  // Walk status between parse steps
+  // Offsets of the state a transition leads to
+  typedef struct packed {
+    offset_t lookahead_offset;
+    offset_t len_offset;
+  } successor_t;
+
+  typedef successor_t [N_TRANSITIONS-1:0] successors_t;
+
+  // One-hot window byte selects of a parse step
+  typedef struct packed {
+    logic [WINDOW_BYTES-1:0] lookahead;
+    logic [WINDOW_BYTES-1:0] field;
+  } window_select_t;
+
+  // Walk status between parse steps. The previous step adds the state's
+  // lookahead and length offsets to the start, so a step can select its
+  // window bytes straight from flops.
   typedef struct packed {
     logic   active;
     logic   accepted;
     logic   error;
     state_t state;
     pos_t   start;
+    pos_t   lookahead_pos;
+    pos_t   field_pos;
   } walk_t;
 
   // Container byte width from its number

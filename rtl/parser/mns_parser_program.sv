@@ -4,63 +4,65 @@ module mns_parser_program
   import mns_pkg::*;
   import mns_parser_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  ahead_t   i_read,
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  ahead_t         i_read,
     // Stage field and data bits past the state row are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_wr_t  i_cfg,
+    input  cfg_wr_t        i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output program_t o_program,
-    output logic     o_double,
-    output ecc_ev_t  o_ecc,
-    output logic     o_init_done
+    output program_t       o_program,
+    output window_select_t o_first_select,
+    output logic           o_double,
+    output ecc_ev_t        o_ecc,
+    output logic           o_init_done
 );
 
   localparam logic [PROGRAM_ADDR_W-1:0] LAST_ROW = PROGRAM_ADDR_W'(PROGRAM_ROWS - 1);
 
-  logic                               cfg_valid_r;
-  cfg_res_t                           cfg_res_r;
-  module_id_t                         cfg_module_r;
-  logic                               cfg_bank_r;
-  logic       [      CFG_INDEX_W-1:0] cfg_index_r;
-  logic                               cfg_single_r;
-  logic                               cfg_double_r;
-  logic       [      STATE_ROW_W-1:0] cfg_data_r;
-  logic                               init_busy_r;
-  logic       [   PROGRAM_ADDR_W-1:0] init_row_r;
-  logic                               init_done_r;
+  logic                                   cfg_valid_r;
+  cfg_res_t                               cfg_res_r;
+  module_id_t                             cfg_module_r;
+  logic                                   cfg_bank_r;
+  logic           [      CFG_INDEX_W-1:0] cfg_index_r;
+  logic                                   cfg_single_r;
+  logic                                   cfg_double_r;
+  logic           [      STATE_ROW_W-1:0] cfg_data_r;
+  logic                                   init_busy_r;
+  logic           [   PROGRAM_ADDR_W-1:0] init_row_r;
+  logic                                   init_done_r;
 
-  logic                               state_write;
-  logic                               transition_write;
-  logic       [   PROGRAM_ADDR_W-1:0] write_row;
-  logic       [      STATE_ROW_W-1:0] state_data;
-  logic       [ TRANSITION_ROW_W-1:0] transition_data;
-  logic       [     STATE_CODE_W-1:0] state_code;
-  logic       [     STATE_CODE_W-1:0] state_code_flip;
-  logic       [TRANSITION_CODE_W-1:0] transition_code;
-  logic       [TRANSITION_CODE_W-1:0] transition_code_flip;
-  logic       [     STATE_CODE_W-1:0] inject_state;
-  logic       [TRANSITION_CODE_W-1:0] inject_transition;
+  logic                                   state_write;
+  logic                                   transition_write;
+  logic           [   PROGRAM_ADDR_W-1:0] write_row;
+  logic           [      STATE_ROW_W-1:0] state_data;
+  logic           [ TRANSITION_ROW_W-1:0] transition_data;
+  logic           [     STATE_CODE_W-1:0] state_code;
+  logic           [     STATE_CODE_W-1:0] state_code_flip;
+  logic           [TRANSITION_CODE_W-1:0] transition_code;
+  logic           [TRANSITION_CODE_W-1:0] transition_code_flip;
+  logic           [     STATE_CODE_W-1:0] inject_state;
+  logic           [TRANSITION_CODE_W-1:0] inject_transition;
 
-  logic                               read_en;
-  logic       [   PROGRAM_ADDR_W-1:0] read_row;
-  logic                               read_valid_r;
-  module_id_t                         read_module_r;
-  logic                               read_bank_r;
+  logic                                   read_en;
+  logic           [   PROGRAM_ADDR_W-1:0] read_row;
+  logic                                   read_valid_r;
+  module_id_t                             read_module_r;
+  logic                                   read_bank_r;
 
-  logic       [     STATE_CODE_W-1:0] state_read           [     N_STATES];
-  logic       [TRANSITION_CODE_W-1:0] transition_read      [N_TRANSITIONS];
-  program_t                           program_fix;
-  logic       [         N_STATES-1:0] state_single;
-  logic       [         N_STATES-1:0] state_double;
-  logic       [    N_TRANSITIONS-1:0] transition_single;
-  logic       [    N_TRANSITIONS-1:0] transition_double;
+  logic           [     STATE_CODE_W-1:0] state_read           [     N_STATES];
+  logic           [TRANSITION_CODE_W-1:0] transition_read      [N_TRANSITIONS];
+  program_t                               program_fix;
+  logic           [         N_STATES-1:0] state_single;
+  logic           [         N_STATES-1:0] state_double;
+  logic           [    N_TRANSITIONS-1:0] transition_single;
+  logic           [    N_TRANSITIONS-1:0] transition_double;
 
-  ecc_ev_t                            ecc_nxt;
-  program_t                           program_r;
-  logic                               double_r;
-  ecc_ev_t                            ecc_r;
+  ecc_ev_t                                ecc_nxt;
+  program_t                               program_r;
+  window_select_t                         first_select_r;
+  logic                                   double_r;
+  ecc_ev_t                                ecc_r;
 
   // Register the configuration bus
   always_ff @(posedge i_clk) begin
@@ -263,9 +265,11 @@ module mns_parser_program
     end
   end
 
-  // Register the corrected program
+  // Register the corrected program and the byte selects of state 0
   always_ff @(posedge i_clk) begin
     program_r <= program_fix;
+    first_select_r.lookahead <= WINDOW_BYTES'(1) << program_fix.states[0].lookahead_offset;
+    first_select_r.field <= WINDOW_BYTES'(1) << program_fix.states[0].len_offset;
   end
 
   always_ff @(posedge i_clk) begin
@@ -278,10 +282,11 @@ module mns_parser_program
     end
   end
 
-  assign o_program   = program_r;
-  assign o_double    = double_r;
-  assign o_ecc       = ecc_r;
-  assign o_init_done = init_done_r;
+  assign o_program      = program_r;
+  assign o_first_select = first_select_r;
+  assign o_double       = double_r;
+  assign o_ecc          = ecc_r;
+  assign o_init_done    = init_done_r;
 
 `ifndef SYNTHESIS
   a_no_write_in_sweep :

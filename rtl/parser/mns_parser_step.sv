@@ -6,85 +6,102 @@ module mns_parser_step
 #(
     parameter int STEP = 0
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  walk_t                            i_walk,
-    input  pos_t                             i_limit,
-    input  program_t                         i_program,
-    input  logic          [    WINDOW_W-1:0] i_window,
-    input  parse_record_t                    i_record,
-    input  logic          [N_CONTAINERS-1:0] i_extracted,
-    output walk_t                            o_walk,
-    output parse_record_t                    o_record,
-    output logic          [N_CONTAINERS-1:0] o_extracted
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  walk_t                             i_walk,
+    input  window_select_t                    i_select,
+    input  pos_t                              i_limit,
+    input  program_t                          i_program,
+    input  successors_t                       i_successors,
+    input  logic           [    WINDOW_W-1:0] i_window,
+    input  parse_record_t                     i_record,
+    input  logic           [N_CONTAINERS-1:0] i_extracted,
+    output walk_t                             o_walk,
+    output window_select_t                    o_select,
+    output parse_record_t                     o_record,
+    output logic           [N_CONTAINERS-1:0] o_extracted
 );
 
   localparam int END_W = LEN_CALC_W + 1;
   localparam int SUM_W = POS_W + 1;
   localparam int TREE_LEVELS = $clog2(N_TRANSITIONS);
 
-  state_row_t                                   row;
-  pos_t                                         lookahead_pos;
-  logic          [        SUM_W-1:0]            lookahead_end;
-  logic          [  LOOKAHEAD_W-1:0]            lookahead;
-  pos_t                                         field_pos;
-  logic          [              7:0]            field;
-  logic          [              7:0]            field_shifted;
-  logic          [   LEN_CALC_W-1:0]            field_scaled;
-  logic          [   LEN_CALC_W-1:0]            header_len;
-  logic          [        END_W-1:0]            header_end;
+  typedef struct packed {
+    logic       accept;
+    state_t     next_state;
+    successor_t successor;
+  } outcome_t;
 
-  logic                                         start_error;
-  logic                                         lookahead_error;
-  logic                                         field_error;
-  logic                                         header_error;
-  logic          [   N_EXTRACTS-1:0]            extract_use;
-  logic          [   N_EXTRACTS-1:0]            extract_error;
-  pos_t          [   N_EXTRACTS-1:0]            extract_pos;
+  state_row_t                               row;
+  logic           [ WINDOW_BYTES-1:0][15:0] window_pairs;
+  logic           [  LOOKAHEAD_W-1:0]       lookahead_pair;
+  logic           [  LOOKAHEAD_W-1:0]       lookahead;
+  logic           [        SUM_W-1:0]       lookahead_end;
+  logic           [              7:0]       field;
+  logic           [              7:0]       field_shifted;
+  logic           [   LEN_CALC_W-1:0]       field_scaled;
+  logic           [   LEN_CALC_W-1:0]       field_len;
+  logic           [HEADER_SPAN_W-1:0]       header_len;
+  logic           [        END_W-1:0]       header_base;
+  logic           [        END_W-1:0]       header_end;
 
-  logic          [N_TRANSITIONS-1:0]            match;
-  logic          [N_TRANSITIONS-1:0][STATE_W:0] outcome;
-  logic          [N_TRANSITIONS-1:0]            tree_hit        [TREE_LEVELS+1];
-  logic          [N_TRANSITIONS-1:0][STATE_W:0] tree_outcome    [TREE_LEVELS+1];
-  state_t                                       next_state;
-  logic                                         accept;
-  logic                                         step_error;
+  logic                                     start_error;
+  logic                                     lookahead_error;
+  logic                                     field_error;
+  logic                                     header_error;
+  logic           [   N_EXTRACTS-1:0]       extract_use;
+  logic           [   N_EXTRACTS-1:0]       extract_error;
+  pos_t           [   N_EXTRACTS-1:0]       extract_pos;
 
-  walk_t                                        walk_nxt;
-  parse_record_t                                record_nxt;
-  logic          [ N_CONTAINERS-1:0]            extracted_nxt;
+  logic           [N_TRANSITIONS-1:0]       match;
+  outcome_t       [N_TRANSITIONS-1:0]       outcome;
+  logic           [N_TRANSITIONS-1:0]       tree_hit        [TREE_LEVELS+1];
+  outcome_t       [N_TRANSITIONS-1:0]       tree_outcome    [TREE_LEVELS+1];
+  outcome_t                                 taken;
+  logic                                     step_error;
 
-  // Window byte at a position, wrapping inside the window
-  function automatic logic [7:0] window_byte(logic [WINDOW_W-1:0] window, logic [7:0] pos);
-    return window[8*pos+:8];
-  endfunction
+  walk_t                                    walk_nxt;
+  window_select_t                           select_nxt;
+  parse_record_t                            record_nxt;
+  logic           [ N_CONTAINERS-1:0]       extracted_nxt;
 
   assign row = i_program.states[i_walk.state];
 
-  // Lookahead, first byte most significant
-  assign lookahead_pos = i_walk.start + pos_t'(row.lookahead_offset);
-  assign lookahead_end = SUM_W'(lookahead_pos) + SUM_W'(2);
+  // Pair every window byte with the next one, wrapping inside the window
+  for (genvar pos = 0; pos < WINDOW_BYTES; pos++) begin : g_pair
+    assign window_pairs[pos] = {i_window[8*pos+:8], i_window[8*((pos+1)%WINDOW_BYTES)+:8]};
+  end
+
+  // Select the lookahead pair and the length byte by AND-OR. A binary
+  // position would drive some two thousand mux inputs from one flop, which
+  // costs more after placement than the one-hot flops do.
   always_comb begin
-    lookahead = '0;
-    if (row.lookahead_enable) begin
-      lookahead = {
-        window_byte(i_window, lookahead_pos[7:0]), window_byte(i_window, lookahead_pos[7:0] + 8'd1)
-      };
+    lookahead_pair = '0;
+    field = '0;
+    for (int pos = 0; pos < WINDOW_BYTES; pos++) begin
+      lookahead_pair = lookahead_pair | (window_pairs[pos] & {LOOKAHEAD_W{i_select.lookahead[pos]}});
+      field = field | (i_window[8*pos+:8] & {8{i_select.field[pos]}});
     end
   end
 
+  // Lookahead, first byte most significant
+  assign lookahead = row.lookahead_enable ? lookahead_pair : '0;
+  assign lookahead_end = SUM_W'(i_walk.lookahead_pos) + SUM_W'(2);
+
   // Header length, constant or taken from a field
-  assign field_pos = i_walk.start + pos_t'(row.len_offset);
-  assign field = window_byte(i_window, field_pos[7:0]);
   assign field_shifted = (field & row.len_mask) >> row.len_shr;
   assign field_scaled = LEN_CALC_W'(field_shifted) << row.len_shl;
-  assign header_len = (row.len_field ? field_scaled : '0) + LEN_CALC_W'(row.len_add);
-  assign header_end = END_W'(i_walk.start) + END_W'(header_len);
+  assign field_len = row.len_field ? field_scaled : '0;
+  assign header_len = HEADER_SPAN_W'(field_len + LEN_CALC_W'(row.len_add));
+
+  // Add the constant part to the start early, so the field byte meets one adder
+  assign header_base = END_W'(i_walk.start) + END_W'(row.len_add);
+  assign header_end = header_base + END_W'(field_len);
 
   // Range checks against the frame and the window
   assign start_error = i_walk.start >= pos_t'(WINDOW_LIMIT);
   assign lookahead_error = row.lookahead_enable && lookahead_end > SUM_W'(i_limit);
-  assign field_error = row.len_field && field_pos >= i_limit;
+  assign field_error = row.len_field && i_walk.field_pos >= i_limit;
   assign header_error = header_end > END_W'(i_limit);
 
   for (genvar extract = 0; extract < N_EXTRACTS; extract++) begin : g_extract
@@ -106,7 +123,11 @@ module mns_parser_step
     assign match[index] = entry.valid &&
         ((i_walk.state ^ entry.state_value) & entry.state_mask) == '0 &&
         ((lookahead ^ entry.lookahead_value) & entry.lookahead_mask) == '0;
-    assign outcome[index] = {entry.accept, entry.next_state};
+    assign outcome[index] = '{
+            accept: entry.accept,
+            next_state: entry.next_state,
+            successor: i_successors[index]
+        };
   end
 
   // Select by a binary tree, the left branch holds the lower indices
@@ -122,28 +143,34 @@ module mns_parser_step
             tree_outcome[level][2*node] : tree_outcome[level][2*node+1];
       end
     end
-    {accept, next_state} = tree_outcome[TREE_LEVELS][0];
+    taken = tree_outcome[TREE_LEVELS][0];
   end
 
   assign step_error = start_error || lookahead_error || field_error || header_error ||
       |extract_error || !tree_hit[TREE_LEVELS][0];
 
-  // Advance the walk
+  // Advance the walk. The position fields load in every cycle because a
+  // walk that stops never reads them, which keeps the error terms off them.
   always_comb begin
     walk_nxt = i_walk;
+    walk_nxt.state = taken.next_state;
+    walk_nxt.start = header_end[POS_W-1:0];
+    walk_nxt.lookahead_pos = header_end[POS_W-1:0] + pos_t'(taken.successor.lookahead_offset);
+    walk_nxt.field_pos = header_end[POS_W-1:0] + pos_t'(taken.successor.len_offset);
     if (i_walk.active) begin
       if (step_error) begin
         walk_nxt.active = 1'b0;
         walk_nxt.error  = 1'b1;
-      end else if (accept) begin
+      end else if (taken.accept) begin
         walk_nxt.active   = 1'b0;
         walk_nxt.accepted = 1'b1;
-      end else begin
-        walk_nxt.state = next_state;
-        walk_nxt.start = header_end[POS_W-1:0];
       end
     end
   end
+
+  // Decode the positions of the next step
+  assign select_nxt.lookahead = WINDOW_BYTES'(1) << walk_nxt.lookahead_pos[7:0];
+  assign select_nxt.field = WINDOW_BYTES'(1) << walk_nxt.field_pos[7:0];
 
   // Record the header and its extractions, later slots overwrite earlier ones
   always_comb begin
@@ -152,7 +179,7 @@ module mns_parser_step
     if (i_walk.active) begin
       record_nxt.header_valid[STEP] = 1'b1;
       record_nxt.header_start[STEP] = i_walk.start[OFFSET_W-1:0];
-      record_nxt.header_len[STEP]   = header_len[HEADER_SPAN_W-1:0];
+      record_nxt.header_len[STEP]   = header_len;
       record_nxt.header_kind[STEP]  = row.kind;
       for (int extract = 0; extract < N_EXTRACTS; extract++) begin
         if (extract_use[extract]) begin
@@ -172,6 +199,7 @@ module mns_parser_step
   end
 
   always_ff @(posedge i_clk) begin
+    o_select    <= select_nxt;
     o_record    <= record_nxt;
     o_extracted <= extracted_nxt;
   end
@@ -185,6 +213,18 @@ module mns_parser_step
   a_walk_inside_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_walk.active |-> o_walk.start <= pos_t'(WINDOW_LIMIT));
+
+  a_positions_from_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk.active |->
+      i_walk.lookahead_pos == i_walk.start + pos_t'(row.lookahead_offset) &&
+      i_walk.field_pos == i_walk.start + pos_t'(row.len_offset));
+
+  a_selects_from_positions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk.active |->
+      i_select.lookahead == WINDOW_BYTES'(1) << i_walk.lookahead_pos[7:0] &&
+      i_select.field == WINDOW_BYTES'(1) << i_walk.field_pos[7:0]);
 `endif
 
 endmodule
