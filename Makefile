@@ -23,7 +23,7 @@ switch_TOPS ?= mns_switch_top
 WAIVERS := rtl/lint_waivers.vlt
 
 # Units whose mutants run in CI
-MUTANT_CI_UNITS ?= ingress buffer deparser egress cfg stage
+MUTANT_CI_UNITS ?= ingress buffer parser deparser egress cfg stage
 
 # One block for synthesis and layout
 TOP ?= mns_ram_1r1w
