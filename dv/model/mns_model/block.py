@@ -1,0 +1,317 @@
+"""Transaction-level model of the NIC build"""
+
+from collections import deque
+from dataclasses import dataclass, field
+from pathlib import Path
+
+from . import constants as c
+from .admission import (
+    ADMIT_FULL,
+    ADMIT_OK,
+    ADMIT_QUOTA,
+    NEVER,
+    RANK_HEADER0,
+    RANK_PAYLOAD,
+    RELEASE_BOUND,
+    BufferModel,
+    BufferPacket,
+    Change,
+    payload_cells,
+    short_request_cells,
+)
+from .config import ECC_DOUBLE, ConfigState
+from .deparser import deparse
+from .ingress import Policers, classify, early_checks
+from .parser import program, program_ecc_double, walk
+from .records import RecordDecoder, read_image
+from .stage import Vector, run_stage
+
+# Spacing of frames given without cycles, long enough for every count to settle
+IDLE_SPACING = 4 * RELEASE_BOUND
+
+
+@dataclass
+class Outcome:
+    """What the block does with one frame."""
+
+    sequence: int
+    module: int
+    reason: int | None
+    packet: bytes | None = None
+    length: int = 0
+    bank: int = 0
+    trace: list = field(default_factory=list)
+    buffer: BufferPacket | None = None
+
+    @property
+    def dropped(self) -> bool:
+        return self.reason is not None
+
+
+class BlockModel:
+    """Predicts drops, egress packets and counters from the configuration image and the frames."""
+
+    def __init__(self, credits_unlimited: bool = False, instant_egress: bool = False):
+        """instant_egress: the host takes every packet as soon as it is enqueued."""
+        self.credits_unlimited = credits_unlimited or instant_egress
+        self.instant_egress = instant_egress
+        self.reset()
+
+    def reset(self):
+        self.config = ConfigState()
+        self.decoder = RecordDecoder()
+        self.policers = Policers()
+        self.counters = [[0] * c.N_COUNTERS for _ in range(c.N_MODULES)]
+        self.expected = [deque() for _ in range(c.N_MODULES)]
+        self.queued = [0] * c.N_MODULES
+        self.credit_log = [[] for _ in range(c.N_MODULES)]
+        self.buffer = BufferModel(self.config.quota_cells, self.config.quota_alpha, self.credit_cycle)
+        self.outcomes = []
+        self.clock = 0
+        self.ecc_double_modules = set()
+        self.ecc_log = None
+
+    # Configuration, doc/interface.rst "Management records"
+    def push_word(self, word: int, start: bool, last: bool):
+        record = self.decoder.push(word, start, last)
+        if record is not None:
+            self.apply(record)
+        return record
+
+    def apply(self, record):
+        self.config.apply(record)
+        for module in self.config.policer_writes:
+            self.policers.load(module, self.config.policer[module])
+        self.config.policer_writes.clear()
+
+    def load_words(self, words):
+        for word, start, last in words:
+            self.push_word(word, start, last)
+
+    def load_image(self, path: str | Path):
+        self.load_words(read_image(path))
+
+    def apply_records(self, records):
+        for record in records:
+            for word, start, last in record.words():
+                self.push_word(word, start, last)
+
+    def arm_injection(self, resource: int, stage: int = 0, single: bool = False, double: bool = False):
+        self.config.arm_injection(resource, stage, single, double)
+
+    @property
+    def mgmt_errors(self):
+        return self.decoder.errors
+
+    # Credits, doc/egress.rst "Credits"
+    def credit(self, module: int, count: int, cycle: int):
+        if module < c.N_MODULES:
+            total = (self.credit_log[module][-1][1] if self.credit_log[module] else 0) + count
+            self.credit_log[module].append((cycle, total))
+
+    def credit_cycle(self, packet: BufferPacket):
+        if self.credits_unlimited:
+            return 0
+        needed = packet.queue_position + 1
+        for cycle, total in self.credit_log[packet.module]:
+            if total >= needed:
+                return cycle + 1
+        return NEVER
+
+    def count(self, module: int, index: int, amount: int = 1):
+        self.counters[module][index] = (self.counters[module][index] + amount) % (1 << 64)
+
+    def drop(self, outcome: Outcome, module: int, reason: int):
+        outcome.module, outcome.reason = module, reason
+        self.count(module, 3 + reason)
+        return outcome
+
+    # Frames that never started: doc/ingress.rst "Frame boundaries"
+    def stray_run(self):
+        self.count(c.OPERATOR_MODULE, 3 + c.DROP_MAC_ERROR)
+
+    def frame_beats(self, length: int, beats):
+        count = max(1, -(-length // c.WORD_BYTES))
+        if beats is None:
+            self.clock += IDLE_SPACING
+            beats = list(range(self.clock, self.clock + count))
+            self.clock = beats[-1]
+        if len(beats) != count:
+            raise ValueError(f"a frame of {length} bytes has {count} beats, not {len(beats)}")
+        return beats
+
+    def receive(self, frame: bytes, mac_error: bool = False, beats=None, cut: bool = False) -> Outcome:
+        """One frame on the receive stream, with the accept cycle of each beat."""
+        frame = bytes(frame)
+        beats = self.frame_beats(len(frame), beats)
+        self.clock = max(self.clock, beats[-1])
+        last = beats[-1]
+        outcome = Outcome(len(self.outcomes), c.OPERATOR_MODULE, None, length=len(frame))
+        self.outcomes.append(outcome)
+
+        # Classification and the receive counters
+        classification = classify(frame, self.config)
+        module, reason = early_checks(frame, mac_error or cut, classification, self.config)
+        outcome.module = module
+        self.count(module, c.COUNTER_RX_PACKETS)
+        self.count(module, c.COUNTER_RX_BYTES, min(len(frame), c.RX_BYTES_SATURATION))
+        if classification.ecc_double:
+            self.ecc_report(1, classification.vlan_id, None)
+
+        # Long frames ask at their second word when checks 1 to 4 pass
+        long_frame = len(frame) > c.WINDOW_BYTES
+        long_answer = None
+        if long_frame and (reason is None or reason in (c.DROP_MAC_ERROR, c.DROP_RUNT, c.DROP_OVERSIZE)):
+            self.buffer.settle(beats[1] + c.LONG_REQUEST_DELAY)
+            long_answer = self.buffer.decide(module, c.LONG_RESERVE_CELLS, beats[1] + c.LONG_REQUEST_DELAY)
+
+        # Policers, doc/ingress.rst "Policers"
+        check_cycle = last + c.SHORT_REQUEST_DELAY
+        if reason is None:
+            reason = self.policers.check(module, check_cycle, len(frame))
+
+        # Buffer admission of a short frame at its end
+        answer = long_answer
+        if not long_frame and reason is None:
+            self.buffer.settle(check_cycle)
+            answer = self.buffer.decide(module, short_request_cells(len(frame)), check_cycle)
+        if reason is None and answer != ADMIT_OK:
+            reason = c.DROP_BUFFER_QUOTA if answer == ADMIT_QUOTA else c.DROP_BUFFER_FULL
+        packet = BufferPacket(module)
+        packet.queue_position = None
+
+        # Reservations and payload writes of a granted long frame
+        if long_answer == ADMIT_OK:
+            request = beats[1] + c.LONG_REQUEST_DELAY
+            self.buffer.add(Change(request, request, module, reserved=c.LONG_RESERVE_CELLS))
+            cells = self.payload_takes(len(frame), beats, module)
+            end = last + c.END_REQUEST_DELAY
+            if reason is None:
+                self.buffer.add(
+                    Change(end + 1, end + 1, module, reserved=-(c.MAX_PAYLOAD_CELLS - cells))
+                )
+            else:
+                self.buffer.add(Change(end + 1, end + 1, module, reserved=-(c.LONG_RESERVE_CELLS - cells)))
+                self.release_chain(module, cells, end + 5)
+            header_cells, payload = c.MAX_HEADER_CELLS, cells
+        elif answer == ADMIT_OK and reason is None:
+            header_cells, payload = short_request_cells(len(frame)), 0
+            self.buffer.add(Change(check_cycle, check_cycle, module, reserved=header_cells))
+        if reason is not None:
+            return self.drop(outcome, module, reason)
+
+        # Pipeline on the bank sampled at launch
+        bank = self.config.active_bank[module]
+        outcome.bank = bank
+        reason, packet_bytes = self.pipeline(frame, module, bank, outcome)
+        header_cycle = last + c.HEADER_OUT_DELAY + 1
+        if reason is not None:
+            self.buffer.add(Change(header_cycle, header_cycle, module, reserved=-header_cells))
+            self.release_chain(module, payload, header_cycle + 4)
+            return self.drop(outcome, module, reason)
+
+        # Header cells taken, spare returned, cells freed by egress reads
+        header_length = len(packet_bytes) - max(0, len(frame) - c.WINDOW_BYTES)
+        taken = 1 if header_length <= c.CELL_BYTES else 2
+        for rank in range(taken):
+            self.buffer.take(header_cycle, RANK_HEADER0 + rank)
+        self.buffer.add(Change(header_cycle, header_cycle, module, reserved=-header_cells, held=taken))
+        packet.cells = taken + payload
+        packet.enqueue = header_cycle + 1
+        if self.instant_egress:
+            packet.transmitted = packet.enqueue
+        packet.queue_position = self.queued[module]
+        self.queued[module] += 1
+        self.buffer.add(
+            Change(NEVER, NEVER, module, held=-packet.cells, release=True, packet=packet)
+        )
+        outcome.packet = packet_bytes
+        outcome.buffer = packet
+        self.expected[module].append(outcome)
+        return outcome
+
+    def payload_takes(self, length: int, beats, module: int) -> int:
+        """Payload cells of a long frame, written as their words complete."""
+        sent = [
+            word
+            for word in range(2, len(beats))
+            if (word + 1) * c.WORD_BYTES <= c.MAX_STREAM_BYTES or (word == len(beats) - 1 and length <= c.MAX_STREAM_BYTES)
+        ]
+        cells = 0
+        for position, word in enumerate(sent):
+            if position % 2 == 1 or word == sent[-1]:
+                cycle = beats[word] + c.SHORT_REQUEST_DELAY + 1
+                self.buffer.take(cycle, RANK_PAYLOAD)
+                self.buffer.add(Change(cycle, cycle, module, reserved=-1, held=1))
+                cells += 1
+        return min(cells, c.MAX_PAYLOAD_CELLS)
+
+    def release_chain(self, module: int, cells: int, first: int):
+        for position in range(cells):
+            self.buffer.add(
+                Change(first + position, first + position + RELEASE_BOUND, module, held=-1, release=True)
+            )
+
+    def ecc_report(self, ram: int, row: int, module: int | None):
+        if module is not None:
+            self.ecc_double_modules.add(module)
+        self.ecc_log = (ram, row, module)
+
+    def pipeline(self, frame: bytes, module: int, bank: int, outcome: Outcome):
+        """Parser, eight stages and deparser. Returns (reason, packet bytes)."""
+        window = frame[: c.WINDOW_BYTES].ljust(c.WINDOW_BYTES, b"\0")
+        length = len(frame)
+
+        # Parser, doc/parser.rst
+        if program_ecc_double(self.config, module, bank):
+            self.ecc_report(c.RES_PARSE_STATE, 0, module)
+            return c.DROP_ECC, None
+        states, transitions = program(self.config, module, bank)
+        parse = walk(window, length, states, transitions)
+        outcome.trace.append(("parser", [(h.start, h.length, h.kind) for h in parse.headers], parse.drop))
+        if parse.drop is not None:
+            return parse.drop, None
+        vector = Vector()
+        for container, value in parse.containers.items():
+            vector.set_container(container, value)
+            vector.extracted.add(container)
+        vector.m[0] = length | 0 << 16 | module << 24
+
+        # Stages, doc/stage.rst
+        for stage in range(c.N_STAGES):
+            result = run_stage(stage, vector, module, bank, self.config)
+            outcome.trace.append((f"stage {stage}", result.hit, result.action_index, result.drop))
+            if result.ecc_double:
+                self.ecc_report(0x40 + 8 * stage, 0, module)
+            if result.drop is not None:
+                return result.drop, None
+
+        # Deparser, doc/deparser.rst
+        result = deparse(window, length, vector, parse, module, bank, self.config)
+        outcome.trace.append(("deparser", result.popped, result.pushed, result.drop))
+        if result.ecc_double:
+            self.ecc_report(c.RES_DEPARSE, module * 2 + bank, module)
+        if result.drop is not None:
+            return result.drop, None
+        return None, result.header + frame[c.WINDOW_BYTES :]
+
+    # Egress side
+    def transmitted(self, module: int, cycle: int | None = None) -> Outcome:
+        """The next packet of the module has left on the transmit stream."""
+        if not self.expected[module]:
+            raise AssertionError(f"module {module} sent a packet that the model does not expect")
+        outcome = self.expected[module].popleft()
+        self.count(module, c.COUNTER_TX_PACKETS)
+        self.count(module, c.COUNTER_TX_BYTES, len(outcome.packet))
+        if outcome.buffer is not None:
+            outcome.buffer.transmitted = self.clock if cycle is None else cycle
+        return outcome
+
+    def drain(self):
+        """Every expected packet leaves, as after the host has taken all of them."""
+        for module in range(c.N_MODULES):
+            while self.expected[module]:
+                self.transmitted(module)
+
+    def pending(self) -> int:
+        return sum(len(queue) for queue in self.expected)

@@ -1,0 +1,174 @@
+"""Configuration state applied from records"""
+
+from dataclasses import dataclass, field
+
+from . import constants as c
+from . import layouts as lay
+from .records import Record
+
+ECC_NONE = 0
+ECC_SINGLE = 1
+ECC_DOUBLE = 2
+
+# Resources held in RAMs with SECDED, where an injected error reaches a packet
+ECC_RESOURCES = {
+    c.RES_VLAN_MAP,
+    c.RES_PARSE_STATE,
+    c.RES_PARSE_TRANS,
+    c.RES_KEY_EXTRACT,
+    c.RES_KEY_MASK,
+    c.RES_SEGMENT,
+    c.RES_VLIW,
+    c.RES_EXACT_BUCKET,
+    c.RES_ACTION,
+    c.RES_DEPARSE,
+}
+
+
+@dataclass
+class StageTables:
+    key_extract: dict = field(default_factory=dict)
+    key_mask: dict = field(default_factory=dict)
+    segment: dict = field(default_factory=dict)
+    vliw: dict = field(default_factory=dict)
+    bucket: dict = field(default_factory=dict)
+    stash: dict = field(default_factory=dict)
+    ternary: dict = field(default_factory=dict)
+    action: dict = field(default_factory=dict)
+    stateful: list = field(default_factory=lambda: [dict(), dict()])
+
+
+class ConfigState:
+    """Every table after the init sweep, and the records applied since."""
+
+    def __init__(self):
+        # doc/interface.rst "Clock and reset": sweep writes zero rows
+        self.vlan_map = {}
+        self.vni_map = {}
+        self.port_default = {}
+        self.module_enable = [0] * c.N_MODULES
+        self.reserved_port = 0
+        self.policer = [0] * c.N_MODULES
+        self.quota = [lay.BUFFER_QUOTA.pack(cells=c.QUOTA_RESET_CELLS % (1 << 14), alpha_shift=7)] * c.N_MODULES
+        self.quota_cells = [c.QUOTA_RESET_CELLS] * c.N_MODULES
+        self.quota_alpha = [c.QUOTA_RESET_ALPHA_SHIFT] * c.N_MODULES
+        self.quantum = [c.QUANTUM_RESET] * c.N_MODULES
+        self.parse_state = {}
+        self.parse_trans = {}
+        self.deparse = {}
+        self.stages = [StageTables() for _ in range(c.N_STAGES)]
+        self.ecc = {}
+        self.active_bank = [0] * c.N_MODULES
+        self.drop_mode = [0] * c.N_MODULES
+        self.commit_done = [0] * c.N_MODULES
+        self.sync_count = 0
+        self.policer_writes = []
+        self.injection = None
+
+    # Error injection, doc/cfg.rst "Error injection"
+    def arm_injection(self, resource: int, stage: int, single: bool, double: bool):
+        self.injection = (resource, stage, ECC_DOUBLE if double else ECC_SINGLE if single else ECC_NONE)
+
+    def ecc_of(self, resource, stage, key) -> int:
+        return self.ecc.get((resource, stage, key), ECC_NONE)
+
+    def apply(self, record: Record):
+        """Apply one well-formed record in stream order."""
+        if record.opcode == c.OP_WRITE:
+            self.write(record)
+        elif record.opcode == c.OP_COMMIT:
+            self.active_bank[record.module] ^= 1
+            self.commit_done[record.module] = 1
+        elif record.opcode == c.OP_DROP_ON:
+            self.drop_mode[record.module] = 1
+        elif record.opcode == c.OP_DROP_OFF:
+            self.drop_mode[record.module] = 0
+        elif record.opcode == c.OP_SYNC:
+            self.sync_count += 1
+
+    def write(self, record: Record):
+        res, stage, module, bank, index = record.resource, record.stage, record.module, record.bank, record.index
+        width = lay.ROW_BITS[res]
+        row = record.row() & lay.bits(width)
+
+        # Mark the first write that matches an armed injection
+        mark = ECC_NONE
+        if self.injection is not None and self.injection[0] == res and self.injection[1] == stage:
+            mark = self.injection[2]
+            self.injection = None
+
+        def store(table, key, ecc_key):
+            table[key] = row
+            if res in ECC_RESOURCES:
+                self.ecc[(res, stage, ecc_key)] = mark
+
+        overlay = (module, bank)
+        tables = self.stages[stage]
+
+        # doc/rows/ingress.rst
+        if res == c.RES_VLAN_MAP:
+            store(self.vlan_map, index, index)
+            self.vlan_map[index] = clear_invalid_module(lay.VLAN_MAP, row)
+        elif res == c.RES_VNI_MAP:
+            self.vni_map[index] = clear_invalid_module(lay.VNI_MAP, row)
+        elif res == c.RES_PORT_DEFAULT:
+            self.port_default[index] = clear_invalid_module(lay.PORT_DEFAULT, row)
+        elif res == c.RES_MODULE_ENABLE:
+            self.module_enable[module] = row & 1
+        elif res == c.RES_RESERVED_PORT:
+            self.reserved_port = row
+        elif res == c.RES_POLICER:
+            self.policer[module] = row
+            self.policer_writes.append(module)
+
+        # doc/rows/buffer.rst: index 0 only
+        elif res == c.RES_BUFFER_QUOTA:
+            if index == 0:
+                fields = lay.BUFFER_QUOTA.unpack(row)
+                self.quota[module] = row
+                self.quota_cells[module] = fields["cells"]
+                self.quota_alpha[module] = fields["alpha_shift"]
+
+        # doc/rows/egress.rst: index is the output, one on the NIC build
+        elif res == c.RES_DWRR_QUANTUM:
+            if index == 0:
+                self.quantum[module] = row
+
+        # doc/rows/parser.rst
+        elif res == c.RES_PARSE_STATE:
+            store(self.parse_state, (module, bank, index), (module, bank, index))
+        elif res == c.RES_PARSE_TRANS:
+            store(self.parse_trans, (module, bank, index), (module, bank, index))
+
+        # doc/rows/stage.rst
+        elif res == c.RES_KEY_EXTRACT:
+            store(tables.key_extract, overlay, overlay)
+        elif res == c.RES_KEY_MASK:
+            store(tables.key_mask, overlay, overlay)
+        elif res == c.RES_SEGMENT:
+            store(tables.segment, overlay, overlay)
+        elif res == c.RES_VLIW:
+            store(tables.vliw, (module, bank, index), (module, bank, index))
+        elif res == c.RES_EXACT_BUCKET:
+            store(tables.bucket, index, index)
+        elif res == c.RES_STASH:
+            tables.stash[index] = row
+        elif res == c.RES_TERNARY:
+            tables.ternary[index] = row
+        elif res == c.RES_ACTION:
+            store(tables.action, index, index)
+        elif res == c.RES_STATEFUL:
+            # doc/rows/cfg.rst "Stateful word": index bit 15 selects the ALU
+            tables.stateful[(index >> 15) & 1][index & 0x7FFF] = row & 0xFFFFFFFF
+
+        # doc/rows/deparser.rst: index 0 only
+        elif res == c.RES_DEPARSE:
+            if index == 0:
+                store(self.deparse, overlay, overlay)
+
+
+def clear_invalid_module(layout, row: int) -> int:
+    """doc/rows/ingress.rst: a row naming a module above 32 is stored invalid."""
+    if layout.get(row, "module_id") > c.OPERATOR_MODULE:
+        return row & ~1
+    return row

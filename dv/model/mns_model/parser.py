@@ -1,0 +1,120 @@
+"""Parse graph walk"""
+
+from dataclasses import dataclass, field
+
+from . import constants as c
+from . import layouts as lay
+from .config import ECC_DOUBLE, ConfigState
+
+N_PARSE_STEPS = 8
+N_PROGRAM_STATES = 16
+N_PROGRAM_TRANSITIONS = 32
+
+
+def container_bytes(container: int) -> int:
+    if container < c.FIRST_W:
+        return 2
+    if container < c.FIRST_D:
+        return 4
+    return 8
+
+
+@dataclass
+class ParsedHeader:
+    start: int
+    length: int
+    kind: int
+
+
+@dataclass
+class ParseResult:
+    drop: int | None
+    containers: dict = field(default_factory=dict)
+    offsets: dict = field(default_factory=dict)
+    headers: list = field(default_factory=list)
+
+
+def program(config: ConfigState, module: int, bank: int):
+    states = [lay.PARSE_STATE.unpack(config.parse_state.get((module, bank, index), 0)) for index in range(16)]
+    transitions = [lay.PARSE_TRANS.unpack(config.parse_trans.get((module, bank, index), 0)) for index in range(32)]
+    return states, transitions
+
+
+def program_ecc_double(config: ConfigState, module: int, bank: int) -> bool:
+    keys = [(c.RES_PARSE_STATE, index) for index in range(N_PROGRAM_STATES)]
+    keys += [(c.RES_PARSE_TRANS, index) for index in range(N_PROGRAM_TRANSITIONS)]
+    return any(config.ecc_of(res, 0, (module, bank, index)) == ECC_DOUBLE for res, index in keys)
+
+
+# doc/parser.rst "The walk" and "Parse errors"
+def walk(window: bytes, length: int, states, transitions) -> ParseResult:
+    limit = min(length, c.WINDOW_BYTES)
+    state, position = 0, 0
+    headers, extractions = [], []
+    error = ParseResult(c.DROP_PARSE_ERROR)
+
+    for step in range(N_PARSE_STEPS):
+        row = states[state]
+        if position >= c.WINDOW_BYTES:
+            return error
+
+        # Lookahead
+        lookahead = 0
+        if row["lookahead_enable"]:
+            offset = position + row["lookahead_offset"]
+            if offset + 2 > limit:
+                return error
+            lookahead = window[offset] << 8 | window[offset + 1]
+
+        # Header length
+        if row["len_field"]:
+            offset = position + row["len_offset"]
+            if offset >= limit:
+                return error
+            scaled = ((window[offset] & row["len_mask"]) >> row["len_shr"]) << row["len_shl"]
+            header_length = row["len_add"] + scaled
+        else:
+            header_length = row["len_add"]
+        if position + header_length > limit:
+            return error
+
+        # Extractions of this header, higher slots later
+        for slot in range(lay.N_EXTRACTS):
+            if not row[f"extract{slot}_enable"]:
+                continue
+            container = row[f"extract{slot}_container"]
+            if container >= c.N_CONTAINERS:
+                continue
+            start = position + row[f"extract{slot}_offset"]
+            if start + container_bytes(container) > limit:
+                return error
+            extractions.append((container, start))
+        headers.append(ParsedHeader(position, header_length, row["kind"]))
+
+        # Lowest matching transition
+        taken = None
+        for transition in transitions:
+            if not transition["valid"]:
+                continue
+            if (state ^ transition["state_value"]) & transition["state_mask"]:
+                continue
+            if (lookahead ^ transition["lookahead_value"]) & transition["lookahead_mask"]:
+                continue
+            taken = transition
+            break
+        if taken is None:
+            return error
+        if taken["accept"]:
+            break
+        if step == N_PARSE_STEPS - 1:
+            return error
+        state = taken["next_state"]
+        position += header_length
+
+    # Extract after the walk, later extractions win
+    result = ParseResult(None, headers=headers)
+    for container, start in extractions:
+        size = container_bytes(container)
+        result.containers[container] = int.from_bytes(window[start : start + size], "big")
+        result.offsets[container] = start
+    return result

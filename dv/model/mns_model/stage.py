@@ -1,0 +1,324 @@
+"""Match-action stage"""
+
+from dataclasses import dataclass, field
+from functools import lru_cache
+
+from . import constants as c
+from . import layouts as lay
+from .config import ECC_DOUBLE, ConfigState
+
+MASK64 = (1 << 64) - 1
+HASH_BITS = 10
+WIDTH_H, WIDTH_W, WIDTH_D = 16, 32, 64
+
+ALU_NONE, ALU_SET, ALU_ADD, ALU_SUB, ALU_AND, ALU_OR, ALU_XOR, ALU_SHL, ALU_SHR = range(9)
+SF_NONE, SF_ADD, SF_SAT_ADD, SF_MIN, SF_MAX, SF_COND_WRITE, SF_READ = range(7)
+
+
+class UnspecifiedBehaviour(Exception):
+    """The specification does not define what the hardware does here."""
+
+
+@dataclass
+class Vector:
+    """Header vector: H, W, D containers and M words, with valid bits."""
+
+    h: list = field(default_factory=lambda: [0] * c.N_H)
+    w: list = field(default_factory=lambda: [0] * c.N_W)
+    d: list = field(default_factory=lambda: [0] * c.N_D)
+    m: list = field(default_factory=lambda: [0] * c.N_M)
+    extracted: set = field(default_factory=set)
+    written: set = field(default_factory=set)
+
+    def container(self, number: int) -> int:
+        if number < c.FIRST_W:
+            return self.h[number]
+        if number < c.FIRST_D:
+            return self.w[number - c.FIRST_W]
+        return self.d[number - c.FIRST_D]
+
+    def set_container(self, number: int, value: int):
+        if number < c.FIRST_W:
+            self.h[number] = value
+        elif number < c.FIRST_D:
+            self.w[number - c.FIRST_W] = value
+        else:
+            self.d[number - c.FIRST_D] = value
+
+    def copy(self):
+        return Vector(list(self.h), list(self.w), list(self.d), list(self.m), set(self.extracted), set(self.written))
+
+    # doc/rows/stage.rst "Word numbers"
+    def word(self, number: int) -> int:
+        if number < 40:
+            return self.container(number)
+        if number < 48:
+            return self.m[number - 40]
+        return 0
+
+
+# doc/stage.rst "Exact match": H3 matrices from splitmix64
+@lru_cache(maxsize=None)
+def h3_matrix(seed: int):
+    rows, state = [], seed
+    for _ in range(c.LOOKUP_KEY_BITS):
+        state = (state + 0x9E3779B97F4A7C15) & MASK64
+        z = state
+        z = ((z ^ (z >> 30)) * 0xBF58476D1CE4E5B9) & MASK64
+        z = ((z ^ (z >> 27)) * 0x94D049BB133111EB) & MASK64
+        z ^= z >> 31
+        rows.append(z & ((1 << HASH_BITS) - 1))
+    return tuple(rows)
+
+
+def h3_hash(way: int, key: int) -> int:
+    matrix = h3_matrix(c.H3_SEEDS[way])
+    value, bit = 0, 0
+    while key:
+        if key & 1:
+            value ^= matrix[bit]
+        key >>= 1
+        bit += 1
+    return value
+
+
+def bucket_numbers(key: int, exact_base: int, exact_count: int):
+    """Bucket of each way, on 11 bits."""
+    return [(exact_base + (h3_hash(way, key) & (exact_count - 1))) & 0x7FF for way in range(2)]
+
+
+# doc/rows/stage.rst "Key extractor"
+def predicate(vector: Vector, fields: dict) -> int:
+    a = vector.word(fields["pred_a"]) & MASK64
+    b = fields["pred_const"] if fields["pred_b_const"] else vector.word(fields["pred_b"]) & MASK64
+    return int(
+        {
+            0: False,
+            1: a == b,
+            2: a != b,
+            3: a < b,
+            4: a >= b,
+            5: a > b,
+            6: a <= b,
+            7: True,
+        }[fields["pred_op"]]
+    )
+
+
+def word_source(vector: Vector, select: int) -> int:
+    if select < 16:
+        return vector.w[select]
+    if select < 24:
+        return vector.m[select - 16]
+    return 0
+
+
+def build_key(vector: Vector, fields: dict, key_mask: int, module: int) -> int:
+    key = (
+        vector.h[fields["h0_sel"]]
+        | vector.h[fields["h1_sel"]] << 16
+        | word_source(vector, fields["w0_sel"]) << 32
+        | word_source(vector, fields["w1_sel"]) << 64
+        | vector.d[fields["d0_sel"]] << 96
+        | vector.d[fields["d1_sel"]] << 160
+        | predicate(vector, fields) << 224
+    )
+    return (key & key_mask) | module << c.KEY_BITS
+
+
+# doc/rows/stage.rst "ALU instruction" and "Operand"
+def operand(vector: Vector, code: int, width: int, action_data: int, kind: str) -> int:
+    if code & 0x40:
+        return code & 0x3F
+    number = code & 0x1F
+    if code & 0x20:
+        slices = {WIDTH_H: 8, WIDTH_W: 4, WIDTH_D: 2}[width]
+        if number >= slices:
+            return 0
+        return (action_data >> (width * number)) & ((1 << width) - 1)
+    if kind == "H":
+        return vector.h[number] if number < 16 else 0
+    if kind == "D":
+        return vector.d[number] if number < 8 else 0
+    if number < 16:
+        return vector.w[number]
+    if number < 24:
+        return vector.m[number - 16]
+    return 0
+
+
+def alu(op: int, a: int, b: int, width: int):
+    full = (1 << width) - 1
+    if op == ALU_SET:
+        return a
+    if op == ALU_ADD:
+        return (a + b) & full
+    if op == ALU_SUB:
+        return (a - b) & full
+    if op == ALU_AND:
+        return a & b
+    if op == ALU_OR:
+        return a | b
+    if op == ALU_XOR:
+        return a ^ b
+    if op == ALU_SHL:
+        return (a << b) & full if b < width else 0
+    if op == ALU_SHR:
+        return a >> b if b < width else 0
+    return None
+
+
+def alu_target(number: int):
+    """Container kind, index and width written by ALU number 0 to 46."""
+    if number < 16:
+        return "H", number, WIDTH_H
+    if number < 32:
+        return "W", number - 16, WIDTH_W
+    if number < 40:
+        return "D", number - 32, WIDTH_D
+    return "M", number - 40 + 1, WIDTH_W
+
+
+def stateful_alu(op: int, old: int, value: int):
+    """New word of a stateful operation."""
+    if op == SF_ADD:
+        return (old + value) & 0xFFFFFFFF
+    if op == SF_SAT_ADD:
+        return min(old + value, 0xFFFFFFFF)
+    if op == SF_MIN:
+        return min(old, value)
+    if op == SF_MAX:
+        return max(old, value)
+    if op == SF_READ:
+        return old
+    raise UnspecifiedBehaviour(f"stateful operation {op} has no defined result")
+
+
+@dataclass
+class StageResult:
+    drop: int | None
+    hit: str = "miss"
+    action_index: int = 0
+    ecc_double: bool = False
+
+
+# doc/stage.rst "Lookup", "Drops and range checks" and "Result and action"
+def run_stage(stage: int, vector: Vector, module: int, bank: int, config: ConfigState) -> StageResult:
+    tables = config.stages[stage]
+    overlay = (module, bank)
+
+    def ecc(resource, key):
+        return config.ecc_of(resource, stage, key) == ECC_DOUBLE
+
+    # Overlay rows
+    if ecc(c.RES_KEY_EXTRACT, overlay) or ecc(c.RES_KEY_MASK, overlay) or ecc(c.RES_SEGMENT, overlay):
+        return StageResult(c.DROP_ECC, ecc_double=True)
+    extract = lay.KEY_EXTRACT.unpack(tables.key_extract.get(overlay, 0))
+    key_mask = tables.key_mask.get(overlay, 0)
+    segment = lay.SEGMENT.unpack(tables.segment.get(overlay, 0))
+    key = build_key(vector, extract, key_mask, module)
+
+    # Stateful address range checks, applied only if the instruction uses the ALU
+    stateful_address = []
+    for index in range(2):
+        value = vector.word(segment[f"sf{index}_container"])
+        offset, limit = segment[f"sf{index}_offset"], segment[f"sf{index}_range"]
+        valid = value < limit and offset + value < c.STATEFUL_WORDS
+        stateful_address.append(offset + value if valid else None)
+
+    # Exact match over both ways
+    hit, action_row = None, None
+    if segment["exact_count"]:
+        buckets = bucket_numbers(key, segment["exact_base"], segment["exact_count"])
+        if any(bucket >= c.EXACT_BUCKETS for bucket in buckets):
+            return StageResult(c.DROP_PARTITION)
+        if any(ecc(c.RES_EXACT_BUCKET, way * c.EXACT_BUCKETS + bucket) for way, bucket in enumerate(buckets)):
+            return StageResult(c.DROP_ECC, ecc_double=True)
+        for way, bucket in enumerate(buckets):
+            row = tables.bucket.get(way * c.EXACT_BUCKETS + bucket, 0)
+            for slot in range(c.EXACT_SLOTS):
+                fields = lay.bucket_slot(row, slot)
+                if fields["valid"] and (fields["key"] | fields["module_id"] << c.KEY_BITS) == key:
+                    hit = f"exact way {way} bucket {bucket} slot {slot}"
+                    action_row = way * 4096 + bucket * 4 + slot
+                    break
+            if hit:
+                break
+
+    # Stash, masked with the packet's own range
+    if hit is None:
+        first = segment["stash_base"]
+        for index in range(first, min(first + segment["stash_count"], c.STASH_ENTRIES)):
+            fields = lay.SLOT.unpack(tables.stash.get(index, 0))
+            if fields["valid"] and (fields["key"] | fields["module_id"] << c.KEY_BITS) == key:
+                hit, action_row = f"stash {index}", c.ACTION_STASH_FIRST + index
+                break
+
+    # Ternary, masked with the packet's own range
+    if hit is None:
+        masked_key = key & ((1 << c.KEY_BITS) - 1)
+        first = segment["ternary_base"]
+        for index in range(first, min(first + segment["ternary_count"], c.TERNARY_ENTRIES)):
+            fields = lay.TERNARY.unpack(tables.ternary.get(index, 0))
+            if fields["valid"] and fields["module_id"] == module and not (masked_key ^ fields["key"]) & fields["mask"]:
+                hit, action_row = f"ternary {index}", c.ACTION_TERNARY_FIRST + index
+                break
+
+    # Action row, or the default action with zero data on a miss
+    if hit is None:
+        action_index, action_data = segment["default_action"], 0
+    else:
+        if ecc(c.RES_ACTION, action_row):
+            return StageResult(c.DROP_ECC, hit, ecc_double=True)
+        fields = lay.ACTION.unpack(tables.action.get(action_row, 0))
+        action_index, action_data = fields["index"], fields["data"]
+
+    # VLIW row
+    vliw_key = (module, bank, action_index)
+    if ecc(c.RES_VLIW, vliw_key):
+        return StageResult(c.DROP_ECC, hit or "miss", action_index, ecc_double=True)
+    row = tables.vliw.get(vliw_key, 0)
+    stateful = [lay.stateful_instruction(row, index) for index in range(2)]
+    for index in range(2):
+        if stateful[index]["op"] and stateful_address[index] is None:
+            return StageResult(c.DROP_STATEFUL_RANGE, hit or "miss", action_index)
+
+    # ALUs read the vector as it arrived and write together
+    before = vector.copy()
+    for number in range(lay.N_ALUS):
+        instruction = lay.alu_instruction(row, number)
+        kind, index, width = alu_target(number)
+        a = operand(before, instruction["a"], width, action_data, kind)
+        b = operand(before, instruction["b"], width, action_data, kind)
+        result = alu(instruction["op"], a, b, width)
+        if result is None:
+            continue
+        if kind == "M":
+            vector.m[index] = result
+            continue
+        container = {"H": 0, "W": c.FIRST_W, "D": c.FIRST_D}[kind] + index
+        vector.set_container(container, result)
+        vector.written.add(container)
+
+    # Stateful ALUs, in arrival order of packets
+    for index in range(2):
+        instruction = stateful[index]
+        if not instruction["op"]:
+            continue
+        memory = tables.stateful[index]
+        address = stateful_address[index]
+        old = memory.get(address, 0)
+        value = operand(before, instruction["operand"], WIDTH_W, action_data, "W")
+        new = stateful_alu(instruction["op"], old, value)
+        memory[address] = new
+        if instruction["dst_en"]:
+            returned = new if instruction["return_new"] else old
+            dst = instruction["dst"]
+            if dst < 16:
+                vector.w[dst] = returned
+                vector.written.add(c.FIRST_W + dst)
+            elif 17 <= dst < 24:
+                vector.m[dst - 16] = returned
+            else:
+                raise UnspecifiedBehaviour(f"stateful destination {dst}")
+    return StageResult(None, hit or "miss", action_index)

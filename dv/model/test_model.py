@@ -1,0 +1,492 @@
+"""Reference model on known packets"""
+
+import random
+from pathlib import Path
+
+import pytest
+from scapy.contrib.geneve import GENEVE
+from scapy.layers.inet import IP, TCP, UDP
+from scapy.layers.inet6 import IPv6
+from scapy.layers.l2 import Dot1AD, Dot1Q, Ether
+from scapy.layers.vxlan import VXLAN
+
+from dv.model.image import ImageBuilder, key_bits, vliw_row
+from dv.model.mns_model import BlockModel, EgressScheduler, RecordDecoder, h3_hash, parse_image
+from dv.model.mns_model import constants as c
+from dv.model.mns_model import records
+from dv.model.mns_model.stage import bucket_numbers
+from dv.model.programs import (
+    ENCAP_OUTER_MAC,
+    ENCAP_SOURCE_IP,
+    Acl,
+    Ipv4Router,
+    L2Forward,
+    PassThrough,
+    VxlanDecap,
+    VxlanEncap,
+    build_image,
+    parse_graph,
+    state_row,
+    transition_row,
+    write_parse_graph,
+)
+from dv.model.traffic import ip_text, mac_text, pad, tenant_image
+
+TENANT_IMAGE = Path(__file__).resolve().parents[1] / "tests" / "cases" / "tenants.img"
+
+
+def model_with(builder: ImageBuilder, **options) -> BlockModel:
+    model = BlockModel(**options)
+    model.apply_records(builder.records)
+    assert not model.mgmt_errors
+    return model
+
+
+def tagged(vlan: int, *layers, dst="02:00:00:00:00:01"):
+    packet = Ether(dst=dst, src="02:00:00:00:00:02") / Dot1Q(vlan=vlan)
+    for layer in layers:
+        packet = packet / layer
+    return packet
+
+
+def checksums_hold(frame: bytes) -> bool:
+    """Every IPv4, TCP and non-zero UDP checksum of the frame is what scapy computes."""
+    packet = Ether(frame)
+    rebuilt = Ether(frame)
+    layers = []
+    for kind in (IP, TCP, UDP):
+        for position in range(1, 4):
+            layer = rebuilt.getlayer(kind, position)
+            if layer is None or (kind is UDP and layer.chksum == 0):
+                continue
+            layers.append((kind, position))
+            del layer.chksum
+    rebuilt = Ether(bytes(rebuilt))
+    return all(packet.getlayer(k, p).chksum == rebuilt.getlayer(k, p).chksum for k, p in layers)
+
+
+# Image and records
+def test_image_round_trip(tmp_path):
+    builder = ImageBuilder()
+    builder.module_enable(3)
+    builder.segment(2, 5, 1, exact_base=64, exact_count=16, default_action=3)
+    builder.commit(5)
+    builder.sync()
+    path = builder.save(tmp_path / "round_trip.img", "round trip")
+    words = parse_image(path.read_text())
+    assert words == builder.words()
+    # The example of doc/interface.rst "Configuration image"
+    assert parse_image("# enable module 3\nS 1040018000000001\nD 0000000000000001 L\n") == words[:2]
+    model = BlockModel()
+    model.load_image(path)
+    assert model.config.module_enable[3] == 1
+    assert model.config.active_bank[5] == 1
+    assert model.config.sync_count == 1
+    print(f"{len(words)} words read back from {path.name}")
+
+
+def test_tenant_image_is_current():
+    """The committed image is what the builder writes, regenerate it with python -m dv.model.traffic."""
+    assert TENANT_IMAGE.read_text() == tenant_image()
+
+
+@pytest.mark.parametrize(
+    "words, cause",
+    [
+        ([(records.encode_header(6, 0, 0, 0, 0, 0, 0), True, True)], records.CAUSE_OPCODE),
+        ([(records.encode_header(1, 4, 0, 0, 0, 0, 1) | 1 << 33, True, False), (1, False, True)], records.CAUSE_ZERO_FIELD),
+        ([(records.encode_header(1, 4, 0, 33, 0, 0, 1), True, False), (1, False, True)], records.CAUSE_MODULE),
+        ([(records.encode_header(1, 0x09, 0, 0, 0, 0, 1), True, False), (1, False, True)], records.CAUSE_RESOURCE),
+        ([(records.encode_header(2, 0, 0, 1, 0, 0, 1), True, False), (1, False, True)], records.CAUSE_LENGTH),
+        ([(records.encode_header(1, 4, 0, 1, 0, 1, 1), True, False), (1, False, True)], records.CAUSE_INDEX),
+        ([(records.encode_header(1, 4, 0, 1, 0, 0, 2), True, False), (1, False, True)], records.CAUSE_EARLY_LAST),
+        ([(records.encode_header(1, 4, 0, 1, 0, 0, 1), True, False), (1, False, False)], records.CAUSE_MISSING_LAST),
+        ([(records.encode_header(1, 4, 0, 1, 0, 0, 2), True, False), (records.encode_header(5, 0, 0, 0, 0, 0, 0), True, True)], records.CAUSE_START_INSIDE),
+        ([(records.encode_header(5, 0, 0, 0, 0, 0, 0), True, True), (7, False, True)], records.CAUSE_NO_START),
+    ],
+)
+def test_malformed_records(words, cause):
+    decoder = RecordDecoder()
+    decoder.discarding = False
+    for word in words:
+        decoder.push(*word)
+    assert [error.cause for error in decoder.errors][0] == cause
+
+
+def test_leftover_words_after_reset_are_discarded():
+    decoder = RecordDecoder()
+    header = records.encode_header(1, 4, 0, 1, 0, 0, 1)
+    assert decoder.push(header, False, False) is None
+    assert decoder.push(1, False, True) is None
+    assert not decoder.errors
+    record = decoder.push(header, True, False) or decoder.push(1, False, True)
+    assert record.module == 1 and record.data == [1]
+
+
+# Exact match hashing, doc/stage.rst "Exact match"
+def test_h3_is_linear_and_buckets_stay_in_partition():
+    generator = random.Random(1)
+    for _ in range(200):
+        a, b = generator.getrandbits(c.LOOKUP_KEY_BITS), generator.getrandbits(c.LOOKUP_KEY_BITS)
+        for way in range(2):
+            assert h3_hash(way, a ^ b) == h3_hash(way, a) ^ h3_hash(way, b)
+            assert 0 <= h3_hash(way, a) < 1024
+        assert all(96 <= bucket < 112 for bucket in bucket_numbers(a, 96, 16))
+    assert h3_hash(0, 1) != h3_hash(1, 1)
+
+
+# Classification, doc/ingress.rst "Classification"
+def classification_image() -> ImageBuilder:
+    builder = ImageBuilder()
+    builder.vlan_map(105, 5)
+    builder.vlan_map(7, 7)
+    builder.vlan_map(200, 40)
+    builder.vni_map(0, 0x123456, 9)
+    builder.vni_map(1, 0x123456, 10)
+    builder.vni_map(2, 0x000777, 11)
+    for module in (5, 7, 9, 11, 32):
+        builder.module_enable(module)
+        write_parse_graph(builder, module, 0, *parse_graph())
+    return builder
+
+
+def test_classification_paths():
+    model = model_with(classification_image())
+    payload = UDP(sport=1000, dport=2000)
+    cases = [
+        ("VLAN", tagged(105, IP(), payload), 5),
+        ("QinQ uses the outer VID", Ether() / Dot1AD(vlan=7) / Dot1Q(vlan=105) / IP() / payload, 7),
+        ("VXLAN over IPv4 wins over VLAN, lowest entry", tagged(105, IP(), UDP(dport=4789), VXLAN(vni=0x123456)), 9),
+        ("Geneve over IPv6", Ether() / IPv6() / UDP(dport=6081) / GENEVE(vni=0x777), 11),
+        ("IPv4 options", Ether() / IP(options=[b"\x01\x01\x01\x00"]) / UDP(dport=4789) / VXLAN(vni=0x777), 11),
+        ("a fragment has no UDP", tagged(105, IP(frag=4, proto=17), UDP(dport=4789), VXLAN(vni=0x777)), 5),
+        ("unknown VNI falls back to VLAN", tagged(105, IP(), UDP(dport=4789), VXLAN(vni=5)), 5),
+        ("invalid module stored invalid", tagged(200, IP(), payload), 32),
+        ("untagged without a default", Ether() / IP() / payload, 32),
+    ]
+    for name, packet, module in cases:
+        outcome = model.receive(pad(packet, 60))
+        reason = c.DROP_UNCLASSIFIED if module == 32 else None
+        assert (outcome.module, outcome.reason) == (module, reason), name
+        print(f"{name}: module {outcome.module}")
+
+    # The port default catches untagged frames once it is valid
+    builder = ImageBuilder()
+    builder.port_default(0, 32)
+    model.apply_records(builder.records)
+    outcome = model.receive(pad(Ether() / IP() / payload, 60))
+    assert (outcome.module, outcome.reason) == (32, None)
+
+
+# Drop reasons and counters, doc/interface.rst "Drop reasons"
+def test_ingress_drop_reasons_in_order():
+    builder = classification_image()
+    builder.vlan_map(106, 6)
+    builder.vlan_map(108, 8)
+    builder.reserved_port(7000)
+    builder.module_enable(8)
+    write_parse_graph(builder, 8, 0, *parse_graph())
+    builder.policer(8, packet_rate=0, packet_burst=2)
+    builder.buffer_quota(7, 0)
+    model = model_with(builder)
+    frame = pad(tagged(105, IP(), UDP(dport=80)), 100)
+
+    assert model.receive(pad(Ether() / IP(), 60)).reason == c.DROP_UNCLASSIFIED
+    assert model.receive(pad(tagged(106, IP()), 60)).reason == c.DROP_MODULE_DISABLED
+    assert model.receive(pad(tagged(105, IP(), UDP(dport=7000)), 60)).reason == c.DROP_RESERVED_PORT
+    # Drop mode comes before the reserved port, MAC error before the length
+    model.apply_records([records.Record(c.OP_DROP_ON, module=5)])
+    assert model.receive(pad(tagged(105, IP(), UDP(dport=7000)), 60)).reason == c.DROP_MODULE_RELOAD
+    model.apply_records([records.Record(c.OP_DROP_OFF, module=5)])
+    assert model.receive(frame[:59], mac_error=True).reason == c.DROP_MAC_ERROR
+    assert model.receive(frame[:59]).reason == c.DROP_RUNT
+    assert model.receive(pad(tagged(105, IP()), 9213)).reason == c.DROP_OVERSIZE
+    assert model.receive(pad(tagged(105, IP()), 9212)).reason is None
+    assert model.receive(pad(tagged(7, IP()), 60)).reason == c.DROP_BUFFER_QUOTA
+    reasons = [model.receive(pad(tagged(108, IP()), 60)).reason for _ in range(4)]
+    assert reasons == [None, None, c.DROP_PPS_POLICER, c.DROP_PPS_POLICER]
+
+    # Counters of module 5: received and dropped by reason
+    counters = model.counters[5]
+    assert counters[c.COUNTER_RX_PACKETS] == 6
+    assert counters[c.COUNTER_RX_BYTES] == 60 + 60 + 59 + 59 + 9213 + 9212
+    for reason in (c.DROP_RESERVED_PORT, c.DROP_MODULE_RELOAD, c.DROP_MAC_ERROR, c.DROP_RUNT, c.DROP_OVERSIZE):
+        assert counters[3 + reason] == 1
+    assert model.counters[32][3 + c.DROP_UNCLASSIFIED] == 1
+    assert model.counters[6][3 + c.DROP_MODULE_DISABLED] == 1
+
+
+def test_policer_fractional_rate():
+    """A byte bucket of 100 bytes filling at 1.5 bytes per cycle."""
+    builder = classification_image()
+    builder.policer(5, byte_rate=3 << 15, byte_burst=100)
+    model = model_with(builder)
+    frame = pad(tagged(105, IP()), 60)
+
+    # Checked three cycles after the last beat: a full bucket pays 60 of its 100 tokens
+    assert model.receive(frame, beats=[1000]).reason is None
+    assert model.policers.byte[5].seen(1004) == 40 * 65536
+    assert model.receive(frame, beats=[1001]).reason == c.DROP_BPS_POLICER
+    # 59.5 tokens at the check of cycle 1017, 61 at cycle 1018
+    assert model.receive(frame, beats=[1014]).reason == c.DROP_BPS_POLICER
+    assert model.receive(frame, beats=[1015]).reason is None
+
+
+def test_pipeline_drop_reasons():
+    builder = classification_image()
+    for module in (9, 11):
+        builder.vlan_map(100 + module, module)
+    # Module 9: a stateful ALU with no words, module 11: a partition past the table end
+    builder.segment(3, 9, 0, default_action=4)
+    builder.vliw(3, 9, 0, 4, vliw_row(stateful=({"op": "add", "operand": 0x41}, None)))
+    builder.segment(0, 11, 0, exact_base=1020, exact_count=16, default_action=0)
+    builder.key_mask(0, 11, 0, key_bits(h0=0xFFFF))
+    builder.key_extract(0, 11, 0, h0_sel=0)
+    write_parse_graph(builder, 11, 0, *parse_graph({0: (("H0", 0),)}))
+    model = model_with(builder)
+    assert model.receive(pad(tagged(109, IP()), 60)).reason == c.DROP_STATEFUL_RANGE
+
+    # The hash decides which destination MACs leave the partition
+    reasons = set()
+    for value in range(64):
+        mac = value << 40
+        buckets = bucket_numbers(key_bits(h0=mac >> 32) | 11 << c.KEY_BITS, 1020, 16)
+        expected = c.DROP_PARTITION if max(buckets) >= 1024 else None
+        outcome = model.receive(pad(tagged(111, IP(), dst=mac_text(mac)), 60))
+        assert outcome.reason == expected
+        reasons.add(outcome.reason)
+    assert reasons == {None, c.DROP_PARTITION}
+
+    # A module whose parse program was never written drops with a parse error
+    builder = ImageBuilder()
+    builder.vlan_map(106, 6)
+    builder.module_enable(6)
+    model.apply_records(builder.records)
+    assert model.receive(pad(tagged(106, IP()), 60)).reason == c.DROP_PARSE_ERROR
+
+
+def test_parse_limits():
+    """A header past the frame end is a parse error, doc/parser.rst "Parse errors"."""
+    builder = classification_image()
+    states = {0: state_row(128)}
+    write_parse_graph(builder, 5, 0, states, [transition_row(state_mask=0, accept=True)])
+    model = model_with(builder)
+    assert model.receive(pad(tagged(105, IP()), 127)).reason == c.DROP_PARSE_ERROR
+    assert model.receive(pad(tagged(105, IP()), 128)).reason is None
+    # A walk that never accepts
+    builder = ImageBuilder()
+    write_parse_graph(builder, 5, 0, {0: state_row(0)}, [transition_row(state_mask=0, next_state=0)])
+    model.apply_records(builder.records)
+    assert model.receive(pad(tagged(105, IP()), 60)).reason == c.DROP_PARSE_ERROR
+
+
+# Tenant programs
+def program_model(program, **options):
+    builder = ImageBuilder()
+    builder.vlan_map(100 + program.module, program.module)
+    builder.module_enable(program.module)
+    build_image([program], builder)
+    return model_with(builder, instant_egress=True, **options)
+
+
+def test_l2_forwarding():
+    macs = {0x020000000011: 1, 0x020000000022: 2}
+    model = program_model(L2Forward(4, 2, macs))
+    for mac in macs:
+        frame = pad(tagged(104, IP(), TCP(), dst=mac_text(mac)), 80)
+        outcome = model.receive(frame)
+        assert outcome.packet == frame
+    assert model.receive(pad(tagged(104, IP(), TCP(), dst="02:00:00:00:00:33"), 80)).reason == c.DROP_PROGRAM
+
+
+def test_acl():
+    rules = [
+        (dict(destination_ip=0x0A000001, destination_mask=0xFFFFFFFF), True),
+        (dict(source_ip=0x0A010000, source_mask=0xFFFF0000, protocol=6), False),
+        (dict(protocol=6, port=22), True),
+    ]
+    model = program_model(Acl(1, 5, rules))
+    cases = [
+        (IP(src="10.9.0.1", dst="10.0.0.1") / TCP(dport=80), c.DROP_PROGRAM),
+        (IP(src="10.1.2.3", dst="10.0.0.2") / TCP(dport=22), None),
+        (IP(src="10.9.2.3", dst="10.0.0.2") / TCP(dport=22), c.DROP_PROGRAM),
+        (IP(src="10.9.2.3", dst="10.0.0.2") / UDP(dport=22), None),
+    ]
+    for packet, reason in cases:
+        assert model.receive(pad(tagged(101, packet), 64)).reason == reason
+
+
+def test_ipv4_rewrite_checksums():
+    routes = {0x0A000005: (0x02AA00000001, 0x0A000005), 0x0A000006: (0x02AA00000002, 0x0A800006)}
+    model = program_model(Ipv4Router(2, 7, routes))
+    generator = random.Random(2)
+    for destination, (mac, new_destination) in routes.items():
+        for layer in (TCP(sport=1234, dport=80), UDP(sport=1234, dport=53), UDP(sport=1, dport=2, chksum=0)):
+            ip = IP(src="10.1.1.1", dst=ip_text(destination), ttl=generator.randrange(2, 255))
+            packet = tagged(102, ip, layer / bytes(range(40)))
+            for size in (60, 250, 1000):
+                outcome = model.receive(pad(packet, size))
+                out = Ether(outcome.packet)
+                assert out.dst == mac_text(mac)
+                assert out[IP].ttl == ip.ttl - 1
+                assert out[IP].dst == ip_text(new_destination)
+                assert checksums_hold(outcome.packet), f"{out!r}"
+                if isinstance(layer, UDP) and layer.chksum == 0:
+                    assert out[UDP].chksum == 0
+    assert model.receive(pad(tagged(102, IP(dst="10.0.0.7"), TCP()), 60)).reason == c.DROP_PROGRAM
+
+
+def test_vxlan_decapsulation():
+    model = program_model(VxlanDecap(3, 1, [0x1234]))
+    inner = Ether(dst="02:00:00:00:00:05") / IP(src="1.1.1.1", dst="2.2.2.2") / TCP(dport=80) / bytes(30)
+    # A tag would move the inner Ethernet header to parse step 5, so the frame is untagged
+    outer = Ether() / IP(src="9.9.9.9", dst="8.8.8.8") / UDP(sport=5555, dport=4789, chksum=0) / VXLAN(vni=0x1234)
+    frame = bytes(outer / inner)
+    builder = ImageBuilder()
+    builder.port_default(0, 3)
+    model.apply_records(builder.records)
+    outcome = model.receive(frame)
+    assert outcome.packet == bytes(inner)
+    assert model.receive(bytes(Ether() / IP() / UDP(dport=4789) / VXLAN(vni=0x999) / inner)).reason == c.DROP_PROGRAM
+
+
+def test_vxlan_encapsulation():
+    tunnels = {0x020000000077: (0xC0A80009, 0xABCDE)}
+    model = program_model(VxlanEncap(6, 4, tunnels))
+    for size in (60, 192, 193, 206, 256, 257, 1500, 9212):
+        frame = pad(tagged(106, IP(src="10.1.1.1", dst="10.2.2.2"), TCP(), dst="02:00:00:00:00:77"), size)
+        outcome = model.receive(frame)
+        assert len(outcome.packet) == size + 50
+        out = Ether(outcome.packet)
+        assert out.dst == mac_text(ENCAP_OUTER_MAC)
+        assert out[IP].src == ip_text(ENCAP_SOURCE_IP) and out[IP].dst == "192.168.0.9"
+        assert out[IP].len == size + 50 - 14 and out[UDP].len == size + 50 - 34
+        assert out[VXLAN].vni == 0xABCDE
+        assert outcome.packet[50:] == frame
+        assert checksums_hold(outcome.packet[:50] + frame[:64])
+    # A miss forwards the frame unchanged
+    frame = pad(tagged(106, IP(), TCP(), dst="02:00:00:00:00:78"), 60)
+    assert model.receive(frame).packet == frame
+
+
+def test_pass_through_keeps_bytes():
+    model = program_model(PassThrough(8, 0))
+    generator = random.Random(3)
+    for size in (60, 129, 256, 257, 4000):
+        frame = pad(tagged(108, IP(), UDP(), bytes(generator.randbytes(20))), size)
+        assert model.receive(frame).packet == frame
+
+
+def test_cuckoo_placement_fills_a_partition():
+    """120 keys in 16 buckets of two ways and a stash of four, every one found."""
+    macs = {0x020000000000 | index * 7919: 1 for index in range(120)}
+    program = L2Forward(4, 2, macs)
+    program.stash = 4
+    model = program_model(program)
+    hits = {"exact": 0, "stash": 0}
+    for mac in macs:
+        outcome = model.receive(pad(tagged(104, IP(), dst=mac_text(mac)), 60))
+        assert outcome.reason is None
+        hits["stash" if "stash" in outcome.trace[3][1] else "exact"] += 1
+    print(f"placed {hits}")
+
+
+def test_buffer_quota_and_full():
+    """Jumbo frames with no host credit until the buffer refuses them, doc/buffer.rst "Admission"."""
+    builder = ImageBuilder()
+    for module in range(6):
+        builder.vlan_map(100 + module, module)
+        builder.module_enable(module)
+        write_parse_graph(builder, module, 0, *parse_graph())
+    model = model_with(builder)
+
+    def jumbo(module):
+        return model.receive(pad(tagged(100 + module, IP()), 9212)).reason
+
+    # Module 0 alone stops at the dynamic threshold of alpha 8
+    answers = [jumbo(0) for _ in range(204)]
+    assert answers[:203] == [None] * 203 and answers[203] == c.DROP_BUFFER_QUOTA
+    # Module 1 gets 22 more, modules 2 and 3 one each, module 4 finds the buffer full
+    answers = [jumbo(1) for _ in range(23)]
+    assert answers[:22] == [None] * 22 and answers[22] == c.DROP_BUFFER_QUOTA
+    assert [jumbo(2), jumbo(3), jumbo(4)] == [None, None, c.DROP_BUFFER_FULL]
+    assert model.receive(pad(tagged(105, IP()), 60)).reason is None
+    assert model.buffer.totals() == (0, 203 * 36 + 22 * 36 + 2 * 36 + 1)
+
+
+def test_commit_switches_bank():
+    builder = ImageBuilder()
+    builder.vlan_map(105, 5)
+    builder.module_enable(5)
+    write_parse_graph(builder, 5, 0, *parse_graph())
+    write_parse_graph(builder, 5, 1, {0: state_row(14)}, [transition_row(state_mask=0, accept=True)])
+    builder.segment(0, 5, 1, default_action=1)
+    builder.vliw(0, 5, 1, 1, vliw_row({"M1": ("or", 17, 0x41)}))
+    model = model_with(builder)
+    frame = pad(tagged(105, IP()), 60)
+    assert model.receive(frame).reason is None
+    model.apply_records([records.Record(c.OP_COMMIT, module=5)])
+    outcome = model.receive(frame)
+    assert (outcome.bank, outcome.reason) == (1, c.DROP_PROGRAM)
+
+
+# DWRR, doc/egress.rst "Scheduling"
+def dwrr_run(weights, packets, blocked=()):
+    scheduler = EgressScheduler()
+    generator = random.Random(7)
+    for module, weight in weights.items():
+        scheduler.quantum[module] = 9216 * weight
+        scheduler.post_credits(module, 65535)
+        for _ in range(packets):
+            scheduler.enqueue(module, generator.choice((60, 64, 200, 576, 1500, 4000, 9212)))
+    for module in blocked:
+        scheduler.quantum[module] = 9216
+        for _ in range(packets):
+            scheduler.enqueue(module, 1500)
+    delivered = {module: 0 for module in weights}
+    sent = 0
+    while sent < packets:
+        decision = scheduler.decide()
+        if decision:
+            module, length, _ = decision
+            delivered[module] += length
+            sent += 1
+    return delivered
+
+
+def test_dwrr_shares_1_2_4_8():
+    weights = {0: 1, 1: 2, 2: 4, 3: 8}
+    delivered = dwrr_run(weights, 20000)
+    total = sum(delivered.values())
+    for module, weight in weights.items():
+        share = delivered[module] / total
+        target = weight / sum(weights.values())
+        print(f"module {module}: share {share:.4f}, target {target:.4f}")
+        assert abs(share - target) <= 0.03 * target
+
+
+def test_dwrr_blocked_tenant_moves_no_one():
+    weights = {0: 1, 1: 2, 2: 4, 3: 8}
+    alone = dwrr_run(weights, 20000)
+    beside = dwrr_run(weights, 20000, blocked=(9,))
+    for module in weights:
+        assert abs(beside[module] - alone[module]) <= 0.01 * alone[module]
+
+
+def test_dwrr_rules():
+    scheduler = EgressScheduler()
+    scheduler.quantum[2] = 100
+    scheduler.quantum[4] = 0
+    for module in (2, 4, 5):
+        scheduler.post_credits(module, 10)
+    scheduler.enqueue(2, 250)
+    scheduler.enqueue(4, 60)
+    scheduler.enqueue(5, 60)
+    # A small quantum costs one decision per visit, a zero quantum is never served
+    order = [scheduler.decide() for _ in range(8)]
+    assert [decision[0] for decision in order if decision] == [5, 2]
+    # No credit, no packet
+    scheduler.enqueue(7, 60)
+    assert all(scheduler.decide() is None for _ in range(4))
+    scheduler.post_credits(7, 1)
+    assert scheduler.decide()[0] == 7

@@ -1,0 +1,519 @@
+"""NIC top-level testbench environment"""
+
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import HierarchyObject, Immediate
+from cocotb.triggers import ClockCycles, FallingEdge, Lock
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from dv.model.mns_model import BlockModel, read_image
+from dv.model.mns_model import constants as c
+
+CLOCK_PS = 2500
+INIT_TIMEOUT_CYCLES = 80000
+DRAIN_TIMEOUT_CYCLES = 40000
+CREDIT_MAX = 0xFFFF
+COUNTER_SETTLE_CYCLES = 16
+MAX_REPORTED_ERRORS = 20
+# enq_t of mns_pkg: the module ID is its top field, above 70 bits
+ENQ_MODULE_LSB = 70
+
+
+def frame_tuser(length: int, start: bool = True, mac_error: bool = False) -> list:
+    """tuser per byte: start on the first beat, MAC error on the last."""
+    beats = max(1, -(-length // c.WORD_BYTES))
+    tuser = []
+    for beat in range(beats):
+        value = (2 if start and beat == 0 else 0) | (1 if mac_error and beat == beats - 1 else 0)
+        tuser += [value] * min(c.WORD_BYTES, length - beat * c.WORD_BYTES)
+    return tuser
+
+
+def record_frame(words) -> AxiStreamFrame:
+    """Stream words (word, start, last) of one record as one frame."""
+    data = bytearray()
+    tuser = []
+    for word, start, _ in words:
+        data += word.to_bytes(8, "little")
+        tuser += [int(start)] * 8
+    return AxiStreamFrame(bytes(data), tuser=tuser)
+
+
+def split_records(words):
+    """Group stream words into frames at their tlast marks."""
+    frames, current = [], []
+    for word in words:
+        current.append(word)
+        if word[2]:
+            frames.append(current)
+            current = []
+    if current:
+        frames.append(current)
+    return frames
+
+
+@dataclass
+class SentFrame:
+    data: bytes
+    mac_error: bool = False
+    cut: bool = False
+    note: str = ""
+    beats: list = field(default_factory=list)
+    outcome: object = None
+
+
+@dataclass
+class TxPacket:
+    first: int
+    last: int
+    module: int
+    beats: int
+
+
+class NicEnv:
+    """Drivers, monitors, the reference model and the end-of-test checks."""
+
+    def __init__(self, dut, seed: int = 1, connect_axil: bool = True):
+        self.dut = dut
+        self.log = dut._log
+        self.random = random.Random(seed)
+        self.cycle = 0
+        self.errors = []
+        self.model = BlockModel()
+        self.sent = deque()
+        self.open_frame = None
+        self.rx_done = []
+        self.tx_packets = deque()
+        self.tx_count = 0
+        self.tx_checked = []
+        self.credit_accepts = []
+        self.rx_ready_low = 0
+        self.in_reset = False
+        self.check_tx = True
+        self.register_lock = Lock()
+        self.frames = {}
+        self.results = {}
+        self.log_frames = False
+        self.tx_first = None
+        self.tx_beats = 0
+        self.tx_module = 0
+        self.clear_first_transfers()
+
+        # Hold reset from time zero, so that every driver starts in reset
+        dut.rst_n.value = Immediate(0)
+        for name in ("rx_tvalid", "mgmt_tvalid", "credit_tvalid", "axil_arvalid", "axil_awvalid", "axil_wvalid"):
+            getattr(dut, name).value = Immediate(0)
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        self.connect_axil_later = connect_axil
+
+    @classmethod
+    async def create(cls, dut, seed: int = 1, connect_axil: bool = True):
+        """The environment, with its drivers attached once reset has reached the outputs.
+
+        cocotbext-axi notices a reset only at an edge of the reset signal, and the
+        outputs of the block are random until the first clock edge in reset, so
+        a sink attached at time zero takes them for a transfer.
+        """
+        env = cls(dut, seed, connect_axil)
+        await ClockCycles(dut.clk, 2)
+        env.attach()
+        return env
+
+    def attach(self):
+        dut = self.dut
+        self.rx = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.credit_source = AxiStreamSource(
+            AxiStreamBus.from_prefix(dut, "credit"), dut.clk, dut.rst_n, reset_active_level=False
+        )
+        self.tx = AxiStreamSink(AxiStreamBus.from_prefix(dut, "tx"), dut.clk, dut.rst_n, reset_active_level=False)
+        for source in (self.rx, self.mgmt, self.credit_source):
+            source.log.setLevel("WARNING")
+        self.tx.log.setLevel("WARNING")
+        self.axil = None
+        if self.connect_axil_later:
+            self.connect_axil()
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.scoreboard())
+
+    def connect_axil(self):
+        dut = self.dut
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "axil"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.axil.write_if.log.setLevel("WARNING")
+        self.axil.read_if.log.setLevel("WARNING")
+
+    def clear_first_transfers(self):
+        """First cycle with tready high and first transfer of each stream since reset."""
+        self.first_ready = {"rx": None, "mgmt": None, "credit": None}
+        self.first_accept = {"rx": None, "mgmt": None, "credit": None}
+        self.accepted_in_reset = {"rx": 0, "mgmt": 0, "credit": 0}
+
+    def error(self, message: str):
+        self.errors.append(f"cycle {self.cycle}: {message}")
+        if len(self.errors) <= MAX_REPORTED_ERRORS:
+            self.log.error("cycle %d: %s", self.cycle, message)
+
+    # Clocked monitor, a transfer seen at the falling edge happens at the next rising edge
+    async def monitor(self):
+        dut = self.dut
+        streams = {
+            "rx": (dut.rx_tvalid, dut.rx_tready),
+            "mgmt": (dut.mgmt_tvalid, dut.mgmt_tready),
+            "credit": (dut.credit_tvalid, dut.credit_tready),
+        }
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if not dut.rst_n.value:
+                for name, (valid, ready) in streams.items():
+                    if valid.value and ready.value:
+                        self.accepted_in_reset[name] += 1
+                continue
+
+            # First ready cycle and first transfer of each input stream
+            handshake = {}
+            for name, (valid, ready) in streams.items():
+                ready_now = bool(ready.value)
+                handshake[name] = ready_now and bool(valid.value)
+                if ready_now and self.first_ready[name] is None:
+                    self.first_ready[name] = self.cycle
+                if handshake[name] and self.first_accept[name] is None:
+                    self.first_accept[name] = self.cycle
+            if not dut.rx_tready.value:
+                self.rx_ready_low += 1
+
+            # Receive beats
+            if handshake["rx"]:
+                self.on_rx_beat(int(dut.rx_tuser.value), bool(dut.rx_tlast.value))
+
+            # Transmit beats
+            if dut.tx_tvalid.value and dut.tx_tready.value:
+                if self.tx_first is None:
+                    self.tx_first = self.cycle
+                    self.tx_module = int(dut.tx_tdest.value)
+                self.tx_beats += 1
+                if dut.tx_tlast.value:
+                    self.tx_packets.append(TxPacket(self.tx_first, self.cycle, self.tx_module, self.tx_beats))
+                    self.tx_count += 1
+                    self.tx_first, self.tx_beats = None, 0
+
+            # Credit returns
+            if handshake["credit"]:
+                value = int(dut.credit_tdata.value)
+                queue, count = value & 0x3F, value >> 16
+                self.credit_accepts.append((self.cycle, queue, count))
+                self.model.credit(queue, count, self.cycle)
+
+    def on_rx_beat(self, tuser: int, last: bool):
+        if tuser & 2:
+            if self.open_frame is not None:
+                if self.open_frame.cut:
+                    self.finish_frame(self.cycle)
+                else:
+                    self.error(f"frame '{self.open_frame.note}' was cut by a new start beat")
+            if not self.sent:
+                self.error("a frame arrived that the test did not send")
+                return
+            self.open_frame = self.sent.popleft()
+            self.open_frame.beats = []
+        if self.open_frame is None:
+            return
+        self.open_frame.beats.append(self.cycle)
+        if last:
+            self.finish_frame(None)
+
+    def finish_frame(self, cut_at):
+        """Hand a received frame to the model. A cut frame ends at the start beat that cuts it."""
+        frame, self.open_frame = self.open_frame, None
+        beats = frame.beats if cut_at is None else [*frame.beats[:-1], cut_at]
+        try:
+            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, cut=frame.cut)
+            self.frames[frame.outcome.sequence] = frame
+            if self.log_frames:
+                outcome = frame.outcome
+                self.log.info(
+                    "frame %d '%s' of %d bytes in cycles %d to %d: module %d, %s",
+                    outcome.sequence,
+                    frame.note,
+                    len(frame.data),
+                    frame.beats[0],
+                    frame.beats[-1],
+                    outcome.module,
+                    c.DROP_NAMES.get(outcome.reason, "transmitted"),
+                )
+        except Exception as failure:
+            self.error(f"the model cannot predict frame '{frame.note}' of {len(frame.data)} bytes: {failure!r}")
+        self.rx_done.append(frame)
+
+    # Transmitted packets against the model, packet by packet in each module's order
+    async def scoreboard(self):
+        while True:
+            received = await self.tx.recv()
+            while not self.tx_packets:
+                await FallingEdge(self.dut.clk)
+            timing = self.tx_packets.popleft()
+            data = bytes(received.tdata)
+            tdest = received.tdest if isinstance(received.tdest, int) else received.tdest[0]
+            if tdest != timing.module or (not isinstance(received.tdest, int) and len(set(received.tdest)) > 1):
+                self.error(f"tdest changes within a packet: {sorted(set(received.tdest if not isinstance(received.tdest, int) else [tdest]))}")
+            if not self.check_tx:
+                continue
+            if tdest >= c.N_MODULES:
+                self.error(f"a packet of {len(data)} bytes left with tdest {tdest} in cycles {timing.first} to {timing.last}: {data[:32].hex()}")
+                continue
+            if not self.model.expected[tdest]:
+                self.error(f"module {tdest} sent {len(data)} bytes that the model does not expect")
+                continue
+            outcome = self.model.transmitted(tdest, timing.last)
+            self.tx_checked.append((outcome, timing))
+            if data != outcome.packet:
+                self.error(self.describe_mismatch(tdest, outcome, data))
+
+    @staticmethod
+    def describe_mismatch(module, outcome, data) -> str:
+        expected = outcome.packet
+        offset = next((i for i, (a, b) in enumerate(zip(expected, data)) if a != b), min(len(expected), len(data)))
+        return (
+            f"module {module} frame {outcome.sequence}: {len(data)} bytes sent, {len(expected)} expected, "
+            f"first difference at byte {offset} (expected {expected[offset:offset + 8].hex()}, "
+            f"seen {data[offset:offset + 8].hex()}), model trace {outcome.trace}"
+        )
+
+    # Reset and init
+    async def reset(self, cycles: int = 8, flush: bool = False):
+        """Hold reset for some cycles. flush drops every frame, record and credit not yet sent."""
+        self.in_reset = True
+        self.dut.rst_n.value = 0
+        if flush:
+            for source in (self.rx, self.mgmt, self.credit_source):
+                source.clear()
+        await ClockCycles(self.dut.clk, cycles)
+        await FallingEdge(self.dut.clk)
+        self.model.reset()
+        self.sent.clear()
+        self.frames.clear()
+        self.open_frame = None
+        self.tx_packets.clear()
+        self.tx_first, self.tx_beats = None, 0
+        self.clear_first_transfers()
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+
+    async def wait_init(self):
+        for waited in range(0, INIT_TIMEOUT_CYCLES, 1000):
+            if await self.read(c.REG_STATUS) & c.STATUS_INIT_DONE:
+                self.log.info("cycle %d: init sweep done", self.cycle)
+                return
+            if waited % 8000 == 0:
+                self.log.info("cycle %d: init sweep running", self.cycle)
+            await ClockCycles(self.dut.clk, 1000)
+        raise AssertionError(f"STATUS.INIT_DONE not set {INIT_TIMEOUT_CYCLES} cycles after reset")
+
+    async def start(self, cycles: int = 8):
+        await self.reset(cycles)
+        await self.wait_init()
+        self.rx_ready_low = 0
+
+    async def wait_cycles(self, cycles: int):
+        await ClockCycles(self.dut.clk, cycles)
+
+    async def wait_until(self, cycle: int):
+        while self.cycle < cycle:
+            await FallingEdge(self.dut.clk)
+
+    async def count_tx(self, cycles: int) -> int:
+        """Packets that leave within the next cycles."""
+        before = self.tx_count
+        await ClockCycles(self.dut.clk, cycles)
+        return self.tx_count - before
+
+    # Registers
+    async def read(self, address: int) -> int:
+        async with self.register_lock:
+            response = await self.axil.read(address, 4)
+        if response.resp != AxiResp.OKAY:
+            self.error(f"read of {address:#06x} answered {response.resp}")
+        return int.from_bytes(response.data, "little")
+
+    async def write(self, address: int, value: int):
+        async with self.register_lock:
+            response = await self.axil.write(address, value.to_bytes(4, "little"))
+        if response.resp != AxiResp.OKAY:
+            self.error(f"write of {address:#06x} answered {response.resp}")
+
+    async def read_counter(self, module: int, index: int) -> int:
+        address = c.counter_address(module, index)
+        async with self.register_lock:
+            low = await self.axil.read(address, 4)
+            high = await self.axil.read(address + 4, 4)
+        return int.from_bytes(low.data, "little") | int.from_bytes(high.data, "little") << 32
+
+    # Configuration through the management stream, applied to the model in the same order
+    async def configure_words(self, words, wait: bool = True):
+        self.model.load_words(words)
+        for frame_words in split_records(words):
+            await self.mgmt.send(record_frame(frame_words))
+        if wait:
+            await self.sync()
+
+    async def configure(self, builder, wait: bool = True):
+        await self.configure_words(builder.words(), wait)
+
+    async def load_image(self, path, wait: bool = True):
+        await self.configure_words(read_image(path), wait)
+
+    async def sync(self, timeout: int = 20000):
+        """Send a sync record and wait until SYNC_COUNT counts it."""
+        target = self.model.config.sync_count + 1
+        await self.configure_words([(c.OP_SYNC << 60, True, True)], wait=False)
+        for _ in range(0, timeout, 50):
+            if await self.read(c.REG_SYNC_COUNT) >= target:
+                return
+            await ClockCycles(self.dut.clk, 50)
+        raise AssertionError(f"sync record {target} not completed in {timeout} cycles")
+
+    # Credits
+    @staticmethod
+    def credit_frame(module: int, count: int) -> AxiStreamFrame:
+        value = (count & 0xFFFF) << 16 | module & 0x3F
+        return AxiStreamFrame(value.to_bytes(4, "little"))
+
+    async def post_credits(self, module: int, count: int):
+        await self.credit_source.send(self.credit_frame(module, count))
+
+    async def post_all_credits(self, count: int = CREDIT_MAX, modules=range(c.N_MODULES)):
+        for module in modules:
+            await self.post_credits(module, count)
+        await self.credit_source.wait()
+
+    # Frames
+    def send_nowait(self, data: bytes, mac_error: bool = False, note: str = ""):
+        self.sent.append(SentFrame(bytes(data), mac_error, False, note))
+        self.rx.send_nowait(AxiStreamFrame(bytes(data), tuser=frame_tuser(len(data), True, mac_error)))
+
+    async def send(self, data: bytes, mac_error: bool = False, note: str = ""):
+        self.sent.append(SentFrame(bytes(data), mac_error, False, note))
+        await self.rx.send(AxiStreamFrame(bytes(data), tuser=frame_tuser(len(data), True, mac_error)))
+
+    async def send_cut(self, partial: bytes, following: bytes, note: str = ""):
+        """Whole beats of a frame, then a new frame whose start beat cuts it."""
+        if len(partial) % c.WORD_BYTES:
+            raise ValueError("a cut frame is made of whole beats")
+        self.sent.append(SentFrame(bytes(partial), False, True, note))
+        self.sent.append(SentFrame(bytes(following), False, False, "after a cut"))
+        tuser = frame_tuser(len(partial), True, False) + frame_tuser(len(following), True, False)
+        await self.rx.send(AxiStreamFrame(bytes(partial) + bytes(following), tuser=tuser))
+
+    async def send_stray(self, data: bytes):
+        """Beats without a start bit, as the rest of a frame cut by a reset."""
+        await self.rx.send(AxiStreamFrame(bytes(data), tuser=frame_tuser(len(data), False, False)))
+
+    async def wait_rx_idle(self):
+        await self.rx.wait()
+        await FallingEdge(self.dut.clk)
+
+    # End-of-test checks
+    async def drain(self, timeout: int = DRAIN_TIMEOUT_CYCLES):
+        """Wait until every frame sent has been received and every expected packet has left."""
+        await self.rx.wait()
+        last_progress, progress = self.cycle, None
+        while self.sent or self.open_frame is not None or self.model.pending():
+            state = (len(self.sent), self.model.pending())
+            if state != progress:
+                progress, last_progress = state, self.cycle
+            if self.cycle - last_progress > timeout:
+                waiting = {module: len(queue) for module, queue in enumerate(self.model.expected) if queue}
+                raise AssertionError(f"no progress for {timeout} cycles, packets still expected per module: {waiting}")
+            await ClockCycles(self.dut.clk, 20)
+        await ClockCycles(self.dut.clk, COUNTER_SETTLE_CYCLES)
+        if self.tx_packets:
+            self.error(f"{len(self.tx_packets)} packets left that the model does not expect")
+
+    async def check_counters(self, modules=range(c.N_MODULES)):
+        checked = 0
+        for module in modules:
+            for index in range(c.N_COUNTERS):
+                seen = await self.read_counter(module, index)
+                expected = self.model.counters[module][index]
+                if seen != expected:
+                    self.error(f"counter {index} of module {module} reads {seen}, model {expected}")
+                checked += 1
+        self.log.info("%d counters checked against the model", checked)
+
+    async def audit_cells(self):
+        """Nothing held or reserved after the traffic has drained, and every cell free."""
+        free = await self.read(c.REG_BUFFER_FREE)
+        reserved = await self.read(c.REG_BUFFER_RESERVED)
+        held = await self.read(c.REG_BUFFER_HELD)
+        self.log.info("cell audit: free %d, reserved %d, held %d", free, reserved, held)
+        if (free, reserved, held) != (c.N_CELLS, 0, 0):
+            self.error(f"cell audit: free {free}, reserved {reserved}, held {held}, expected 8192, 0, 0")
+
+    async def finish(self, modules=range(c.N_MODULES)):
+        await self.drain()
+        await self.check_counters(modules)
+        await self.audit_cells()
+        self.assert_clean()
+
+    # Descriptor handed to egress, doc/buffer.rst "Ports" (o_enq_valid, o_enq)
+    def find_scope(self, names, depth: int = 4):
+        """First scope under the DUT that has every named signal, searched breadth first."""
+        queue = deque([(self.dut, 0)])
+        while queue:
+            handle, level = queue.popleft()
+            if all(self.has_signal(handle, name) for name in names):
+                return handle
+            if level == depth:
+                continue
+            try:
+                children = [child for child in handle if isinstance(child, HierarchyObject)]
+            except TypeError:
+                continue
+            queue.extend((child, level + 1) for child in children)
+        return None
+
+    @staticmethod
+    def has_signal(handle, name: str) -> bool:
+        try:
+            getattr(handle, name)
+            return True
+        except AttributeError:
+            return False
+
+    async def watch_enqueue(self):
+        """Record (cycle, module) of every descriptor the buffer hands to egress."""
+        self.enqueues = []
+        scope = self.find_scope(["o_enq_valid", "o_enq"])
+        if scope is None:
+            self.log.warning("no scope with o_enq_valid and o_enq: enqueue latency not probed")
+            return None
+        self.log.info("enqueue probe on %s", scope._path)
+        cocotb.start_soon(self.enqueue_monitor(scope))
+        return scope
+
+    async def enqueue_monitor(self, scope):
+        while True:
+            await FallingEdge(self.dut.clk)
+            if self.dut.rst_n.value and scope.o_enq_valid.value:
+                self.enqueues.append((self.cycle, int(scope.o_enq.value) >> ENQ_MODULE_LSB))
+
+    def report_outcomes(self):
+        """Frames per outcome, as a summary in the log."""
+        summary = {}
+        for frame in self.rx_done:
+            if frame.outcome is None:
+                continue
+            name = c.DROP_NAMES.get(frame.outcome.reason, "transmitted")
+            summary[name] = summary.get(name, 0) + 1
+        self.log.info("outcomes of %d frames: %s", len(self.rx_done), summary)
+
+    def assert_clean(self):
+        for name, count in self.accepted_in_reset.items():
+            if count:
+                self.error(f"{name} accepted {count} transfers while reset was asserted")
+        if self.errors:
+            raise AssertionError(f"{len(self.errors)} errors, first: " + "; ".join(self.errors[:5]))
