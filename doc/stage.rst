@@ -405,19 +405,75 @@ unconfigured module's packets pass unchanged.
 Timing
 ------
 
-The stage was synthesized at full size with ``make synth TOP=mns_stage
-FLIST=rtl/stage/mns_stage.f PARAMS="STAGE_ID=0"`` (RAMs as fakeregfile
-macros, 733,000 cells, 70 minutes) and timed at the ASAP7 slow corner
-after OpenROAD ``repair_design`` had buffered the high-fanout nets. The
-worst register-to-register slack was -534 ps, on the 64-bit add of the D
-ALUs, before the changes below. The D ALUs now add in two carry-selected
-halves, and the bucket rows are read from the hash in cycle 1 and corrected
-in cycle 2. After these changes the blocks were timed on their own in the
-same way: a 64-bit ALU takes 2.05 ns from its operands to its result, the
-exact match has 754 ps of slack with its 600 ps input budget, and the
-stateful ALU has 608 ps of register-to-register slack. The full stage has
-not been timed again since, so its worst slack with the current RTL is
-not measured.
+The stage meets 2,500 ps (400 MHz) at the ASAP7 slow corner before
+placement. You repeat the measurement with ``make stage-timing``, which
+runs ``syn/stage_timing.sh`` on the full-size stage (``STAGE_ID`` 0, RAMs
+as fakeregfile macros) and fails when the worst slack is negative. The
+script synthesizes with ``syn/synth_buffered.tcl`` (Yosys with the slang
+frontend, ABC mapping to the RVT slow-corner cells against a 2,500 ps
+target with a driving cell and load, so fanout is buffered), then
+``syn/stage_timing.tcl`` buffers the netlist again with OpenROAD
+``repair_design -pre_placement`` and reports the worst paths with OpenSTA.
+The second buffering pass is needed because ABC sees a net that drives
+macro pins as one gate load. A bucket address, for example, drives 120
+register file tiles from one gate, and before that pass the stage reads
+-27.5 ns of slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - value
+   * - worst setup slack
+     - +88 ps, total negative slack 0
+   * - worst path
+     - D2 operation register after the operand crossbar, through the
+       64-bit add, to bit 63 of D2 in the cycle 8 vector register
+   * - next worst path
+     - VLIW RAM row select through the read mux, ECC correction and
+       operand crossbar to the operand registers, +155 ps
+   * - cells
+     - 877,520 after synthesis, plus 143,493 buffers
+   * - run time and memory
+     - synthesis 48 minutes and 3.1 GB, buffering and timing 11 minutes
+       and 4.3 GB
+
+The figure includes every path of the stage, the macros' library timing
+(clock to output and setup) and the port budgets of
+``syn/orfs/constraints.sdc`` (600 ps in and out). It leaves out
+placement, wire delay (no wire load model is applied), the clock tree (the
+clock is ideal), the reset net (a false path, because it is buffered at
+placement), hold and the fast corner. The macros are black boxes.
+
+The blocks were also timed alone with the same script (``TOPS`` set to
+the block's module). A block alone gets 600 ps at each port, while inside
+the stage the same signal starts or ends at a register, so a failing path
+through a port does not fail in the stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - worst slack
+     - worst path
+   * - ``mns_stage_alu_array``
+     - -353 ps
+     - D ALU operation port to the vector register
+   * - ``mns_stage_exact``
+     - +656 ps
+     - register to register
+   * - ``mns_stage_ternary``
+     - +1,170 ps
+     - key port to the TCAM hit register
+   * - ``mns_stage_stateful``
+     - -183 ps
+     - operand port to the new value port, +563 ps register to register
+   * - ``mns_stage_crossbar``
+     - +1,343 ps
+     - stateful operand select port to the operand register
+   * - ``mns_stage_vliw``
+     - +234 ps
+     - row select register to the instruction port
 
 Verification
 ------------
