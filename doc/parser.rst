@@ -112,8 +112,8 @@ Cycle ``L`` is the cycle in which the window is on ``i_window``.
      - program row read, all 16 states and 32 transitions of the module and
        bank
    * - ``L``
-     - ECC correction of the program, window and sideband registered, slot
-       assigned
+     - ECC correction of the program and one-hot byte selects of state 0,
+       window and sideband registered, slot assigned
    * - ``L + 1`` to ``L + 8``
      - parse steps 0 to 7, one header each. The program travels beside the
        packet in flops
@@ -291,9 +291,82 @@ Implementation notes
 The program is read once per packet, two cycles before the window, from
 48 RAMs (one per state and one per transition) of 66 rows each. It then
 travels beside the packet through the eight steps in flops, which is far
-smaller than a copy of the RAMs per step. A parse step is one cycle: a
-16-way state row select, a 256-way byte select for the lookahead and the
-length byte, 32 ternary compares and a priority select. This is the
-critical path of the unit. Container extraction is done once after the walk
-with one 256-way byte select per container byte, instead of eight selects
-per step.
+smaller than a copy of the RAMs per step. Beside it travel the lookahead
+and length offsets of every transition's next state, looked up once in
+cycle ``L + 1``.
+
+A parse step is one cycle, and the chain from one step to the next is the
+critical path of the unit. A step therefore receives its two byte positions
+ready-made. The step before it takes the next state's offsets from the
+winning transition, adds them to the end of the header and registers each
+sum twice, in binary for the range checks and as a 256-bit one-hot select.
+The lookahead pair and the length byte are then picked by AND-OR from the
+one-hot flops. No select flop drives more than 16 gates, and neither the
+state row select nor an adder comes before the byte select. Step 0 gets its
+selects from the program read, decoded from the row of state 0 in cycle
+``L``.
+
+Container extraction is done once after the walk with one 256-way byte
+select per container byte, instead of eight selects per step.
+
+Timing
+------
+
+The parser is timed at 400 MHz (a 2,500 ps clock) at the ASAP7 slow corner,
+with the RVT SS NLDM libraries. You run the measurement from the repository
+root:
+
+.. code-block:: sh
+
+   syn/parser_timing.sh
+
+The script synthesizes ``mns_parser`` and ``mns_parser_step_timing``, a
+harness in ``syn/`` that registers every input of one parse step, from
+``syn/parser.f``. Yosys reads the RTL with ``read_slang``, which defines
+``SYNTHESIS``, and ABC maps it to cells. ABC is given a driving cell and
+an output load, which make it buffer and size the fanout. OpenSTA then
+times the data pins against ``syn/orfs/constraints.sdc``. The reset port is excluded because
+its net is buffered only at placement. Because ABC counts a net into macro
+pins as a single load, OpenROAD ``repair_design`` then buffers the netlist
+once more, without placement, and it is timed again. The script fails when
+the slack after this repair is negative. Reports go to ``build/timing``,
+and the whole parser takes about an hour, most of it in ABC.
+
+.. list-table:: Worst setup slack at 2,500 ps
+   :header-rows: 1
+   :widths: 24 22 10 44
+
+   * - netlist
+     - timed
+     - slack (ps)
+     - worst path
+   * - ``mns_parser``
+     - after ``repair_design``
+     - 411
+     - SECDED syndrome of a transition row to the ECC event register
+   * - ``mns_parser``
+     - as mapped by ABC
+     - -550
+     - sweep flag to the state RAM macros' write address, which ABC drives
+       with one unbuffered inverter, and on into the transition RAM flops
+   * - ``mns_parser_step_timing``
+     - as mapped by ABC
+     - 966
+     - one-hot lookahead select, compares and priority select to the next
+       one-hot lookahead select
+   * - ``mns_parser_step_timing``
+     - after placement and ``repair_timing``
+     - 220
+     - state register, length field and header end to the next one-hot
+       lookahead select
+
+The figures include cell delays with pin loads, the liberty timing of the
+macros, flop setup and the 600 ps port delays of the SDC. They leave out
+clock tree skew, hold and the fast corner, and all but the last row leave
+out wires. Wires matter in this unit
+because every byte select spans the whole window. For the step harness you
+can add them with ``TOPS=mns_parser_step_timing PLACE=1
+syn/parser_timing.sh``, which runs OpenROAD global placement with random
+pins, estimates the wires, and runs ``repair_design`` and ``repair_timing``.
+The step keeps 139 ps of slack after placement before ``repair_timing``.
+The whole parser, with about 1.2 million cells, is not placed by the script.

@@ -87,11 +87,12 @@ Each line names the tests that show it. Unit tests run under `make test`.
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress` `single_queue_rate`) |
 | first word of a 64-byte frame on the switch port stage | constant | 5 cycles on every port, with the other ports idle or loaded | `make test` (`dv/switch_port`) |
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +87.8 ps worst setup slack (64-bit D ALU add into the cycle-8 vector register) | `make stage-timing` |
+| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +411 ps worst setup slack (SECDED syndrome of a transition row to the ECC event register) | `syn/parser_timing.sh` |
 | mutants run in CI | every one killed, at most two waived | 29 killed, 1 waived as equivalent (M012), 1 retired because it does not build (M026) | `make mutants` |
 
 The DWRR share and backpressured-tenant targets and the full-reload target
-are not measured yet (see the known issues). The stage figure leaves out
-placement, wire delay, the clock tree and the fast corner. The other units
+are not measured yet (see the known issues). The stage and parser figures
+leave out placement, wire delay, the clock tree and the fast corner. The other units
 have no closed timing figure yet, as listed below.
 
 ## Known issues
@@ -104,7 +105,6 @@ have no closed timing figure yet, as listed below.
 | DWRR acceptance target not measured at the top level | weights 1:2:4:8 over 20,000 mixed packets and the backpressured-tenant case run only in the egress unit test (3,000 packets, shares within 0.1%) |
 | full reload of one module not measured | the bit-identical output of the other modules and the 150-cycle commit figure have no top-level test yet |
 | switch build not simulated end to end | `mns_switch_top` is linted and elaborated, and its port stage and ingress are tested, but no top-level test runs it. Its 110-cycle latency follows from the unit latencies and is not measured |
-| parser timing not closed | the parse step was measured at about -0.13 ns before its path was shortened, and has not been measured again as a whole |
 | buffer, deparser, egress and ingress not timed | no slow-corner run with buffered fanout has been made on them |
 | coverage and formal targets not in CI | every unit now runs at the top level, so `make coverage` and `make formal` are due, and neither exists yet |
 | `make pnr` not run on any unit | only the default RAM wrapper block has been through the flow |
