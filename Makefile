@@ -31,7 +31,7 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint elab test mutants synth stage-timing pnr clean
+.PHONY: ci venv lint elab test mutants synth stage-timing parser-timing pnr clean
 
 # Lint and elaborate both builds side by side, then test
 ci:
@@ -89,6 +89,11 @@ synth:
 stage-timing:
 	@echo "== stage timing"
 	OUT_DIR=$(CURDIR)/build/stage_timing YOSYS=$(YOSYS) syn/stage_timing.sh
+
+# Whole parser and one parse step at the slow corner, about an hour
+parser-timing:
+	@echo "== parser timing"
+	OUT_DIR=$(CURDIR)/build/timing syn/parser_timing.sh
 
 pnr:
 	@echo "== pnr $(DESIGN) $(PARAMS)"

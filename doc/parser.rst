@@ -318,7 +318,7 @@ root:
 
 .. code-block:: sh
 
-   syn/parser_timing.sh
+   make parser-timing
 
 The script synthesizes ``mns_parser`` and ``mns_parser_step_timing``, a
 harness in ``syn/`` that registers every input of one parse step, from

@@ -87,7 +87,7 @@ Each line names the tests that show it. Unit tests run under `make test`.
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress` `single_queue_rate`) |
 | first word of a 64-byte frame on the switch port stage | constant | 5 cycles on every port, with the other ports idle or loaded | `make test` (`dv/switch_port`) |
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +87.8 ps worst setup slack (64-bit D ALU add into the cycle-8 vector register) | `make stage-timing` |
-| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +411 ps worst setup slack (SECDED syndrome of a transition row to the ECC event register) | `syn/parser_timing.sh` |
+| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +411 ps worst setup slack (SECDED syndrome of a transition row to the ECC event register) | `make parser-timing` |
 | mutants run in CI | every one killed, at most two waived | 29 killed, 1 waived as equivalent (M012), 1 retired because it does not build (M026) | `make mutants` |
 
 The DWRR share and backpressured-tenant targets and the full-reload target
