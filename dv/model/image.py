@@ -1,7 +1,7 @@
 """Configuration image builder"""
 
 import random
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 from pathlib import Path
 
 from dv.model.mns_model import constants as c
@@ -282,7 +282,8 @@ class ExactTable:
         self.random = random.Random(seed)
 
     def candidates(self, entry: ExactEntry, partition: Partition):
-        return [(way, bucket) for way, bucket in enumerate(bucket_numbers(entry.key | entry.module << c.KEY_BITS, partition.exact_base, partition.exact_count))]
+        key = entry.key | entry.module << c.KEY_BITS
+        return list(enumerate(bucket_numbers(key, partition.exact_base, partition.exact_count)))
 
     def free_slot(self, way, bucket):
         for slot in range(c.EXACT_SLOTS):

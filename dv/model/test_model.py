@@ -101,7 +101,10 @@ def test_tenant_image_is_current():
         ([(records.encode_header(1, 4, 0, 1, 0, 1, 1), True, False), (1, False, True)], records.CAUSE_INDEX),
         ([(records.encode_header(1, 4, 0, 1, 0, 0, 2), True, False), (1, False, True)], records.CAUSE_EARLY_LAST),
         ([(records.encode_header(1, 4, 0, 1, 0, 0, 1), True, False), (1, False, False)], records.CAUSE_MISSING_LAST),
-        ([(records.encode_header(1, 4, 0, 1, 0, 0, 2), True, False), (records.encode_header(5, 0, 0, 0, 0, 0, 0), True, True)], records.CAUSE_START_INSIDE),
+        (
+            [(records.encode_header(1, 4, 0, 1, 0, 0, 2), True, False), (records.encode_header(5, 0, 0, 0, 0, 0, 0), True, True)],
+            records.CAUSE_START_INSIDE,
+        ),
         ([(records.encode_header(5, 0, 0, 0, 0, 0, 0), True, True), (7, False, True)], records.CAUSE_NO_START),
     ],
 )

@@ -72,7 +72,10 @@ def tenant_set(seed: int = 1, modules=range(c.N_MODULES)) -> list:
         elif kind == "decap":
             tenant.program = VxlanDecap(module, tenant.stage, tenant.vnis[:2])
         elif kind == "encap":
-            tunnels = {mac: (0xC0_A8_00_00 | module << 8 | index, VNI_BASE + 100 * module + index) for index, mac in enumerate(tenant.macs[:4])}
+            tunnels = {
+                mac: (0xC0_A8_00_00 | module << 8 | index, VNI_BASE + 100 * module + index)
+                for index, mac in enumerate(tenant.macs[:4])
+            }
             tenant.program = VxlanEncap(module, tenant.stage, tunnels)
         else:
             tenant.program = PassThrough(module, tenant.stage)
@@ -149,7 +152,8 @@ def frame_for(tenant: Tenant, generator: random.Random, size: int, hit: bool = T
     elif tenant.kind == "router":
         destination = generator.choice(tenant.addresses) if hit else NETWORK | 0xFF00 | generator.randrange(256)
         options = generator.random() < 0.2
-        ip = IP(src=ip_text(0x0A_20_00_00 | generator.getrandbits(16)), dst=ip_text(destination), ttl=generator.randrange(2, 255))
+        source = ip_text(0x0A_20_00_00 | generator.getrandbits(16))
+        ip = IP(src=source, dst=ip_text(destination), ttl=generator.randrange(2, 255))
         if options:
             ip.options = [b"\x01\x01\x01\x00"]
         packet = tagged(ip, l4(generator))

@@ -30,8 +30,8 @@ TESTS = [
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {
-    "drop_reasons": "buffer quota and full checks at the limit disagree with the model on the free-cell audit",
-    "cut_and_oversize_frames": "an oversize frame followed by another frame trips the buffer assertion a_end_finds_chain",
+    "cut_and_oversize_frames": "a long frame cut after its third beat, or longer than 9,212 bytes, ends its payload "
+    "without o_payload_last and trips a_end_finds_chain in the buffer's payload writer",
 }
 
 

@@ -1,6 +1,5 @@
 """NIC top-level testbench environment"""
 
-import random
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -77,10 +76,9 @@ class TxPacket:
 class NicEnv:
     """Drivers, monitors, the reference model and the end-of-test checks."""
 
-    def __init__(self, dut, seed: int = 1, connect_axil: bool = True):
+    def __init__(self, dut, connect_axil: bool = True):
         self.dut = dut
         self.log = dut._log
-        self.random = random.Random(seed)
         self.cycle = 0
         self.errors = []
         self.model = BlockModel()
@@ -90,20 +88,17 @@ class NicEnv:
         self.tx_packets = deque()
         self.tx_count = 0
         self.tx_checked = []
-        self.credit_accepts = []
         self.rx_ready_low = 0
-        self.in_reset = False
         self.check_tx = True
         self.register_lock = Lock()
         self.frames = {}
-        self.results = {}
         self.log_frames = False
         self.tx_first = None
         self.tx_beats = 0
         self.tx_module = 0
         self.clear_first_transfers()
 
-        # Hold reset from time zero, so that every driver starts in reset
+        # Hold reset and every valid low from time zero
         dut.rst_n.value = Immediate(0)
         for name in ("rx_tvalid", "mgmt_tvalid", "credit_tvalid", "axil_arvalid", "axil_awvalid", "axil_wvalid"):
             getattr(dut, name).value = Immediate(0)
@@ -111,14 +106,14 @@ class NicEnv:
         self.connect_axil_later = connect_axil
 
     @classmethod
-    async def create(cls, dut, seed: int = 1, connect_axil: bool = True):
+    async def create(cls, dut, connect_axil: bool = True):
         """The environment, with its drivers attached once reset has reached the outputs.
 
         cocotbext-axi notices a reset only at an edge of the reset signal, and the
         outputs of the block are random until the first clock edge in reset, so
         a sink attached at time zero takes them for a transfer.
         """
-        env = cls(dut, seed, connect_axil)
+        env = cls(dut, connect_axil)
         await ClockCycles(dut.clk, 2)
         env.attach()
         return env
@@ -205,7 +200,6 @@ class NicEnv:
             if handshake["credit"]:
                 value = int(dut.credit_tdata.value)
                 queue, count = value & 0x3F, value >> 16
-                self.credit_accepts.append((self.cycle, queue, count))
                 self.model.credit(queue, count, self.cycle)
 
     def on_rx_beat(self, tuser: int, last: bool):
@@ -257,13 +251,14 @@ class NicEnv:
                 await FallingEdge(self.dut.clk)
             timing = self.tx_packets.popleft()
             data = bytes(received.tdata)
-            tdest = received.tdest if isinstance(received.tdest, int) else received.tdest[0]
-            if tdest != timing.module or (not isinstance(received.tdest, int) and len(set(received.tdest)) > 1):
-                self.error(f"tdest changes within a packet: {sorted(set(received.tdest if not isinstance(received.tdest, int) else [tdest]))}")
+            destinations = {received.tdest} if isinstance(received.tdest, int) else set(received.tdest)
+            tdest = min(destinations)
+            if len(destinations) > 1 or tdest != timing.module:
+                self.error(f"tdest {sorted(destinations)} in one packet, {timing.module} on its first beat")
             if not self.check_tx:
                 continue
             if tdest >= c.N_MODULES:
-                self.error(f"a packet of {len(data)} bytes left with tdest {tdest} in cycles {timing.first} to {timing.last}: {data[:32].hex()}")
+                self.error(f"a packet of {len(data)} bytes left with tdest {tdest}: {data[:32].hex()}")
                 continue
             if not self.model.expected[tdest]:
                 self.error(f"module {tdest} sent {len(data)} bytes that the model does not expect")
@@ -286,7 +281,6 @@ class NicEnv:
     # Reset and init
     async def reset(self, cycles: int = 8, flush: bool = False):
         """Hold reset for some cycles. flush drops every frame, record and credit not yet sent."""
-        self.in_reset = True
         self.dut.rst_n.value = 0
         if flush:
             for source in (self.rx, self.mgmt, self.credit_source):
@@ -301,7 +295,6 @@ class NicEnv:
         self.tx_first, self.tx_beats = None, 0
         self.clear_first_transfers()
         self.dut.rst_n.value = 1
-        self.in_reset = False
 
     async def wait_init(self):
         for waited in range(0, INIT_TIMEOUT_CYCLES, 1000):
@@ -317,9 +310,6 @@ class NicEnv:
         await self.reset(cycles)
         await self.wait_init()
         self.rx_ready_low = 0
-
-    async def wait_cycles(self, cycles: int):
-        await ClockCycles(self.dut.clk, cycles)
 
     async def wait_until(self, cycle: int):
         while self.cycle < cycle:

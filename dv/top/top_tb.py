@@ -13,7 +13,7 @@ from dv.model.image import ImageBuilder, key_bits, vliw_row
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
 from dv.model.programs import L2Forward, PassThrough, build_image, parse_graph, write_parse_graph
-from dv.model.traffic import configure, frame_for, pad, random_size, tenant_set
+from dv.model.traffic import frame_for, pad, random_size, tenant_set
 from dv.top.top_env import CREDIT_MAX, NicEnv, record_frame
 
 CASES_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -156,7 +156,7 @@ async def first_cycle_after_reset(dut):
 @cocotb.test()
 async def random_traffic(dut):
     """Random frames of every tenant program from all 33 modules, checked packet by packet."""
-    env = await NicEnv.create(dut, seed=2)
+    env = await NicEnv.create(dut)
     await env.start()
     await env.load_image(TENANT_IMAGE)
     await env.post_all_credits()
@@ -169,7 +169,7 @@ async def random_traffic(dut):
 @cocotb.test()
 async def host_backpressure(dut):
     """Random host tready and a long stall, which stall only egress."""
-    env = await NicEnv.create(dut, seed=3)
+    env = await NicEnv.create(dut)
     await env.start()
     await env.load_image(TENANT_IMAGE)
     await env.post_all_credits()
@@ -193,7 +193,7 @@ async def host_backpressure(dut):
 @cocotb.test()
 async def credits(dut):
     """No packet without a credit, one packet per credit, a queue without credit holds up no other."""
-    env = await NicEnv.create(dut, seed=4)
+    env = await NicEnv.create(dut)
     await env.start()
     await env.load_image(TENANT_IMAGE)
     generator = random.Random(4)
@@ -230,7 +230,7 @@ async def credits(dut):
 @cocotb.test()
 async def drop_reasons(dut):
     """Every drop reason of the NIC build, with its counter and its module."""
-    env = await NicEnv.create(dut, seed=5)
+    env = await NicEnv.create(dut)
     env.log_frames = True
     await env.start()
     generator = random.Random(5)
@@ -317,7 +317,9 @@ async def drop_reasons(dut):
     reserved = await env.read(c.REG_BUFFER_RESERVED)
     held = await env.read(c.REG_BUFFER_HELD)
     expected_reserved, expected_held = env.model.buffer.totals()
-    dut._log.info("buffer at the limit: reserved %d, held %d, model %d, %d", reserved, held, expected_reserved, expected_held)
+    dut._log.info(
+        "buffer at the limit: reserved %d, held %d, model %d, %d", reserved, held, expected_reserved, expected_held
+    )
     assert (reserved, held) == (expected_reserved, expected_held)
     await env.post_all_credits(modules=range(8, 13))
 
@@ -349,19 +351,21 @@ async def drop_reasons(dut):
 @cocotb.test()
 async def cut_and_oversize_frames(dut):
     """Long frames cut by a new start beat and frames over 9,212 bytes, whose payload stops early."""
-    env = await NicEnv.create(dut, seed=9)
+    env = await NicEnv.create(dut)
     env.log_frames = True
     await env.start()
     await env.load_image(pass_through_image(IMAGE_DIR / "pass_through.img"))
     await env.post_all_credits()
     generator = random.Random(9)
-    for size in (9213, 9400, 9340):
-        await env.send(tagged_frame(generator.randrange(33), size, generator), note="oversize")
-        await env.send(tagged_frame(generator.randrange(33), 200, generator), note="after oversize")
     for beats in (1, 2, 3, 8, 72):
         module = generator.randrange(33)
         partial = tagged_frame(module, beats * c.WORD_BYTES + 40, generator)[: beats * c.WORD_BYTES]
         await env.send_cut(partial, tagged_frame(module, 300, generator), note=f"cut after {beats} beats")
+    await env.wait_rx_idle()
+    await ClockCycles(dut.clk, 200)
+    for size in (9213, 9400, 9340):
+        await env.send(tagged_frame(generator.randrange(33), size, generator), note="oversize")
+        await env.send(tagged_frame(generator.randrange(33), 200, generator), note="after oversize")
     await env.finish()
     for reason in (c.DROP_MAC_ERROR, c.DROP_OVERSIZE):
         assert any(counters[3 + reason] for counters in env.model.counters), f"reason {reason} was not reached"
@@ -370,7 +374,7 @@ async def cut_and_oversize_frames(dut):
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset with frames, records and credits in flight, then a clean restart."""
-    env = await NicEnv.create(dut, seed=6)
+    env = await NicEnv.create(dut)
     await env.start()
     await env.load_image(TENANT_IMAGE)
     await env.post_all_credits()
@@ -421,7 +425,7 @@ async def reset_mid_traffic(dut):
 @cocotb.test()
 async def latency(dut):
     """First beat to transmit of a 60-byte frame, idle and under load from every other module."""
-    env = await NicEnv.create(dut, seed=7)
+    env = await NicEnv.create(dut)
     await env.start()
     await env.load_image(TENANT_IMAGE)
     probe = by_kind("pass")[0]
@@ -450,41 +454,34 @@ async def latency(dut):
     await ClockCycles(dut.clk, 400)
 
     # Latency of every probe, at the transmit port and at the enqueue probe
-    figures, enqueue_figures = [], []
-    starts = [
-        env.frames[outcome.sequence].beats[0] for outcome, _ in env.tx_checked if outcome.module == probe.module
-    ]
-    for (outcome, timing), start in zip([item for item in env.tx_checked if item[0].module == probe.module], starts):
-        figures.append(timing.first - start)
-    if probed is not None:
-        enqueued = [cycle for cycle, module in env.enqueues if module == probe.module]
-        enqueue_figures = [cycle - start for cycle, start in zip(enqueued, starts)]
+    probes = [(outcome, timing) for outcome, timing in env.tx_checked if outcome.module == probe.module]
+    starts = [env.frames[outcome.sequence].beats[0] for outcome, _ in probes]
+    transmit = [timing.first - start for (_, timing), start in zip(probes, starts)]
+    enqueued = [cycle for cycle, module in env.enqueues if module == probe.module]
+    enqueue = [cycle - start for cycle, start in zip(enqueued, starts)]
     expected = ENQUEUE_VALID_AFTER_FIRST_BEAT + EGRESS_IDLE_LAST_BEAT
-    idle = figures[:10]
     dut._log.info(
         "60-byte frame, first beat accepted to first transmit beat: idle %s, loaded %s cycles (%d expected)",
-        sorted(set(idle)),
-        sorted(set(figures[10:])),
+        sorted(set(transmit[:10])),
+        sorted(set(transmit[10:])),
         expected,
     )
     dut._log.info(
-        "first beat accepted to descriptor on o_enq_valid: %s cycles (%d expected, linked one cycle later)",
-        sorted(set(enqueue_figures)) or "not probed",
+        "first beat accepted to o_enq_valid: idle %s, loaded %s cycles (%d expected, linked one cycle later)",
+        sorted(set(enqueue[:10])),
+        sorted(set(enqueue[10:])),
         ENQUEUE_VALID_AFTER_FIRST_BEAT,
     )
-    env.results["latency"] = (figures, enqueue_figures)
     await env.post_all_credits(modules=[tenant.module for tenant in others])
     await env.finish()
-    assert len(figures) == 10 + 30, f"{len(figures)} probes measured"
-    assert set(idle) == {expected}, f"idle latency {sorted(set(idle))} cycles, the specification gives {expected}"
-    if probed is None:
-        assert len(set(figures)) == 1, f"latency depends on the load: {sorted(set(figures))}"
-    else:
-        assert len(enqueue_figures) == len(figures)
-        assert set(enqueue_figures) == {ENQUEUE_VALID_AFTER_FIRST_BEAT}, (
-            f"enqueue latency {sorted(set(enqueue_figures))}, the specification gives {ENQUEUE_VALID_AFTER_FIRST_BEAT}"
-        )
-    assert ENQUEUE_VALID_AFTER_FIRST_BEAT + 1 <= LATENCY_LIMIT
+    assert probed is not None, "the buffer's o_enq_valid is not visible, so the enqueue latency cannot be measured"
+    assert len(transmit) == len(enqueue) == 10 + 30, f"{len(transmit)} probes sent, {len(enqueue)} enqueued"
+    idle = sorted(set(transmit[:10]))
+    assert idle == [expected], f"idle latency {idle} cycles, the specification gives {expected}"
+    assert set(enqueue) == {ENQUEUE_VALID_AFTER_FIRST_BEAT}, (
+        f"enqueue latency {sorted(set(enqueue))} cycles, the specification gives {ENQUEUE_VALID_AFTER_FIRST_BEAT}"
+    )
+    assert max(enqueue) + 1 <= LATENCY_LIMIT
 
 
 LINE_RATE_SIZES = (60, 61, 124, 125, 128, 129, 252, 256, 257, 1496, 9212)
@@ -493,7 +490,7 @@ LINE_RATE_SIZES = (60, 61, 124, 125, 128, 129, 252, 256, 257, 1496, 9212)
 @cocotb.test()
 async def line_rate(dut):
     """Frames offered at 200 Gb/s from all 33 modules for a sweep of sizes, none dropped."""
-    env = await NicEnv.create(dut, seed=8)
+    env = await NicEnv.create(dut)
     await env.start()
     await env.load_image(pass_through_image(IMAGE_DIR / "pass_through.img"))
     await env.post_all_credits()
@@ -528,7 +525,6 @@ async def line_rate(dut):
             min(latencies),
             max(latencies),
         )
-    env.results["line_rate"] = rows
     await env.finish()
     assert env.rx_ready_low == 0, f"rx tready fell in {env.rx_ready_low} cycles"
     for size, count, offered, delivered, low, high, sent in rows:

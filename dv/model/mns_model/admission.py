@@ -1,7 +1,7 @@
 """Buffer admission and cell accounting"""
 
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 from . import constants as c
 
@@ -47,15 +47,11 @@ class BufferPacket:
     cells: int = 0
     enqueue: float = NEVER
     transmitted: float = NEVER
-    changes: list = field(default_factory=list)
+    queue_position: int | None = None
 
 
 def short_request_cells(length: int) -> int:
     return -(-(length + 64) // c.CELL_BYTES)
-
-
-def payload_cells(length: int) -> int:
-    return min(c.MAX_PAYLOAD_CELLS, max(0, -(-(length - c.WINDOW_BYTES) // c.CELL_BYTES)))
 
 
 class BufferModel:

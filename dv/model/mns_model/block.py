@@ -6,7 +6,6 @@ from pathlib import Path
 
 from . import constants as c
 from .admission import (
-    ADMIT_FULL,
     ADMIT_OK,
     ADMIT_QUOTA,
     NEVER,
@@ -16,10 +15,9 @@ from .admission import (
     BufferModel,
     BufferPacket,
     Change,
-    payload_cells,
     short_request_cells,
 )
-from .config import ECC_DOUBLE, ConfigState
+from .config import ConfigState
 from .deparser import deparse
 from .ingress import Policers, classify, early_checks
 from .parser import program, program_ecc_double, walk
@@ -178,7 +176,6 @@ class BlockModel:
         if reason is None and answer != ADMIT_OK:
             reason = c.DROP_BUFFER_QUOTA if answer == ADMIT_QUOTA else c.DROP_BUFFER_FULL
         packet = BufferPacket(module)
-        packet.queue_position = None
 
         # Reservations and payload writes of a granted long frame
         if long_answer == ADMIT_OK:

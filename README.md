@@ -99,8 +99,7 @@ have no closed timing figure yet, as listed below.
 
 | issue | reason |
 |---|---|
-| top-level test `drop_reasons` fails | the buffer quota and buffer full cases at the limit disagree with the model on the free-cell audit. Marked as an expected failure in `dv/top/test_top.py` until the cause is found |
-| top-level test `cut_and_oversize_frames` fails | an oversize frame followed by another frame trips the buffer assertion `a_end_finds_chain`. Marked as an expected failure |
+| top-level test `cut_and_oversize_frames` fails | a long frame cut after its third beat, or longer than 9,212 bytes, ends its payload without `o_payload_last` and trips the buffer assertion `a_end_finds_chain`. Marked as an expected failure in `dv/top/test_top.py` |
 | scrubber not built | the configuration controller has no scrubber and the lookup-table RAMs have no scrubber read port. Stateful scrub slots exist in the stage and are tested there with slots made by the testbench |
 | DWRR acceptance target not measured at the top level | weights 1:2:4:8 over 20,000 mixed packets and the backpressured-tenant case run only in the egress unit test (3,000 packets, shares within 0.1%) |
 | full reload of one module not measured | the bit-identical output of the other modules and the 150-cycle commit figure have no top-level test yet |
@@ -109,5 +108,5 @@ have no closed timing figure yet, as listed below.
 | coverage and formal targets not in CI | every unit now runs at the top level, so `make coverage` and `make formal` are due, and neither exists yet |
 | `make pnr` not run on any unit | only the default RAM wrapper block has been through the flow |
 | area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles, and the parser carries its program beside the packet in about 32,000 flops |
-| CI time | `bash .ci/run` took about 37 minutes on a heavily loaded 8-core machine, above the ten-minute aim. Elaboration of the two builds takes about 6 minutes of it |
+| CI time | `bash .ci/run` took about 40 minutes on a heavily loaded 8-core machine (22 minutes of tests, most of it the NIC top-level build and simulation, and 13 minutes of mutants), above the ten-minute aim |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. Only the top-level model was written by a verifier who did not read the RTL |
