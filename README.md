@@ -107,6 +107,6 @@ have no closed timing figure yet, as listed below.
 | buffer, deparser, egress and ingress not timed | no slow-corner run with buffered fanout has been made on them |
 | coverage and formal targets not in CI | every unit now runs at the top level, so `make coverage` and `make formal` are due, and neither exists yet |
 | `make pnr` not run on any unit | only the default RAM wrapper block has been through the flow |
-| area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles, and the parser carries its program beside the packet in about 32,000 flops |
+| area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles, and the parser is about 176,000 flops, of which about 113,000 hold its 32 transition RAMs (66 x 53 bits each, under the 4,096-bit macro limit) and about 32,000 carry its program beside the packet |
 | CI time | `bash .ci/run` took about 40 minutes on a heavily loaded 8-core machine (22 minutes of tests, most of it the NIC top-level build and simulation, and 13 minutes of mutants), above the ten-minute aim |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. Only the top-level model was written by a verifier who did not read the RTL |
