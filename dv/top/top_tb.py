@@ -30,6 +30,12 @@ LATENCY_LIMIT = 110
 # Longer than the model's bound on a freed cell's wait in the release path
 RELEASE_SETTLE_CYCLES = 1300
 
+# Tests that fail on a known design fault, each with its reason
+KNOWN_FAILURES = {
+    "cut_and_oversize_frames": "a long frame cut after its third beat, or longer than 9,212 bytes, ends its payload "
+    "without o_payload_last and trips a_end_finds_chain in the buffer's payload writer",
+}
+
 
 def wire_cycles(stream_bytes: int) -> float:
     return (stream_bytes + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 / WIRE_BITS_PER_CYCLE

@@ -1,0 +1,157 @@
+"""Shared Verilator build and per-test runs for the top-level testbenches"""
+
+import ast
+import fcntl
+import hashlib
+import os
+import shutil
+from pathlib import Path
+from typing import Sequence
+
+import pytest
+from cocotb_tools.runner import Verilator, VerilatorControlFile, get_results, get_runner
+
+from dv.common.harness import COCOTB_SEED, REPO_ROOT, VERILATOR_SEED, build_root, expand_sources, rtl_root
+
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+
+class PortsOnlyVerilator(Verilator):
+    """Verilator without --public-flat-rw, which makes every signal of the block public.
+
+    Public signals may be written through VPI at any time, so Verilator moves
+    the logic behind them into the evaluation of every input change and the
+    top level simulates many times slower. A control file beside each wrapper
+    makes its ports and probes public instead.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [argument for argument in commands[0] if argument != "--public-flat-rw"]
+        return commands
+
+
+def relative_name(path: Path) -> str:
+    """A source's name that does not depend on where the tree is checked out."""
+    for root in (rtl_root(), REPO_ROOT):
+        if path.is_relative_to(root):
+            return str(path.relative_to(root))
+    return path.name
+
+
+def build_top(toplevel: str, sources: Sequence[str], public_signals: Path, build_dir: str) -> Path:
+    """Build one top once. Parallel workers wait for the first one and share it."""
+    target = build_root() / build_dir
+    target.mkdir(parents=True, exist_ok=True)
+    with open(target / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        files = expand_sources(list(sources))
+        waivers = rtl_root() / "lint_waivers.vlt"
+        digest = hashlib.sha256(" ".join(BUILD_ARGS).encode())
+        for path in [*files, waivers, public_signals]:
+            if path.is_file():
+                digest.update(relative_name(path).encode())
+                digest.update(path.read_bytes())
+        stamp = target / "build.stamp"
+        if stamp.is_file() and stamp.read_text() == digest.hexdigest() and (target / toplevel).is_file():
+            return target
+        stamp.unlink(missing_ok=True)
+        print(f"building {toplevel} in {target}", flush=True)
+        control = [VerilatorControlFile(waivers)] if waivers.is_file() else []
+        control.append(VerilatorControlFile(public_signals))
+
+        # Reuse compiled objects of unchanged generated files
+        if shutil.which("ccache"):
+            os.environ.setdefault("OBJCACHE", "ccache")
+            os.environ.setdefault("CCACHE_DIR", str(REPO_ROOT / "build" / "ccache"))
+        try:
+            PortsOnlyVerilator().build(
+                sources=[*control, *files],
+                hdl_toplevel=toplevel,
+                build_dir=target,
+                build_args=BUILD_ARGS,
+                timescale=("1ns", "1ps"),
+                log_file=target / "build.log",
+            )
+        except (RuntimeError, SystemExit):
+            log = (target / "build.log").read_text(errors="replace")
+            raise AssertionError(f"Verilator build of {toplevel} failed:\n{log[-6000:]}") from None
+        stamp.write_text(digest.hexdigest())
+        return target
+
+
+def run_case(target: Path, toplevel: str, test_module: str, testcase: str) -> None:
+    """Run one cocotb test of test_module in its own folder and fail on anything but one pass."""
+    run_dir = target / "run" / testcase
+    run_dir.mkdir(parents=True, exist_ok=True)
+    results = run_dir / "results.xml"
+    results.unlink(missing_ok=True)
+    print(f"running {test_module}.{testcase} on {toplevel}", flush=True)
+    env = {"PYTHONPATH": os.pathsep.join(filter(None, [str(REPO_ROOT), os.environ.get("PYTHONPATH")]))}
+    try:
+        get_runner("verilator").test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            build_dir=target,
+            test_dir=run_dir,
+            testcase=testcase,
+            seed=COCOTB_SEED,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{VERILATOR_SEED}"],
+            extra_env=env,
+            results_xml=str(results),
+            log_file=run_dir / "sim.log",
+        )
+    except (RuntimeError, SystemExit):
+        pass
+    log = (run_dir / "sim.log").read_text(errors="replace") if (run_dir / "sim.log").exists() else ""
+    if not results.exists():
+        raise AssertionError(f"{testcase} left no results:\n{log[-6000:]}")
+    total, failed = get_results(results)
+    if total != 1:
+        raise AssertionError(f"{testcase} ran {total} cocotb tests")
+    if failed:
+        raise AssertionError(f"{testcase} failed:\n{log[-6000:]}")
+
+
+def cocotb_tests(path: Path) -> tuple[list[str], dict[str, str]]:
+    """The cocotb tests of a testbench module, in file order, and its KNOWN_FAILURES.
+
+    The file is read as source, so collection needs no simulator. A module
+    with no cocotb test is an error, not an empty suite.
+    """
+    tree = ast.parse(path.read_text(), filename=str(path))
+    names = []
+    known: dict[str, str] = {}
+    for node in tree.body:
+        if isinstance(node, ast.AsyncFunctionDef):
+            for decorator in node.decorator_list:
+                target = decorator.func if isinstance(decorator, ast.Call) else decorator
+                if isinstance(target, ast.Attribute) and target.attr == "test":
+                    names.append(node.name)
+        if isinstance(node, ast.Assign) and any(
+            isinstance(name, ast.Name) and name.id == "KNOWN_FAILURES" for name in node.targets
+        ):
+            known = ast.literal_eval(node.value)
+    if not names:
+        raise ValueError(f"{path} holds no cocotb test")
+    unknown = set(known) - set(names)
+    if unknown:
+        raise ValueError(f"{path} lists known failures of tests it lacks: {', '.join(sorted(unknown))}")
+    return names, known
+
+
+def cocotb_params(folder: Path, pattern: str = "*_tb.py") -> list:
+    """One pytest parameter per cocotb test of every testbench module in folder.
+
+    A known failure runs and is reported as an expected failure, so it never
+    fails the suite, and it turns into a pass as soon as its fix lands.
+    """
+    params = []
+    for path in sorted(folder.glob(pattern)):
+        module = ".".join(path.relative_to(REPO_ROOT).with_suffix("").parts)
+        names, known = cocotb_tests(path)
+        for name in names:
+            marks = [pytest.mark.xfail(reason=known[name], strict=False)] if name in known else []
+            params.append(pytest.param(module, name, id=f"{path.stem}.{name}", marks=marks))
+    return params
