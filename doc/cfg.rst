@@ -30,6 +30,8 @@ The unit is split into these files in ``rtl/cfg/``:
      - interrupt causes, commit-done and ECC flags, ECC log
    * - ``mns_cfg_init.sv``
      - init-done aggregation
+   * - ``mns_cfg_scrub.sv``
+     - scrubber walk, owner lookup, scrub registers
    * - ``mns_cfg.sv``
      - top of the unit
 
@@ -89,6 +91,12 @@ Ports
    * - ``i_ecc``
      - ``ecc_ev_t [N_ECC_SOURCES-1:0]``
      - ECC reports of the units
+   * - ``o_scrub_req``
+     - ``scrub_req_t``
+     - scrub read of one lookup-table row, see :doc:`units`
+   * - ``i_scrub_rsp``
+     - ``scrub_rsp_t``
+     - result of the scrub read, see :doc:`units`
    * - ``i_unit_init_done``
      - ``logic [N_INIT_SOURCES-1:0]``
      - init flags of the units
@@ -422,12 +430,69 @@ set in ``IRQ_STATUS`` is also set in ``IRQ_ENABLE``, one cycle after the
 status changes.
 
 ``i_ecc`` is registered before use. Every source that reports a single-bit
-error without a double-bit error in a cycle adds 1 to ``ECC_CORRECTED``.
+error without a double-bit error in a cycle adds 1 to ``ECC_CORRECTED``,
+and so does each correction by the scrubber.
 A double-bit report with ``module_valid`` sets that module's
 ``ECC_DOUBLE`` flag. The last double-bit report is kept in ``ECC_LOG``
 (RAM, row, module), and when several sources report one in the same cycle,
 the lowest-numbered source is logged. A report without a valid module is
 logged but flags no module.
+
+Scrubber
+--------
+
+The scrubber (``mns_cfg_scrub.sv``) walks the rows of :doc:`interface`
+(ECC and scrubbing) one at a time. It sends a lookup-table row to its
+unit on the scrub bus and a stateful word to ingress as a maintenance
+slot, waits for the result, and then moves to the next row. It starts
+when ``SCRUB_CONTROL.ENABLE`` is set and ``o_init_done`` is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - step
+     - timing
+   * - next row read
+     - issued no earlier than ``SCRUB_INTERVAL`` cycles (at least 16)
+       after the previous one, and only once the previous row has its
+       result
+   * - lookup-table row
+     - one ``scrub_req_t`` on ``o_scrub_req``. Its result is the
+       ``scrub_rsp_t`` that returns on ``i_scrub_rsp``
+   * - stateful word
+     - a ``MAINT_SCRUB`` slot on ``o_maint`` with the stage, ALU (row bit
+       15) and word (row bits 14:0). Its result is a report on ``i_ecc``
+       from that stage with ``module_valid`` clear and the stateful RAM
+       number, or none for a clean word, within ``SCRUB_STATEFUL_WAIT``
+       (112) cycles of the slot's handshake
+   * - end of a pass
+     - the cycle after the result of the last row
+
+A stateful configuration write has priority on ``o_maint``. When one
+arrives while a scrub slot is offered and not yet taken, the write takes
+the port in the same cycle and the scrub slot is offered again after it,
+so ``o_maint_valid`` never drops while a slot waits.
+
+When a result shows an error in a row of classes 7 to 9, the scrubber
+looks up the owner. It reads the segment entries of the stage on the
+scrub bus in the order module 0 bank 0, module 0 bank 1, module 1 bank 0
+and so on, compares each corrected entry with the row, and stops at the
+first that holds it, or after the last with module 32. The walk waits
+during the lookup, and ``SCRUB_STATUS.OWNER`` is set. These reads
+correct a segment entry with a single-bit error like any scrub read but
+are not counted. The owner of the other classes follows from the row.
+
+The result then updates the registers of :doc:`registers`: the class
+counter, ``SCRUB_LAST``, and for a double-bit error the owner's
+``ECC_DOUBLE`` flag. A correction adds 1 to ``ECC_CORRECTED``. Reports
+on ``i_ecc`` that are stateful scrub results are handled here and are
+not counted or logged by the ECC logic of `Interrupts and ECC`_.
+
+Clearing ``SCRUB_CONTROL.ENABLE`` stops the walk once the row in flight
+has its result, which includes its owner lookup. Setting it again starts
+a new pass at the first row. A change of ``SCRUB_SELECT`` or
+``SCRUB_ROW_LIMIT`` takes effect at the next row the walk moves to.
 
 Init and reset
 --------------
@@ -446,7 +511,8 @@ sweep has finished.
 Reset returns every module to bank 0 with drop mode off, clears every
 pending commit, drain and maintenance slot, zeroes the counters, the
 interrupt state and the logs, disarms error injection and disables every
-interrupt.
+interrupt. It also stops the scrubber and returns its registers to their
+reset values.
 
 Verification
 ------------

@@ -421,7 +421,18 @@ Where requests meet
        commit done
    * - a scrubber correction and a configuration write of the same row
      - the correction is written back only if the row has not been written
-       since the scrubber read it, so the configuration write wins
+       since the scrubber read it, also in the cycle of the read, so the
+       configuration write wins
+   * - a scrub slot and a packet update or a stateful configuration write
+       of the same word
+     - the scrub slot is ordered with them in the pipeline, and its
+       write-back goes through the forwarding window. A packet or a write
+       ahead of the slot is seen by its read. An update behind it, also in
+       the next cycle, reads the corrected word from the window, and
+       the scrub write-back never replaces a newer value
+   * - a scrub read and a packet lookup of the same RAM
+     - the packet reads in its own cycle, and the scrub read waits for a
+       cycle in which no packet reads the RAM
    * - the buffer's writers and the reader on one bank
      - the writers take different banks in the same cycle and write in
        that cycle. A read of a bank taken by a writer is retried in the
@@ -495,6 +506,140 @@ Drop reasons
 The ingress checks run at the end of a frame in the order of the table,
 and the first failure names the reason. A frame is counted as received by
 the module it is classified to, or by module 32 when it is unclassified.
+
+ECC and scrubbing
+-----------------
+
+Every table RAM and both stateful arrays of every stage carry SECDED
+check bits. A read that finds a single-bit error uses the corrected row
+and counts it. A packet whose read finds a double-bit error is dropped
+with reason 15, and the module of the packet is flagged in
+``ECC_DOUBLE``. The rows are listed in the table below by RAM class. The
+stash and ternary entries are held in flops without check bits, so they
+are not protected and not scrubbed. Their action rows are in the action
+RAM and are.
+
+The scrubber reads every protected row in turn while ``SCRUB_CONTROL.ENABLE``
+is set. A pass walks the classes in code order, a stage class once for
+each stage from 0 to 7, and the rows of each RAM from row 0 upward. You
+can narrow the walk to some classes and stages with ``SCRUB_SELECT`` and to
+the rows from 0 to ``SCRUB_ROW_LIMIT`` of every RAM. A pass then reads
+
+.. code-block:: text
+
+   sum over the selected classes and stages of min(rows, SCRUB_ROW_LIMIT + 1)
+
+rows, with the two stateful arrays of a stage counted as two RAMs of
+32,768 words (ALU 0 first). At the end of a pass ``SCRUB_PASS_COUNT``
+increments, ``SCRUB_PASS_CYCLES`` takes the pass length, the
+``SCRUB_PASS`` interrupt cause is set, and the next pass starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 14 12 44
+
+   * - class
+     - RAM
+     - unit
+     - rows
+     - owner of a row
+   * - 0
+     - VLAN map
+     - ingress
+     - 4,096
+     - module 32
+   * - 1
+     - parser program (16 state and 32 transition entries of a module and
+       bank)
+     - parser
+     - 66
+     - the module of the row (row / 2)
+   * - 2
+     - deparser program
+     - deparser
+     - 66
+     - the module of the row (row / 2)
+   * - 3
+     - key extractor
+     - each stage
+     - 66
+     - the module of the row (row / 2)
+   * - 4
+     - key mask
+     - each stage
+     - 66
+     - the module of the row (row / 2)
+   * - 5
+     - segment entry
+     - each stage
+     - 66
+     - the module of the row (row / 2)
+   * - 6
+     - VLIW row
+     - each stage
+     - 1,056
+     - the module of the row (row / 32)
+   * - 7
+     - exact bucket row (way 1 from row 1,024)
+     - each stage
+     - 2,048
+     - the segment entries of the stage, see below
+   * - 8
+     - action row
+     - each stage
+     - 8,464
+     - the segment entries of the stage, see below
+   * - 9
+     - stateful word (index bit 15 is the ALU)
+     - each stage
+     - 65,536
+     - the segment entries of the stage, see below
+
+Rows are numbered as the configuration resources number them. A row of a
+partitioned class (7 to 9) belongs to the lowest-numbered module that has
+a segment entry in the same stage, in either bank, whose range holds it:
+
+* a bucket row ``b`` of either way: ``exact_base <= b < exact_base + exact_count``.
+* an action row below 8,192 by its bucket (row bits 11:2) as above, the
+  stash rows 8,192 to 8,207 by ``stash_base`` and ``stash_count``, and the
+  ternary rows from 8,208 by ``ternary_base`` and ``ternary_count``.
+* a word ``w`` of ALU ``a``: ``offset_a <= w < offset_a + range_a``.
+
+A row that no entry holds belongs to module 32. A segment entry that
+itself reads with a double-bit error is left out of the search.
+
+The scrubber reads a lookup-table row only in a cycle in which no packet
+reads that RAM, so it never delays a packet or changes its latency, and
+it writes a corrected row back only in a cycle with no configuration
+write to that RAM. It reaches a stateful word through a maintenance slot,
+inserted by ingress into a cycle in which no packet launches, like a
+stateful configuration write. A stateful configuration write waiting for
+the maintenance port always goes first. Each row read by the scrubber has
+one of three outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - row read
+     - effect
+   * - clean
+     - none
+   * - single-bit error
+     - the corrected row is written back, and ``SCRUB_CORRECTED`` of the
+       class, ``ECC_CORRECTED`` and the ``ECC_CORRECTED`` interrupt cause
+       count it. ``SCRUB_LAST`` takes its location
+   * - double-bit error
+     - the row is left as it is. ``SCRUB_UNCORRECTABLE`` of the class
+       counts it, the owner's ``ECC_DOUBLE`` flag and the ``ECC_DOUBLE``
+       interrupt cause are set, and ``SCRUB_LAST`` takes its location
+       with the owner
+
+A row with a double-bit error stays in error until it is written, so
+every later pass counts and flags it again, and every packet that reads
+it is dropped. A stateful word that the forwarding window supersedes (a
+packet or a configuration write updated it after the scrub slot read it)
+is not an error and is not written back.
 
 Registers
 ---------

@@ -170,6 +170,59 @@ Register map
      - RO
      - 0
      - bit 0: a commit of module 32 waits for commit done
+   * - 0x0080
+     - ``SCRUB_CONTROL``
+     - RW
+     - 0
+     - scrubber enable, see below
+   * - 0x0084
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 0x00000040
+     - cycles from one scrub read to the next in 15:0, values below 16 act
+       as 16
+   * - 0x0088
+     - ``SCRUB_SELECT``
+     - RW
+     - 0x00FF03FF
+     - RAM classes and stages walked, see below
+   * - 0x008C
+     - ``SCRUB_ROW_LIMIT``
+     - RW
+     - 0x0000FFFF
+     - last row walked in each RAM, in 15:0
+   * - 0x0090
+     - ``SCRUB_STATUS``
+     - RO
+     - 0
+     - see below
+   * - 0x0094
+     - ``SCRUB_PASS_COUNT``
+     - RO
+     - 0
+     - completed passes, wraps at 2^32
+   * - 0x0098
+     - ``SCRUB_PASS_CYCLES``
+     - RO
+     - 0
+     - length of the last completed pass in cycles, saturates at 2^32 - 1
+   * - 0x009C
+     - ``SCRUB_LAST``
+     - RO
+     - 0
+     - location of the last error found by the scrubber, see below
+   * - 0x0100 + 4 * ``c``
+     - ``SCRUB_CORRECTED``
+     - RO
+     - 0
+     - single-bit errors found and corrected by the scrubber in RAM class
+       ``c`` (0 to 9), wraps at 2^32
+   * - 0x0140 + 4 * ``c``
+     - ``SCRUB_UNCORRECTABLE``
+     - RO
+     - 0
+     - double-bit errors found by the scrubber in RAM class ``c`` (0 to 9),
+       wraps at 2^32
    * - 0x1000 to 0x30A7
      - counters
      - RO
@@ -230,6 +283,9 @@ Fields
    * - 4
      - ``SYNC``
      - a completed sync record
+   * - 5
+     - ``SCRUB_PASS``
+     - the end of a scrub pass
 
 .. list-table:: ``ECC_LOG``
    :header-rows: 1
@@ -275,6 +331,75 @@ Fields
      - ``ARM``
      - written 1 to arm. Hardware clears it when a write record with
        matching resource and stage has been marked
+
+.. list-table:: ``SCRUB_CONTROL``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``ENABLE``
+     - runs the scrubber. Setting it starts a pass at the first row of
+       the walk. Clearing it ends the walk once the row being read has
+       completed, and the pass is not counted
+
+.. list-table:: ``SCRUB_SELECT``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 9:0
+     - ``CLASS``
+     - bit ``c`` walks RAM class ``c`` (codes in :doc:`interface`)
+   * - 23:16
+     - ``STAGE``
+     - bit ``s`` walks the stage classes (3 to 9) of stage ``s``
+
+.. list-table:: ``SCRUB_STATUS``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``ACTIVE``
+     - a pass is in progress
+   * - 1
+     - ``OWNER``
+     - the owner of an error row is being looked up
+   * - 19:16
+     - ``CLASS``
+     - RAM class of the row being read
+   * - 22:20
+     - ``STAGE``
+     - stage of the row being read
+
+.. list-table:: ``SCRUB_LAST``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 15:0
+     - ``ROW``
+     - row of the RAM, or the stateful word index (bit 15 is the ALU)
+   * - 19:16
+     - ``CLASS``
+     - RAM class
+   * - 22:20
+     - ``STAGE``
+     - stage, zero for a class outside the stages
+   * - 28:23
+     - ``MODULE``
+     - module that owns the row
+   * - 29
+     - ``DOUBLE``
+     - 1 for a double-bit error, 0 for a corrected single-bit error
+   * - 31
+     - ``VALID``
+     - the scrubber has found an error since reset
 
 Counters
 --------

@@ -214,6 +214,52 @@ check bits to every row, and then raises ``o_init_done``. ``mns_cfg`` ANDs
 the units' flags into the status register and into the rx and management
 ``tready``.
 
+Scrub bus
+---------
+
+``mns_cfg`` drives ``o_scrub_req`` (``scrub_req_t``) to every unit with
+lookup-table RAMs, and each of them drives ``o_scrub_rsp``
+(``scrub_rsp_t``). ``mns_core`` registers the request once before it fans
+out and ORs the responses into one register, because exactly one unit
+answers a request. A unit registers the request before use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``scrub_req_t.valid``
+     - one request, for exactly one cycle
+   * - ``scrub_req_t.ram_class``
+     - ``scrub_class_t``, the RAM class of :doc:`interface`. Ingress takes
+       class 0, the parser 1, the deparser 2, and the stage named by
+       ``stage`` takes 3 to 8
+   * - ``scrub_req_t.stage``
+     - stage of a stage class
+   * - ``scrub_req_t.row``
+     - row, numbered as in :doc:`interface`
+   * - ``scrub_rsp_t.valid``
+     - the row has been read, for exactly one cycle per request
+   * - ``scrub_rsp_t.single_bit``, ``double_bit``
+     - the row read with a single-bit or a double-bit error. For the parser
+       program, any of its entries
+   * - ``scrub_rsp_t.data``
+     - the corrected row of a segment entry (class 5), zero for the other
+       classes
+
+Every SECDED table sits in ``mns_ecc_ram``, which holds the scrub
+request until a cycle in which its read port is not used by a packet,
+reads the row, and answers in the next cycle. A single-bit error is
+written back corrected in the first cycle after the answer with no
+configuration write to the RAM, unless a write of the same row came
+first. The request is issued at most once per row and never while the
+RAM still holds an earlier one, so no unit needs a queue.
+
+Stateful words are not on the scrub bus. They travel as ``MAINT_SCRUB``
+maintenance slots, and a stage reports the result on ``o_ecc`` with
+``module_valid`` clear, ``ram`` set to its stateful RAM number and ``row``
+to the word index, only when it finds an error.
+
 Ingress to buffer
 -----------------
 

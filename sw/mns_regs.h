@@ -27,7 +27,8 @@
 #define MNS_IRQ_ECC_CORRECTED       0x00000004u
 #define MNS_IRQ_MGMT_ERROR          0x00000008u
 #define MNS_IRQ_SYNC                0x00000010u
-#define MNS_IRQ_ALL                 0x0000001Fu
+#define MNS_IRQ_SCRUB_PASS          0x00000020u
+#define MNS_IRQ_ALL                 0x0000003Fu
 
 /* Per-module flags, modules 0 to 31 in LO, module 32 in bit 0 of HI */
 #define MNS_COMMIT_DONE_LO          0x0018u
@@ -84,6 +85,57 @@
 
 /* Sync */
 #define MNS_SYNC_COUNT              0x0044u
+
+/* Scrubber */
+#define MNS_SCRUB_CONTROL           0x0080u
+#define MNS_SCRUB_CONTROL_ENABLE    0x00000001u
+#define MNS_SCRUB_INTERVAL          0x0084u
+#define MNS_SCRUB_INTERVAL_MASK     0x0000FFFFu
+#define MNS_SCRUB_INTERVAL_MIN      16u
+#define MNS_SCRUB_SELECT            0x0088u
+#define MNS_SCRUB_SELECT_CLASS_MASK 0x000003FFu
+#define MNS_SCRUB_SELECT_CLASS_SHIFT 0u
+#define MNS_SCRUB_SELECT_STAGE_MASK 0x00FF0000u
+#define MNS_SCRUB_SELECT_STAGE_SHIFT 16u
+#define MNS_SCRUB_ROW_LIMIT         0x008Cu
+#define MNS_SCRUB_ROW_LIMIT_MASK    0x0000FFFFu
+#define MNS_SCRUB_STATUS            0x0090u
+#define MNS_SCRUB_STATUS_ACTIVE     0x00000001u
+#define MNS_SCRUB_STATUS_OWNER      0x00000002u
+#define MNS_SCRUB_STATUS_CLASS_MASK 0x000F0000u
+#define MNS_SCRUB_STATUS_CLASS_SHIFT 16u
+#define MNS_SCRUB_STATUS_STAGE_MASK 0x00700000u
+#define MNS_SCRUB_STATUS_STAGE_SHIFT 20u
+#define MNS_SCRUB_PASS_COUNT        0x0094u
+#define MNS_SCRUB_PASS_CYCLES       0x0098u
+#define MNS_SCRUB_LAST              0x009Cu
+#define MNS_SCRUB_LAST_ROW_MASK     0x0000FFFFu
+#define MNS_SCRUB_LAST_ROW_SHIFT    0u
+#define MNS_SCRUB_LAST_CLASS_MASK   0x000F0000u
+#define MNS_SCRUB_LAST_CLASS_SHIFT  16u
+#define MNS_SCRUB_LAST_STAGE_MASK   0x00700000u
+#define MNS_SCRUB_LAST_STAGE_SHIFT  20u
+#define MNS_SCRUB_LAST_MODULE_MASK  0x1F800000u
+#define MNS_SCRUB_LAST_MODULE_SHIFT 23u
+#define MNS_SCRUB_LAST_DOUBLE       0x20000000u
+#define MNS_SCRUB_LAST_VALID        0x80000000u
+#define MNS_SCRUB_CORRECTED_BASE    0x0100u
+#define MNS_SCRUB_UNCORRECTABLE_BASE 0x0140u
+#define MNS_SCRUB_CORRECTED(class)  (MNS_SCRUB_CORRECTED_BASE + (class) * 4u)
+#define MNS_SCRUB_UNCORRECTABLE(class) (MNS_SCRUB_UNCORRECTABLE_BASE + (class) * 4u)
+
+/* Scrubber RAM classes */
+#define MNS_SCRUB_VLAN_MAP          0u
+#define MNS_SCRUB_PARSER_PROGRAM    1u
+#define MNS_SCRUB_DEPARSER_PROGRAM  2u
+#define MNS_SCRUB_KEY_EXTRACT       3u
+#define MNS_SCRUB_KEY_MASK          4u
+#define MNS_SCRUB_SEGMENT           5u
+#define MNS_SCRUB_VLIW              6u
+#define MNS_SCRUB_EXACT_BUCKET      7u
+#define MNS_SCRUB_ACTION            8u
+#define MNS_SCRUB_STATEFUL          9u
+#define MNS_SCRUB_N_CLASSES         10u
 
 /* Buffer occupancy */
 #define MNS_BUFFER_FREE             0x0048u

@@ -37,7 +37,8 @@ def test_offsets_match_model():
 def test_fields_match_model():
     values = header_values()
     irq = {"COMMIT_DONE": m.IRQ_COMMIT_DONE, "ECC_DOUBLE": m.IRQ_ECC_DOUBLE, "ECC_CORRECTED": m.IRQ_ECC_CORRECTED,
-           "MGMT_ERROR": m.IRQ_MGMT_ERROR, "SYNC": m.IRQ_SYNC, "ALL": m.IRQ_ALL}
+           "MGMT_ERROR": m.IRQ_MGMT_ERROR, "SYNC": m.IRQ_SYNC, "SCRUB_PASS": m.IRQ_SCRUB_PASS,
+           "ALL": m.IRQ_ALL}
     for name, bit in irq.items():
         assert values[f"MNS_IRQ_{name}"] == bit, name
     assert values["MNS_STATUS_INIT_DONE"] == m.STATUS_INIT_DONE

@@ -95,7 +95,8 @@ package mns_cfg_pkg;
   localparam int IRQ_ECC_CORRECTED = 2;
   localparam int IRQ_MGMT_ERROR = 3;
   localparam int IRQ_SYNC = 4;
-  localparam int N_IRQ = 5;
+  localparam int IRQ_SCRUB_PASS = 5;
+  localparam int N_IRQ = 6;
 
   // Register offsets
   localparam int AXIL_ADDR_W = 16;
