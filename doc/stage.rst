@@ -276,9 +276,10 @@ Stateful ALUs
 
 Each of the two stateful ALUs owns an array of 32,768 words of 32 bits.
 The word of a packet is read at cycle 1, updated at cycle 8 and written
-back at cycle 9. The operations are below, with ``old`` the word,
-``operand`` the 32-bit operand chosen by the instruction and all
-comparisons unsigned.
+back at cycle 9. The operations are below, with ``old`` the word as left
+by every earlier packet and maintenance slot, ``operand`` the 32-bit
+operand chosen by the instruction from the vector as it arrived in the
+stage, and all comparisons unsigned.
 
 .. list-table::
    :header-rows: 1
@@ -300,17 +301,24 @@ comparisons unsigned.
      - the larger of ``old`` and ``operand``
    * - 5
      - conditional write
-     - ``operand`` if the packet's predicate is true, else ``old``. The
-       predicate is the one computed by the key extractor, before the key
-       mask
+     - ``operand`` if the packet's predicate is true, else ``old``
    * - 6, 7
      - read
-     - no write
+     - ``old``, and the word is not written
 
-With ``dst_en`` set, the old word (or the new one with ``return_new``) is
-written to the 32-bit word named by ``dst``. This write lands after the
-container ALUs, so it wins over an ALU that writes the same word, and ALU 1
-wins over ALU 0.
+The predicate of a conditional write is the one that the key extractor
+row of the packet's module and bank computes for key bit 224 (see
+:doc:`rows/stage`), taken before the key mask. A mask that clears bit 224
+therefore changes the lookup but not the conditional write. A read never
+writes its word, so a single-bit error that it corrects stays in the array
+until a scrub or a write replaces the word.
+
+With ``dst_en`` set, the instruction returns ``old``, or the new word with
+``return_new``, to the 32-bit word named by ``dst``. For a read both are
+``old``. This write lands after the container ALUs, so it wins over an ALU
+that writes the same word, and ALU 1 wins over ALU 0. A packet that is
+dropped in the stage, at cycle 8 included, writes neither stateful word
+and returns nothing.
 
 Between a word's read and its own write-back, up to eight older slots may
 write the same word. The ALU therefore keeps the addresses and values of
@@ -329,7 +337,7 @@ packets and enters the forwarding window. ``MAINT_WRITE`` writes
 flipped as ``maint.inject_single`` and ``maint.inject_double`` ask.
 ``MAINT_SCRUB`` reads the word at cycle 1. If the word was not superseded
 by the window and has a single-bit error, the corrected word is written
-back at cycle 9. A scrub reports its error in ``o_ecc`` with
+back unchanged at cycle 9. A scrub reports its error in ``o_ecc`` with
 ``module_valid`` clear. Other stages pass the slot on unchanged.
 
 ECC
@@ -517,9 +525,12 @@ model. Every test uses a fixed seed.
        around the lookups that read them, checked against the read cycles
        above
    * - ``stateful``
-     - every stateful operation with returns, a counter updated in 20
-       consecutive cycles, random same-word traffic with maintenance writes
-       and scrubs, and single, double and superseded double errors
+     - every stateful operation returning the old and the new word, a
+       counter updated in 20 consecutive cycles, the same word updated
+       around a maintenance write and a scrub in consecutive cycles, random
+       same-word traffic with maintenance writes and scrubs, single, double
+       and superseded double errors, a read that leaves its corrected error
+       in place, and a scrub that follows a packet's add
    * - ``reset_in_traffic``
      - reset with vectors in flight, no output after it, a new sweep, and
        configuration and traffic from the first cycle after the sweep

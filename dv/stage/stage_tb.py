@@ -536,37 +536,44 @@ async def stateful(dut):
     tables.module(
         module_id,
         bank,
-        segment(ternary_base=0, ternary_count=8, sf0_offset=1000, sf0_range=64, sf0_container=16 + 1,
+        segment(ternary_base=0, ternary_count=16, sf0_offset=1000, sf0_range=64, sf0_container=16 + 1,
                 sf1_offset=32760, sf1_range=8, sf1_container=2),
         extract=extract,
-        key_mask=0x7,
+        key_mask=0xF,
     )
+    # Every operation returns the old word and the new one on one ALU or the other
     programs = [
         (stateful_instr(sm.SF_ADD, 0x41, dst=5, return_new=1), stateful_instr(sm.SF_NONE)),
         (stateful_instr(sm.SF_SAT_ADD, 0x20, dst=19), stateful_instr(sm.SF_MAX, 0, dst=4, return_new=1)),
         (stateful_instr(sm.SF_MIN, 0), stateful_instr(sm.SF_COND_WRITE, 2, dst=6, return_new=1)),
         (stateful_instr(sm.SF_READ, 0, dst=7), stateful_instr(sm.SF_READ, 0, dst=8, return_new=1)),
         (stateful_instr(sm.SF_ADD, 0x21, dst=5), stateful_instr(sm.SF_NONE)),
+        (stateful_instr(sm.SF_SAT_ADD, 0x20, dst=9, return_new=1), stateful_instr(sm.SF_MIN, 0x03, dst=10)),
+        (stateful_instr(sm.SF_MIN, 0x03, dst=11, return_new=1), stateful_instr(sm.SF_MAX, 0x03, dst=12)),
+        (stateful_instr(sm.SF_COND_WRITE, 0x03, dst=13), stateful_instr(sm.SF_ADD, 0x42, dst=18)),
     ]
     for index, (sf0, sf1) in enumerate(programs):
         alus = sm.VLIW.unpack(random_vliw(rng, density=0.2))["alu"]
         if index == 4:
             alus[16 + 5] = sm.ALU_INSTR.pack(op=sm.ALU_SET, a=0x40 | 9)
         tables.vliw(module_id, bank, index, sm.VLIW.pack(alu=alus, stateful=[sf0, sf1]))
-    for entry in range(8):
+    for entry in range(len(programs)):
         data = rng.getrandbits(128)
-        if entry == 1:
+        if entry in (1, 5):
             data |= 0xFFFFFF00
-        tables.ternary(entry, (module_id << sm.KEY_W) | entry, 0x7, entry % len(programs), data)
+        tables.ternary(entry, (module_id << sm.KEY_W) | entry, 0xF, entry, data)
+
+    entries = {}
 
     def packet(cycle, entry, w1, h2, **fields):
         hv = random_hv(rng)
-        hv["h"][0] = (rng.getrandbits(13) << 3) | entry
+        hv["h"][0] = (rng.getrandbits(12) << 4) | entry
         hv["w"][1] = w1
         hv["h"][2] = h2
         for name, value in fields.items():
             hv[name[0]][int(name[1:])] = value
         stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+        entries[cycle] = entry
 
     cycle = TRAFFIC_START
     # Counter on one word, updated every cycle
@@ -587,7 +594,7 @@ async def stateful(dut):
         elif pick < 0.09:
             stim.packet(cycle, {}, maint_side(sm.MAINT_WRITE, 0, 1000, 7, stage=(STAGE_ID + 1) % 8))
         else:
-            packet(cycle, rng.randrange(8), rng.choice([0, 1, 2, 3, 63, 64]), rng.choice([0, 1, 7, 8]),
+            packet(cycle, rng.randrange(len(programs)), rng.choice([0, 1, 2, 3, 63, 64]), rng.choice([0, 1, 7, 8]),
                    w0=rng.choice([0, 5, 0xFFFFFFFF, rng.getrandbits(32)]),
                    w3=rng.getrandbits(32))
         cycle += 1
@@ -612,6 +619,31 @@ async def stateful(dut):
     cycle += 15
     packet(cycle, 3, 13, 0)
     ecc_cycles["after scrub"] = cycle
+    packet(cycle + 1, 3, 10, 0)
+    ecc_cycles["single again"] = cycle + 1
+    cycle += 15
+
+    # Scrub correction right behind a packet that adds to another word of the ALU
+    stim.packet(cycle, {}, maint_side(sm.MAINT_WRITE, 0, 1014, 0x4321, "single"))
+    cycle += 12
+    packet(cycle, 0, 20, 0)
+    stim.packet(cycle + 1, {}, maint_side(sm.MAINT_SCRUB, 0, 1014))
+    cycle += 15
+    packet(cycle, 3, 14, 0)
+    ecc_cycles["scrubbed after add"] = cycle
+    cycle += 15
+
+    # Same word in consecutive cycles with a write and a scrub between the updates
+    burst = []
+    for slot in range(8):
+        if slot == 1:
+            stim.packet(cycle, {}, maint_side(sm.MAINT_WRITE, 0, 1030, 0x100))
+        elif slot == 3:
+            stim.packet(cycle, {}, maint_side(sm.MAINT_SCRUB, 0, 1030))
+        else:
+            packet(cycle, 0, 30, 0)
+            burst.append(cycle)
+        cycle += 1
 
     results = await bench.run(stim, model, "stateful")
     counts = [results[c].hv["w"][5] for c in counter_cycles]
@@ -624,6 +656,15 @@ async def stateful(dut):
     assert results[ecc_cycles["scrub single"]].ecc.single_bit
     assert results[ecc_cycles["scrub double"]].ecc.double_bit
     assert not results[ecc_cycles["after scrub"]].ecc.single_bit
+    assert results[ecc_cycles["single again"]].ecc.single_bit, "a read must not write its word back"
+    assert results[ecc_cycles["scrubbed after add"]].hv["w"][7] == 0x4321
+    assert [results[c].hv["w"][5] for c in burst[1:]] == [0x101, 0x102, 0x103, 0x104, 0x105]
+    used = {}
+    for cycle_in, entry in entries.items():
+        if not results[cycle_in].side["drop"]:
+            used[entry] = used.get(entry, 0) + 1
+    dut._log.info("stateful: packets per program %s", dict(sorted(used.items())))
+    assert all(used.get(entry, 0) >= 20 for entry in range(len(programs)))
     drops = dropped(results, sm.DROP_STATEFUL_RANGE)
     dut._log.info("stateful: %d range drops, counter %d..%d", len(drops), counts[0], counts[-1])
     assert drops

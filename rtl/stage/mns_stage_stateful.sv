@@ -173,9 +173,11 @@ module mns_stage_stateful
     end
   end
 
+  // A scrub writes back the corrected word as read. The instruction register
+  // still holds the last packet's operation, because no VLIW row is read for a slot.
   always_ff @(posedge i_clk) begin
     write_addr_r          <= addr;
-    write_value_r         <= i_maint_write ? i_maint_data : new_value;
+    write_value_r         <= i_maint_write ? i_maint_data : i_scrub ? old_value : new_value;
     write_inject_single_r <= i_maint_write && i_maint_inject_single;
     write_inject_double_r <= i_maint_write && i_maint_inject_double;
     window_addr_r[0]      <= write_addr_r;
