@@ -1,15 +1,12 @@
 """Match-action stage unit tests."""
 
-import pytest
-
 from dv.common.harness import run_unit
 
 STAGE_ID = 3
 
 
-@pytest.fixture(scope="module")
-def build():
-    """Build once and run every cocotb test in one simulation."""
+def test_stage():
+    """Build once and run every cocotb test of stage_tb in one simulation."""
     run_unit(
         toplevel="mns_stage",
         sources=["rtl/common/common.f", "rtl/stage/stage.f"],
@@ -17,7 +14,3 @@ def build():
         build_dir="stage",
         parameters={"STAGE_ID": STAGE_ID},
     )
-
-
-def test_stage(build):
-    pass
