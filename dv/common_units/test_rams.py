@@ -54,3 +54,15 @@ def test_ram_sp(case):
         parameters={"DEPTH": depth, "WIDTH": width},
         defines={"MNS_MACROS": 1} if macros else None,
     )
+
+
+def test_ram_1r1w_forced_macro():
+    """A 66 x 53 array under the flop limit, forced onto one register file tile."""
+    run_unit(
+        toplevel="mns_ram_1r1w",
+        sources="rtl/common/common.f",
+        test_module="dv.common_units.ram_1r1w_tb",
+        build_dir="common_units/ram_1r1w_66x53_forced_macro",
+        parameters={"DEPTH": 66, "WIDTH": 53, "FORCE_MACRO": 1},
+        defines={"MNS_MACROS": 1},
+    )

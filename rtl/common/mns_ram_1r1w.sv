@@ -2,7 +2,8 @@
 
 module mns_ram_1r1w #(
     parameter int DEPTH = 1024,
-    parameter int WIDTH = 64
+    parameter int WIDTH = 64,
+    parameter bit FORCE_MACRO = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_wr_en,
@@ -23,7 +24,9 @@ module mns_ram_1r1w #(
 `else
   localparam bit MACROS_ENABLED = 1'b0;
 `endif
-  localparam bit USE_MACRO = MACROS_ENABLED && DEPTH * WIDTH > FLOP_MAX_BITS;
+  // Arrays under the flop limit can still ask for a macro, such as many
+  // small overlays that would otherwise add up to a large flop area.
+  localparam bit USE_MACRO = MACROS_ENABLED && (FORCE_MACRO || DEPTH * WIDTH > FLOP_MAX_BITS);
 
   // Candidate fakeregfile macros, area in units of 0.01 um2
   localparam int N_MACROS = 3;

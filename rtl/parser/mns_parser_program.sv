@@ -203,9 +203,12 @@ module mns_parser_program
     assign wr_en = init_busy_r ||
         (transition_write && cfg_index_r[TRANSITION_W-1:0] == TRANSITION_W'(index));
 
+    // Map each small row array to one register file to avoid about 3,500
+    // flops per transition.
     mns_ram_1r1w #(
-        .DEPTH(PROGRAM_ROWS),
-        .WIDTH(TRANSITION_CODE_W)
+        .DEPTH      (PROGRAM_ROWS),
+        .WIDTH      (TRANSITION_CODE_W),
+        .FORCE_MACRO(1'b1)
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (wr_en),
