@@ -8,6 +8,7 @@ common/mns_ram_sp.sv
 common/mns_tcam.sv
 common/mns_secded_enc.sv
 common/mns_secded_dec.sv
+common/mns_ecc_ram.sv
 common/mns_fifo.sv
 
 // Ingress

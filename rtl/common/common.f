@@ -5,4 +5,5 @@ mns_ram_sp.sv
 mns_tcam.sv
 mns_secded_enc.sv
 mns_secded_dec.sv
+mns_ecc_ram.sv
 mns_fifo.sv

@@ -279,6 +279,38 @@ package mns_pkg;
     logic [CFG_DATA_W-1:0]  data;
   } cfg_wr_t;
 
+  // Scrubber RAM classes, in the order of a pass
+  typedef enum logic [3:0] {
+    SCRUB_VLAN_MAP    = 4'd0,
+    SCRUB_PARSER      = 4'd1,
+    SCRUB_DEPARSER    = 4'd2,
+    SCRUB_KEY_EXTRACT = 4'd3,
+    SCRUB_KEY_MASK    = 4'd4,
+    SCRUB_SEGMENT     = 4'd5,
+    SCRUB_VLIW        = 4'd6,
+    SCRUB_BUCKET      = 4'd7,
+    SCRUB_ACTION      = 4'd8,
+    SCRUB_STATEFUL    = 4'd9
+  } scrub_class_t;
+
+  localparam int N_SCRUB_CLASSES = 10;
+  localparam int SCRUB_DATA_W = 128;
+
+  // Scrub bus, one request at a time
+  typedef struct packed {
+    logic                   valid;
+    scrub_class_t           ram_class;
+    logic [STAGE_W-1:0]     stage;
+    logic [CFG_INDEX_W-1:0] row;
+  } scrub_req_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    single_bit;
+    logic                    double_bit;
+    logic [SCRUB_DATA_W-1:0] data;
+  } scrub_rsp_t;
+
   // Counter and error events
   typedef struct packed {
     logic       valid;

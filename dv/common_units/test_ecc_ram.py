@@ -1,0 +1,30 @@
+"""mns_ecc_ram as flops and as PDK macro tiles."""
+
+import pytest
+
+from dv.common.harness import run_unit
+
+# (depth, data width, macros): an overlay as flops, an action-sized row on tiles
+ECC_RAM_CASES = [
+    (16, 8, False),
+    (66, 125, True),
+    (300, 132, True),
+]
+
+
+def case_id(case):
+    depth, width, macros = case
+    return f"{depth}x{width}" + ("_macros" if macros else "")
+
+
+@pytest.mark.parametrize("case", ECC_RAM_CASES, ids=case_id)
+def test_ecc_ram(case):
+    depth, width, macros = case
+    run_unit(
+        toplevel="mns_ecc_ram",
+        sources="rtl/common/common.f",
+        test_module="dv.common_units.ecc_ram_tb",
+        build_dir=f"common_units/ecc_ram_{case_id(case)}",
+        parameters={"DEPTH": depth, "DATA_W": width},
+        defines={"MNS_MACROS": 1} if macros else None,
+    )
