@@ -31,11 +31,11 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint elab test mutants synth stage-timing parser-timing pnr clean
+.PHONY: ci venv lint elab tops test mutants synth stage-timing unit-timing parser-timing pnr clean
 
-# Lint and elaborate both builds side by side, then test
+# Lint, elaborate and build the tops side by side, then test
 ci:
-	$(MAKE) -j4 --output-sync=target lint elab
+	$(MAKE) -j6 --output-sync=target lint elab tops
 	$(MAKE) test
 	$(MAKE) mutants MUTANTS_ARGS=--ci
 
@@ -68,9 +68,14 @@ elab-%:
 	FLIST=$($*_FLIST) TOPS="$($*_TOPS)" OUT_DIR=build/elab/$* \
 	  $(YOSYS) -q -l build/elab/$*/elab.log -c syn/elab.tcl
 
+# Build each top once, shared by all its tests
+tops: venv
+	@echo "== top builds"
+	$(PYTHON) -m dv.common.top_runner
+
 test: venv
 	@echo "== test"
-	$(PYTHON) -m pytest -n auto -v dv
+	$(PYTHON) -m pytest -n auto -v --durations=25 dv
 
 mutants: venv
 	@echo "== mutants"
@@ -85,10 +90,21 @@ synth:
 	@cat build/synth/$(TOP).wns.rpt
 	@grep -i "chip area" build/synth/$(TOP).stat.rpt
 
-# Full-size stage with buffered fanout at the slow corner, about an hour
+# Full-size unit with buffered fanout at the slow corner, for example
+# make unit-timing UNIT=buffer. The stage takes about an hour.
+UNIT ?= stage
+TIMING_UNITS := stage ingress buffer deparser egress cfg
+# Source counts as mns_core sets them
+cfg_TIMING_PARAMS := N_ECC_SOURCES=11 N_INIT_SOURCES=13
+
+unit-timing:
+	$(if $(filter $(UNIT),$(TIMING_UNITS)),,$(error UNIT must be one of $(TIMING_UNITS)))
+	@echo "== $(UNIT) timing"
+	OUT_DIR=$(CURDIR)/build/unit_timing/$(UNIT) TOPS=mns_$(UNIT) FLIST=$(CURDIR)/rtl/nic.f \
+	  PARAMS="$($(UNIT)_TIMING_PARAMS)" YOSYS=$(YOSYS) syn/unit_timing.sh
+
 stage-timing:
-	@echo "== stage timing"
-	OUT_DIR=$(CURDIR)/build/stage_timing YOSYS=$(YOSYS) syn/stage_timing.sh
+	$(MAKE) unit-timing UNIT=stage
 
 # Whole parser and one parse step at the slow corner, about an hour
 parser-timing:

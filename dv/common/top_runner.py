@@ -3,8 +3,12 @@
 import ast
 import fcntl
 import hashlib
+import importlib
 import os
 import shutil
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 from typing import Sequence
 
@@ -14,6 +18,9 @@ from cocotb_tools.runner import Verilator, VerilatorControlFile, get_results, ge
 from dv.common.harness import COCOTB_SEED, REPO_ROOT, VERILATOR_SEED, build_root, expand_sources, rtl_root
 
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+# The test modules of the top-level testbenches, each with a build() of its top
+TOP_TEST_MODULES = ["dv.top.test_top"]
 
 
 class PortsOnlyVerilator(Verilator):
@@ -155,3 +162,21 @@ def cocotb_params(folder: Path, pattern: str = "*_tb.py") -> list:
             marks = [pytest.mark.xfail(reason=known[name], strict=False)] if name in known else []
             params.append(pytest.param(module, name, id=f"{path.stem}.{name}", marks=marks))
     return params
+
+
+def build_all() -> int:
+    """Build every top side by side, so that the tests find their builds ready."""
+    started = time.monotonic()
+
+    def build_one(name):
+        module = importlib.import_module(name)
+        module.build()
+        print(f"built {module.TOPLEVEL} in {time.monotonic() - started:.0f} s", flush=True)
+
+    with ThreadPoolExecutor(max_workers=len(TOP_TEST_MODULES)) as pool:
+        list(pool.map(build_one, TOP_TEST_MODULES))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(build_all())

@@ -17,7 +17,10 @@ PUBLIC_SIGNALS = Path(__file__).with_name("tb_nic_top.vlt")
 BUILD_DIR = "top_nic"
 
 
+def build():
+    return build_top(TOPLEVEL, SOURCES, PUBLIC_SIGNALS, BUILD_DIR)
+
+
 @pytest.mark.parametrize("test_module,testcase", cocotb_params(Path(__file__).parent))
 def test_top(test_module, testcase):
-    target = build_top(TOPLEVEL, SOURCES, PUBLIC_SIGNALS, BUILD_DIR)
-    run_case(target, TOPLEVEL, test_module, testcase)
+    run_case(build(), TOPLEVEL, test_module, testcase)
