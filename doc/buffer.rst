@@ -238,6 +238,14 @@ and one for the release path, and both are written one cycle after the
 cell is taken. A finished chain waits for its end request in a queue of
 four per port, and end requests on a port must come in packet order.
 
+A packet cut by a start beat, or one whose payload stopped early as
+oversize or MAC error, sends no last word. Its end request finds the
+port's queue empty and closes the open chain instead. The cells written
+so far form the chain, which is freed because ``i_end_keep`` is low, and a
+half-built cell is discarded without taking a cell. The port's next packet
+then starts a new chain. An end request with ``i_end_keep`` high must find
+a finished chain.
+
 Bank supply
 -----------
 
@@ -319,6 +327,9 @@ Rules for the neighbours
 
 * An end request comes at least one cycle after the last payload word of
   its packet, and at most four finished chains wait per port.
+* The payload words of a packet cut short come after the end request of
+  the port's previous packet, and no word of the port arrives between
+  them and the packet's own end request.
 * A long packet sends at most 35 payload cells of words. A cell beyond
   that is not written.
 * A header needs at most the header cells reserved for it.
@@ -378,6 +389,10 @@ with a cell-count audit after draining.
    * - ``drops_after_launch``
      - long packets dropped at the end and by the deparser, and reads with
        release held back by a full release queue while the walker runs
+   * - ``cut_payload_chains``
+     - payloads that stop without a last word after 0 to 5 words and at the
+       oversize limit, each followed by a packet on the same port, then
+       random traffic with such payloads on every port
    * - ``reset_in_mid_traffic``
      - reset with cells held, then a clean start and an admission in the
        first cycle after init

@@ -277,15 +277,19 @@ A frame of at most 256 bytes asks for ``ceil((L + 64) / 256)`` cells at its
 end (one cell up to 192 bytes, two above) after checks 1 to 8 have passed,
 and is launched only on ``ADMIT_OK``. A frame that has a third word is long.
 At its second word it asks for 37 cells if checks 1 to 4 pass, and only a
-granted frame sends payload words. Payload stops once the frame's running
-length exceeds 9,212 bytes, and the frame is then dropped as oversize.
+granted frame sends payload words. Payload stops at the first word that
+makes the frame's running length exceed 9,212 bytes, and at the first word
+that carries a MAC error (a short beat before the last, or the error bit on
+the last beat). The frame is then dropped as oversize or MAC error.
 
 Every granted long frame ends with one request on ``o_end_*``. ``o_end_keep``
 is one when the frame is launched and zero when it is dropped or cut, so the
 buffer returns its cells. For a launched long frame the buffer's answer
 (``i_end_payload_head``, ``i_end_payload_cells``) arrives in the launch cycle
-and is passed through to ``o_side.desc`` in that cycle. A cut frame's payload
-ends without ``o_payload_last``.
+and is passed through to ``o_side.desc`` in that cycle. The payload of a cut
+frame, and of a frame whose payload stopped early, ends without
+``o_payload_last``. Its end request has ``o_end_keep`` low, and the buffer
+closes the open chain of the port with it.
 
 On one port the buffer can rely on this order:
 
@@ -362,7 +366,8 @@ receive, drop and ECC events. The whole run takes about 30 seconds.
    * - ``start_bit_rules``
      - reset in mid-frame, cut frames of one to four beats, stray runs
    * - ``long_frames``
-     - payload words and end requests from 257 to 9,212 bytes
+     - payload words and end requests from 257 to 9,212 bytes, and long
+       frames with a MAC error on the last beat
    * - ``maintenance_slots``
      - slots between frames, module ahead, no shared launch
    * - ``vlan_map_ecc``

@@ -277,6 +277,9 @@ requests and events of the ingress are compared with it.
    * - ``four_ports_into_ingress``
      - random frames with errors, cuts and strays through ``mns_ingress``,
        one-word frames launched nine cycles after their first beat
+   * - ``short_beats_in_long_frames``
+     - long frames with a short beat inside, whose payload stops at that
+       beat, each followed by a long frame on the same port
    * - ``minimum_frames_all_ports``
      - 200 frames of 60 bytes on four ports launched on consecutive cycles
 

@@ -186,9 +186,15 @@ class BufferModel:
         end_chain = None
         if self.end_stage is not None:
             port, module, keep = self.end_stage
-            if not self.finished[port]:
-                raise ModelMismatch(f"cycle {self.cycle}: end request on port {port} without a finished chain")
-            banks = self.finished[port].popleft()
+            if self.finished[port]:
+                banks = self.finished[port].popleft()
+            elif keep:
+                raise ModelMismatch(f"cycle {self.cycle}: launched packet on port {port} without a finished chain")
+            else:
+                # A cut packet ends its open chain and drops a half-built cell
+                banks = self.chain[port]
+                self.chain[port] = []
+                self.half[port] = False
             self.check("o_end_payload_cells", outputs.end_cells, len(banks))
             if banks:
                 self.check("o_end_payload_head bank", cell_bank(outputs.end_head), banks[0])

@@ -68,6 +68,7 @@ class Packet:
     header_cells: list = field(default_factory=list)
     read_plan: deque = field(default_factory=deque)
     no_release_reads: int = 0
+    cut_words: int | None = None
 
     @property
     def length(self):
@@ -96,6 +97,8 @@ class Packet:
         return [payload[offset : offset + WORD_BYTES] for offset in range(0, len(payload), WORD_BYTES)]
 
     def expected_payload_cells(self):
+        if self.cut_words is not None:
+            return self.cut_words // 2
         return -(-len(self.payload) // CELL_BYTES)
 
 
@@ -217,20 +220,20 @@ class BufferBench:
         busy_ports = [port for port in range(self.n_ports) if self.word_queues[port]]
         if busy_ports and rng.random() >= self.knobs.word_gap:
             port = rng.choice(busy_ports)
-            packet, data, last = self.word_queues[port].popleft()
+            packet, data, last, closes = self.word_queues[port].popleft()
             inputs.word = (port, last)
             self.drive("i_payload_port", port)
             self.drive("i_payload_data", little(data))
             self.drive("i_payload_bytes", len(data))
             self.drive("i_payload_last", int(last))
-            if last:
-                delay = rng.randint(*self.knobs.end_delay)
-                self.end_queues[port].append((self.cycle + delay, packet))
-                self.streaming[port] = None
+            if closes:
+                self.schedule_end(packet)
         ends = [port for port in range(self.n_ports) if self.end_queues[port] and self.end_queues[port][0][0] <= self.cycle]
         if ends:
             port = rng.choice(ends)
             _, packet = self.end_queues[port].popleft()
+            if packet.cut_words is not None:
+                self.streaming[port] = None
             inputs.end = (port, packet.module, int(packet.keep))
             self.drive("i_end_port", port)
             self.drive("i_end_module", packet.module)
@@ -247,10 +250,22 @@ class BufferBench:
             return
         if packet.long:
             words = packet.words()
+            if packet.cut_words is not None:
+                words = words[: packet.cut_words]
+                if not words:
+                    self.schedule_end(packet)
             for index, data in enumerate(words):
-                self.word_queues[packet.port].append((packet, data, index == len(words) - 1))
+                closes = index == len(words) - 1
+                self.word_queues[packet.port].append((packet, data, closes and packet.cut_words is None, closes))
         else:
             self.schedule_header(packet)
+
+    def schedule_end(self, packet):
+        # A cut packet holds its port until its end request, as ingress does
+        delay = self.rng.randint(*self.knobs.end_delay)
+        self.end_queues[packet.port].append((self.cycle + delay, packet))
+        if packet.cut_words is None:
+            self.streaming[packet.port] = None
 
     def schedule_header(self, packet):
         delay = self.rng.randint(*self.knobs.header_delay)
@@ -430,8 +445,9 @@ class BufferBench:
             packet.payload_head = outputs.end_head
             packet.payload_cells = outputs.end_cells
             packet.chain_banks = result.end_chain
-            self.learn(outputs.end_head, packet, "payload head", result.end_chain[0])
-            packet.chain_cells = [outputs.end_head]
+            if result.end_chain:
+                self.learn(outputs.end_head, packet, "payload head", result.end_chain[0])
+                packet.chain_cells = [outputs.end_head]
             if packet.keep:
                 self.schedule_header(packet)
             else:
@@ -811,6 +827,34 @@ async def drops_after_launch(dut):
     bench.egress_enabled = True
     await bench.audit()
     assert bench.model.queue_full_reads > 0, "the walker never held back a read with release"
+
+
+@cocotb.test()
+async def cut_payload_chains(dut):
+    """Payloads that stop without a last word, as cut and oversize frames send them, then more traffic on the port."""
+    knobs = Knobs(word_gap=0.1, end_delay=(1, 3), header_delay=(1, 6), drop_at_end=0.1, egress_stall=0.2)
+    bench = await begin(dut, 10, knobs)
+    dut._log.info("cut after 0 to 5 payload words and at the oversize limit, each followed on its port")
+    for port in range(bench.n_ports):
+        for cut_words in (0, 1, 2, 3, 4, 5, 69):
+            cut = bench.packet(9300 if cut_words == 69 else 1500, port=port, keep=False)
+            cut.cut_words = cut_words
+            bench.add(cut)
+            bench.add(bench.packet(bench.rng.choice([300, 700, 2000]), port=port, keep=True))
+    await bench.audit()
+
+    dut._log.info("random traffic with cut payloads on every port")
+    for _ in range(300):
+        if bench.rng.random() < 0.3:
+            packet = bench.packet(bench.rng.randrange(257, 9213), keep=False)
+            packet.cut_words = bench.rng.randrange(len(packet.words()))
+        else:
+            packet = bench.packet(random_length(bench.rng))
+        bench.add(packet)
+    await bench.audit()
+    cut = [packet for packet in bench.done if packet.cut_words is not None]
+    dut._log.info("%d cut payloads freed", len(cut))
+    assert len(cut) > 60
 
 
 @cocotb.test()

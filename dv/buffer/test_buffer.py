@@ -18,6 +18,7 @@ ONE_PORT_TESTS = [
     "two_cell_header_then_short",
     "random_traffic",
     "drops_after_launch",
+    "cut_payload_chains",
     "reset_in_mid_traffic",
 ]
 

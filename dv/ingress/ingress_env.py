@@ -52,6 +52,8 @@ class BufferStub:
         if not self.open.get(port):
             self.errors.append(f"cycle {cycle}: payload word on port {port} without a granted reservation")
             return
+        if len(data) != t.WORD_BYTES and not last:
+            self.errors.append(f"cycle {cycle}: short payload word on port {port} without the last flag")
         self.payload.setdefault(port, bytearray()).extend(data)
         self.last_payload_cycle[port] = cycle
 
@@ -129,6 +131,7 @@ class IngressEnv:
         dut.i_rx_tlast.value = 0
         dut.i_rx_tuser.value = 0
         dut.i_cfg.value = 0
+        dut.i_scrub.value = 0
         dut.i_active_bank.value = 0
         dut.i_drop_mode.value = 0
         dut.i_maint_valid.value = 0

@@ -331,10 +331,12 @@ class IngressModel:
         # Payload words of a granted long frame
         if granted:
             running = 0
+            error = False
             sent = bytearray()
             for index, beat in enumerate(frame.beats):
                 running = min(running + len(beat.data), t.LEN_MAX)
-                if index >= 2 and running <= t.MAX_STREAM_BYTES:
+                error = error or (not beat.last and len(beat.data) != t.WORD_BYTES) or (beat.last and beat.error)
+                if index >= 2 and running <= t.MAX_STREAM_BYTES and not error:
                     prediction.payloads.append((beat.cycle + PAYLOAD_DELAY, beat.data, beat.last and not frame.cut))
                     sent += beat.data
             frame.payload = bytes(sent)

@@ -322,6 +322,19 @@ async def long_frames(dut):
     assert launched == len(sizes) + 10, f"{launched} long frames launched"
     assert all(end["keep"] for end in env.buffer.ends), "a launched frame returned its cells"
 
+    # A MAC error on the last beat stops the payload before that beat
+    env.new_epoch(after_reset=False)
+    for size in (300, 400, 700, 9212):
+        env.send(p.vxlan_ipv4(0x1001, size, fill=size & 0xFF), error=True)
+        env.send(p.vxlan_ipv4(0x1002, 1000, fill=9))
+    await env.drain(60)
+    prediction = env.check()
+    errors = [frame for frame, reason in prediction.verdicts if reason == t.DROP_MAC_ERROR]
+    assert len(errors) == 4, f"{len(errors)} frames dropped as MAC error"
+    assert sum(1 for end in env.buffer.ends if end["keep"]) == 4, "the frames after the errors were not launched"
+    lasts = sum(1 for _, _, last in env.payloads if last)
+    assert lasts == 4, f"{lasts} last payload words, only the four good frames may send one"
+
 
 @cocotb.test()
 async def maintenance_slots(dut):

@@ -15,7 +15,7 @@ from dv.ingress.ingress_env import BufferStub
 from dv.ingress.ingress_model import Beat as WordBeat
 from dv.ingress.ingress_model import CfgWrite, IngressModel
 from dv.switch_port.switch_port_env import SwitchPortEnv, split_beats
-from dv.switch_port.switch_port_model import FIRST_WORD_LATENCY, PORTS
+from dv.switch_port.switch_port_model import FIRST_WORD_LATENCY, PORTS, Beat
 
 LINE_RATE_GBPS = 50.0
 MODULE_OF_PORT = [3, 7, 12, 32]
@@ -227,6 +227,33 @@ async def four_ports_into_ingress(dut):
     latencies = launch_latencies(env)
     dut._log.info("first beat to launch of one-word frames: %s", dict(latencies))
     assert set(latencies) == {ONE_WORD_LAUNCH}, f"launch latencies {dict(latencies)}"
+
+
+@cocotb.test()
+async def short_beats_in_long_frames(dut):
+    """A short beat inside a long frame stops its payload, and the port's next frame is launched whole."""
+    rng = random.Random(23)
+    env = SwitchIngressEnv(dut, rng)
+    await env.start()
+    configure(env)
+    await env.wait_cycles(16)
+    env.configure(gbps=LINE_RATE_GBPS)
+    broken = 0
+    for port in range(PORTS):
+        source = env.sources[port]
+        for _ in range(12):
+            data = rng.randbytes(rng.randrange(300, 3000))
+            beats = split_beats(data)
+            position = rng.randrange(4, len(beats) - 1)
+            beats[position] = Beat(beats[position].data[: rng.randrange(0, 32)], False, False)
+            source.send(data, env.cycle, beats=beats)
+            source.send(rng.randbytes(rng.randrange(257, 1500)), env.cycle)
+            broken += 1
+    await env.drain(40)
+    prediction = env.check_ingress()
+    errors = sum(1 for _, reason in prediction.verdicts if reason == t.DROP_MAC_ERROR)
+    dut._log.info("%d frames with a short beat, %d dropped as MAC error", broken, errors)
+    assert errors == broken, f"{errors} MAC errors for {broken} broken frames"
 
 
 @cocotb.test()

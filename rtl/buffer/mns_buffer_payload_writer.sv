@@ -80,6 +80,7 @@ module mns_buffer_payload_writer
   logic         [PORT_INDEX_W-1:0]                    end_port_r;
   module_id_t                                         end_module_r;
   logic                                               end_keep_r;
+  logic                                               end_open;
   port_chain_t                                        end_chain;
 
   // Link write
@@ -132,22 +133,28 @@ module mns_buffer_payload_writer
     end
   end
 
-  // Advance the port's chain
+  // Advance the port's chain, or close an open one at its end request
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_valid_r <= '0;
       for (int port = 0; port < N_PORTS; port++) begin
         cells_r[port] <= '0;
       end
-    end else if (word_valid_r) begin
-      if (word_last_r) begin
-        half_valid_r[word_port_r] <= 1'b0;
-        cells_r[word_port_r]      <= '0;
-      end else begin
-        half_valid_r[word_port_r] <= half_store;
-        if (cell_write) begin
-          cells_r[word_port_r] <= cells_r[word_port_r] + 1'b1;
+    end else begin
+      if (word_valid_r) begin
+        if (word_last_r) begin
+          half_valid_r[word_port_r] <= 1'b0;
+          cells_r[word_port_r]      <= '0;
+        end else begin
+          half_valid_r[word_port_r] <= half_store;
+          if (cell_write) begin
+            cells_r[word_port_r] <= cells_r[word_port_r] + 1'b1;
+          end
         end
+      end
+      if (end_open) begin
+        half_valid_r[end_port_r] <= 1'b0;
+        cells_r[end_port_r]      <= '0;
       end
     end
   end
@@ -206,7 +213,7 @@ module mns_buffer_payload_writer
     logic [CHAIN_W-1:0] chain_data;
 
     assign chain_push[port] = word_valid_r && word_last_r && word_port_r == PORT_INDEX_W'(port);
-    assign chain_pop[port]  = end_valid_r && end_port_r == PORT_INDEX_W'(port);
+    assign chain_pop[port] = end_valid_r && end_port_r == PORT_INDEX_W'(port) && !chain_empty[port];
 
     mns_fifo #(
         .WIDTH(CHAIN_W),
@@ -226,8 +233,12 @@ module mns_buffer_payload_writer
     assign chain_head[port] = chain_data;
   end
 
-  // Answer the end request and return the unused reservation
-  assign end_chain = chain_head[end_port_r];
+  // Answer the end request and return the unused reservation. A cut or
+  // oversize packet stops its payload without a last word, so its end request
+  // takes the port's open chain and drops a half-built cell.
+  assign end_open = end_valid_r && chain_empty[end_port_r];
+  assign end_chain.head = end_open ? head_r[end_port_r] : chain_head[end_port_r].head;
+  assign end_chain.cells = end_open ? cells_r[end_port_r] : chain_head[end_port_r].cells;
   assign o_end_payload_head = end_chain.head;
   assign o_end_payload_cells = end_chain.cells;
 
@@ -242,10 +253,9 @@ module mns_buffer_payload_writer
   end
 
   // Hand a dropped packet's chain to the release path
-  assign o_chain_valid     = end_valid_r && !end_keep_r && !chain_empty[end_port_r] &&
-      end_chain.cells != '0;
-  assign o_chain.head = end_chain.head;
-  assign o_chain.cells = end_chain.cells;
+  assign o_chain_valid     = end_valid_r && !end_keep_r && end_chain.cells != '0;
+  assign o_chain.head      = end_chain.head;
+  assign o_chain.cells     = end_chain.cells;
   assign o_chain.module_id = end_module_r;
 
 `ifndef SYNTHESIS
@@ -266,8 +276,11 @@ module mns_buffer_payload_writer
       word_valid_r && (half_valid_r[word_port_r] || word_last_r) |-> cells_r[word_port_r] < MAX_CELLS);
   a_chain_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (chain_push & chain_full) == '0);
-  a_end_finds_chain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (chain_pop & chain_empty) == '0);
+  a_kept_end_finds_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_valid_r && end_keep_r |-> !end_open);
+  a_open_end_after_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_open && word_valid_r |-> word_port_r != end_port_r);
 `endif
 
 endmodule

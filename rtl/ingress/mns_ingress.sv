@@ -10,6 +10,8 @@ module mns_ingress
     input  logic                             i_rst_n,
     input  rx_word_t                         i_word,
     input  cfg_wr_t                          i_cfg,
+    input  scrub_req_t                       i_scrub,
+    output scrub_rsp_t                       o_scrub,
     input  logic          [   N_MODULES-1:0] i_active_bank,
     input  logic          [   N_MODULES-1:0] i_drop_mode,
     // Maintenance slots
@@ -211,6 +213,8 @@ module mns_ingress
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cfg            (i_cfg),
+      .i_scrub          (i_scrub),
+      .o_scrub          (o_scrub),
       .i_vlan_rd_en     (vlan_rd_en),
       .i_vlan_vid       (vlan_vid),
       .o_vlan_row       (vlan_row),
@@ -295,11 +299,13 @@ module mns_ingress
   assign grant1 = answer_long_r && answer_port_r == slot1.port ? i_admit_result == ADMIT_OK :
       grant_r[index1];
 
+  // Stop the payload of a frame that will be dropped as oversize or MAC error,
+  // because a short beat before the last may not reach the buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       payload_valid_r <= 1'b0;
     end else begin
-      payload_valid_r <= payload1 && grant1 && !slot1.oversize;
+      payload_valid_r <= payload1 && grant1 && !slot1.oversize && !slot1.error;
     end
   end
 
@@ -737,6 +743,9 @@ module mns_ingress
   a_launch_long_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_end_r && s2_long_r && reason2 == DROP_NONE |-> grant_r[index2]);
+  a_short_payload_is_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_payload_valid && o_payload_bytes != WORD_COUNT_W'(WORD_BYTES) |-> o_payload_last);
   a_end_after_payload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_end_valid |-> !(o_payload_valid && o_payload_port == o_end_port));
