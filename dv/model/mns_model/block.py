@@ -1,5 +1,6 @@
 """Transaction-level model of the NIC build"""
 
+from bisect import bisect_left
 from collections import deque
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -38,8 +39,10 @@ class Outcome:
     packet: bytes | None = None
     length: int = 0
     bank: int = 0
+    port: int = 0
     trace: list = field(default_factory=list)
     buffer: BufferPacket | None = None
+    stateful: list = field(default_factory=list)
 
     @property
     def dropped(self) -> bool:
@@ -49,9 +52,14 @@ class Outcome:
 class BlockModel:
     """Predicts drops, egress packets and counters from the configuration image and the frames."""
 
-    def __init__(self, credits_unlimited: bool = False, instant_egress: bool = False):
-        """instant_egress: the host takes every packet as soon as it is enqueued."""
-        self.credits_unlimited = credits_unlimited or instant_egress
+    def __init__(self, credits_unlimited: bool = False, instant_egress: bool = False, outputs: int = 1):
+        """instant_egress: the host takes every packet as soon as it is enqueued.
+
+        outputs is 4 for the switch build, which has no credits and takes the
+        output port from M1.
+        """
+        self.outputs = outputs
+        self.credits_unlimited = credits_unlimited or instant_egress or outputs > 1
         self.instant_egress = instant_egress
         self.reset()
 
@@ -63,11 +71,13 @@ class BlockModel:
         self.expected = [deque() for _ in range(c.N_MODULES)]
         self.queued = [0] * c.N_MODULES
         self.credit_log = [[] for _ in range(c.N_MODULES)]
+        self.credit_totals = [[] for _ in range(c.N_MODULES)]
         self.buffer = BufferModel(self.config.quota_cells, self.config.quota_alpha, self.credit_cycle)
         self.outcomes = []
         self.clock = 0
         self.ecc_double_modules = set()
         self.ecc_log = None
+        self.stateful_log = []
 
     # Configuration, doc/interface.rst "Management records"
     def push_word(self, word: int, start: bool, last: bool):
@@ -106,14 +116,14 @@ class BlockModel:
         if module < c.N_MODULES:
             total = (self.credit_log[module][-1][1] if self.credit_log[module] else 0) + count
             self.credit_log[module].append((cycle, total))
+            self.credit_totals[module].append(total)
 
     def credit_cycle(self, packet: BufferPacket):
         if self.credits_unlimited:
             return 0
-        needed = packet.queue_position + 1
-        for cycle, total in self.credit_log[packet.module]:
-            if total >= needed:
-                return cycle + 1
+        entry = bisect_left(self.credit_totals[packet.module], packet.queue_position + 1)
+        if entry < len(self.credit_log[packet.module]):
+            return self.credit_log[packet.module][entry][0] + 1
         return NEVER
 
     def count(self, module: int, index: int, amount: int = 1):
@@ -138,8 +148,13 @@ class BlockModel:
             raise ValueError(f"a frame of {length} bytes has {count} beats, not {len(beats)}")
         return beats
 
-    def receive(self, frame: bytes, mac_error: bool = False, beats=None, cut: bool = False) -> Outcome:
-        """One frame on the receive stream, with the accept cycle of each beat."""
+    def receive(self, frame: bytes, mac_error: bool = False, beats=None, cut: bool = False, port: int = 0) -> Outcome:
+        """One frame on a receive port, with the accept cycle of each 128-byte beat.
+
+        On the switch build a beat is a word of the port stage, and its cycle is
+        the one in which the NIC port would have accepted it, one cycle before
+        the word reaches the ingress.
+        """
         frame = bytes(frame)
         beats = self.frame_beats(len(frame), beats)
         self.clock = max(self.clock, beats[-1])
@@ -148,7 +163,7 @@ class BlockModel:
         self.outcomes.append(outcome)
 
         # Classification and the receive counters
-        classification = classify(frame, self.config)
+        classification = classify(frame, self.config, port)
         module, reason = early_checks(frame, mac_error or cut, classification, self.config)
         outcome.module = module
         self.count(module, c.COUNTER_RX_PACKETS)
@@ -278,30 +293,39 @@ class BlockModel:
         for stage in range(c.N_STAGES):
             result = run_stage(stage, vector, module, bank, self.config)
             outcome.trace.append((f"stage {stage}", result.hit, result.action_index, result.drop))
+            for update in result.stateful:
+                outcome.trace.append((f"stage {stage} stateful {update.alu}", update.address, update.old, update.new))
+                outcome.stateful.append(update)
+                self.stateful_log.append((outcome.sequence, update))
             if result.ecc_double:
-                self.ecc_report(0x40 + 8 * stage, 0, module)
+                self.ecc_report(result.ecc_ram, result.ecc_row, module)
             if result.drop is not None:
                 return result.drop, None
 
         # Deparser, doc/deparser.rst
-        result = deparse(window, length, vector, parse, module, bank, self.config)
+        result = deparse(window, length, vector, parse, module, bank, self.config, self.outputs)
         outcome.trace.append(("deparser", result.popped, result.pushed, result.drop))
         if result.ecc_double:
             self.ecc_report(c.RES_DEPARSE, module * 2 + bank, module)
         if result.drop is not None:
             return result.drop, None
+        outcome.port = result.port
         return None, result.header + frame[c.WINDOW_BYTES :]
 
     # Egress side
-    def transmitted(self, module: int, cycle: int | None = None) -> Outcome:
-        """The next packet of the module has left on the transmit stream."""
-        if not self.expected[module]:
-            raise AssertionError(f"module {module} sent a packet that the model does not expect")
-        outcome = self.expected[module].popleft()
+    def transmitted(self, module: int, cycle: int | None = None, port: int | None = None) -> Outcome:
+        """The next packet of the module, or of the module on one output, has left."""
+        queue = self.expected[module]
+        position = 0 if port is None else next((i for i, o in enumerate(queue) if o.port == port), None)
+        if position is None or not queue:
+            where = "" if port is None else f" on output {port}"
+            raise AssertionError(f"module {module} sent a packet{where} that the model does not expect")
+        outcome = queue[position]
+        del queue[position]
         self.count(module, c.COUNTER_TX_PACKETS)
         self.count(module, c.COUNTER_TX_BYTES, len(outcome.packet))
         if outcome.buffer is not None:
-            outcome.buffer.transmitted = self.clock if cycle is None else cycle
+            self.buffer.transmitted(outcome.buffer, self.clock if cycle is None else cycle)
         return outcome
 
     def drain(self):

@@ -21,6 +21,7 @@ class DeparseResult:
     popped: int = 0
     pushed: int = 0
     ecc_double: bool = False
+    port: int = 0
 
 
 def ones_sum(words) -> int:
@@ -157,8 +158,9 @@ def deparse(
     module: int,
     bank: int,
     config: ConfigState,
+    outputs: int = 1,
 ) -> DeparseResult:
-    """doc/deparser.rst "Header", "Pop and push" and "Drops"."""
+    """doc/deparser.rst "Header", "Pop and push" and "Drops". outputs is 1 on the NIC build, 4 on the switch."""
     row = lay.DEPARSE.unpack(config.deparse.get((module, bank), 0))
     control = vector.m[1]
 
@@ -175,6 +177,13 @@ def deparse(
             return DeparseResult(c.DROP_PROGRAM)
         popped = parse.headers[target].start
 
+    # Output port from M1, checked on the switch build only
+    port = 0
+    if outputs > 1:
+        port = (control >> c.M1_EGRESS_PORT_SHIFT) & 0xFF
+        if port >= outputs:
+            return DeparseResult(c.DROP_INVALID_PORT)
+
     # Write-back and checksums on the window bytes
     raw = bytes(window[:limit])
     edited = bytearray(raw)
@@ -189,4 +198,4 @@ def deparse(
         new_length = length - popped + pushed
         template = build_template(row, vector, new_length)
         header = template[:pushed] + header
-    return DeparseResult(None, header, popped, pushed)
+    return DeparseResult(None, header, popped, pushed, port=port)
