@@ -415,12 +415,12 @@ Timing
 
 The stage meets 2,500 ps (400 MHz) at the ASAP7 slow corner before
 placement. You repeat the measurement with ``make stage-timing``, which
-runs ``syn/stage_timing.sh`` on the full-size stage (``STAGE_ID`` 0, RAMs
+runs ``syn/unit_timing.sh`` on the full-size stage (``STAGE_ID`` 0, RAMs
 as fakeregfile macros) and fails when the worst slack is negative. The
 script synthesizes with ``syn/synth_buffered.tcl`` (Yosys with the slang
 frontend, ABC mapping to the RVT slow-corner cells against a 2,500 ps
 target with a driving cell and load, so fanout is buffered), then
-``syn/stage_timing.tcl`` buffers the netlist again with OpenROAD
+``syn/unit_timing.tcl`` buffers the netlist again with OpenROAD
 ``repair_design -pre_placement`` and reports the worst paths with OpenSTA.
 The second buffering pass is needed because ABC sees a net that drives
 macro pins as one gate load. A bucket address, for example, drives 120

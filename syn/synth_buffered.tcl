@@ -26,7 +26,14 @@ foreach lib $cell_libs {
   yosys read_liberty -lib $lib
 }
 
-yosys read_slang -F $::env(FLIST) --top $top
+# Elaborate with the requested parameters, if any
+set param_args {}
+if {[info exists ::env(PARAMS)]} {
+  foreach param $::env(PARAMS) {
+    lappend param_args -G $param
+  }
+}
+yosys read_slang -F $::env(FLIST) --top $top {*}$param_args
 yosys hierarchy -check -top $top
 yosys synth -top $top -flatten
 

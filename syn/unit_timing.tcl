@@ -1,4 +1,4 @@
-# Slow-corner timing of the stage netlist after buffering
+# Slow-corner timing of a unit netlist after buffering
 
 set top $::env(TOP)
 set out_dir $::env(OUT_DIR)

@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# Slow-corner timing of the match-action stage
+# Slow-corner timing of one unit at full size
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-out_dir=${OUT_DIR:-$root/build/stage_timing}
+out_dir=${OUT_DIR:-$root/build/unit_timing}
 tops=${TOPS:-mns_stage}
+flist=${FLIST:-$root/rtl/nic.f}
+export PARAMS=${PARAMS:-}
 yosys=${YOSYS:-yosys}
 openroad=${OPENROAD:-openroad}
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
@@ -16,13 +18,13 @@ failed=0
 for top in $tops; do
   # Synthesize with buffered fanout
   echo "== synthesize $top ($(date +%T))"
-  TOP=$top FLIST="$root/rtl/stage/mns_stage.f" OUT_DIR="$out_dir" \
+  TOP=$top FLIST="$flist" OUT_DIR="$out_dir" \
     "$yosys" -q -l "$out_dir/$top.log" -c "$root/syn/synth_buffered.tcl"
   grep -i "chip area" "$out_dir/$top.stat.rpt" | tail -1
 
   # Buffer and time data pins before placement
   echo "== buffer and time $top ($(date +%T))"
-  TOP=$top OUT_DIR="$out_dir" "$openroad" -no_init -exit "$root/syn/stage_timing.tcl" 2>&1 |
+  TOP=$top OUT_DIR="$out_dir" "$openroad" -no_init -exit "$root/syn/unit_timing.tcl" 2>&1 |
     tee "$out_dir/$top.sta.log"
 
   # Check the worst slack
