@@ -572,8 +572,26 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
    * - ``test_reset_mid_traffic``
      - reset with records, events and reads in flight, reset values after
        it, traffic resumed
+   * - ``test_scrub_walk_order_and_rate`` (``scrub_tb.py``)
+     - the rows of selected classes and stages up to the row limit in pass
+       order, one request at a time, the interval and its floor of 16,
+       pass count, pass length and interrupt, the next pass from row 0
+   * - ``test_scrub_errors_and_owners``
+     - single-bit errors counted once and double-bit errors every pass, per
+       class, the owner from the row and from the segment entries (a broken
+       entry passed over, none found gives module 32), ``ECC_DOUBLE`` of the
+       owners only, ``SCRUB_LAST``, ``ECC_CORRECTED``
+   * - ``test_scrub_stateful_words``
+     - scrub slots in walk order, a stateful write taking the maintenance
+       port from a waiting slot, results from ECC reports counted by the
+       scrubber alone, owners of stateful words
+   * - ``test_scrub_stop_and_restart``
+     - clearing the enable stops the walk, setting it starts at row 0
 
-Both builds pass all 14 tests. A run takes about 50 seconds from scratch
-and 22 seconds with the builds in place. ``test_regs_header.py`` checks
-the offsets and fields of ``sw/mns_regs.h`` against the model and compiles
-the header.
+``scrub_tb.py`` answers the scrub bus like the units, with errors and
+segment entries placed by each test, and checks against
+``scrub_walk`` and the owner rule in ``cfg_model.py``. It runs in its own
+simulation with flop counters (``test_scrub``). Both builds pass all 14
+tests of ``cfg_tb.py``, and the flop build passes the 4 scrubber tests.
+``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
+against the model and compiles the header.

@@ -116,6 +116,8 @@ class CfgEnv:
         for name in ("single", "double", "module_valid", "module", "ram", "row"):
             getattr(dut, f"ecc_{name}").value = 0
         dut.maint_ready.value = 1
+        for name in ("scrub_rsp_valid", "scrub_rsp_single", "scrub_rsp_double", "scrub_rsp_data"):
+            getattr(dut, name).value = 0
         dut.buffer_free_cells.value = 0
         dut.buffer_reserved_cells.value = 0
         dut.buffer_held_cells.value = 0

@@ -395,6 +395,86 @@ STATUS_INIT_DONE = 1 << 0
 STATUS_BUSY = 1 << 1
 CONTROL_MGMT_PAUSE = 1 << 0
 
+# Scrubber registers, classes in pass order and rows per class
+REG_SCRUB_CONTROL = 0x080
+REG_SCRUB_INTERVAL = 0x084
+REG_SCRUB_SELECT = 0x088
+REG_SCRUB_ROW_LIMIT = 0x08C
+REG_SCRUB_STATUS = 0x090
+REG_SCRUB_PASS_COUNT = 0x094
+REG_SCRUB_PASS_CYCLES = 0x098
+REG_SCRUB_LAST = 0x09C
+REG_SCRUB_CORRECTED = 0x100
+REG_SCRUB_UNCORRECTABLE = 0x140
+SCRUB_INTERVAL_RESET = 0x40
+SCRUB_INTERVAL_MIN = 16
+SCRUB_SELECT_RESET = 0x00FF03FF
+SCRUB_STATUS_ACTIVE = 1 << 0
+SCRUB_STATUS_OWNER = 1 << 1
+(SCRUB_VLAN_MAP, SCRUB_PARSER, SCRUB_DEPARSER, SCRUB_KEY_EXTRACT, SCRUB_KEY_MASK, SCRUB_SEGMENT, SCRUB_VLIW,
+ SCRUB_BUCKET, SCRUB_ACTION, SCRUB_STATEFUL) = range(10)
+N_SCRUB_CLASSES = 10
+SCRUB_STAGE_CLASSES = range(SCRUB_KEY_EXTRACT, N_SCRUB_CLASSES)
+SCRUB_CLASS_ROWS = [4096, 66, 66, 66, 66, 66, 1056, 2048, 8464, 65536]
+N_STAGES = 8
+STATEFUL_WORDS = 32768
+MAINT_SCRUB = 2
+ACTION_STASH_FIRST = 8192
+ACTION_TERNARY_FIRST = 8208
+OPERATOR_MODULE = 32
+
+
+def scrub_walk(class_select=(1 << N_SCRUB_CLASSES) - 1, stage_select=0xFF, row_limit=0xFFFF):
+    """(class, stage, row) of every row read in one pass, in order."""
+    walk = []
+    for ram_class in range(N_SCRUB_CLASSES):
+        if not class_select >> ram_class & 1:
+            continue
+        stages = range(N_STAGES) if ram_class in SCRUB_STAGE_CLASSES else [0]
+        for stage in stages:
+            if ram_class in SCRUB_STAGE_CLASSES and not stage_select >> stage & 1:
+                continue
+            if ram_class == SCRUB_STATEFUL:
+                words = min(STATEFUL_WORDS, row_limit + 1)
+                rows = [alu * STATEFUL_WORDS + word for alu in range(2) for word in range(words)]
+            else:
+                rows = range(min(SCRUB_CLASS_ROWS[ram_class], row_limit + 1))
+            walk += [(ram_class, stage, row) for row in rows]
+    return walk
+
+
+def scrub_owner_from_row(ram_class, row):
+    """Owner of a row that names its module, None for a partitioned class."""
+    if ram_class == SCRUB_VLAN_MAP:
+        return OPERATOR_MODULE
+    if ram_class == SCRUB_VLIW:
+        return row >> 5
+    if ram_class in (SCRUB_BUCKET, SCRUB_ACTION, SCRUB_STATEFUL):
+        return None
+    return row >> 1
+
+
+def segment_holds(ram_class, row, segment: dict) -> bool:
+    """A segment entry (field names of the stage row layout) holds a row of a partitioned class."""
+    def within(index, base, count):
+        return base <= index < base + count
+
+    if ram_class == SCRUB_BUCKET:
+        return within(row % 1024, segment["exact_base"], segment["exact_count"])
+    if ram_class == SCRUB_ACTION:
+        if row < ACTION_STASH_FIRST:
+            return within((row >> 2) % 1024, segment["exact_base"], segment["exact_count"])
+        if row < ACTION_TERNARY_FIRST:
+            return within(row - ACTION_STASH_FIRST, segment["stash_base"], segment["stash_count"])
+        return within(row - ACTION_TERNARY_FIRST, segment["ternary_base"], segment["ternary_count"])
+    alu, word = divmod(row, STATEFUL_WORDS)
+    return within(word, segment[f"sf{alu}_offset"], segment[f"sf{alu}_range"])
+
+
+def scrub_last_word(ram_class, stage, row, module, double) -> int:
+    return row | ram_class << 16 | stage << 20 | module << 23 | int(double) << 29 | 1 << 31
+
+
 ID_VALUE = 0x4D4E5352
 VERSION_VALUE = 0x00010000
 
@@ -427,6 +507,19 @@ REGISTERS = [
     ("DROP_MODE_HI", REG_DROP_MODE_HI, "RO", 0, 0),
     ("COMMIT_PENDING_LO", REG_COMMIT_PENDING_LO, "RO", 0, 0),
     ("COMMIT_PENDING_HI", REG_COMMIT_PENDING_HI, "RO", 0, 0),
+    ("SCRUB_CONTROL", REG_SCRUB_CONTROL, "RW", 0, 0x1),
+    ("SCRUB_INTERVAL", REG_SCRUB_INTERVAL, "RW", SCRUB_INTERVAL_RESET, 0xFFFF),
+    ("SCRUB_SELECT", REG_SCRUB_SELECT, "RW", SCRUB_SELECT_RESET, SCRUB_SELECT_RESET),
+    ("SCRUB_ROW_LIMIT", REG_SCRUB_ROW_LIMIT, "RW", 0xFFFF, 0xFFFF),
+    ("SCRUB_STATUS", REG_SCRUB_STATUS, "RO", 0, 0),
+    ("SCRUB_PASS_COUNT", REG_SCRUB_PASS_COUNT, "RO", 0, 0),
+    ("SCRUB_PASS_CYCLES", REG_SCRUB_PASS_CYCLES, "RO", 0, 0),
+    ("SCRUB_LAST", REG_SCRUB_LAST, "RO", 0, 0),
+]
+
+# Scrubber counters per RAM class, read-only and zero after reset
+SCRUB_COUNTERS = [REG_SCRUB_CORRECTED + 4 * c for c in range(N_SCRUB_CLASSES)] + [
+    REG_SCRUB_UNCORRECTABLE + 4 * c for c in range(N_SCRUB_CLASSES)
 ]
 
 
@@ -444,4 +537,5 @@ def is_counter_address(address: int) -> bool:
 
 def is_mapped(address: int) -> bool:
     word = address & ~3
-    return is_counter_address(word) or any(offset == word for _, offset, *_ in REGISTERS)
+    return (is_counter_address(word) or any(offset == word for _, offset, *_ in REGISTERS)
+            or word in SCRUB_COUNTERS)

@@ -579,6 +579,11 @@ async def test_register_access(dut):
             await env.write(offset, 0xFFFFFFFF)
             assert await env.read(offset) == reset_value, f"{name} changed on a write"
 
+    # Scrubber counters are read-only
+    for offset in m.SCRUB_COUNTERS:
+        await env.write(offset, 0xFFFFFFFF)
+        assert await env.read(offset) == 0, f"scrub counter {offset:#x} changed on a write"
+
     # RW registers keep exactly their writable bits
     for name, offset, access, _, writable in m.REGISTERS:
         if access == "RW":
@@ -596,7 +601,7 @@ async def test_register_access(dut):
     await env.write(m.REG_ERR_INJECT, 0)
 
     # Unmapped offsets answer SLVERR, counters are read-only
-    for offset in (0x006C, 0x0100, 0x0FFC, 0x10A8, 0x10FC, 0x3100, 0x3000 + 21 * 8, 0xFFFC):
+    for offset in (0x006C, 0x00A0, 0x0128, 0x0168, 0x0FFC, 0x10A8, 0x10FC, 0x3100, 0x3000 + 21 * 8, 0xFFFC):
         assert not m.is_mapped(offset)
         assert await env.read(offset, AxiResp.SLVERR) == 0
         await env.write(offset, 1, AxiResp.SLVERR)

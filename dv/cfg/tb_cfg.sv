@@ -62,6 +62,16 @@ module tb_cfg
     output logic                       maint_inject_single,
     output logic                       maint_inject_double,
 
+    // Scrub bus
+    output logic                       scrub_req_valid,
+    output logic [                3:0] scrub_req_class,
+    output logic [        STAGE_W-1:0] scrub_req_stage,
+    output logic [    CFG_INDEX_W-1:0] scrub_req_row,
+    input  logic                       scrub_rsp_valid,
+    input  logic                       scrub_rsp_single,
+    input  logic                       scrub_rsp_double,
+    input  logic [   SCRUB_DATA_W-1:0] scrub_rsp_data,
+
     // Events
     input  logic                                       rx_valid,
     input  logic [      MODULE_W-1:0]                  rx_module,
@@ -90,6 +100,8 @@ module tb_cfg
 
   cfg_wr_t                       cfg;
   maint_t                        maint;
+  scrub_req_t                    scrub_req;
+  scrub_rsp_t                    scrub_rsp;
   count_ev_t                     rx_event;
   count_ev_t                     tx_event;
   drop_ev_t                      drop_event_ingress;
@@ -121,7 +133,18 @@ module tb_cfg
         };
   end
 
+  assign scrub_rsp = '{
+          valid: scrub_rsp_valid,
+          single_bit: scrub_rsp_single,
+          double_bit: scrub_rsp_double,
+          data: scrub_rsp_data
+      };
+
   // Unpack outputs
+  assign scrub_req_valid     = scrub_req.valid;
+  assign scrub_req_class     = scrub_req.ram_class;
+  assign scrub_req_stage     = scrub_req.stage;
+  assign scrub_req_row       = scrub_req.row;
   assign cfg_valid           = cfg.valid;
   assign cfg_res             = cfg.res;
   assign cfg_stage           = cfg.stage;
@@ -176,6 +199,8 @@ module tb_cfg
       .o_maint_valid          (maint_valid),
       .o_maint                (maint),
       .i_maint_ready          (maint_ready),
+      .o_scrub_req            (scrub_req),
+      .i_scrub_rsp            (scrub_rsp),
       .i_rx_event             (rx_event),
       .i_tx_event             (tx_event),
       .i_drop_event_ingress   (drop_event_ingress),

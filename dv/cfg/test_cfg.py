@@ -11,9 +11,20 @@ def test_cfg(macros):
     counter RAMs as flop arrays and as PDK macro tiles."""
     run_unit(
         toplevel="tb_cfg",
-        sources=["rtl/common/common.f", "rtl/cfg/cfg.f", "dv/cfg/tb_cfg.sv"],
+        sources=["rtl/common/common.f", "rtl/stage/mns_stage_pkg.sv", "rtl/cfg/cfg.f", "dv/cfg/tb_cfg.sv"],
         test_module="dv.cfg.cfg_tb",
         build_dir="cfg/macros" if macros else "cfg/flops",
         parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},
         defines={"MNS_MACROS": 1} if macros else None,
+    )
+
+
+def test_scrub():
+    """The scrubber's cocotb tests in one simulation of tb_cfg with flop counters."""
+    run_unit(
+        toplevel="tb_cfg",
+        sources=["rtl/common/common.f", "rtl/stage/mns_stage_pkg.sv", "rtl/cfg/cfg.f", "dv/cfg/tb_cfg.sv"],
+        test_module="dv.cfg.scrub_tb",
+        build_dir="cfg/scrub",
+        parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},
     )

@@ -63,6 +63,31 @@ def test_fields_match_model():
         assert values[f"MNS_MGMT_{name}"] == code, name
 
 
+def test_scrub_fields_match_model():
+    values = header_values()
+    assert values["MNS_SCRUB_CORRECTED_BASE"] == m.REG_SCRUB_CORRECTED
+    assert values["MNS_SCRUB_UNCORRECTABLE_BASE"] == m.REG_SCRUB_UNCORRECTABLE
+    assert values["MNS_SCRUB_N_CLASSES"] == m.N_SCRUB_CLASSES
+    assert values["MNS_SCRUB_INTERVAL_MIN"] == m.SCRUB_INTERVAL_MIN
+    assert values["MNS_SCRUB_STATUS_ACTIVE"] == m.SCRUB_STATUS_ACTIVE
+    assert values["MNS_SCRUB_STATUS_OWNER"] == m.SCRUB_STATUS_OWNER
+    classes = {"VLAN_MAP": m.SCRUB_VLAN_MAP, "PARSER_PROGRAM": m.SCRUB_PARSER, "DEPARSER_PROGRAM": m.SCRUB_DEPARSER,
+               "KEY_EXTRACT": m.SCRUB_KEY_EXTRACT, "KEY_MASK": m.SCRUB_KEY_MASK, "SEGMENT": m.SCRUB_SEGMENT,
+               "VLIW": m.SCRUB_VLIW, "EXACT_BUCKET": m.SCRUB_BUCKET, "ACTION": m.SCRUB_ACTION,
+               "STATEFUL": m.SCRUB_STATEFUL}
+    for name, code in classes.items():
+        assert values[f"MNS_SCRUB_{name}"] == code, name
+    word = m.scrub_last_word(ram_class=9, stage=5, row=0x8123, module=0x21, double=True)
+    assert (word & values["MNS_SCRUB_LAST_ROW_MASK"]) >> values["MNS_SCRUB_LAST_ROW_SHIFT"] == 0x8123
+    assert (word & values["MNS_SCRUB_LAST_CLASS_MASK"]) >> values["MNS_SCRUB_LAST_CLASS_SHIFT"] == 9
+    assert (word & values["MNS_SCRUB_LAST_STAGE_MASK"]) >> values["MNS_SCRUB_LAST_STAGE_SHIFT"] == 5
+    assert (word & values["MNS_SCRUB_LAST_MODULE_MASK"]) >> values["MNS_SCRUB_LAST_MODULE_SHIFT"] == 0x21
+    assert word & values["MNS_SCRUB_LAST_DOUBLE"] and word & values["MNS_SCRUB_LAST_VALID"]
+    select = values["MNS_SCRUB_SELECT_CLASS_MASK"] | values["MNS_SCRUB_SELECT_STAGE_MASK"]
+    assert select == m.SCRUB_SELECT_RESET
+    print("scrubber offsets and fields match")
+
+
 def test_header_compiles(tmp_path):
     compiler = shutil.which("cc") or shutil.which("gcc")
     if compiler is None:

@@ -114,6 +114,7 @@ class DeparserEnv:
         dut.i_hv.value = 0
         dut.i_side.value = 0
         dut.i_cfg.value = 0
+        dut.i_scrub.value = 0
         dut.i_hc_window.value = 0
         dut.i_hc_record.value = 0
 

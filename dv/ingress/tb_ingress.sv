@@ -14,6 +14,8 @@ module tb_ingress
     input  logic          [             1:0] i_rx_tuser,
     // Configuration and module state
     input  cfg_wr_t                          i_cfg,
+    input  scrub_req_t                       i_scrub,
+    output scrub_rsp_t                       o_scrub,
     input  logic          [   N_MODULES-1:0] i_active_bank,
     input  logic          [   N_MODULES-1:0] i_drop_mode,
     input  logic                             i_maint_valid,
@@ -69,6 +71,8 @@ module tb_ingress
       .i_rst_n            (i_rst_n),
       .i_word             (word),
       .i_cfg              (i_cfg),
+      .i_scrub            (i_scrub),
+      .o_scrub            (o_scrub),
       .i_active_bank      (i_active_bank),
       .i_drop_mode        (i_drop_mode),
       .i_maint_valid      (i_maint_valid),

@@ -78,7 +78,7 @@ class ParserEnv:
         self.skip_check = -1
         self.results = []
         self.checked = {"packets": 0, "drops": 0, "maint": 0, "idle": 0, "reads": 0, "ecc": 0}
-        for signal in ("i_ahead", "i_window", "i_side", "i_cfg", "i_rd_en", "i_rd_slot"):
+        for signal in ("i_ahead", "i_window", "i_side", "i_cfg", "i_scrub", "i_rd_en", "i_rd_slot"):
             getattr(dut, signal).value = 0
         dut.i_rst_n.value = 0
 

@@ -12,6 +12,8 @@ module tb_parser
     output hv_t                          o_hv,
     output hv_side_t                     o_side,
     input  cfg_wr_t                      i_cfg,
+    input  scrub_req_t                   i_scrub,
+    output scrub_rsp_t                   o_scrub,
     output ecc_ev_t                      o_ecc,
     output logic                         o_init_done,
     input  logic                         i_rd_en,
@@ -39,6 +41,8 @@ module tb_parser
       .o_hc_wr_window(hc_wr_window),
       .o_hc_wr_record(hc_wr_record),
       .i_cfg         (i_cfg),
+      .i_scrub       (i_scrub),
+      .o_scrub       (o_scrub),
       .o_ecc         (o_ecc),
       .o_init_done   (o_init_done)
   );

@@ -237,6 +237,7 @@ class Bench:
         self.dut.i_hv.value = 0
         self.dut.i_side.value = 0
         self.dut.i_cfg.value = 0
+        self.dut.i_scrub.value = 0
 
     async def wait_init(self, limit=40000):
         for _ in range(limit):

@@ -43,6 +43,7 @@ class SwitchIngressEnv(SwitchPortEnv):
     async def start(self):
         dut = self.dut
         dut.i_cfg.value = 0
+        dut.i_scrub.value = 0
         dut.i_active_bank.value = 0
         dut.i_drop_mode.value = 0
         dut.i_maint_valid.value = 0

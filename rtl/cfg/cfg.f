@@ -6,4 +6,5 @@ mns_cfg_counters.sv
 mns_cfg_irq.sv
 mns_cfg_regs.sv
 mns_cfg_init.sv
+mns_cfg_scrub.sv
 mns_cfg.sv

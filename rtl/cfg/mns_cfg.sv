@@ -46,6 +46,8 @@ module mns_cfg
     output logic                    o_maint_valid,
     output maint_t                  o_maint,
     input  logic                    i_maint_ready,
+    output scrub_req_t              o_scrub_req,
+    input  scrub_rsp_t              i_scrub_rsp,
 
     // Events and status from the units
     input  count_ev_t                        i_rx_event,
@@ -101,6 +103,23 @@ module mns_cfg
   logic           [               31:0] ecc_corrected_count;
   ecc_log_t                             ecc_log;
 
+  // Scrubber
+  logic                                 write_go;
+  logic           [  AXIL_ADDR_W-1:2] write_addr;
+  logic           [  AXIL_DATA_W-1:0] write_data;
+  logic           [  AXIL_STRB_W-1:0] write_strb;
+  logic           [  AXIL_ADDR_W-1:2] read_addr;
+  logic           [  AXIL_DATA_W-1:0] scrub_value;
+  logic                                 sequencer_maint_valid;
+  maint_t                               sequencer_maint;
+  logic                                 slot_valid;
+  maint_t                               slot;
+  logic                                 slot_taken;
+  logic                                 scrub_corrected;
+  logic                                 scrub_double;
+  module_id_t                           scrub_module;
+  logic                                 scrub_pass;
+
   // Counter reads
   logic                                 counter_read_valid;
   module_id_t                           counter_read_module;
@@ -145,8 +164,8 @@ module mns_cfg
       .i_inject_double (inject_double),
       .o_inject_used   (inject_used),
       .o_cfg           (o_cfg),
-      .o_maint_valid   (o_maint_valid),
-      .o_maint         (o_maint),
+      .o_maint_valid   (sequencer_maint_valid),
+      .o_maint         (sequencer_maint),
       .i_maint_ready   (i_maint_ready),
       .o_active_bank   (o_active_bank),
       .o_drop_mode     (o_drop_mode),
@@ -184,6 +203,12 @@ module mns_cfg
       .o_inject_single        (inject_single),
       .o_inject_double        (inject_double),
       .i_inject_used          (inject_used),
+      .o_write_go             (write_go),
+      .o_write_addr           (write_addr),
+      .o_write_data           (write_data),
+      .o_write_strb           (write_strb),
+      .o_read_addr            (read_addr),
+      .i_scrub_value          (scrub_value),
       .i_init_done            (o_init_done),
       .i_busy                 (decoder_busy || sequencer_busy),
       .i_active_bank          (o_active_bank),
@@ -222,6 +247,10 @@ module mns_cfg
       .i_commit_done        (commit_done),
       .i_mgmt_error         (mgmt_error),
       .i_sync               (sync),
+      .i_scrub_corrected    (scrub_corrected),
+      .i_scrub_double       (scrub_double),
+      .i_scrub_module       (scrub_module),
+      .i_scrub_pass         (scrub_pass),
       .i_irq_status_clear   (irq_status_clear),
       .i_irq_enable_write   (irq_enable_write),
       .i_irq_enable_data    (irq_enable_data),
@@ -234,6 +263,35 @@ module mns_cfg
       .o_ecc_corrected_count(ecc_corrected_count),
       .o_ecc_log            (ecc_log),
       .o_irq                (o_irq)
+  );
+
+  // A stateful write takes the maintenance port ahead of a scrub slot
+  assign o_maint_valid = sequencer_maint_valid || slot_valid;
+  assign o_maint       = sequencer_maint_valid ? sequencer_maint : slot;
+  assign slot_taken    = slot_valid && !sequencer_maint_valid && i_maint_ready;
+
+  mns_cfg_scrub #(
+      .N_ECC_SOURCES(N_ECC_SOURCES)
+  ) u_scrub (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_done    (o_init_done),
+      .i_write        (write_go),
+      .i_write_addr   (write_addr),
+      .i_write_data   (write_data),
+      .i_write_strb   (write_strb),
+      .i_read_addr    (read_addr),
+      .o_read_value   (scrub_value),
+      .o_scrub_req    (o_scrub_req),
+      .i_scrub_rsp    (i_scrub_rsp),
+      .o_slot_valid   (slot_valid),
+      .o_slot         (slot),
+      .i_slot_taken   (slot_taken),
+      .i_ecc          (i_ecc),
+      .o_corrected    (scrub_corrected),
+      .o_double       (scrub_double),
+      .o_double_module(scrub_module),
+      .o_pass_done    (scrub_pass)
   );
 
   mns_cfg_counters u_counters (

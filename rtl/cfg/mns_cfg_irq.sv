@@ -12,6 +12,10 @@ module mns_cfg_irq
     input  logic     [    N_MODULES-1:0] i_commit_done,
     input  logic                         i_mgmt_error,
     input  logic                         i_sync,
+    input  logic                         i_scrub_corrected,
+    input  logic                         i_scrub_double,
+    input  module_id_t                   i_scrub_module,
+    input  logic                         i_scrub_pass,
     input  logic     [        N_IRQ-1:0] i_irq_status_clear,
     input  logic                         i_irq_enable_write,
     input  logic     [        N_IRQ-1:0] i_irq_enable_data,
@@ -26,7 +30,7 @@ module mns_cfg_irq
     output logic                         o_irq
 );
 
-  localparam int SOURCE_COUNT_W = $clog2(N_ECC_SOURCES + 1);
+  localparam int SOURCE_COUNT_W = $clog2(N_ECC_SOURCES + 2);
 
   ecc_ev_t  [ N_ECC_SOURCES-1:0] ecc_r;
   logic     [ N_ECC_SOURCES-1:0] ecc_valid_r;
@@ -45,13 +49,14 @@ module mns_cfg_irq
   ecc_log_t                      ecc_log_r;
   logic                          irq_r;
 
-  // Register ECC reports
+  // Register ECC reports, leaving stateful scrub results to the scrubber
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ecc_valid_r <= '0;
     end else begin
       for (int source = 0; source < N_ECC_SOURCES; source++) begin
-        ecc_valid_r[source] <= i_ecc[source].single_bit || i_ecc[source].double_bit;
+        ecc_valid_r[source] <= (i_ecc[source].single_bit || i_ecc[source].double_bit) &&
+            !ecc_is_stateful_scrub(i_ecc[source].module_valid, i_ecc[source].ram);
       end
     end
   end
@@ -82,6 +87,14 @@ module mns_cfg_irq
         corrected = corrected + 1'b1;
       end
     end
+
+    // Scrubber results, the owner already found
+    if (i_scrub_corrected) begin
+      corrected = corrected + 1'b1;
+    end
+    if (i_scrub_double && i_scrub_module <= module_id_t'(OPERATOR_MODULE)) begin
+      double_modules[i_scrub_module] = 1'b1;
+    end
   end
 
   assign any_corrected = corrected != '0;
@@ -90,10 +103,11 @@ module mns_cfg_irq
   always_comb begin
     cause                    = '0;
     cause[IRQ_COMMIT_DONE]   = i_commit_done != '0;
-    cause[IRQ_ECC_DOUBLE]    = any_double;
+    cause[IRQ_ECC_DOUBLE]    = any_double || i_scrub_double;
     cause[IRQ_ECC_CORRECTED] = any_corrected;
     cause[IRQ_MGMT_ERROR]    = i_mgmt_error;
     cause[IRQ_SYNC]          = i_sync;
+    cause[IRQ_SCRUB_PASS]    = i_scrub_pass;
   end
 
   // Update flags, a new event wins over a clear in the same cycle

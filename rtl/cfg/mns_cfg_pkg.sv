@@ -148,6 +148,51 @@ package mns_cfg_pkg;
   localparam int INJECT_DOUBLE = 17;
   localparam int INJECT_ARM = 31;
 
+  // Scrubber registers and fields
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_CONTROL = 16'h0080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_INTERVAL = 16'h0084;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_SELECT = 16'h0088;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_ROW_LIMIT = 16'h008C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_STATUS = 16'h0090;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_PASS_COUNT = 16'h0094;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_PASS_CYCLES = 16'h0098;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_LAST = 16'h009C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_CORRECTED = 16'h0100;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_UNCORRECTABLE = 16'h0140;
+  localparam int SCRUB_STATUS_ACTIVE = 0;
+  localparam int SCRUB_STATUS_OWNER = 1;
+  localparam int SCRUB_STATUS_CLASS_LSB = 16;
+  localparam int SCRUB_STATUS_STAGE_LSB = 20;
+  localparam int SCRUB_LAST_CLASS_LSB = 16;
+  localparam int SCRUB_LAST_STAGE_LSB = 20;
+  localparam int SCRUB_LAST_MODULE_LSB = 23;
+  localparam int SCRUB_LAST_DOUBLE = 29;
+  localparam int SCRUB_LAST_VALID = 31;
+  localparam int SCRUB_INTERVAL_RESET = 64;
+  localparam int SCRUB_INTERVAL_MIN = 16;
+
+  // A stateful result reaches the stages' ECC reports well inside the drain
+  localparam int SCRUB_STATEFUL_WAIT = 112;
+
+  // Scrubber register addresses, each a word
+  function automatic logic scrub_address(logic [AXIL_ADDR_W-1:2] addr);
+    logic [AXIL_ADDR_W-1:0] byte_addr;
+    byte_addr = {addr, 2'b00};
+    return (byte_addr >= REG_SCRUB_CONTROL && byte_addr <= REG_SCRUB_LAST) ||
+        (byte_addr >= REG_SCRUB_CORRECTED &&
+         byte_addr < REG_SCRUB_CORRECTED + AXIL_ADDR_W'(4 * N_SCRUB_CLASSES)) ||
+        (byte_addr >= REG_SCRUB_UNCORRECTABLE &&
+         byte_addr < REG_SCRUB_UNCORRECTABLE + AXIL_ADDR_W'(4 * N_SCRUB_CLASSES));
+  endfunction
+
+  // A stage reports the result of a stateful scrub slot with no module, any stage
+  function automatic logic ecc_is_stateful_scrub(logic module_valid, logic [RAM_ID_W-1:0] ram);
+    logic [RAM_ID_W-1:0] stage_blind;
+    stage_blind = ram & ~(RAM_ID_W'((1 << STAGE_W) - 1) << 3);
+    return !module_valid &&
+        stage_blind == {mns_stage_pkg::RAM_STAGE_TAG, STAGE_W'(0), mns_stage_pkg::RAM_STATEFUL};
+  endfunction
+
   typedef struct packed {
     logic                   valid;
     logic                   module_valid;

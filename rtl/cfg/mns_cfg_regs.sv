@@ -35,6 +35,14 @@ module mns_cfg_regs
     output logic               o_inject_double,
     input  logic               i_inject_used,
 
+    // Scrubber registers
+    output logic                   o_write_go,
+    output logic [AXIL_ADDR_W-1:2] o_write_addr,
+    output logic [AXIL_DATA_W-1:0] o_write_data,
+    output logic [AXIL_STRB_W-1:0] o_write_strb,
+    output logic [AXIL_ADDR_W-1:2] o_read_addr,
+    input  logic [AXIL_DATA_W-1:0] i_scrub_value,
+
     // Status
     input logic                            i_init_done,
     input logic                            i_busy,
@@ -217,7 +225,8 @@ module mns_cfg_regs
         o_ecc_double_clear[N_MODULES-1:AXIL_DATA_W] = write_go ? write_bits[HIGH_MODULES-1:0] : '0;
       end
       default: begin
-        write_known = counter_address(aw_addr_r[AXIL_ADDR_W-1:COUNTER_INDEX_SHIFT]);
+        write_known = counter_address(aw_addr_r[AXIL_ADDR_W-1:COUNTER_INDEX_SHIFT]) ||
+            scrub_address(aw_addr_r);
       end
     endcase
   end
@@ -342,7 +351,10 @@ module mns_cfg_regs
       REG_DROP_MODE_HI: register_value = word_t'(i_drop_mode[N_MODULES-1:AXIL_DATA_W]);
       REG_COMMIT_PENDING_LO: register_value = i_commit_pending[AXIL_DATA_W-1:0];
       REG_COMMIT_PENDING_HI: register_value = word_t'(i_commit_pending[N_MODULES-1:AXIL_DATA_W]);
-      default: register_known = 1'b0;
+      default: begin
+        register_value = i_scrub_value;
+        register_known = scrub_address(decode_addr_r);
+      end
     endcase
   end
 
@@ -394,6 +406,11 @@ module mns_cfg_regs
   assign o_inject_stage  = inject_stage_r;
   assign o_inject_single = inject_single_r;
   assign o_inject_double = inject_double_r;
+  assign o_write_go      = write_go;
+  assign o_write_addr    = aw_addr_r;
+  assign o_write_data    = w_data_r;
+  assign o_write_strb    = w_strb_r;
+  assign o_read_addr     = decode_addr_r;
 
 `ifndef SYNTHESIS
   a_bvalid_hold :

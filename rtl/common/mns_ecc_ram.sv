@@ -72,7 +72,8 @@ module mns_ecc_ram #(
   end
 
   // Hold a scrub request until the read port is free
-  assign scrub_read = scrub_pending_r && !i_rd_en && !init_busy_r && !writeback_pending_r;
+  assign scrub_read = i_rst_n && scrub_pending_r && !i_rd_en && !init_busy_r &&
+      !writeback_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,9 +124,16 @@ module mns_ecc_ram #(
     end
   end
 
-  // Write port: sweep, then configuration, then write-back
+  // Write port: sweep, then configuration, then write-back. Reset gates the
+  // sweep and the scrub accesses because their flops hold power-up values
+  // until the first edge with reset applied.
   always_comb begin
-    if (init_busy_r) begin
+    if (!i_rst_n) begin
+      ram_wr_en   = 1'b0;
+      ram_wr_addr = sweep_row_r;
+      ram_wr_data = '0;
+      flip        = '0;
+    end else if (init_busy_r) begin
       ram_wr_en   = 1'b1;
       ram_wr_addr = sweep_row_r;
       ram_wr_data = '0;

@@ -11,13 +11,13 @@ module mns_deparser_program
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_wr_t  i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  scrub_req_t i_scrub,
+    output scrub_rsp_t o_scrub,
     output program_t o_program,
     output logic     o_double,
     output ecc_ev_t  o_ecc,
     output logic     o_init_done
 );
-
-  localparam logic [PROGRAM_ADDR_W-1:0] LAST_ROW = PROGRAM_ADDR_W'(PROGRAM_ROWS - 1);
 
   logic                            cfg_valid_r;
   cfg_res_t                        cfg_res_r;
@@ -27,23 +27,16 @@ module mns_deparser_program
   logic                            cfg_single_r;
   logic                            cfg_double_r;
   logic       [ PROGRAM_ROW_W-1:0] cfg_data_r;
-  logic                            init_busy_r;
-  logic       [PROGRAM_ADDR_W-1:0] init_row_r;
-  logic                            init_done_r;
+  logic                            init_done;
 
   logic                            cfg_write;
-  logic                            write_en;
   logic       [PROGRAM_ADDR_W-1:0] write_row;
-  logic       [ PROGRAM_ROW_W-1:0] write_data;
-  logic       [PROGRAM_CODE_W-1:0] write_code;
-  logic       [PROGRAM_CODE_W-1:0] inject;
 
   logic                            read_en;
   logic       [PROGRAM_ADDR_W-1:0] read_row;
   logic                            read_valid_r;
   module_id_t                      read_module_r;
   logic                            read_bank_r;
-  logic       [PROGRAM_CODE_W-1:0] read_code;
   logic       [ PROGRAM_ROW_W-1:0] read_data;
   logic                            read_single;
   logic                            read_double;
@@ -52,6 +45,17 @@ module mns_deparser_program
   logic                            double_r;
   ecc_ev_t                         ecc_nxt;
   ecc_ev_t                         ecc_r;
+
+  // Program rows are corrected in place, their data is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  scrub_req_t                      scrub_r;
+  logic       [ PROGRAM_ROW_W-1:0] scrub_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            scrub_en;
+  logic                            scrub_valid;
+  logic                            scrub_single;
+  logic                            scrub_double;
+  scrub_rsp_t                      scrub_answer_r;
 
   // Register the configuration bus
   always_ff @(posedge i_clk) begin
@@ -72,60 +76,62 @@ module mns_deparser_program
     cfg_data_r   <= i_cfg.data[PROGRAM_ROW_W-1:0];
   end
 
-  // Sweep every row after reset
+  // Decode configuration writes, one row per module and bank
+  assign cfg_write = cfg_valid_r && init_done && cfg_res_r == RES_DEPARSE &&
+      cfg_module_r < module_id_t'(N_MODULES) && cfg_index_r == '0;
+  assign write_row = {cfg_module_r, cfg_bank_r};
+
+  // Register scrub requests
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_busy_r <= 1'b1;
-      init_row_r  <= '0;
-      init_done_r <= 1'b0;
-    end else if (init_busy_r) begin
-      init_row_r <= init_row_r + 1'b1;
-      if (init_row_r == LAST_ROW) begin
-        init_busy_r <= 1'b0;
-        init_done_r <= 1'b1;
-      end
+      scrub_r <= '0;
+    end else begin
+      scrub_r <= i_scrub;
     end
   end
 
-  // Decode configuration writes, one row per module and bank
-  assign cfg_write = cfg_valid_r && !init_busy_r && cfg_res_r == RES_DEPARSE &&
-      cfg_module_r < module_id_t'(N_MODULES) && cfg_index_r == '0;
-  assign write_en = init_busy_r || cfg_write;
-  assign write_row = init_busy_r ? init_row_r : {cfg_module_r, cfg_bank_r};
-  assign write_data = init_busy_r ? '0 : cfg_data_r;
-
-  mns_secded_enc #(
-      .DATA_W(PROGRAM_ROW_W)
-  ) u_enc (
-      .i_data(write_data),
-      .o_code(write_code)
-  );
-
-  // Apply error injection to configuration writes only
-  always_comb begin
-    inject = '0;
-    if (!init_busy_r) begin
-      inject[0] = cfg_single_r || cfg_double_r;
-      inject[1] = cfg_double_r;
-    end
-  end
+  assign scrub_en = scrub_r.valid && scrub_r.ram_class == SCRUB_DEPARSER;
 
   // Read the row of the module ahead of its vector
   assign read_en  = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
   assign read_row = {i_read.module_id, i_read.bank};
 
-  mns_ram_1r1w #(
-      .DEPTH(PROGRAM_ROWS),
-      .WIDTH(PROGRAM_CODE_W)
+  mns_ecc_ram #(
+      .DEPTH (PROGRAM_ROWS),
+      .DATA_W(PROGRAM_ROW_W)
   ) u_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (write_en),
-      .i_wr_addr(write_row),
-      .i_wr_data(write_code ^ inject),
-      .i_rd_en  (read_en),
-      .i_rd_addr(read_row),
-      .o_rd_data(read_code)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_en           (cfg_write),
+      .i_wr_addr         (write_row),
+      .i_wr_data         (cfg_data_r),
+      .i_wr_inject_single(cfg_single_r),
+      .i_wr_inject_double(cfg_double_r),
+      .i_rd_en           (read_en),
+      .i_rd_addr         (read_row),
+      .o_rd_data         (read_data),
+      .o_rd_single       (read_single),
+      .o_rd_double       (read_double),
+      .i_scrub_en        (scrub_en),
+      .i_scrub_addr      (scrub_r.row[PROGRAM_ADDR_W-1:0]),
+      .o_scrub_valid     (scrub_valid),
+      .o_scrub_single    (scrub_single),
+      .o_scrub_double    (scrub_double),
+      .o_scrub_data      (scrub_data),
+      .o_init_done       (init_done)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_answer_r <= '0;
+    end else begin
+      scrub_answer_r.valid      <= scrub_valid;
+      scrub_answer_r.single_bit <= scrub_single;
+      scrub_answer_r.double_bit <= scrub_double;
+    end
+  end
+
+  assign o_scrub = scrub_answer_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -141,16 +147,6 @@ module mns_deparser_program
       read_bank_r   <= i_read.bank;
     end
   end
-
-  // Correct the row
-  mns_secded_dec #(
-      .DATA_W(PROGRAM_ROW_W)
-  ) u_dec (
-      .i_code  (read_code),
-      .o_data  (read_data),
-      .o_single(read_single),
-      .o_double(read_double)
-  );
 
   always_comb begin
     ecc_nxt = '0;
@@ -184,15 +180,15 @@ module mns_deparser_program
   assign o_program   = program_r;
   assign o_double    = double_r;
   assign o_ecc       = ecc_r;
-  assign o_init_done = init_done_r;
+  assign o_init_done = init_done;
 
 `ifndef SYNTHESIS
   a_no_write_during_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !(cfg_valid_r && cfg_res_r == RES_DEPARSE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done |-> !(cfg_valid_r && cfg_res_r == RES_DEPARSE));
   a_ecc_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ecc_r.single_bit && ecc_r.double_bit));
   a_init_done_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |=> init_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done |=> init_done);
 `endif
 
 endmodule

@@ -12,6 +12,8 @@ module mns_ingress_tables
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_wr_t                        i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  scrub_req_t                     i_scrub,
+    output scrub_rsp_t                     o_scrub,
     // VLAN map lookup, data one cycle after the read
     input  logic                           i_vlan_rd_en,
     input  logic         [      VID_W-1:0] i_vlan_vid,
@@ -31,10 +33,7 @@ module mns_ingress_tables
     output logic                           o_init_done
 );
 
-  localparam int VLAN_ECC_W = ecc_bits(MAP_ROW_W);
-  localparam int VLAN_CODE_W = MAP_ROW_W + VLAN_ECC_W;
   localparam int CFG_ROW_W = POLICER_ROW_W;
-  localparam logic [VID_W-1:0] LAST_VID = VID_W'(VLAN_ROWS - 1);
   localparam int VNI_INDEX_W = $clog2(VNI_ENTRIES);
   localparam int PORT_INDEX_W = N_PORTS > 1 ? $clog2(N_PORTS) : 1;
 
@@ -48,9 +47,7 @@ module mns_ingress_tables
   logic                            cfg_double_r;
   logic          [  CFG_ROW_W-1:0] cfg_data_r;
 
-  logic                            init_busy_r;
-  logic          [      VID_W-1:0] init_vid_r;
-  logic                            init_done_r;
+  logic                            init_done;
 
   logic                            module_ok;
   logic                            vlan_write;
@@ -64,17 +61,21 @@ module mns_ingress_tables
   vni_row_t                        vni_row;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                            ram_wr_en;
-  logic          [      VID_W-1:0] ram_wr_vid;
-  map_row_t                        ram_wr_row;
-  logic          [VLAN_CODE_W-1:0] ram_wr_code;
-  logic          [VLAN_CODE_W-1:0] ram_inject;
-  logic          [VLAN_CODE_W-1:0] ram_rd_code;
   logic          [  MAP_ROW_W-1:0] ram_rd_data;
   logic                            ram_single;
   logic                            ram_double;
 
   logic                            rd_valid_r;
+
+  // Map rows are corrected in place, their data is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  scrub_req_t                      scrub_r;
+  logic          [  MAP_ROW_W-1:0] scrub_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            scrub_valid;
+  logic                            scrub_single;
+  logic                            scrub_double;
+  scrub_rsp_t                      scrub_answer_r;
   logic          [      VID_W-1:0] rd_vid_r;
   ecc_ev_t                         ecc_r;
 
@@ -107,21 +108,6 @@ module mns_ingress_tables
     cfg_data_r   <= i_cfg.data[CFG_ROW_W-1:0];
   end
 
-  // Sweep the VLAN map after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_busy_r <= 1'b1;
-      init_vid_r  <= '0;
-      init_done_r <= 1'b0;
-    end else if (init_busy_r) begin
-      init_vid_r <= init_vid_r + 1'b1;
-      if (init_vid_r == LAST_VID) begin
-        init_busy_r <= 1'b0;
-        init_done_r <= 1'b1;
-      end
-    end
-  end
-
   // Decode row writes
   assign module_ok = cfg_module_r <= module_id_t'(OPERATOR_MODULE);
 
@@ -132,7 +118,7 @@ module mns_ingress_tables
     enable_write    = 1'b0;
     reserved_write  = 1'b0;
     o_policer_write = 1'b0;
-    if (cfg_valid_r && !init_busy_r) begin
+    if (cfg_valid_r && init_done) begin
       vlan_write      = cfg_res_r == RES_VLAN_MAP && cfg_index_r < CFG_INDEX_W'(VLAN_ROWS);
       vni_write       = cfg_res_r == RES_VNI_MAP && cfg_index_r < CFG_INDEX_W'(VNI_ENTRIES);
       default_write   = cfg_res_r == RES_PORT_DEFAULT && cfg_index_r < CFG_INDEX_W'(N_PORTS);
@@ -154,47 +140,52 @@ module mns_ingress_tables
     end
   end
 
-  // VLAN map RAM, swept with zero rows
-  assign ram_wr_en  = init_busy_r || vlan_write;
-  assign ram_wr_vid = init_busy_r ? init_vid_r : cfg_index_r[VID_W-1:0];
-  assign ram_wr_row = init_busy_r ? '0 : map_row;
-
-  mns_secded_enc #(
-      .DATA_W(MAP_ROW_W)
-  ) u_vlan_enc (
-      .i_data(ram_wr_row),
-      .o_code(ram_wr_code)
-  );
-
-  always_comb begin
-    ram_inject = '0;
-    if (!init_busy_r) begin
-      ram_inject[0] = cfg_single_r || cfg_double_r;
-      ram_inject[1] = cfg_double_r;
+  // Register scrub requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_r <= '0;
+    end else begin
+      scrub_r <= i_scrub;
     end
   end
 
-  mns_ram_1r1w #(
-      .DEPTH(VLAN_ROWS),
-      .WIDTH(VLAN_CODE_W)
+  // VLAN map RAM, swept with zero rows after reset
+  mns_ecc_ram #(
+      .DEPTH (VLAN_ROWS),
+      .DATA_W(MAP_ROW_W)
   ) u_vlan_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (ram_wr_en),
-      .i_wr_addr(ram_wr_vid),
-      .i_wr_data(ram_wr_code ^ ram_inject),
-      .i_rd_en  (i_vlan_rd_en),
-      .i_rd_addr(i_vlan_vid),
-      .o_rd_data(ram_rd_code)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_en           (vlan_write),
+      .i_wr_addr         (cfg_index_r[VID_W-1:0]),
+      .i_wr_data         (map_row),
+      .i_wr_inject_single(cfg_single_r),
+      .i_wr_inject_double(cfg_double_r),
+      .i_rd_en           (i_vlan_rd_en),
+      .i_rd_addr         (i_vlan_vid),
+      .o_rd_data         (ram_rd_data),
+      .o_rd_single       (ram_single),
+      .o_rd_double       (ram_double),
+      .i_scrub_en        (scrub_r.valid && scrub_r.ram_class == SCRUB_VLAN_MAP),
+      .i_scrub_addr      (scrub_r.row[VID_W-1:0]),
+      .o_scrub_valid     (scrub_valid),
+      .o_scrub_single    (scrub_single),
+      .o_scrub_double    (scrub_double),
+      .o_scrub_data      (scrub_data),
+      .o_init_done       (init_done)
   );
 
-  mns_secded_dec #(
-      .DATA_W(MAP_ROW_W)
-  ) u_vlan_dec (
-      .i_code  (ram_rd_code),
-      .o_data  (ram_rd_data),
-      .o_single(ram_single),
-      .o_double(ram_double)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_answer_r <= '0;
+    end else begin
+      scrub_answer_r.valid      <= scrub_valid;
+      scrub_answer_r.single_bit <= scrub_single;
+      scrub_answer_r.double_bit <= scrub_double;
+    end
+  end
+
+  assign o_scrub = scrub_answer_r;
 
   assign o_vlan_row    = ram_rd_data;
   assign o_vlan_double = ram_double;
@@ -275,14 +266,14 @@ module mns_ingress_tables
   assign o_policer_module  = cfg_module_r;
   assign o_policer_row     = cfg_data_r;
   assign o_ecc             = ecc_r;
-  assign o_init_done       = init_done_r;
+  assign o_init_done       = init_done;
 
 `ifndef SYNTHESIS
   a_no_lookup_during_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vlan_rd_en |-> !init_busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vlan_rd_en |-> init_done);
   a_no_write_during_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cfg_valid_r && init_busy_r |-> cfg_res_r != RES_VLAN_MAP);
+      cfg_valid_r && !init_done |-> cfg_res_r != RES_VLAN_MAP);
   a_one_ecc_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ecc_r.single_bit && ecc_r.double_bit));
 `endif

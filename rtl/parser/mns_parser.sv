@@ -17,6 +17,8 @@ module mns_parser
     output logic          [WINDOW_W-1:0] o_hc_wr_window,
     output parse_record_t                o_hc_wr_record,
     input  cfg_wr_t                      i_cfg,
+    input  scrub_req_t                   i_scrub,
+    output scrub_rsp_t                   o_scrub,
     output ecc_ev_t                      o_ecc,
     output logic                         o_init_done
 );
@@ -79,6 +81,8 @@ module mns_parser
       .i_rst_n       (i_rst_n),
       .i_read        (ahead_q[0]),
       .i_cfg         (i_cfg),
+      .i_scrub       (i_scrub),
+      .o_scrub       (o_scrub),
       .o_program     (program_read),
       .o_first_select(select_q[0]),
       .o_double      (program_double),

@@ -11,14 +11,14 @@ module mns_parser_program
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_wr_t        i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  scrub_req_t     i_scrub,
+    output scrub_rsp_t     o_scrub,
     output program_t       o_program,
     output window_select_t o_first_select,
     output logic           o_double,
     output ecc_ev_t        o_ecc,
     output logic           o_init_done
 );
-
-  localparam logic [PROGRAM_ADDR_W-1:0] LAST_ROW = PROGRAM_ADDR_W'(PROGRAM_ROWS - 1);
 
   logic                                   cfg_valid_r;
   cfg_res_t                               cfg_res_r;
@@ -28,21 +28,28 @@ module mns_parser_program
   logic                                   cfg_single_r;
   logic                                   cfg_double_r;
   logic           [      STATE_ROW_W-1:0] cfg_data_r;
-  logic                                   init_busy_r;
-  logic           [   PROGRAM_ADDR_W-1:0] init_row_r;
-  logic                                   init_done_r;
+  logic           [         N_STATES-1:0] state_init_done;
+  logic           [    N_TRANSITIONS-1:0] transition_init_done;
+  logic                                   init_done;
 
   logic                                   state_write;
   logic                                   transition_write;
   logic           [   PROGRAM_ADDR_W-1:0] write_row;
-  logic           [      STATE_ROW_W-1:0] state_data;
-  logic           [ TRANSITION_ROW_W-1:0] transition_data;
-  logic           [     STATE_CODE_W-1:0] state_code;
-  logic           [     STATE_CODE_W-1:0] state_code_flip;
-  logic           [TRANSITION_CODE_W-1:0] transition_code;
-  logic           [TRANSITION_CODE_W-1:0] transition_code_flip;
-  logic           [     STATE_CODE_W-1:0] inject_state;
-  logic           [TRANSITION_CODE_W-1:0] inject_transition;
+
+  // Scrub answers carry data only for the segment entries of the stages
+  /* verilator lint_off UNUSEDSIGNAL */
+  scrub_req_t                             scrub_r;
+  state_row_t     [         N_STATES-1:0] scrub_state_data;
+  transition_row_t [   N_TRANSITIONS-1:0] scrub_transition_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   scrub_en;
+  logic           [         N_STATES-1:0] scrub_state_valid;
+  logic           [         N_STATES-1:0] scrub_state_single;
+  logic           [         N_STATES-1:0] scrub_state_double;
+  logic           [    N_TRANSITIONS-1:0] scrub_transition_valid;
+  logic           [    N_TRANSITIONS-1:0] scrub_transition_single;
+  logic           [    N_TRANSITIONS-1:0] scrub_transition_double;
+  scrub_rsp_t                             scrub_answer_r;
 
   logic                                   read_en;
   logic           [   PROGRAM_ADDR_W-1:0] read_row;
@@ -50,8 +57,6 @@ module mns_parser_program
   module_id_t                             read_module_r;
   logic                                   read_bank_r;
 
-  logic           [     STATE_CODE_W-1:0] state_read           [     N_STATES];
-  logic           [TRANSITION_CODE_W-1:0] transition_read      [N_TRANSITIONS];
   program_t                               program_fix;
   logic           [         N_STATES-1:0] state_single;
   logic           [         N_STATES-1:0] state_double;
@@ -83,65 +88,31 @@ module mns_parser_program
     cfg_data_r   <= i_cfg.data[STATE_ROW_W-1:0];
   end
 
-  // Sweep every row after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_busy_r <= 1'b1;
-      init_row_r  <= '0;
-      init_done_r <= 1'b0;
-    end else if (init_busy_r) begin
-      init_row_r <= init_row_r + 1'b1;
-      if (init_row_r == LAST_ROW) begin
-        init_busy_r <= 1'b0;
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  // Every RAM sweeps itself after reset
+  assign init_done = &{state_init_done, transition_init_done};
 
   // Decode configuration writes
-  assign write_row = init_busy_r ? init_row_r : {cfg_module_r, cfg_bank_r};
+  assign write_row = {cfg_module_r, cfg_bank_r};
 
   always_comb begin
     state_write = 1'b0;
     transition_write = 1'b0;
-    if (cfg_valid_r && !init_busy_r && cfg_module_r < module_id_t'(N_MODULES)) begin
+    if (cfg_valid_r && init_done && cfg_module_r < module_id_t'(N_MODULES)) begin
       state_write = cfg_res_r == RES_PARSE_STATE && cfg_index_r < CFG_INDEX_W'(N_STATES);
       transition_write = cfg_res_r == RES_PARSE_TRANS && cfg_index_r < CFG_INDEX_W'(N_TRANSITIONS);
     end
   end
 
-  // Encode rows, the sweep writes zero data
-  assign state_data      = init_busy_r ? '0 : cfg_data_r[STATE_ROW_W-1:0];
-  assign transition_data = init_busy_r ? '0 : cfg_data_r[TRANSITION_ROW_W-1:0];
-
-  mns_secded_enc #(
-      .DATA_W(STATE_ROW_W)
-  ) u_state_enc (
-      .i_data(state_data),
-      .o_code(state_code)
-  );
-
-  mns_secded_enc #(
-      .DATA_W(TRANSITION_ROW_W)
-  ) u_transition_enc (
-      .i_data(transition_data),
-      .o_code(transition_code)
-  );
-
-  // Apply error injection to configuration writes only
-  always_comb begin
-    inject_state = '0;
-    inject_transition = '0;
-    if (!init_busy_r) begin
-      inject_state[0] = cfg_single_r || cfg_double_r;
-      inject_state[1] = cfg_double_r;
-      inject_transition[0] = cfg_single_r || cfg_double_r;
-      inject_transition[1] = cfg_double_r;
+  // Register scrub requests, one program row of every RAM at a time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_r <= '0;
+    end else begin
+      scrub_r <= i_scrub;
     end
   end
 
-  assign state_code_flip = state_code ^ inject_state;
-  assign transition_code_flip = transition_code ^ inject_transition;
+  assign scrub_en = scrub_r.valid && scrub_r.ram_class == SCRUB_PARSER;
 
   // Read the row of the module ahead of its window
   assign read_en = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
@@ -169,65 +140,76 @@ module mns_parser_program
 
   // State rows
   for (genvar state = 0; state < N_STATES; state++) begin : g_state
-    logic wr_en;
-
-    assign wr_en = init_busy_r || (state_write && cfg_index_r[STATE_W-1:0] == STATE_W'(state));
-
-    mns_ram_1r1w #(
-        .DEPTH(PROGRAM_ROWS),
-        .WIDTH(STATE_CODE_W)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_wr_en  (wr_en),
-        .i_wr_addr(write_row),
-        .i_wr_data(state_code_flip),
-        .i_rd_en  (read_en),
-        .i_rd_addr(read_row),
-        .o_rd_data(state_read[state])
-    );
-
-    mns_secded_dec #(
+    mns_ecc_ram #(
+        .DEPTH (PROGRAM_ROWS),
         .DATA_W(STATE_ROW_W)
-    ) u_dec (
-        .i_code  (state_read[state]),
-        .o_data  (program_fix.states[state]),
-        .o_single(state_single[state]),
-        .o_double(state_double[state])
+    ) u_ram (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_wr_en           (state_write && cfg_index_r[STATE_W-1:0] == STATE_W'(state)),
+        .i_wr_addr         (write_row),
+        .i_wr_data         (cfg_data_r[STATE_ROW_W-1:0]),
+        .i_wr_inject_single(cfg_single_r),
+        .i_wr_inject_double(cfg_double_r),
+        .i_rd_en           (read_en),
+        .i_rd_addr         (read_row),
+        .o_rd_data         (program_fix.states[state]),
+        .o_rd_single       (state_single[state]),
+        .o_rd_double       (state_double[state]),
+        .i_scrub_en        (scrub_en),
+        .i_scrub_addr      (scrub_r.row[PROGRAM_ADDR_W-1:0]),
+        .o_scrub_valid     (scrub_state_valid[state]),
+        .o_scrub_single    (scrub_state_single[state]),
+        .o_scrub_double    (scrub_state_double[state]),
+        .o_scrub_data      (scrub_state_data[state]),
+        .o_init_done       (state_init_done[state])
     );
   end
 
-  // Transition rows
+  // Transition rows, each small array on one register file to avoid about
+  // 3,500 flops per transition
   for (genvar index = 0; index < N_TRANSITIONS; index++) begin : g_transition
-    logic wr_en;
-
-    assign wr_en = init_busy_r ||
-        (transition_write && cfg_index_r[TRANSITION_W-1:0] == TRANSITION_W'(index));
-
-    // Map each small row array to one register file to avoid about 3,500
-    // flops per transition.
-    mns_ram_1r1w #(
+    mns_ecc_ram #(
         .DEPTH      (PROGRAM_ROWS),
-        .WIDTH      (TRANSITION_CODE_W),
+        .DATA_W     (TRANSITION_ROW_W),
         .FORCE_MACRO(1'b1)
     ) u_ram (
-        .i_clk    (i_clk),
-        .i_wr_en  (wr_en),
-        .i_wr_addr(write_row),
-        .i_wr_data(transition_code_flip),
-        .i_rd_en  (read_en),
-        .i_rd_addr(read_row),
-        .o_rd_data(transition_read[index])
-    );
-
-    mns_secded_dec #(
-        .DATA_W(TRANSITION_ROW_W)
-    ) u_dec (
-        .i_code  (transition_read[index]),
-        .o_data  (program_fix.transitions[index]),
-        .o_single(transition_single[index]),
-        .o_double(transition_double[index])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_wr_en           (transition_write &&
+                            cfg_index_r[TRANSITION_W-1:0] == TRANSITION_W'(index)),
+        .i_wr_addr         (write_row),
+        .i_wr_data         (cfg_data_r[TRANSITION_ROW_W-1:0]),
+        .i_wr_inject_single(cfg_single_r),
+        .i_wr_inject_double(cfg_double_r),
+        .i_rd_en           (read_en),
+        .i_rd_addr         (read_row),
+        .o_rd_data         (program_fix.transitions[index]),
+        .o_rd_single       (transition_single[index]),
+        .o_rd_double       (transition_double[index]),
+        .i_scrub_en        (scrub_en),
+        .i_scrub_addr      (scrub_r.row[PROGRAM_ADDR_W-1:0]),
+        .o_scrub_valid     (scrub_transition_valid[index]),
+        .o_scrub_single    (scrub_transition_single[index]),
+        .o_scrub_double    (scrub_transition_double[index]),
+        .o_scrub_data      (scrub_transition_data[index]),
+        .o_init_done       (transition_init_done[index])
     );
   end
+
+  // Every RAM reads the scrubbed row in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_answer_r <= '0;
+    end else begin
+      scrub_answer_r.valid      <= scrub_state_valid[0];
+      scrub_answer_r.single_bit <= |{scrub_state_single, scrub_transition_single} &&
+          !(|{scrub_state_double, scrub_transition_double});
+      scrub_answer_r.double_bit <= |{scrub_state_double, scrub_transition_double};
+    end
+  end
+
+  assign o_scrub = scrub_answer_r;
 
   // Report one error per read, double before single, states before transitions
   always_comb begin
@@ -289,12 +271,12 @@ module mns_parser_program
   assign o_first_select = first_select_r;
   assign o_double       = double_r;
   assign o_ecc          = ecc_r;
-  assign o_init_done    = init_done_r;
+  assign o_init_done    = init_done;
 
 `ifndef SYNTHESIS
   a_no_write_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      init_busy_r |-> !(cfg_valid_r &&
+      !init_done |-> !(cfg_valid_r &&
       (cfg_res_r == RES_PARSE_STATE || cfg_res_r == RES_PARSE_TRANS)));
 
   a_ecc_one_kind :
@@ -304,7 +286,12 @@ module mns_parser_program
   assert property (@(posedge i_clk) disable iff (!i_rst_n) double_r == ecc_r.double_bit);
 
   a_init_done_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |=> init_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done |=> init_done);
+
+  a_scrub_rows_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_state_valid == {N_STATES{scrub_state_valid[0]}} &&
+      scrub_transition_valid == {N_TRANSITIONS{scrub_state_valid[0]}});
 `endif
 
 endmodule

@@ -6,17 +6,19 @@ module mns_stage
 #(
     parameter int STAGE_ID = 0
 ) (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  ahead_t   i_ahead,
-    input  hv_t      i_hv,
-    input  hv_side_t i_side,
-    input  cfg_wr_t  i_cfg,
-    output ahead_t   o_ahead,
-    output hv_t      o_hv,
-    output hv_side_t o_side,
-    output ecc_ev_t  o_ecc,
-    output logic     o_init_done
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  ahead_t     i_ahead,
+    input  hv_t        i_hv,
+    input  hv_side_t   i_side,
+    input  cfg_wr_t    i_cfg,
+    input  scrub_req_t i_scrub,
+    output scrub_rsp_t o_scrub,
+    output ahead_t     o_ahead,
+    output hv_t        o_hv,
+    output hv_side_t   o_side,
+    output ecc_ev_t    o_ecc,
+    output logic       o_init_done
 );
 
   localparam int AHEAD_DELAY = STAGE_LATENCY;
@@ -61,6 +63,17 @@ module mns_stage
   logic            [      ROW_MAX_W-1:0]                      wr_data;
   logic                                                       wr_inject_single;
   logic                                                       wr_inject_double;
+
+  // Scrub reads
+  logic            [                2:0]                      scrub_overlay_en;
+  logic                                                       scrub_vliw_en;
+  logic            [     EXACT_WAYS-1:0]                      scrub_bucket_en;
+  logic                                                       scrub_action_en;
+  logic            [  ACTION_ADDR_W-1:0]                      scrub_row;
+  logic            [                3:0]                      scrub_valid;
+  logic            [                3:0]                      scrub_single;
+  logic            [                3:0]                      scrub_double;
+  segment_t                                                   scrub_segment;
 
   // Overlays and key
   key_extract_t                                               key_extract;
@@ -170,6 +183,25 @@ module mns_stage
   );
 
   // Cycles -2 and -1: overlay reads with the ID ahead
+  // Scrub requests of this stage
+  mns_stage_scrub #(
+      .STAGE_ID(STAGE_ID)
+  ) u_scrub (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_scrub        (i_scrub),
+      .o_overlay_en   (scrub_overlay_en),
+      .o_vliw_en      (scrub_vliw_en),
+      .o_bucket_en    (scrub_bucket_en),
+      .o_action_en    (scrub_action_en),
+      .o_row          (scrub_row),
+      .i_answer_valid (scrub_valid != '0),
+      .i_answer_single(scrub_single != '0),
+      .i_answer_double(scrub_double != '0),
+      .i_answer_data  (SCRUB_DATA_W'(scrub_segment)),
+      .o_scrub        (o_scrub)
+  );
+
   mns_stage_overlay u_overlay (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -181,6 +213,12 @@ module mns_stage
       .i_wr_data         (wr_data[KEY_W-1:0]),
       .i_wr_inject_single(wr_inject_single),
       .i_wr_inject_double(wr_inject_double),
+      .i_scrub_en        (scrub_overlay_en),
+      .i_scrub_row       (scrub_row[OVERLAY_ADDR_W-1:0]),
+      .o_scrub_valid     (scrub_valid[0]),
+      .o_scrub_single    (scrub_single[0]),
+      .o_scrub_double    (scrub_double[0]),
+      .o_scrub_segment   (scrub_segment),
       .o_key_extract     (key_extract),
       .o_key_mask        (key_mask),
       .o_segment         (segment),
@@ -242,6 +280,11 @@ module mns_stage
       .i_wr_data         (wr_data[BUCKET_ROW_W-1:0]),
       .i_wr_inject_single(wr_inject_single),
       .i_wr_inject_double(wr_inject_double),
+      .i_scrub_en        (scrub_bucket_en),
+      .i_scrub_row       (scrub_row[BUCKET_W-1:0]),
+      .o_scrub_valid     (scrub_valid[1]),
+      .o_scrub_single    (scrub_single[1]),
+      .o_scrub_double    (scrub_double[1]),
       .o_violation       (exact_violation),
       .o_hit             (exact_hit),
       .o_action_row      (exact_row),
@@ -325,6 +368,11 @@ module mns_stage
       .i_wr_data         (wr_data[ACTION_ROW_W-1:0]),
       .i_wr_inject_single(wr_inject_single),
       .i_wr_inject_double(wr_inject_double),
+      .i_scrub_en        (scrub_action_en),
+      .i_scrub_row       (scrub_row[ACTION_ADDR_W-1:0]),
+      .o_scrub_valid     (scrub_valid[2]),
+      .o_scrub_single    (scrub_single[2]),
+      .o_scrub_double    (scrub_double[2]),
       .o_row             (action),
       .o_ecc             (action_ecc)
   );
@@ -358,6 +406,11 @@ module mns_stage
       .i_wr_data         (wr_data[VLIW_W-1:0]),
       .i_wr_inject_single(wr_inject_single),
       .i_wr_inject_double(wr_inject_double),
+      .i_scrub_en        (scrub_vliw_en),
+      .i_scrub_row       (scrub_row[VLIW_ADDR_W-1:0]),
+      .o_scrub_valid     (scrub_valid[3]),
+      .o_scrub_single    (scrub_single[3]),
+      .o_scrub_double    (scrub_double[3]),
       .o_vliw            (vliw),
       .o_ecc             (vliw_ecc)
   );

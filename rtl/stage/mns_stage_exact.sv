@@ -15,6 +15,11 @@ module mns_stage_exact
     input  logic        [ BUCKET_ROW_W-1:0] i_wr_data,
     input  logic                            i_wr_inject_single,
     input  logic                            i_wr_inject_double,
+    input  logic        [   EXACT_WAYS-1:0] i_scrub_en,
+    input  logic        [     BUCKET_W-1:0] i_scrub_row,
+    output logic                            o_scrub_valid,
+    output logic                            o_scrub_single,
+    output logic                            o_scrub_double,
     output logic                            o_violation,
     output logic                            o_hit,
     output logic        [ACTION_ADDR_W-1:0] o_action_row,
@@ -42,6 +47,14 @@ module mns_stage_exact
   logic        [EXACT_WAYS-1:0]                   double_bit_r;
   logic        [EXACT_WAYS-1:0][       SLOTS-1:0] slot_hit;
   stage_ecc_t                                     ecc;
+  logic        [EXACT_WAYS-1:0]                   scrub_valid;
+  logic        [EXACT_WAYS-1:0]                   scrub_single;
+  logic        [EXACT_WAYS-1:0]                   scrub_double;
+  // Bucket rows are corrected in place, their data is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [EXACT_WAYS-1:0][BUCKET_ROW_W-1:0] scrub_data;
+  logic        [EXACT_WAYS-1:0]                   init_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hash to buckets inside the module's partition
   assign bucket_mask = i_count - (BUCKET_W + 1)'(1);
@@ -87,7 +100,7 @@ module mns_stage_exact
 
   // Read both bucket rows straight from the hash, correct them in cycle 2
   for (genvar way = 0; way < EXACT_WAYS; way++) begin : g_way
-    mns_stage_ecc_ram #(
+    mns_ecc_ram #(
         .DEPTH (BUCKETS),
         .DATA_W(BUCKET_ROW_W)
     ) u_bucket (
@@ -102,7 +115,14 @@ module mns_stage_exact
         .i_rd_addr         (bucket[way][BUCKET_W-1:0]),
         .o_rd_data         (row[way]),
         .o_rd_single       (single_bit[way]),
-        .o_rd_double       (double_bit[way])
+        .o_rd_double       (double_bit[way]),
+        .i_scrub_en        (i_scrub_en[way]),
+        .i_scrub_addr      (i_scrub_row),
+        .o_scrub_valid     (scrub_valid[way]),
+        .o_scrub_single    (scrub_single[way]),
+        .o_scrub_double    (scrub_double[way]),
+        .o_scrub_data      (scrub_data[way]),
+        .o_init_done       (init_done[way])
     );
 
     // Compare the four slots
@@ -118,6 +138,11 @@ module mns_stage_exact
     bucket_read_r <= bucket_r;
     key_read_r    <= key_r;
   end
+
+  // One way answers a scrub request
+  assign o_scrub_valid  = scrub_valid != '0;
+  assign o_scrub_single = scrub_single != '0;
+  assign o_scrub_double = scrub_double != '0;
 
   // Way 0 before way 1, lower slot first
   always_comb begin

@@ -14,6 +14,12 @@ module mns_stage_overlay
     input  logic         [         KEY_W-1:0] i_wr_data,
     input  logic                              i_wr_inject_single,
     input  logic                              i_wr_inject_double,
+    input  logic         [               2:0] i_scrub_en,
+    input  logic         [OVERLAY_ADDR_W-1:0] i_scrub_row,
+    output logic                              o_scrub_valid,
+    output logic                              o_scrub_single,
+    output logic                              o_scrub_double,
+    output segment_t                          o_scrub_segment,
     output key_extract_t                      o_key_extract,
     output key_t                              o_key_mask,
     output segment_t                          o_segment,
@@ -33,6 +39,15 @@ module mns_stage_overlay
   key_t                              key_mask_r;
   segment_t                          segment_r;
   stage_ecc_t                        ecc_r;
+  logic         [               2:0] scrub_valid;
+  logic         [               2:0] scrub_single;
+  logic         [               2:0] scrub_double;
+  // Scrub answers carry data only for the segment owner lookup
+  /* verilator lint_off UNUSEDSIGNAL */
+  key_extract_t                      scrub_key_extract;
+  key_t                              scrub_key_mask;
+  logic         [               2:0] init_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read the rows of the module and bank ahead of the vector
   assign rd_en  = i_ahead.valid && 32'(i_ahead.module_id) < N_MODULES;
@@ -42,7 +57,7 @@ module mns_stage_overlay
     rd_row_r <= rd_row;
   end
 
-  mns_stage_ecc_ram #(
+  mns_ecc_ram #(
       .DEPTH (OVERLAY_ROWS),
       .DATA_W(KEY_EXTRACT_W)
   ) u_key_extract (
@@ -57,10 +72,17 @@ module mns_stage_overlay
       .i_rd_addr         (rd_row),
       .o_rd_data         (key_extract),
       .o_rd_single       (single_bit[0]),
-      .o_rd_double       (double_bit[0])
+      .o_rd_double       (double_bit[0]),
+      .i_scrub_en        (i_scrub_en[0]),
+      .i_scrub_addr      (i_scrub_row),
+      .o_scrub_valid     (scrub_valid[0]),
+      .o_scrub_single    (scrub_single[0]),
+      .o_scrub_double    (scrub_double[0]),
+      .o_scrub_data      (scrub_key_extract),
+      .o_init_done       (init_done[0])
   );
 
-  mns_stage_ecc_ram #(
+  mns_ecc_ram #(
       .DEPTH (OVERLAY_ROWS),
       .DATA_W(KEY_W)
   ) u_key_mask (
@@ -75,10 +97,17 @@ module mns_stage_overlay
       .i_rd_addr         (rd_row),
       .o_rd_data         (key_mask),
       .o_rd_single       (single_bit[1]),
-      .o_rd_double       (double_bit[1])
+      .o_rd_double       (double_bit[1]),
+      .i_scrub_en        (i_scrub_en[1]),
+      .i_scrub_addr      (i_scrub_row),
+      .o_scrub_valid     (scrub_valid[1]),
+      .o_scrub_single    (scrub_single[1]),
+      .o_scrub_double    (scrub_double[1]),
+      .o_scrub_data      (scrub_key_mask),
+      .o_init_done       (init_done[1])
   );
 
-  mns_stage_ecc_ram #(
+  mns_ecc_ram #(
       .DEPTH (OVERLAY_ROWS),
       .DATA_W(SEGMENT_W)
   ) u_segment (
@@ -93,8 +122,20 @@ module mns_stage_overlay
       .i_rd_addr         (rd_row),
       .o_rd_data         (segment),
       .o_rd_single       (single_bit[2]),
-      .o_rd_double       (double_bit[2])
+      .o_rd_double       (double_bit[2]),
+      .i_scrub_en        (i_scrub_en[2]),
+      .i_scrub_addr      (i_scrub_row),
+      .o_scrub_valid     (scrub_valid[2]),
+      .o_scrub_single    (scrub_single[2]),
+      .o_scrub_double    (scrub_double[2]),
+      .o_scrub_data      (o_scrub_segment),
+      .o_init_done       (init_done[2])
   );
+
+  // One RAM answers a scrub request
+  assign o_scrub_valid  = scrub_valid != '0;
+  assign o_scrub_single = scrub_single != '0;
+  assign o_scrub_double = scrub_double != '0;
 
   // Merge the three reads into one error record
   always_comb begin

@@ -61,9 +61,17 @@ module mns_stage_stateful
   logic                       wr_en;
   logic [STATEFUL_ADDR_W-1:0] wr_addr;
   logic [        VALUE_W-1:0] wr_data;
+  // Words are scrubbed through maintenance slots, not the RAM's scrub port
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       scrub_valid;
+  logic                       scrub_single;
+  logic                       scrub_double;
+  logic [        VALUE_W-1:0] scrub_data;
+  logic                       init_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cycle 1: read the word
-  mns_stage_ecc_ram #(
+  mns_ecc_ram #(
       .DEPTH (STATEFUL_WORDS),
       .DATA_W(VALUE_W)
   ) u_ram (
@@ -78,7 +86,14 @@ module mns_stage_stateful
       .i_rd_addr         (i_read_addr),
       .o_rd_data         (ram_data),
       .o_rd_single       (ram_single),
-      .o_rd_double       (ram_double)
+      .o_rd_double       (ram_double),
+      .i_scrub_en        (1'b0),
+      .i_scrub_addr      ('0),
+      .o_scrub_valid     (scrub_valid),
+      .o_scrub_single    (scrub_single),
+      .o_scrub_double    (scrub_double),
+      .o_scrub_data      (scrub_data),
+      .o_init_done       (init_done)
   );
 
   // Carry the address and the corrected word to cycle 8

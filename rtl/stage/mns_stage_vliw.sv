@@ -13,6 +13,11 @@ module mns_stage_vliw
     input  vliw_t                        i_wr_data,
     input  logic                         i_wr_inject_single,
     input  logic                         i_wr_inject_double,
+    input  logic                         i_scrub_en,
+    input  logic       [VLIW_ADDR_W-1:0] i_scrub_row,
+    output logic                         o_scrub_valid,
+    output logic                         o_scrub_single,
+    output logic                         o_scrub_double,
     output vliw_t                        o_vliw,
     output stage_ecc_t                   o_ecc
 );
@@ -20,8 +25,13 @@ module mns_stage_vliw
   logic [VLIW_ADDR_W-1:0] rd_row_r;
   logic                   single_bit;
   logic                   double_bit;
+  // Rows are corrected in place, their data is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  vliw_t                  scrub_data;
+  logic                   init_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  mns_stage_ecc_ram #(
+  mns_ecc_ram #(
       .DEPTH (VLIW_ROWS),
       .DATA_W(VLIW_W)
   ) u_ram (
@@ -36,7 +46,14 @@ module mns_stage_vliw
       .i_rd_addr         (i_rd_row),
       .o_rd_data         (o_vliw),
       .o_rd_single       (single_bit),
-      .o_rd_double       (double_bit)
+      .o_rd_double       (double_bit),
+      .i_scrub_en        (i_scrub_en),
+      .i_scrub_addr      (i_scrub_row),
+      .o_scrub_valid     (o_scrub_valid),
+      .o_scrub_single    (o_scrub_single),
+      .o_scrub_double    (o_scrub_double),
+      .o_scrub_data      (scrub_data),
+      .o_init_done       (init_done)
   );
 
   always_ff @(posedge i_clk) begin

@@ -1,7 +1,7 @@
 // Match-action stage, after common.f
 mns_stage_pkg.sv
 mns_h3_pkg.sv
-mns_stage_ecc_ram.sv
+mns_stage_scrub.sv
 mns_stage_cfg.sv
 mns_stage_overlay.sv
 mns_stage_key.sv

@@ -55,6 +55,7 @@ module mns_core
 
   localparam int N_ECC_SOURCES = N_STAGES + 3;
   localparam int N_INIT_SOURCES = N_STAGES + 5;
+  localparam int N_SCRUB_UNITS = N_STAGES + 3;
 
   // Configuration and module state
   cfg_wr_t                         cfg_bus;
@@ -63,6 +64,13 @@ module mns_core
   logic                            maint_valid;
   maint_t                          maint;
   logic                            maint_ready;
+
+  // Scrub bus: ingress, parser, deparser, then the stages
+  scrub_req_t                      scrub_req;
+  scrub_req_t                      scrub_req_r;
+  scrub_rsp_t  [N_SCRUB_UNITS-1:0] scrub_rsp;
+  scrub_rsp_t                      scrub_rsp_any;
+  scrub_rsp_t                      scrub_rsp_r;
 
   // Events
   count_ev_t                       rx_event;
@@ -143,6 +151,8 @@ module mns_core
       .i_rst_n             (i_rst_n),
       .i_word              (i_word),
       .i_cfg               (cfg_bus),
+      .i_scrub             (scrub_req_r),
+      .o_scrub             (scrub_rsp[0]),
       .i_active_bank       (active_bank),
       .i_drop_mode         (drop_mode),
       .i_maint_valid       (maint_valid),
@@ -188,6 +198,8 @@ module mns_core
       .o_hc_wr_window(hc_wr_window),
       .o_hc_wr_record(hc_wr_record),
       .i_cfg         (cfg_bus),
+      .i_scrub       (scrub_req_r),
+      .o_scrub       (scrub_rsp[1]),
       .o_ecc         (ecc_event[1]),
       .o_init_done   (unit_init_done[1])
   );
@@ -205,6 +217,25 @@ module mns_core
       .o_rd_record(hc_rd_record)
   );
 
+  // Scrub bus, one register each way. Only the addressed unit answers, so
+  // the answers are ORed.
+  always_comb begin
+    scrub_rsp_any = '0;
+    for (int unit = 0; unit < N_SCRUB_UNITS; unit++) begin
+      scrub_rsp_any = scrub_rsp_any | scrub_rsp[unit];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_req_r <= '0;
+      scrub_rsp_r <= '0;
+    end else begin
+      scrub_req_r <= scrub_req;
+      scrub_rsp_r <= scrub_rsp_any;
+    end
+  end
+
   // Match-action stages
   for (genvar stage = 0; stage < N_STAGES; stage++) begin : g_stage
     mns_stage #(
@@ -216,6 +247,8 @@ module mns_core
         .i_hv       (stage_hv[stage]),
         .i_side     (stage_side[stage]),
         .i_cfg      (cfg_bus),
+        .i_scrub    (scrub_req_r),
+        .o_scrub    (scrub_rsp[3+stage]),
         .o_ahead    (stage_ahead[stage+1]),
         .o_hv       (stage_hv[stage+1]),
         .o_side     (stage_side[stage+1]),
@@ -234,6 +267,8 @@ module mns_core
       .i_hv            (stage_hv[N_STAGES]),
       .i_side          (stage_side[N_STAGES]),
       .i_cfg           (cfg_bus),
+      .i_scrub         (scrub_req_r),
+      .o_scrub         (scrub_rsp[2]),
       .o_hc_rd_en      (hc_rd_en),
       .o_hc_rd_slot    (hc_rd_slot),
       .i_hc_window     (hc_rd_window),
@@ -365,6 +400,8 @@ module mns_core
       .o_maint_valid          (maint_valid),
       .o_maint                (maint),
       .i_maint_ready          (maint_ready),
+      .o_scrub_req            (scrub_req),
+      .i_scrub_rsp            (scrub_rsp_r),
       .i_rx_event             (rx_event),
       .i_tx_event             (tx_event),
       .i_drop_event_ingress   (ingress_drop_event),

@@ -1,0 +1,339 @@
+"""Scrubber of mns_cfg against doc/interface.rst (ECC and scrubbing) and doc/cfg.rst (Scrubber).
+
+The testbench answers the scrub bus like the units do: each request gets one
+answer a few cycles later, with the errors and segment entries that the test
+placed in its table RAM model. Stateful results are ECC reports from the
+stage of the word, placed a fixed time after the scrub slot's handshake.
+"""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from dv.cfg import cfg_model as m
+from dv.cfg.cfg_env import N_ECC_SOURCES, CfgEnv, write_record
+from dv.stage.stage_model import SEGMENT
+
+STATEFUL_RESULT_DELAY = 60
+RAM_STAGE_STATEFUL = 0x40 | 7
+
+
+class ScrubResponder:
+    """Table rows with errors, segment entries, and a log of every request."""
+
+    def __init__(self, env: CfgEnv, seed: int):
+        self.env = env
+        self.dut = env.dut
+        self.rng = random.Random(seed)
+        self.errors: dict[tuple[int, int, int], str] = {}
+        self.segments: dict[tuple[int, int], int] = {}
+        self.requests: list[tuple[int, int, int, int]] = []
+        self.answers: list[int] = []
+        self.outstanding = None
+        self.stateful_errors: dict[tuple[int, int], str] = {}
+        self.slots_seen = 0
+        cocotb.start_soon(self._run())
+
+    def segment(self, stage, module, bank, **fields):
+        self.segments[(stage, module * 2 + bank)] = SEGMENT.pack(**fields)
+
+    async def _run(self):
+        dut = self.dut
+        pending: list[tuple[int, dict]] = []
+        while True:
+            await FallingEdge(dut.clk)
+            cycle = self.env.cycle
+            dut.scrub_rsp_valid.value = 0
+            dut.scrub_rsp_single.value = 0
+            dut.scrub_rsp_double.value = 0
+            dut.scrub_rsp_data.value = 0
+            if int(dut.scrub_req_valid.value):
+                request = (int(dut.scrub_req_class.value), int(dut.scrub_req_stage.value),
+                           int(dut.scrub_req_row.value))
+                assert self.outstanding is None, f"request {request} while {self.outstanding} has no answer"
+                self.outstanding = request
+                self.requests.append((cycle, *request))
+                pending.append((cycle + self.rng.randrange(3, 9), request))
+            for item in list(pending):
+                due, request = item
+                if due == cycle:
+                    pending.remove(item)
+                    self._answer(request, cycle)
+            self._stateful_results()
+
+    def _answer(self, request, cycle):
+        dut = self.dut
+        ram_class, stage, row = request
+        kind = self.errors.get(request)
+        dut.scrub_rsp_valid.value = 1
+        dut.scrub_rsp_single.value = int(kind == "single")
+        dut.scrub_rsp_double.value = int(kind == "double")
+        if ram_class == m.SCRUB_SEGMENT:
+            dut.scrub_rsp_data.value = self.segments.get((stage, row), 0)
+        # A single-bit error is written back corrected
+        if kind == "single":
+            del self.errors[request]
+        self.outstanding = None
+        self.answers.append(cycle)
+
+    def _stateful_results(self):
+        seen = self.env.maint_seen
+        while self.slots_seen < len(seen):
+            _, handshake, slot = seen[self.slots_seen]
+            self.slots_seen += 1
+            if slot["op"] != m.MAINT_SCRUB:
+                continue
+            row = slot["alu"] * m.STATEFUL_WORDS + slot["addr"]
+            kind = self.stateful_errors.get((slot["stage"], row))
+            if kind is None:
+                continue
+            if kind == "single":
+                del self.stateful_errors[(slot["stage"], row)]
+            report = dict(single=int(kind == "single"), double=int(kind == "double"), module_valid=0, module=0,
+                          ram=RAM_STAGE_STATEFUL | slot["stage"] << 3, row=row)
+            queue = self.env.ecc_queue
+            while len(queue) < STATEFUL_RESULT_DELAY:
+                queue.append([None] * N_ECC_SOURCES)
+            queue[STATEFUL_RESULT_DELAY - 1] = [None, None, report, None]
+
+
+def expected_requests(walk, errors, stateful_errors, segments):
+    """Walk requests with the owner searches that errors start, and the results in order."""
+    requests = []
+    results = []
+    errors = dict(errors)
+    stateful_errors = dict(stateful_errors)
+    for ram_class, stage, row in walk:
+        if ram_class == m.SCRUB_STATEFUL:
+            kind = stateful_errors.pop((stage, row), None)
+        else:
+            requests.append((ram_class, stage, row))
+            kind = errors.get((ram_class, stage, row))
+            if kind == "single":
+                del errors[(ram_class, stage, row)]
+        if kind is None:
+            continue
+        owner = m.scrub_owner_from_row(ram_class, row)
+        if owner is None:
+            owner = m.OPERATOR_MODULE
+            for segment_row in range(66):
+                requests.append((m.SCRUB_SEGMENT, stage, segment_row))
+                segment_kind = errors.get((m.SCRUB_SEGMENT, stage, segment_row))
+                if segment_kind == "single":
+                    del errors[(m.SCRUB_SEGMENT, stage, segment_row)]
+                fields = SEGMENT.unpack(segments.get((stage, segment_row), 0))
+                if segment_kind != "double" and m.segment_holds(ram_class, row, fields):
+                    owner = segment_row >> 1
+                    break
+        results.append((ram_class, stage, row, owner, kind == "double"))
+    return requests, results
+
+
+async def start_env(dut, seed):
+    env = CfgEnv(dut, seed=seed)
+    await env.start()
+    responder = ScrubResponder(env, seed)
+    return env, responder
+
+
+async def wait_passes(env, count, limit):
+    for _ in range(limit // 16):
+        await ClockCycles(env.dut.clk, 16)
+        if await env.read(m.REG_SCRUB_PASS_COUNT) >= count:
+            return
+    raise AssertionError(f"fewer than {count} scrub passes in {limit} cycles")
+
+
+async def check_results(env, results):
+    corrected = [0] * m.N_SCRUB_CLASSES
+    uncorrectable = [0] * m.N_SCRUB_CLASSES
+    flagged = 0
+    for ram_class, _, _, owner, double in results:
+        if double:
+            uncorrectable[ram_class] += 1
+            flagged |= 1 << owner
+        else:
+            corrected[ram_class] += 1
+    for ram_class in range(m.N_SCRUB_CLASSES):
+        assert await env.read(m.REG_SCRUB_CORRECTED + 4 * ram_class) == corrected[ram_class], ram_class
+        assert await env.read(m.REG_SCRUB_UNCORRECTABLE + 4 * ram_class) == uncorrectable[ram_class], ram_class
+    assert await env.read(m.REG_ECC_CORRECTED) == sum(corrected)
+    assert await env.read(m.REG_ECC_DOUBLE_LO) == flagged & 0xFFFFFFFF
+    assert await env.read(m.REG_ECC_DOUBLE_HI) == flagged >> 32
+    if results:
+        ram_class, stage, row, owner, double = results[-1]
+        assert await env.read(m.REG_SCRUB_LAST) == m.scrub_last_word(ram_class, stage, row, owner, double)
+    status = await env.read(m.REG_IRQ_STATUS)
+    assert status & m.IRQ_SCRUB_PASS
+    assert bool(status & m.IRQ_ECC_CORRECTED) == (sum(corrected) > 0)
+    assert bool(status & m.IRQ_ECC_DOUBLE) == (flagged != 0)
+
+
+@cocotb.test()
+async def test_scrub_walk_order_and_rate(dut):
+    """One pass over selected classes and stages, rows up to the limit, in
+    the documented order, one request at a time and no faster than the
+    interval."""
+    env, responder = await start_env(dut, seed=31)
+    class_select = 1 << m.SCRUB_VLAN_MAP | 1 << m.SCRUB_DEPARSER | 1 << m.SCRUB_VLIW | 1 << m.SCRUB_ACTION
+    stage_select = 0b10010010
+    await env.write(m.REG_SCRUB_SELECT, class_select | stage_select << 16)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, 5)
+    await env.write(m.REG_SCRUB_INTERVAL, 20)
+    await env.write(m.REG_IRQ_ENABLE, m.IRQ_SCRUB_PASS)
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    walk = m.scrub_walk(class_select, stage_select, 5)
+    dut._log.info("walking %d rows", len(walk))
+    await wait_passes(env, 1, 40 * len(walk) + 500)
+    requests = [request[1:] for request in responder.requests[: len(walk)]]
+    assert requests == walk, "walk order"
+    cycles = [request[0] for request in responder.requests[: len(walk)]]
+    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+    assert min(gaps) >= 20, f"requests {min(gaps)} cycles apart"
+    for answer, request in zip(responder.answers, cycles[1:]):
+        assert request > answer, "request before the previous answer"
+    pass_cycles = await env.read(m.REG_SCRUB_PASS_CYCLES)
+    assert 20 * (len(walk) - 1) <= pass_cycles <= cycles[-1] - cycles[0] + 40, f"pass of {pass_cycles} cycles"
+    assert int(dut.irq.value), "pass interrupt not raised"
+    await check_results(env, [])
+
+    # The interval floor, and the next pass starting at the first row
+    await env.write(m.REG_SCRUB_INTERVAL, 3)
+    await wait_passes(env, 3, 40 * len(walk) * 2 + 500)
+    third = responder.requests[2 * len(walk):3 * len(walk)]
+    assert [request[1:] for request in third] == walk
+    gaps = [b[0] - a[0] for a, b in zip(third, third[1:])]
+    assert min(gaps) >= m.SCRUB_INTERVAL_MIN, f"requests {min(gaps)} cycles apart under the floor"
+    dut._log.info("%d passes in order, gaps from %d cycles", await env.read(m.REG_SCRUB_PASS_COUNT), min(gaps))
+
+
+@cocotb.test()
+async def test_scrub_errors_and_owners(dut):
+    """Single-bit errors are counted once, double-bit errors every pass and
+    against their owner only, found from the row or from the segment
+    entries of the stage."""
+    env, responder = await start_env(dut, seed=32)
+    class_select = (1 << m.N_SCRUB_CLASSES) - 1 & ~(1 << m.SCRUB_STATEFUL)
+    stage_select = 0b00000101
+    limit = 12
+    errors = {
+        (m.SCRUB_VLAN_MAP, 0, 12): "double",
+        (m.SCRUB_PARSER, 0, 9): "single",
+        (m.SCRUB_DEPARSER, 0, 3): "double",
+        (m.SCRUB_KEY_EXTRACT, 2, 9): "single",
+        (m.SCRUB_VLIW, 0, 11): "double",
+        (m.SCRUB_BUCKET, 0, 5): "double",
+        (m.SCRUB_BUCKET, 2, 1): "single",
+        (m.SCRUB_ACTION, 2, 10): "double",
+        (m.SCRUB_ACTION, 0, 2): "double",
+        (m.SCRUB_SEGMENT, 0, 4): "double",
+    }
+    responder.errors = dict(errors)
+    # Bucket 5 of stage 0 in module 3 bank 1, behind a broken entry of module 2
+    responder.segment(0, 2, 0, exact_base=4, exact_count=4)
+    responder.segment(0, 3, 1, exact_base=4, exact_count=4)
+    responder.segment(0, 9, 0, exact_base=0, exact_count=1)
+    # Action row 10 of stage 2 is bucket 2, held by module 20 bank 0
+    responder.segment(2, 20, 0, exact_base=2, exact_count=1, stash_base=0, stash_count=16)
+    await env.write(m.REG_SCRUB_SELECT, class_select | stage_select << 16)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    walk = m.scrub_walk(class_select, stage_select, limit)
+    requests, results = expected_requests(walk, errors, {}, {k: v for k, v in responder.segments.items()})
+    await wait_passes(env, 1, 40 * len(requests) + 500)
+    seen = [request[1:] for request in responder.requests[: len(requests)]]
+    assert seen == requests, "requests with owner searches"
+    owners = {(r[0], r[1], r[2]): r[3] for r in results}
+    assert owners[(m.SCRUB_BUCKET, 0, 5)] == 3
+    assert owners[(m.SCRUB_ACTION, 2, 10)] == 20
+    assert owners[(m.SCRUB_ACTION, 0, 2)] == 9
+    assert owners[(m.SCRUB_VLAN_MAP, 0, 12)] == m.OPERATOR_MODULE
+    # Stop before the next pass reaches its first error row
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+    await check_results(env, results)
+    dut._log.info("pass 1: %d results, owners %s", len(results), sorted(set(owners.values())))
+
+    # A second pass counts the double-bit errors again and no single-bit one
+    await env.write(m.REG_ECC_DOUBLE_LO, 0xFFFFFFFF)
+    await env.write(m.REG_ECC_DOUBLE_HI, 1)
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    await wait_passes(env, 2, 40 * len(requests) + 500)
+    second = [(c, s, r, o, d) for c, s, r, o, d in results if d]
+    totals = results + second
+    await check_results(env, totals)
+    dut._log.info("pass 2 flagged the %d double-bit rows again", len(second))
+
+
+@cocotb.test()
+async def test_scrub_stateful_words(dut):
+    """Stateful words go out as scrub slots, a stateful write goes first on
+    the maintenance port, and results come back as ECC reports that the
+    scrubber alone counts."""
+    env, responder = await start_env(dut, seed=33)
+    class_select = 1 << m.SCRUB_STATEFUL
+    stage_select = 1 << 3
+    limit = 2
+    stateful_errors = {(3, 1 * m.STATEFUL_WORDS + 1): "single", (3, 2): "double"}
+    responder.stateful_errors = dict(stateful_errors)
+    responder.segment(3, 5, 0, sf1_offset=0, sf1_range=16)
+    responder.segment(3, 12, 1, sf0_offset=1, sf0_range=2)
+    await env.write(m.REG_SCRUB_SELECT, class_select | stage_select << 16)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+
+    # Hold the port, let the first slot wait, then send a stateful write
+    env.maint_ready_rate = 0.0
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        if int(dut.maint_valid.value):
+            break
+    assert int(dut.maint_op.value) == m.MAINT_SCRUB
+    await env.send(write_record(m.RES_STATEFUL, 0x8123, [0xCAFE], stage=6))
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+        assert int(dut.maint_valid.value), "maintenance valid dropped while a slot waited"
+        if int(dut.maint_op.value) == m.MAINT_WRITE:
+            break
+    assert int(dut.maint_op.value) == m.MAINT_WRITE, "stateful write did not take the port"
+    env.maint_ready_rate = 1.0
+
+    walk = m.scrub_walk(class_select, stage_select, limit)
+    requests, results = expected_requests(walk, {}, stateful_errors, dict(responder.segments))
+    await wait_passes(env, 1, 200 * len(walk) + 2000)
+    slots = [slot for _, _, slot in env.maint_seen]
+    assert slots[0]["op"] == m.MAINT_WRITE and slots[0]["stage"] == 6 and slots[0]["data"] == 0xCAFE
+    scrub_slots = [(s["stage"], s["alu"] * m.STATEFUL_WORDS + s["addr"]) for s in slots if s["op"] == m.MAINT_SCRUB]
+    assert scrub_slots[: len(walk)] == [(stage, row) for _, stage, row in walk], "stateful walk"
+    seen = [request[1:] for request in responder.requests[: len(requests)]]
+    assert seen == requests, "owner searches of stateful words"
+    owners = {(r[1], r[2]): r[3] for r in results}
+    assert owners == {(3, m.STATEFUL_WORDS + 1): 5, (3, 2): 12}, owners
+    await check_results(env, results)
+    dut._log.info("stateful walk of %d words, owners %s", len(walk), owners)
+
+
+@cocotb.test()
+async def test_scrub_stop_and_restart(dut):
+    """Clearing the enable stops the walk after the row in flight, and
+    setting it again starts a new pass at the first row."""
+    env, responder = await start_env(dut, seed=34)
+    class_select = 1 << m.SCRUB_VLIW
+    await env.write(m.REG_SCRUB_SELECT, class_select | 0x01 << 16)
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    await ClockCycles(dut.clk, 700)
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+    await ClockCycles(dut.clk, 100)
+    assert await env.read(m.REG_SCRUB_STATUS) & m.SCRUB_STATUS_ACTIVE == 0
+    stopped = len(responder.requests)
+    assert stopped > 5
+    await ClockCycles(dut.clk, 300)
+    assert len(responder.requests) == stopped, "requests after the enable was cleared"
+    assert await env.read(m.REG_SCRUB_PASS_COUNT) == 0
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    await ClockCycles(dut.clk, 200)
+    assert responder.requests[stopped][1:] == (m.SCRUB_VLIW, 0, 0), "restart not at the first row"
+    assert await env.read(m.REG_SCRUB_STATUS) & m.SCRUB_STATUS_ACTIVE
+    dut._log.info("stopped after %d rows and restarted at row 0", stopped)
