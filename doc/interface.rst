@@ -393,6 +393,72 @@ one 64-bit word as 16 hexadecimal digits. A header word is preceded by
    S 1040018000000001
    D 0000000000000001 L
 
+Stateful operations
+-------------------
+
+Each stage has two stateful ALUs, and each ALU owns an array of 32,768
+words of 32 bits. A packet's action names for each ALU an operation, a
+32-bit operand and, optionally, a 32-bit word of the vector (W0 to W15 or
+M1 to M7) that receives the returned value. The word a packet updates is
+``sfk_offset + index``, where the index is the vector word named by the
+module's segment entry (see :doc:`stage` and :doc:`rows/stage`). In the
+table, ``old`` is the word before the packet and all comparisons are
+unsigned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - ``op``
+     - operation
+     - word after the packet
+   * - 1
+     - add
+     - ``old + operand``, modulo 2\ :sup:`32`
+   * - 2
+     - saturating add
+     - ``old + operand``, or ``0xFFFFFFFF`` when the sum does not fit 32
+       bits. A word at ``0xFFFFFFFF`` stays there
+   * - 3
+     - min
+     - the smaller of ``old`` and ``operand``
+   * - 4
+     - max
+     - the larger of ``old`` and ``operand``
+   * - 5
+     - conditional write
+     - ``operand`` when the packet's predicate is true, otherwise ``old``
+   * - 6, 7
+     - read
+     - ``old``
+
+The predicate of a conditional write is the predicate bit of the
+packet's key in the same stage: the comparison selected by ``pred_op`` in
+the key extractor row of the packet's module and bank, evaluated on the
+vector as it arrives in the stage and taken before the key mask. A module whose key mask clears
+bit 224, or whose key extractor row is zero, therefore still gets its
+predicate (false for ``pred_op`` 0). The operand is the same value for a
+true and a false predicate. It comes from the vector as it arrives in the
+stage, from the action data or from an immediate.
+
+The returned value is ``old``, or the word after the packet when the
+instruction sets ``return_new``. For a conditional write with a false
+predicate and for a read, both are ``old``. With ``dst_en`` set it is
+written to the word named by ``dst`` after the container ALUs, so it
+replaces an ALU result for the same word, and ALU 1 replaces ALU 0. A
+``dst`` of 16 (M0) or 24 to 31 writes nothing. A returned value in W0 to
+W15 counts as a written container, so the deparser writes it into the
+packet when the container was also extracted.
+
+Stateful results equal those of sequential execution in launch order,
+which on the NIC build is the order in which frames end on the receive
+stream. A packet sees every update of the packets launched before it,
+also when they update the same word in consecutive cycles. A packet that
+is dropped, by any unit before or in the stage, updates no word. Stateful
+words are not reset by ``i_rst_n`` and are zero after the init sweep. No
+register reads them. You read a word by sending a packet whose action
+reads it into a container that the deparser writes back.
+
 Where requests meet
 -------------------
 
@@ -414,6 +480,10 @@ Where requests meet
      - the write travels in a maintenance slot between packets, so it is
        ordered with them. Packets ahead of it update the word before the
        write, and packets behind it see the written value
+   * - two packets updating the same stateful word, also in consecutive
+       cycles
+     - the later packet sees the word as the earlier one left it, as in
+       sequential execution in launch order (see `Stateful operations`_)
    * - a commit and in-flight packets of the module
      - a packet uses the bank sampled at admission to its last stage, so
        packets admitted before the flip finish on the old bank and those

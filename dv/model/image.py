@@ -13,7 +13,7 @@ CASES_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
 # ALU operations and stateful operations, doc/rows/stage.rst
 ALU_OPS = {"set": 1, "add": 2, "sub": 3, "and": 4, "or": 5, "xor": 6, "shl": 7, "shr": 8}
-STATEFUL_OPS = {"add": 1, "sat_add": 2, "min": 3, "max": 4, "cond_write": 5, "read": 6}
+STATEFUL_OPS = {"add": 1, "sat_add": 2, "min": 3, "max": 4, "cond_write": 5, "read": 6, "read_alt": 7}
 
 
 # Operand codes, doc/rows/stage.rst "Operand"
@@ -232,18 +232,30 @@ class Partition:
     stash_count: int = 0
     ternary_base: int = 0
     ternary_count: int = 0
+    stateful_offset: tuple = (0, 0)
+    stateful_range: tuple = (0, 0)
 
 
 class StageAllocator:
-    """Space partitions of one stage: exact buckets, stash and ternary entries."""
+    """Space partitions of one stage: exact buckets, stash, ternary entries and stateful words."""
 
     def __init__(self):
         self.next_bucket = 0
         self.next_stash = 0
         self.next_ternary = 0
+        self.next_word = [0, 0]
 
-    def allocate(self, buckets: int = 0, stash: int = 0, ternary: int = 0) -> Partition:
+    def allocate(self, buckets: int = 0, stash: int = 0, ternary: int = 0, words=(0, 0)) -> Partition:
         partition = Partition()
+
+        # Stateful words of each array
+        offsets = []
+        for array, count in enumerate(words):
+            if self.next_word[array] + count > c.STATEFUL_WORDS:
+                raise ValueError(f"stateful array {array} is full")
+            offsets.append(self.next_word[array] if count else 0)
+            self.next_word[array] += count
+        partition.stateful_offset, partition.stateful_range = tuple(offsets), tuple(words)
         if buckets:
             if buckets & (buckets - 1):
                 raise ValueError("the exact bucket count is a power of two")

@@ -13,6 +13,7 @@ from dv.model.image import (
     key_bits,
     source,
     vliw_row,
+    word_number,
 )
 from dv.model.mns_model import constants as c
 from dv.model.mns_model import layouts as lay
@@ -142,7 +143,12 @@ class Program:
     buckets: int = 0
     stash: int = 0
     ternary: int = 0
+    words: tuple = (0, 0)
+    stateful_container: int = 0
     partition: Partition = field(default_factory=Partition)
+
+    def allocate(self, allocators):
+        self.partition = allocators[self.stage].allocate(self.buckets, self.stash, self.ternary, self.words)
 
     def parse(self):
         return parse_graph()
@@ -168,6 +174,12 @@ class Program:
             ternary_base=part.ternary_base,
             ternary_count=part.ternary_count,
             default_action=default_action,
+            sf0_offset=part.stateful_offset[0],
+            sf0_range=part.stateful_range[0],
+            sf0_container=self.stateful_container,
+            sf1_offset=part.stateful_offset[1],
+            sf1_range=part.stateful_range[1],
+            sf1_container=self.stateful_container,
         )
 
     def drop_action(self, builder: ImageBuilder):
@@ -354,13 +366,173 @@ class VxlanEncap(Program):
         self.segment(builder, ACTION_NONE)
 
 
+# Stats header after UDP to STATS_PORT: command (H8), index (H9), value (W9) and a second result (W10)
+STATS = 11
+STATS_PORT = 0x4D53
+STATS_LENGTH = 12
+STATS_EXTRACTS = (("H8", 0), ("H9", 2), ("W9", 4), ("W10", 8))
+STATS_INDEX_WORD = word_number("H9")
+STATS_VALUE = source("W9")
+STATS_RESULT = (9, 10)
+STATS_WORDS = 16
+COMMAND_NONE = 0
+
+
+def stats_parse_graph():
+    """The common graph with the stats header after UDP to STATS_PORT."""
+    states, transitions = parse_graph()
+    states[STATS] = state_row(STATS_LENGTH, extracts=STATS_EXTRACTS)
+    stats = transition_row(UDP, lookahead=STATS_PORT, lookahead_mask=BITS_16, next_state=STATS)
+    return states, [*transitions[:-1], stats, transitions[-1]]
+
+
+def stateful_op(op, operand, result=None, return_new=False):
+    """One stateful instruction, returning into W9 or W10 when result is given."""
+    fields = {"op": op, "operand": operand}
+    if result is not None:
+        fields.update(dst_en=1, dst=result, return_new=int(return_new))
+    return fields
+
+
+class StatefulProgram(Program):
+    """Commands in the stats header select one action each through ternary entries.
+
+    A miss, and command 0, take action 0, which runs no stateful ALU. Both
+    arrays are indexed by the stats header's index word.
+    """
+
+    commands: dict = {}
+    threshold = 0
+
+    def __init__(self, module, stage, bank=0, name="", words=(STATS_WORDS, STATS_WORDS), initial=()):
+        super().__init__(module, stage, bank, name, ternary=len(self.commands), words=tuple(words))
+        self.stateful_container = STATS_INDEX_WORD
+        self.initial = list(initial)
+
+    def parse(self):
+        return stats_parse_graph()
+
+    def tables(self, builder, exact):
+        builder.key_extract(
+            self.stage,
+            self.module,
+            self.bank,
+            h0_sel=8,
+            pred_op=5,
+            pred_a=word_number("W9"),
+            pred_b_const=1,
+            pred_const=self.threshold,
+        )
+        builder.key_mask(self.stage, self.module, self.bank, key_bits(h0=BITS_16))
+        for command, (first, second, alus) in self.commands.items():
+            builder.vliw(self.stage, self.module, self.bank, command, vliw_row(alus, (first, second)))
+        part = self.partition
+        for position, command in enumerate(self.commands):
+            index = part.ternary_base + position
+            builder.action(self.stage, c.ACTION_TERNARY_FIRST + index, command)
+            builder.ternary(self.stage, index, self.module, key_bits(h0=command), key_bits(h0=BITS_16))
+        self.segment(builder, ACTION_NONE)
+
+        # Initial words, through maintenance slots
+        for array, index, value in self.initial:
+            builder.stateful_word(
+                self.stage, array, part.stateful_offset[array] + index, value, module=self.module, bank=self.bank
+            )
+
+    def address(self, array: int, index: int) -> int:
+        return self.partition.stateful_offset[array] + index
+
+
+# Tracker commands
+TRACK_SATURATE = 1
+TRACK_MIN_MAX = 2
+TRACK_READ = 3
+TRACK_SATURATE_ONLY = 4
+TRACK_WRITE_ONLY = 5
+TRACK_RETURN_ORDER = 6
+
+
+class Tracker(StatefulProgram):
+    """Saturating counter and minimum in array 0, conditional write and maximum in array 1.
+
+    The predicate of the conditional write is value > 0x80000000.
+    """
+
+    threshold = 0x8000_0000
+    commands = {
+        TRACK_SATURATE: (
+            stateful_op("sat_add", STATS_VALUE, 9, True),
+            stateful_op("cond_write", STATS_VALUE, 10),
+            {},
+        ),
+        TRACK_MIN_MAX: (stateful_op("min", STATS_VALUE, 9, True), stateful_op("max", STATS_VALUE, 10, True), {}),
+        TRACK_READ: (stateful_op("read_alt", STATS_VALUE, 9), stateful_op("read", STATS_VALUE, 10, True), {}),
+        TRACK_SATURATE_ONLY: (stateful_op("sat_add", STATS_VALUE, 9, True), None, {}),
+        TRACK_WRITE_ONLY: (None, stateful_op("cond_write", STATS_VALUE, 10, True), {}),
+        # Both returns and an ALU land on W9, ALU 1 last, and W10 keeps its ALU result
+        TRACK_RETURN_ORDER: (
+            stateful_op("read", STATS_VALUE, 9),
+            stateful_op("read", STATS_VALUE, 9),
+            {"W9": ("set", imm(5), 0), "W10": ("set", imm(7), 0)},
+        ),
+    }
+
+    def __init__(self, module, stage, bank=0, words=(STATS_WORDS, STATS_WORDS), initial=()):
+        super().__init__(module, stage, bank, "stateful tracker", words, initial)
+
+
+# Counter commands
+COUNT = 1
+COUNT_READ = 2
+COUNT_BYTES_ONLY = 3
+COUNT_RETURN_OLD = 4
+BYTES_OPERAND = source("M2")
+LENGTH_MASK = 0x3FFF
+
+
+class FlowCounter(StatefulProgram):
+    """Per-flow packets in array 0 and bytes in array 1.
+
+    The byte operand is the frame length, which the stage before masks out
+    of M0 into M2 through a ternary entry that matches every packet of the
+    module. The program therefore never sits in stage 0.
+    """
+
+    commands = {
+        COUNT: (stateful_op("add", imm(1), 9, True), stateful_op("add", BYTES_OPERAND, 10, True), {}),
+        COUNT_READ: (stateful_op("read", STATS_VALUE, 9), stateful_op("read_alt", STATS_VALUE, 10), {}),
+        COUNT_BYTES_ONLY: (None, stateful_op("add", BYTES_OPERAND, 10, True), {}),
+        COUNT_RETURN_OLD: (stateful_op("add", imm(1), 9), None, {}),
+    }
+
+    def __init__(self, module, stage, bank=0, words=(STATS_WORDS, STATS_WORDS), initial=()):
+        if stage == 0:
+            raise ValueError("the byte counter needs the stage before its own")
+        super().__init__(module, stage, bank, "flow counter", words, initial)
+        self.prepare = Partition()
+
+    def allocate(self, allocators):
+        super().allocate(allocators)
+        self.prepare = allocators[self.stage - 1].allocate(ternary=1)
+
+    def tables(self, builder, exact):
+        super().tables(builder, exact)
+
+        # Frame length into M2 in the stage before
+        stage, index = self.stage - 1, self.prepare.ternary_base
+        builder.vliw(stage, self.module, self.bank, COUNT, vliw_row({"M2": ("and", source("M0"), data_slice(0))}))
+        builder.action(stage, c.ACTION_TERNARY_FIRST + index, COUNT, LENGTH_MASK)
+        builder.ternary(stage, index, self.module, 0, 0)
+        builder.segment(stage, self.module, self.bank, ternary_base=index, ternary_count=1)
+
+
 def build_image(programs, builder: ImageBuilder | None = None, seed: int = 1) -> ImageBuilder:
     """Partitions, placement and records of a set of programs, action rows ahead of match entries."""
     builder = builder or ImageBuilder()
     allocators = [StageAllocator() for _ in range(c.N_STAGES)]
     exact = [ExactTable(stage, seed + stage) for stage in range(c.N_STAGES)]
     for program in programs:
-        program.partition = allocators[program.stage].allocate(program.buckets, program.stash, program.ternary)
+        program.allocate(allocators)
     for program in programs:
         program.configure(builder, exact[program.stage])
     for table in exact:

@@ -24,13 +24,26 @@ from dv.model.programs import (
     PassThrough,
     VxlanDecap,
     VxlanEncap,
+    COMMAND_NONE,
+    COUNT,
+    COUNT_BYTES_ONLY,
+    COUNT_READ,
+    COUNT_RETURN_OLD,
+    TRACK_MIN_MAX,
+    TRACK_READ,
+    TRACK_RETURN_ORDER,
+    TRACK_SATURATE,
+    TRACK_SATURATE_ONLY,
+    TRACK_WRITE_ONLY,
+    FlowCounter,
+    Tracker,
     build_image,
     parse_graph,
     state_row,
     transition_row,
     write_parse_graph,
 )
-from dv.model.traffic import ip_text, mac_text, pad, tenant_image
+from dv.model.traffic import ip_text, mac_text, pad, stats_fields, stats_frame, tenant_image
 
 TENANT_IMAGE = Path(__file__).resolve().parents[1] / "tests" / "cases" / "tenants.img"
 
@@ -431,6 +444,119 @@ def test_commit_switches_bank():
     model.apply_records([records.Record(c.OP_COMMIT, module=5)])
     outcome = model.receive(frame)
     assert (outcome.bank, outcome.reason) == (1, c.DROP_PROGRAM)
+
+
+# Stateful operations, doc/interface.rst "Stateful operations"
+def stats(model, vlan, command, index, value, size=60):
+    outcome = model.receive(stats_frame(vlan, command, index, value, size))
+    if outcome.reason is not None:
+        return outcome.reason
+    assert checksums_hold(outcome.packet)
+    return stats_fields(outcome.packet)[2:]
+
+
+def test_flow_counters_and_reads():
+    counter = FlowCounter(6, 3)
+    model = program_model(counter)
+    packets, total = 0, 0
+    for size in (60, 61, 128, 1000, 9212, 60):
+        packets += 1
+        total += size
+        assert stats(model, 106, COUNT, 5, 0xABCD, size) == (packets, total)
+    assert stats(model, 106, COUNT_RETURN_OLD, 5, 0) == (packets, 0)
+    assert stats(model, 106, COUNT_BYTES_ONLY, 5, 0, 200) == (0, total + 200)
+    assert stats(model, 106, COUNT_READ, 5, 0x1234) == (packets + 1, total + 200)
+    assert stats(model, 106, COUNT_READ, 6, 0x1234) == (0, 0)
+    memory = model.config.stages[3].stateful
+    assert memory[0][counter.address(0, 5)] == packets + 1
+    assert memory[1][counter.address(1, 5)] == total + 200
+
+    # The stage before masks the length out of M0, so the module ID is not counted
+    assert stats(model, 106, COUNT, 7, 0) == (1, 60)
+    assert memory[1][counter.address(1, 7)] == 60
+
+
+def test_tracker_operations():
+    tracker = Tracker(8, 0, initial=[(0, 2, 0xFFFF_FFF0)])
+    model = program_model(tracker)
+
+    # Saturating add reaches all ones and stays there
+    assert stats(model, 108, TRACK_SATURATE_ONLY, 2, 0x0F) == (0xFFFF_FFFF, 0)
+    assert stats(model, 108, TRACK_SATURATE_ONLY, 2, 1) == (0xFFFF_FFFF, 0)
+    assert stats(model, 108, TRACK_SATURATE, 1, 0xFFFF_FFFE) == (0xFFFF_FFFE, 0)
+    assert stats(model, 108, TRACK_SATURATE, 1, 3) == (0xFFFF_FFFF, 0xFFFF_FFFE)
+
+    # Conditional write on value > 0x80000000, old word returned by command 1, new by command 5
+    assert stats(model, 108, TRACK_WRITE_ONLY, 3, 0x8000_0000) == (0x8000_0000, 0)
+    assert stats(model, 108, TRACK_WRITE_ONLY, 3, 0x8000_0001) == (0x8000_0001, 0x8000_0001)
+    assert stats(model, 108, TRACK_SATURATE, 4, 0x9000_0000) == (0x9000_0000, 0)
+    assert stats(model, 108, TRACK_SATURATE, 4, 0x10) == (0x9000_0010, 0x9000_0000)
+    assert stats(model, 108, TRACK_READ, 4, 0) == (0x9000_0010, 0x9000_0000)
+
+    # Minimum and maximum, from words that start at zero
+    assert stats(model, 108, TRACK_MIN_MAX, 5, 70) == (0, 70)
+    assert stats(model, 108, TRACK_MIN_MAX, 5, 20) == (0, 70)
+    assert stats(model, 108, TRACK_MIN_MAX, 2, 20) == (20, 20)
+    assert stats(model, 108, TRACK_MIN_MAX, 2, 30) == (20, 30)
+
+    # Returns land after the container ALUs, ALU 1 last
+    assert stats(model, 108, TRACK_RETURN_ORDER, 4, 0) == (0x9000_0000, 7)
+
+    # Other commands run no stateful ALU
+    assert stats(model, 108, COMMAND_NONE, 4, 0x55) == (0x55, 0)
+    assert stats(model, 108, 0x77, 4, 0x55) == (0x55, 0)
+
+
+def test_stateful_same_word_in_sequence():
+    """Updates of one word follow each other in arrival order, whatever the operation."""
+    tracker = Tracker(8, 5)
+    model = program_model(tracker)
+    generator = random.Random(11)
+    words = [0, 0]
+    for _ in range(500):
+        command = generator.choice((TRACK_SATURATE, TRACK_MIN_MAX, TRACK_SATURATE_ONLY, TRACK_WRITE_ONLY))
+        value = generator.choice((generator.getrandbits(32), generator.getrandbits(4)))
+        old = list(words)
+        if command in (TRACK_SATURATE, TRACK_SATURATE_ONLY):
+            words[0] = min(words[0] + value, 0xFFFF_FFFF)
+        if command == TRACK_MIN_MAX:
+            words = [min(words[0], value), max(words[1], value)]
+        if command in (TRACK_SATURATE, TRACK_WRITE_ONLY) and value > 0x8000_0000:
+            words[1] = value
+        expected = {
+            TRACK_SATURATE: (words[0], old[1]),
+            TRACK_MIN_MAX: tuple(words),
+            TRACK_SATURATE_ONLY: (words[0], 0),
+            TRACK_WRITE_ONLY: (value, words[1]),
+        }[command]
+        assert stats(model, 108, command, 9, value) == expected
+    chains = {}
+    for _, update in model.stateful_log:
+        key = (update.alu, update.address)
+        assert chains.get(key, 0) == update.old
+        chains[key] = update.new
+
+
+def test_stateful_range_limit():
+    """Index range - 1 is served, the range itself drops, a packet without a stateful ALU never drops."""
+    counter = FlowCounter(6, 2, words=(16, 8))
+    model = program_model(counter)
+    assert stats(model, 106, COUNT, 7, 0) == (1, 60)
+    assert stats(model, 106, COUNT, 8, 0) == c.DROP_STATEFUL_RANGE
+    assert stats(model, 106, COUNT_RETURN_OLD, 15, 0) == (0, 0)
+    assert stats(model, 106, COUNT_RETURN_OLD, 16, 0) == c.DROP_STATEFUL_RANGE
+    assert stats(model, 106, COUNT_BYTES_ONLY, 8, 0) == c.DROP_STATEFUL_RANGE
+    for index in (8, 16, 0xFFFF):
+        assert stats(model, 106, COMMAND_NONE, index, 3) == (3, 0)
+    assert not model.config.stages[2].stateful[1].get(counter.address(1, 8))
+
+    # Offset plus index must stay below 32,768 even inside the range
+    builder = ImageBuilder()
+    builder.segment(2, 6, 0, ternary_base=0, ternary_count=4, sf0_offset=32760, sf0_range=16, sf0_container=9)
+    model.apply_records(builder.records)
+    assert stats(model, 106, COUNT_RETURN_OLD, 7, 0) == (0, 0)
+    assert stats(model, 106, COUNT_RETURN_OLD, 8, 0) == c.DROP_STATEFUL_RANGE
+    assert model.config.stages[2].stateful[0][32767] == 1
 
 
 # DWRR, doc/egress.rst "Scheduling"

@@ -10,9 +10,24 @@ from scapy.layers.vxlan import VXLAN
 
 from dv.model.image import ImageBuilder
 from dv.model.mns_model import constants as c
-from dv.model.programs import Acl, Ipv4Router, L2Forward, PassThrough, VxlanDecap, VxlanEncap, build_image
+from dv.model.programs import (
+    COMMAND_NONE,
+    STATS_PORT,
+    Acl,
+    FlowCounter,
+    Ipv4Router,
+    L2Forward,
+    PassThrough,
+    Tracker,
+    VxlanDecap,
+    VxlanEncap,
+    build_image,
+)
 
 KINDS = ("l2", "acl", "router", "decap", "encap", "pass")
+STATEFUL_MODULES = range(16, 32)
+# Array 0 words 8 to 15 of a tracker start near the top, so that the minimum and saturation show
+TRACKER_INITIAL = tuple((0, index, 0xFFFF_FF00 | index) for index in range(8, 16))
 VLAN_BASE = 100
 VNI_BASE = 5000
 NETWORK = 0x0A_10_00_00
@@ -49,6 +64,8 @@ def tenant_set(seed: int = 1, modules=range(c.N_MODULES)) -> list:
     tenants = []
     for module in modules:
         kind = "pass" if module == c.OPERATOR_MODULE else KINDS[module % len(KINDS)]
+        if module in STATEFUL_MODULES:
+            kind = "counter" if module % 2 else "tracker"
         tenant = Tenant(module, kind, module % c.N_STAGES)
         tenant.macs = [0x02_00_00_00_00_00 | module << 16 | generator.randrange(1 << 16) for _ in range(6)]
         tenant.addresses = [NETWORK | module << 8 | host for host in generator.sample(range(1, 255), 6)]
@@ -77,6 +94,10 @@ def tenant_set(seed: int = 1, modules=range(c.N_MODULES)) -> list:
                 for index, mac in enumerate(tenant.macs[:4])
             }
             tenant.program = VxlanEncap(module, tenant.stage, tunnels)
+        elif kind == "counter":
+            tenant.program = FlowCounter(module, tenant.stage)
+        elif kind == "tracker":
+            tenant.program = Tracker(module, tenant.stage, initial=TRACKER_INITIAL)
         else:
             tenant.program = PassThrough(module, tenant.stage)
         tenants.append(tenant)
@@ -172,12 +193,53 @@ def frame_for(tenant: Tenant, generator: random.Random, size: int, hit: bool = T
             / VXLAN(vni=vni, flags=0x08)
             / inner_frame(generator, tenant)
         )
+    elif tenant.kind in ("counter", "tracker"):
+        if generator.random() < 0.15:
+            packet = tagged(IP(src="10.9.9.9", dst="10.8.8.8"), l4(generator, "tcp"))
+        else:
+            program = tenant.program
+            words = max(program.words)
+            if hit:
+                command = generator.choice(list(program.commands))
+                index = generator.randrange(words) if generator.random() < 0.95 else words + generator.randrange(3)
+            else:
+                command = generator.choice((COMMAND_NONE, 0x00FF, 0x7777))
+                index = generator.choice((0, words - 1, words, 0xFFFF))
+            value = generator.choice((generator.getrandbits(32), generator.getrandbits(8), 0xFFFF_FFF0))
+            return stats_frame(tenant.vlan, command, index, value, size)
     else:
         if generator.random() < 0.2:
             packet = tagged(IPv6(src="2001:db8::1", dst="2001:db8::2"), l4(generator))
         else:
             packet = tagged(IP(src="10.9.9.9", dst="10.8.8.8"), l4(generator))
     return pad(packet, size)
+
+
+def stats_header(command: int, index: int, value: int) -> bytes:
+    """Command, index and value, and a zero second word."""
+    return command.to_bytes(2, "big") + index.to_bytes(2, "big") + value.to_bytes(4, "big") + bytes(4)
+
+
+def stats_frame(vlan, command, index, value, size=60, source_port=0xC001, extra=b"") -> bytes:
+    """A UDP frame to STATS_PORT carrying one stats header and extra bytes, at least 58 bytes with a VLAN tag."""
+    tag = [Dot1Q(vlan=vlan)] if vlan is not None else []
+    packet = Ether(dst="02:00:00:00:00:ff", src="02:00:00:00:00:fe")
+    for layer in [*tag, IP(src="10.7.0.1", dst="10.7.0.2"), UDP(sport=source_port, dport=STATS_PORT)]:
+        packet = packet / layer
+    packet = packet / (stats_header(command, index, value) + bytes(extra))
+    return pad(packet, size)
+
+
+def stats_fields(frame: bytes, vlan: bool = True):
+    """(command, index, value or first result, second result) of a stats frame."""
+    start = 14 + (4 if vlan else 0) + 20 + 8
+    header = frame[start : start + 12]
+    return (
+        int.from_bytes(header[0:2], "big"),
+        int.from_bytes(header[2:4], "big"),
+        int.from_bytes(header[4:8], "big"),
+        int.from_bytes(header[8:12], "big"),
+    )
 
 
 def random_size(generator: random.Random, long_share: float = 0.1) -> int:

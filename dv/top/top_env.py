@@ -73,21 +73,78 @@ class TxPacket:
     beats: int
 
 
+class Scoreboard:
+    """Transmitted packets against the model, in the order of each module.
+
+    Every packet must equal the next one the model expects for its tdest.
+    A mismatch is reported as a duplicate when the packet equals one that
+    already left, and as a reordering or a loss when it equals a later
+    expected one.
+    """
+
+    def __init__(self, model, error):
+        self.model = model
+        self.error = error
+        self.checked = []
+        self.delivered = [dict() for _ in range(c.N_MODULES)]
+        # A test may choose between two predictions of a packet, as around a commit
+        self.resolve = None
+
+    def check(self, tdest: int, data: bytes, timing=None):
+        """Compare one packet and return its outcome, or None if the model expects nothing of the module."""
+        if tdest >= c.N_MODULES:
+            self.error(f"a packet of {len(data)} bytes left with tdest {tdest}: {data[:32].hex()}")
+            return None
+        earlier = self.delivered[tdest].get(data)
+        if not self.model.expected[tdest]:
+            if earlier is not None:
+                self.error(f"module {tdest} sent frame {earlier} twice")
+            else:
+                self.error(f"module {tdest} sent {len(data)} bytes that the model does not expect")
+            return None
+        outcome = self.model.transmitted(tdest, None if timing is None else timing.last)
+        self.checked.append((outcome, timing))
+        expected = outcome.packet if self.resolve is None else self.resolve(tdest, outcome, data)
+        if data != expected:
+            later = next((other.sequence for other in self.model.expected[tdest] if other.packet == data), None)
+            if earlier is not None:
+                self.error(f"module {tdest} sent frame {earlier} twice, in place of frame {outcome.sequence}")
+            elif later is not None:
+                self.error(f"module {tdest} sent frame {later} ahead of frame {outcome.sequence}, out of order or lost")
+            else:
+                self.error(NicEnv.describe_mismatch(tdest, outcome, data))
+        self.delivered[tdest].setdefault(data, outcome.sequence)
+        return outcome
+
+    def forget(self):
+        """Packets delivered before a reset are no longer duplicates."""
+        self.delivered = [dict() for _ in range(c.N_MODULES)]
+
+    def missing(self) -> dict:
+        """Packets still expected per module."""
+        return {module: len(queue) for module, queue in enumerate(self.model.expected) if queue}
+
+
 class NicEnv:
     """Drivers, monitors, the reference model and the end-of-test checks."""
+
+    rx_source_class = AxiStreamSource
+    tx_sink_class = AxiStreamSink
+    IDLE_INPUTS = ("rx_tvalid", "mgmt_tvalid", "credit_tvalid", "axil_arvalid", "axil_awvalid", "axil_wvalid")
 
     def __init__(self, dut, connect_axil: bool = True):
         self.dut = dut
         self.log = dut._log
         self.cycle = 0
         self.errors = []
-        self.model = BlockModel()
+        self.model = self.new_model()
         self.sent = deque()
         self.open_frame = None
         self.rx_done = []
         self.tx_packets = deque()
         self.tx_count = 0
-        self.tx_checked = []
+        self.board = Scoreboard(self.model, self.error)
+        self.tx_checked = self.board.checked
         self.rx_ready_low = 0
         self.check_tx = True
         self.register_lock = Lock()
@@ -96,11 +153,13 @@ class NicEnv:
         self.tx_first = None
         self.tx_beats = 0
         self.tx_module = 0
+        self.tx_beat_hook = None
+        self.mgmt_headers = []
         self.clear_first_transfers()
 
         # Hold reset and every valid low from time zero
         dut.rst_n.value = Immediate(0)
-        for name in ("rx_tvalid", "mgmt_tvalid", "credit_tvalid", "axil_arvalid", "axil_awvalid", "axil_wvalid"):
+        for name in self.IDLE_INPUTS:
             getattr(dut, name).value = Immediate(0)
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
         self.connect_axil_later = connect_axil
@@ -120,12 +179,12 @@ class NicEnv:
 
     def attach(self):
         dut = self.dut
-        self.rx = AxiStreamSource(AxiStreamBus.from_prefix(dut, "rx"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.rx = self.rx_source_class(AxiStreamBus.from_prefix(dut, "rx"), dut.clk, dut.rst_n, reset_active_level=False)
         self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, dut.rst_n, reset_active_level=False)
         self.credit_source = AxiStreamSource(
             AxiStreamBus.from_prefix(dut, "credit"), dut.clk, dut.rst_n, reset_active_level=False
         )
-        self.tx = AxiStreamSink(AxiStreamBus.from_prefix(dut, "tx"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.tx = self.tx_sink_class(AxiStreamBus.from_prefix(dut, "tx"), dut.clk, dut.rst_n, reset_active_level=False)
         for source in (self.rx, self.mgmt, self.credit_source):
             source.log.setLevel("WARNING")
         self.tx.log.setLevel("WARNING")
@@ -140,6 +199,28 @@ class NicEnv:
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "axil"), dut.clk, dut.rst_n, reset_active_level=False)
         self.axil.write_if.log.setLevel("WARNING")
         self.axil.read_if.log.setLevel("WARNING")
+
+    def new_model(self) -> BlockModel:
+        return BlockModel()
+
+    def input_sources(self) -> list:
+        return [self.rx, self.mgmt, self.credit_source]
+
+    def receive_sources(self) -> list:
+        return [self.rx]
+
+    def receive_outstanding(self) -> int:
+        """Frames sent and not yet handed to the model."""
+        return len(self.sent) + (self.open_frame is not None)
+
+    def unmatched_tx(self) -> int:
+        return len(self.tx_packets)
+
+    def clear_traffic(self):
+        self.sent.clear()
+        self.open_frame = None
+        self.tx_packets.clear()
+        self.tx_first, self.tx_beats = None, 0
 
     def clear_first_transfers(self):
         """First cycle with tready high and first transfer of each stream since reset."""
@@ -191,10 +272,16 @@ class NicEnv:
                     self.tx_first = self.cycle
                     self.tx_module = int(dut.tx_tdest.value)
                 self.tx_beats += 1
+                if self.tx_beat_hook is not None:
+                    self.tx_beat_hook(self.cycle, int(dut.tx_tdest.value), int(dut.tx_tkeep.value), bool(dut.tx_tlast.value))
                 if dut.tx_tlast.value:
                     self.tx_packets.append(TxPacket(self.tx_first, self.cycle, self.tx_module, self.tx_beats))
                     self.tx_count += 1
                     self.tx_first, self.tx_beats = None, 0
+
+            # Header words of management records
+            if handshake["mgmt"] and dut.mgmt_tuser.value:
+                self.mgmt_headers.append((self.cycle, int(dut.mgmt_tdata.value)))
 
             # Credit returns
             if handshake["credit"]:
@@ -255,18 +342,8 @@ class NicEnv:
             tdest = min(destinations)
             if len(destinations) > 1 or tdest != timing.module:
                 self.error(f"tdest {sorted(destinations)} in one packet, {timing.module} on its first beat")
-            if not self.check_tx:
-                continue
-            if tdest >= c.N_MODULES:
-                self.error(f"a packet of {len(data)} bytes left with tdest {tdest}: {data[:32].hex()}")
-                continue
-            if not self.model.expected[tdest]:
-                self.error(f"module {tdest} sent {len(data)} bytes that the model does not expect")
-                continue
-            outcome = self.model.transmitted(tdest, timing.last)
-            self.tx_checked.append((outcome, timing))
-            if data != outcome.packet:
-                self.error(self.describe_mismatch(tdest, outcome, data))
+            if self.check_tx:
+                self.board.check(tdest, data, timing)
 
     @staticmethod
     def describe_mismatch(module, outcome, data) -> str:
@@ -283,16 +360,14 @@ class NicEnv:
         """Hold reset for some cycles. flush drops every frame, record and credit not yet sent."""
         self.dut.rst_n.value = 0
         if flush:
-            for source in (self.rx, self.mgmt, self.credit_source):
+            for source in self.input_sources():
                 source.clear()
         await ClockCycles(self.dut.clk, cycles)
         await FallingEdge(self.dut.clk)
         self.model.reset()
-        self.sent.clear()
+        self.board.forget()
         self.frames.clear()
-        self.open_frame = None
-        self.tx_packets.clear()
-        self.tx_first, self.tx_beats = None, 0
+        self.clear_traffic()
         self.clear_first_transfers()
         self.dut.rst_n.value = 1
 
@@ -403,25 +478,27 @@ class NicEnv:
         await self.rx.send(AxiStreamFrame(bytes(data), tuser=frame_tuser(len(data), False, False)))
 
     async def wait_rx_idle(self):
-        await self.rx.wait()
+        for source in self.receive_sources():
+            await source.wait()
         await FallingEdge(self.dut.clk)
 
     # End-of-test checks
     async def drain(self, timeout: int = DRAIN_TIMEOUT_CYCLES):
         """Wait until every frame sent has been received and every expected packet has left."""
-        await self.rx.wait()
+        for source in self.receive_sources():
+            await source.wait()
         last_progress, progress = self.cycle, None
-        while self.sent or self.open_frame is not None or self.model.pending():
-            state = (len(self.sent), self.model.pending())
+        while self.receive_outstanding() or self.model.pending():
+            state = (self.receive_outstanding(), self.model.pending())
             if state != progress:
                 progress, last_progress = state, self.cycle
             if self.cycle - last_progress > timeout:
-                waiting = {module: len(queue) for module, queue in enumerate(self.model.expected) if queue}
+                waiting = self.board.missing()
                 raise AssertionError(f"no progress for {timeout} cycles, packets still expected per module: {waiting}")
             await ClockCycles(self.dut.clk, 20)
         await ClockCycles(self.dut.clk, COUNTER_SETTLE_CYCLES)
-        if self.tx_packets:
-            self.error(f"{len(self.tx_packets)} packets left that the model does not expect")
+        if self.unmatched_tx():
+            self.error(f"{self.unmatched_tx()} packets left that the model does not expect")
 
     async def check_counters(self, modules=range(c.N_MODULES)):
         checked = 0

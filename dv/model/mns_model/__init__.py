@@ -5,7 +5,7 @@ from .admission import ADMIT_FULL, ADMIT_OK, ADMIT_QUOTA, AdmissionAmbiguous
 from .block import BlockModel, Outcome
 from .egress import EgressScheduler
 from .records import Record, RecordDecoder, format_image, parse_image, read_image, write_image
-from .stage import UnspecifiedBehaviour, h3_hash
+from .stage import StatefulUpdate, h3_hash
 
 __all__ = [
     "ADMIT_FULL",
@@ -16,8 +16,8 @@ __all__ = [
     "EgressScheduler",
     "Outcome",
     "Record",
+    "StatefulUpdate",
     "RecordDecoder",
-    "UnspecifiedBehaviour",
     "constants",
     "format_image",
     "h3_hash",

@@ -12,11 +12,7 @@ HASH_BITS = 10
 WIDTH_H, WIDTH_W, WIDTH_D = 16, 32, 64
 
 ALU_NONE, ALU_SET, ALU_ADD, ALU_SUB, ALU_AND, ALU_OR, ALU_XOR, ALU_SHL, ALU_SHR = range(9)
-SF_NONE, SF_ADD, SF_SAT_ADD, SF_MIN, SF_MAX, SF_COND_WRITE, SF_READ = range(7)
-
-
-class UnspecifiedBehaviour(Exception):
-    """The specification does not define what the hardware does here."""
+SF_NONE, SF_ADD, SF_SAT_ADD, SF_MIN, SF_MAX, SF_COND_WRITE, SF_READ, SF_READ_ALT = range(8)
 
 
 @dataclass
@@ -179,8 +175,9 @@ def alu_target(number: int):
     return "M", number - 40 + 1, WIDTH_W
 
 
-def stateful_alu(op: int, old: int, value: int):
-    """New word of a stateful operation."""
+# doc/interface.rst "Stateful operations"
+def stateful_alu(op: int, old: int, value: int, predicate_bit: int) -> int:
+    """Word after the packet. Codes 6 and 7 read."""
     if op == SF_ADD:
         return (old + value) & 0xFFFFFFFF
     if op == SF_SAT_ADD:
@@ -189,9 +186,23 @@ def stateful_alu(op: int, old: int, value: int):
         return min(old, value)
     if op == SF_MAX:
         return max(old, value)
-    if op == SF_READ:
-        return old
-    raise UnspecifiedBehaviour(f"stateful operation {op} has no defined result")
+    if op == SF_COND_WRITE:
+        return value if predicate_bit else old
+    return old
+
+
+@dataclass
+class StatefulUpdate:
+    """One stateful operation of one packet, in the order the model ran it."""
+
+    stage: int
+    alu: int
+    address: int
+    op: int
+    operand: int
+    old: int
+    new: int
+    returned: int | None
 
 
 @dataclass
@@ -200,6 +211,9 @@ class StageResult:
     hit: str = "miss"
     action_index: int = 0
     ecc_double: bool = False
+    stateful: list = field(default_factory=list)
+    ecc_ram: int = 0
+    ecc_row: int = 0
 
 
 # doc/stage.rst "Lookup", "Drops and range checks" and "Result and action"
@@ -210,9 +224,12 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     def ecc(resource, key):
         return config.ecc_of(resource, stage, key) == ECC_DOUBLE
 
-    # Overlay rows
-    if ecc(c.RES_KEY_EXTRACT, overlay) or ecc(c.RES_KEY_MASK, overlay) or ecc(c.RES_SEGMENT, overlay):
-        return StageResult(c.DROP_ECC, ecc_double=True)
+    # Overlay rows, reported as in doc/stage.rst "RAM numbers"
+    ram_base = 0x40 + 8 * stage
+    overlay_row = module * 2 + bank
+    for offset, resource in enumerate((c.RES_KEY_EXTRACT, c.RES_KEY_MASK, c.RES_SEGMENT)):
+        if ecc(resource, overlay):
+            return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + offset, ecc_row=overlay_row)
     extract = lay.KEY_EXTRACT.unpack(tables.key_extract.get(overlay, 0))
     key_mask = tables.key_mask.get(overlay, 0)
     segment = lay.SEGMENT.unpack(tables.segment.get(overlay, 0))
@@ -232,8 +249,9 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
         buckets = bucket_numbers(key, segment["exact_base"], segment["exact_count"])
         if any(bucket >= c.EXACT_BUCKETS for bucket in buckets):
             return StageResult(c.DROP_PARTITION)
-        if any(ecc(c.RES_EXACT_BUCKET, way * c.EXACT_BUCKETS + bucket) for way, bucket in enumerate(buckets)):
-            return StageResult(c.DROP_ECC, ecc_double=True)
+        for way, bucket in enumerate(buckets):
+            if ecc(c.RES_EXACT_BUCKET, way * c.EXACT_BUCKETS + bucket):
+                return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + 3 + way, ecc_row=bucket)
         for way, bucket in enumerate(buckets):
             row = tables.bucket.get(way * c.EXACT_BUCKETS + bucket, 0)
             for slot in range(c.EXACT_SLOTS):
@@ -269,14 +287,17 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
         action_index, action_data = segment["default_action"], 0
     else:
         if ecc(c.RES_ACTION, action_row):
-            return StageResult(c.DROP_ECC, hit, ecc_double=True)
+            return StageResult(c.DROP_ECC, hit, ecc_double=True, ecc_ram=ram_base + 5, ecc_row=action_row)
         fields = lay.ACTION.unpack(tables.action.get(action_row, 0))
         action_index, action_data = fields["index"], fields["data"]
 
     # VLIW row
     vliw_key = (module, bank, action_index)
     if ecc(c.RES_VLIW, vliw_key):
-        return StageResult(c.DROP_ECC, hit or "miss", action_index, ecc_double=True)
+        vliw_row = overlay_row * 16 + action_index
+        return StageResult(
+            c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 6, ecc_row=vliw_row
+        )
     row = tables.vliw.get(vliw_key, 0)
     stateful = [lay.stateful_instruction(row, index) for index in range(2)]
     for index in range(2):
@@ -300,7 +321,9 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
         vector.set_container(container, result)
         vector.written.add(container)
 
-    # Stateful ALUs, in arrival order of packets
+    # Stateful ALUs in launch order, returns after the container ALUs and ALU 1 last
+    updates = []
+    predicate_bit = predicate(before, extract)
     for index in range(2):
         instruction = stateful[index]
         if not instruction["op"]:
@@ -309,8 +332,9 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
         address = stateful_address[index]
         old = memory.get(address, 0)
         value = operand(before, instruction["operand"], WIDTH_W, action_data, "W")
-        new = stateful_alu(instruction["op"], old, value)
+        new = stateful_alu(instruction["op"], old, value, predicate_bit)
         memory[address] = new
+        returned = None
         if instruction["dst_en"]:
             returned = new if instruction["return_new"] else old
             dst = instruction["dst"]
@@ -320,5 +344,6 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
             elif 17 <= dst < 24:
                 vector.m[dst - 16] = returned
             else:
-                raise UnspecifiedBehaviour(f"stateful destination {dst}")
-    return StageResult(None, hit or "miss", action_index)
+                returned = None
+        updates.append(StatefulUpdate(stage, index, address, instruction["op"], value, old, new, returned))
+    return StageResult(None, hit or "miss", action_index, stateful=updates)
