@@ -38,6 +38,12 @@ Ports
    * - ``i_cfg``
      - ``cfg_wr_t``
      - configuration bus, ``RES_DEPARSE`` records only
+   * - ``i_scrub``
+     - ``scrub_req_t``
+     - scrub bus request (see :doc:`units`, Scrub bus)
+   * - ``o_scrub``
+     - ``scrub_rsp_t``
+     - scrub bus answer
    * - ``o_hc_rd_en``
      - ``logic``
      - header cache read, in the cycle the vector arrives

@@ -84,6 +84,12 @@ Ports
    * - ``i_cfg``
      - in
      - configuration bus (``cfg_wr_t``)
+   * - ``i_scrub``
+     - in
+     - scrub bus request (``scrub_req_t``, see :doc:`units`, Scrub bus)
+   * - ``o_scrub``
+     - out
+     - scrub bus answer (``scrub_rsp_t``)
    * - ``i_active_bank[32:0]``, ``i_drop_mode[32:0]``
      - in
      - per-module bank and drop mode from ``mns_cfg``

@@ -63,6 +63,12 @@ Ports
    * - ``i_cfg``
      - ``cfg_wr_t``
      - configuration bus
+   * - ``i_scrub``
+     - ``scrub_req_t``
+     - scrub bus request (see :doc:`units`, Scrub bus)
+   * - ``o_scrub``
+     - ``scrub_rsp_t``
+     - scrub bus answer
    * - ``o_ecc``
      - ``ecc_ev_t``
      - one event per packet whose program read saw an ECC error

@@ -41,6 +41,12 @@ Ports
    * - ``i_cfg``
      - ``cfg_wr_t``
      - configuration bus
+   * - ``i_scrub``
+     - ``scrub_req_t``
+     - scrub bus request (see :doc:`units`, Scrub bus)
+   * - ``o_scrub``
+     - ``scrub_rsp_t``
+     - scrub bus answer
    * - ``o_ahead``
      - ``ahead_t``
      - ``i_ahead`` delayed by 10 cycles
@@ -352,6 +358,12 @@ module. The stash (16 entries) and the ternary entries are held in flops
 and carry no check bits. A record with ``inject_single`` or
 ``inject_double`` flips bit 0, or bits 0 and 1, of the code word it
 writes. These bits are ignored for the stash and ternary entries.
+
+Each table RAM is an ``mns_ecc_ram``. A scrub request for this stage on
+``i_scrub`` is registered, read in the first cycle in which no packet reads
+that RAM, and answered on ``o_scrub`` two cycles after the read. A
+corrected row is written back as :doc:`units` (Scrub bus) describes.
+Stateful words are scrubbed through maintenance slots instead.
 
 A packet or scrub gets one ``o_ecc`` event, driven in the cycle its
 vector leaves the stage. ``single_bit`` is set if any of its reads was corrected and
