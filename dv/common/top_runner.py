@@ -12,12 +12,16 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 from typing import Sequence
 
+import cocotb_tools.runner
 import pytest
 from cocotb_tools.runner import Verilator, VerilatorControlFile, get_results, get_runner
 
 from dv.common.harness import COCOTB_SEED, REPO_ROOT, VERILATOR_SEED, build_root, expand_sources, rtl_root
 
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+# A top compiles about a hundred large C++ files, so use every core for it
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
 
 # The test modules of the top-level testbenches, each with a build() of its top
 TOP_TEST_MODULES = ["dv.top.test_top"]
