@@ -352,6 +352,20 @@ invariant holds, that no cell is taken twice or freed while free, and that
 no read or descriptor names a cell that was not written in an earlier
 cycle. The queues assert that they never overflow.
 
+A second group books every event to the packet's own module, kept apart
+from the admission counters. A payload cell belongs to the oldest granted
+long reservation of its port whose chain is still open, a header cell to
+the module of its header, and a freed cell to the module that took it. The
+RTL asserts that every end request names the module of its port's oldest
+long reservation, that no module takes or returns more cells than it has
+reserved, that each module's quota usage equals its reservations plus the
+cells it holds, that a freed cell and a cell read with release are
+credited to their owner, that a cell is read with release at most once
+and is not taken again before that release frees it, and that a cell is
+linked into one chain only, with one successor, both cells held by the
+same module. The ingress asserts that each end request names the module of
+its port's oldest granted long reservation.
+
 Verification
 ------------
 

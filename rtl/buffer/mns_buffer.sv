@@ -347,6 +347,217 @@ module mns_buffer
       !init_done_r |-> write_want == '0 && !i_admit_valid && !i_header_valid && !i_end_valid);
   a_held_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(held_r) == 32'(o_held_cells));
+
+  // Packet module of every reservation, taken cell and link
+  localparam int RESERVE_DEPTH = 8;
+  localparam int RESERVE_W = $clog2(RESERVE_DEPTH);
+  localparam int PORT_INDEX_W = N_PORTS > 1 ? $clog2(N_PORTS) : 1;
+
+  logic                           admit_valid_d;
+  module_id_t                     admit_module_d;
+  cell_count_t                    admit_cells_d;
+  logic        [PORT_INDEX_W-1:0] admit_port_d;
+  logic                           word_valid_d;
+  logic        [PORT_INDEX_W-1:0] word_port_d;
+  logic                           word_last_d;
+  logic                           end_valid_d;
+  logic        [PORT_INDEX_W-1:0] end_port_d;
+  module_id_t                     end_module_d;
+  module_id_t                     header_module_d;
+
+  module_id_t                     reserve_module_r   [  N_PORTS] [RESERVE_DEPTH];
+  logic        [   RESERVE_W-1:0] reserve_head_r     [  N_PORTS];
+  logic        [     RESERVE_W:0] reserve_count_r    [  N_PORTS];
+  logic        [     RESERVE_W:0] closed_r           [  N_PORTS];
+  module_id_t                     owner_r            [  N_CELLS];
+  logic        [     N_CELLS-1:0] linked_r;
+  logic        [     N_CELLS-1:0] has_next_r;
+  logic        [     N_CELLS-1:0] release_pending_r;
+  int                             module_reserved_r  [N_MODULES];
+  int                             module_owned_r     [N_MODULES];
+
+  logic                           long_grant;
+  module_id_t                     payload_module;
+  module_id_t                     end_reserve_module;
+  module_id_t                     free_owner;
+  logic                           reserve_short;
+  logic                           usage_mismatch;
+  int                             module_reserved_nxt[N_MODULES];
+  int                             module_owned_nxt   [N_MODULES];
+
+  // Register the requests as the writers see them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_valid_d <= 1'b0;
+      word_valid_d  <= 1'b0;
+      end_valid_d   <= 1'b0;
+    end else begin
+      admit_valid_d <= i_admit_valid;
+      word_valid_d  <= i_payload_valid;
+      end_valid_d   <= i_end_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    admit_module_d  <= i_admit_module;
+    admit_cells_d   <= i_admit_cells;
+    admit_port_d    <= PORT_INDEX_W'(i_admit_port);
+    word_port_d     <= PORT_INDEX_W'(i_payload_port);
+    word_last_d     <= i_payload_last;
+    end_port_d      <= PORT_INDEX_W'(i_end_port);
+    end_module_d    <= i_end_module;
+    header_module_d <= i_header_side.module_id;
+  end
+
+  // A payload cell belongs to the oldest long reservation of its port whose
+  // chain is still open, and an end request to the oldest one
+  assign long_grant = admit_valid_d && o_admit_result == ADMIT_OK &&
+      admit_cells_d == cell_count_t'(LONG_RESERVE_CELLS);
+  assign payload_module = reserve_module_r[word_port_d][RESERVE_W'(reserve_head_r[word_port_d] +
+      RESERVE_W'(closed_r[word_port_d]))];
+  assign end_reserve_module = reserve_module_r[end_port_d][reserve_head_r[end_port_d]];
+  assign free_owner = owner_r[free_cell.cell_id];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int port = 0; port < N_PORTS; port++) begin
+        reserve_head_r[port]  <= '0;
+        reserve_count_r[port] <= '0;
+        closed_r[port]        <= '0;
+      end
+    end else begin
+      for (int port = 0; port < N_PORTS; port++) begin
+        reserve_count_r[port] <= reserve_count_r[port] +
+            (RESERVE_W + 1)'(long_grant && admit_port_d == PORT_INDEX_W'(port)) -
+            (RESERVE_W + 1)'(end_valid_d && end_port_d == PORT_INDEX_W'(port));
+        closed_r[port] <= closed_r[port] +
+            (RESERVE_W + 1)'(word_valid_d && word_last_d && word_port_d == PORT_INDEX_W'(port)) -
+            (RESERVE_W + 1)'(end_valid_d && end_port_d == PORT_INDEX_W'(port) &&
+            closed_r[port] != '0);
+        if (end_valid_d && end_port_d == PORT_INDEX_W'(port)) begin
+          reserve_head_r[port] <= reserve_head_r[port] + 1'b1;
+        end
+      end
+      if (long_grant) begin
+        reserve_module_r[admit_port_d][RESERVE_W'(reserve_head_r[admit_port_d] +
+            RESERVE_W'(reserve_count_r[admit_port_d]))] <= admit_module_d;
+      end
+    end
+  end
+
+  // Owner, links and pending release of every cell
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      linked_r          <= '0;
+      has_next_r        <= '0;
+      release_pending_r <= '0;
+    end else begin
+      if (free_valid) begin
+        linked_r[free_cell.cell_id]          <= 1'b0;
+        has_next_r[free_cell.cell_id]        <= 1'b0;
+        release_pending_r[free_cell.cell_id] <= 1'b0;
+      end
+      if (link_valid) begin
+        has_next_r[link_addr] <= 1'b1;
+        linked_r[link_data]   <= 1'b1;
+      end
+      if (read_release_valid) begin
+        release_pending_r[read_release.cell_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (header_want[0]) begin
+      owner_r[write_cell[WRITER_HEADER0]] <= header_module_d;
+    end
+    if (header_want[1]) begin
+      owner_r[write_cell[WRITER_HEADER1]] <= header_module_d;
+    end
+    if (payload_want) begin
+      owner_r[write_cell[WRITER_PAYLOAD]] <= payload_module;
+    end
+  end
+
+  // Book grants, takes, returns and frees to the packet's own module
+  always_comb begin
+    reserve_short  = 1'b0;
+    usage_mismatch = 1'b0;
+    for (int module_index = 0; module_index < N_MODULES; module_index++) begin
+      module_reserved_nxt[module_index] = module_reserved_r[module_index];
+      module_owned_nxt[module_index]    = module_owned_r[module_index];
+      if (admit_valid_d && o_admit_result == ADMIT_OK &&
+          admit_module_d == MODULE_W'(module_index)) begin
+        module_reserved_nxt[module_index] += int'(admit_cells_d);
+        usage_mismatch = usage_mismatch || int'(u_admission.usage_r[module_index]) !=
+            module_reserved_r[module_index] + module_owned_r[module_index] + int'(admit_cells_d);
+      end else begin
+        usage_mismatch = usage_mismatch || int'(u_admission.usage_r[module_index]) !=
+            module_reserved_r[module_index] + module_owned_r[module_index];
+      end
+      if (header_module_d == MODULE_W'(module_index)) begin
+        module_reserved_nxt[module_index] -= int'(header_want[0]) + int'(header_want[1]);
+        module_owned_nxt[module_index] += int'(header_want[0]) + int'(header_want[1]);
+        if (header_return.valid) begin
+          module_reserved_nxt[module_index] -= int'(header_return.cells);
+        end
+      end
+      if (payload_want && payload_module == MODULE_W'(module_index)) begin
+        module_reserved_nxt[module_index] -= 1;
+        module_owned_nxt[module_index] += 1;
+      end
+      if (end_return.valid && end_reserve_module == MODULE_W'(module_index)) begin
+        module_reserved_nxt[module_index] -= int'(end_return.cells);
+      end
+      if (free_valid && free_owner == MODULE_W'(module_index)) begin
+        module_owned_nxt[module_index] -= 1;
+      end
+      reserve_short = reserve_short || module_reserved_nxt[module_index] < 0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int module_index = 0; module_index < N_MODULES; module_index++) begin
+        module_reserved_r[module_index] <= 0;
+        module_owned_r[module_index]    <= 0;
+      end
+    end else begin
+      for (int module_index = 0; module_index < N_MODULES; module_index++) begin
+        module_reserved_r[module_index] <= module_reserved_nxt[module_index];
+        module_owned_r[module_index]    <= module_owned_nxt[module_index];
+      end
+    end
+  end
+
+  a_end_books_own_module :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_valid_d |-> reserve_count_r[end_port_d] != '0 && end_module_d == end_reserve_module);
+  a_payload_under_reservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      payload_want |-> closed_r[word_port_d] < reserve_count_r[word_port_d]);
+  a_takes_within_own_reservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !reserve_short);
+  a_quota_charge_matches_owners :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !usage_mismatch);
+  a_free_credits_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_valid |-> free_cell.module_id == free_owner);
+  a_release_read_by_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_release_valid |-> read_release.module_id == owner_r[read_release.cell_id]);
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_release_valid |-> !release_pending_r[read_release.cell_id]);
+  a_take_not_pending_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (payload_want |-> !release_pending_r[write_cell[WRITER_PAYLOAD]]) and
+      (header_want[0] |-> !release_pending_r[write_cell[WRITER_HEADER0]]) and
+      (header_want[1] |-> !release_pending_r[write_cell[WRITER_HEADER1]]));
+  a_link_into_one_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_valid |-> held_r[link_addr] && held_r[link_data] && !has_next_r[link_addr] &&
+      !linked_r[link_data] && owner_r[link_addr] == owner_r[link_data]);
 `endif
 
 endmodule

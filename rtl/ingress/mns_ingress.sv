@@ -717,6 +717,55 @@ module mns_ingress
   assign o_init_done     = init_done;
 
 `ifndef SYNTHESIS
+  // Module of every granted long reservation, oldest first per port
+  localparam int GRANT_DEPTH = 4;
+  localparam int GRANT_W = $clog2(GRANT_DEPTH);
+
+  module_id_t                answer_module_r;
+  module_id_t                grant_module_r  [N_PORTS] [GRANT_DEPTH];
+  logic        [GRANT_W-1:0] grant_head_r    [N_PORTS];
+  logic        [  GRANT_W:0] grant_count_r   [N_PORTS];
+  logic                      long_granted;
+  port_index_t               grant_index;
+  port_index_t               end_index;
+
+  assign long_granted = answer_long_r && i_admit_result == ADMIT_OK;
+  assign grant_index  = port_index(answer_port_r);
+  assign end_index    = port_index(o_end_port);
+
+  always_ff @(posedge i_clk) begin
+    answer_module_r <= o_admit_module;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int port = 0; port < N_PORTS; port++) begin
+        grant_head_r[port]  <= '0;
+        grant_count_r[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < N_PORTS; port++) begin
+        grant_count_r[port] <= grant_count_r[port] +
+            (GRANT_W + 1)'(long_granted && grant_index == port_index_t'(port)) -
+            (GRANT_W + 1)'(o_end_valid && end_index == port_index_t'(port));
+        if (o_end_valid && end_index == port_index_t'(port)) begin
+          grant_head_r[port] <= grant_head_r[port] + 1'b1;
+        end
+      end
+      if (long_granted) begin
+        grant_module_r[grant_index][GRANT_W'(grant_head_r[grant_index] +
+            GRANT_W'(grant_count_r[grant_index]))] <= answer_module_r;
+      end
+    end
+  end
+
+  a_end_books_own_module :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_end_valid |-> grant_count_r[end_index] != '0 &&
+      o_end_module == grant_module_r[end_index][grant_head_r[end_index]]);
+  a_grants_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      long_granted |-> grant_count_r[grant_index] < (GRANT_W + 1)'(2));
   a_launch_follows_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_side.valid |-> $past(
       o_ahead.valid, T_AHEAD
