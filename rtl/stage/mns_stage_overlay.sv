@@ -48,6 +48,7 @@ module mns_stage_overlay
   key_t                              scrub_key_mask;
   logic         [               2:0] init_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  segment_t                          scrub_segment;
 
   // Read the rows of the module and bank ahead of the vector
   assign rd_en  = i_ahead.valid && 32'(i_ahead.module_id) < N_MODULES;
@@ -128,7 +129,7 @@ module mns_stage_overlay
       .o_scrub_valid     (scrub_valid[2]),
       .o_scrub_single    (scrub_single[2]),
       .o_scrub_double    (scrub_double[2]),
-      .o_scrub_data      (o_scrub_segment),
+      .o_scrub_data      (scrub_segment),
       .o_init_done       (init_done[2])
   );
 
@@ -136,6 +137,7 @@ module mns_stage_overlay
   assign o_scrub_valid  = scrub_valid != '0;
   assign o_scrub_single = scrub_single != '0;
   assign o_scrub_double = scrub_double != '0;
+  assign o_scrub_segment = scrub_valid[2] ? scrub_segment : '0;
 
   // Merge the three reads into one error record
   always_comb begin
