@@ -242,7 +242,8 @@ answers a request. A unit registers the request before use.
      - the row has been read, for exactly one cycle per request
    * - ``scrub_rsp_t.single_bit``, ``double_bit``
      - the row read with a single-bit or a double-bit error. For the parser
-       program, any of its entries
+       program, any of its entries, and ``double_bit`` alone when it has
+       entries with both kinds
    * - ``scrub_rsp_t.data``
      - the corrected row of a segment entry (class 5), zero for the other
        classes
