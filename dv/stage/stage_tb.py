@@ -203,8 +203,9 @@ async def partitions(dut):
     bench, model, stim = await start(dut)
     rng = new_rng(303)
     tables = TableBuilder(model, stim, rng, STAGE_ID)
-    # Module 2: exact partition runs past bucket 1023
-    tables.module(2, 0, segment(exact_base=1000, exact_count=64, default_action=0))
+    # Module 2: exact partition runs past bucket 1023, and every packet kept adds to one word
+    tables.module(2, 0, segment(exact_base=1000, exact_count=64, default_action=0, sf0_offset=2000,
+                                sf0_range=16, sf0_container=48))
     # Module 3: stateful ALU 0 over W3 with 100 words at 32,700; ALU 1 has no words
     tables.module(
         3,
@@ -214,7 +215,12 @@ async def partitions(dut):
     )
     # Module 4: stateful ALU 0 with 32,768 words
     tables.module(4, 0, segment(default_action=1, sf0_offset=0, sf0_range=32768, sf0_container=16))
-    tables.vliw(2, 0, 0, MARKER_VLIW)
+    marker = sm.VLIW.unpack(MARKER_VLIW)
+    marker["stateful"] = [stateful_instr(sm.SF_ADD, 0x41, dst=5, return_new=1), stateful_instr(sm.SF_NONE)]
+    tables.vliw(2, 0, 0, sm.VLIW.pack(**marker))
+    # Module 5: stateful ALU 0 with 50 words at 1,000, well inside the array
+    tables.module(5, 0, segment(default_action=0, sf0_offset=1000, sf0_range=50, sf0_container=16))
+    tables.vliw(5, 0, 0, random_vliw(rng, stateful=(1, 0)))
     for action_index, ops in enumerate([(0, 0), (1, 0), (0, 6), (5, 5)]):
         tables.vliw(3, 1, action_index, random_vliw(rng, stateful=ops))
     tables.vliw(4, 0, 1, random_vliw(rng, stateful=(2, 0)))
@@ -252,6 +258,12 @@ async def partitions(dut):
         stim.packet(cycle, hv, packet_side(4, 0, rng))
         expected[cycle] = sm.DROP_STATEFUL_RANGE if value >= 32768 else 0
         cycle += 1
+    for value in (0, 49, 50, 51):
+        hv = random_hv(rng)
+        hv["w"][0] = value
+        stim.packet(cycle, hv, packet_side(5, 0, rng))
+        expected[cycle] = sm.DROP_STATEFUL_RANGE if value >= 50 else 0
+        cycle += 1
 
     results = await bench.run(stim, model, "partitions")
     for packet_cycle, reason in expected.items():
@@ -264,7 +276,11 @@ async def partitions(dut):
     count = len(dropped(results, sm.DROP_PARTITION))
     dut._log.info("partition drops: %d of 200", count)
     assert 0 < count < 200
-    assert len(dropped(results, sm.DROP_STATEFUL_RANGE)) >= 10
+    assert len(dropped(results, sm.DROP_STATEFUL_RANGE)) >= 12
+    kept = [
+        results[c].hv["w"][5] for c, reason in expected.items() if reason == 0 and results[c].side["module_id"] == 2
+    ]
+    assert kept == list(range(1, len(kept) + 1)), "a packet dropped for its partition must not update a word"
 
 
 async def shadow_swap_phase(bench, model, stim, tables, rng, module_id, active, shadow_ranges, generation):

@@ -674,6 +674,139 @@ module mns_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) action_read_r |-> control_r[4].live);
   a_ecc_needs_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ecc.module_valid |-> o_side.valid);
+
+  // Partition checks against a copy of the segment table
+  segment_t                  check_segment_table      [OVERLAY_ROWS];
+  segment_t                  check_segment_ahead_r;
+  segment_t                  check_segment_r          [     0:LAST_CYCLE];
+  logic     [LAST_CYCLE:2]   check_outside_r;
+  logic                      check_bucket_outside;
+  logic                      check_index_outside;
+  logic     [N_STATEFUL-1:0] check_stateful_write;
+  logic     [N_STATEFUL-1:0] check_stateful_write_inside;
+  logic     [N_STATEFUL-1:0] check_stateful_read_inside;
+
+  function automatic logic check_inside(int index, int base, int count);
+    return index >= base && index < base + count;
+  endfunction
+
+  function automatic logic check_action_inside(logic [ACTION_ADDR_W-1:0] row, int exact_base,
+                                               int exact_count, int stash_base, int stash_count,
+                                               int ternary_base, int ternary_count);
+    if (32'(row) < ACTION_STASH_FIRST) begin
+      return check_inside(int'(row[SLOT_SEL_W+:BUCKET_W]), exact_base, exact_count);
+    end else if (32'(row) < ACTION_TERNARY_FIRST) begin
+      return check_inside(int'(row) - ACTION_STASH_FIRST, stash_base, stash_count);
+    end
+    return check_inside(int'(row) - ACTION_TERNARY_FIRST, ternary_base, ternary_count) &&
+        32'(row) < ACTION_ROWS;
+  endfunction
+
+  // Copy every segment write and read the copy with the ID ahead, like the overlay
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int row = 0; row < OVERLAY_ROWS; row++) begin
+        check_segment_table[row] <= '0;
+      end
+    end else if (wr_en[TABLE_SEGMENT]) begin
+      check_segment_table[wr_row[OVERLAY_ADDR_W-1:0]] <= segment_t'(wr_data[SEGMENT_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_segment_ahead_r <= check_segment_table[{i_ahead.module_id, i_ahead.bank}];
+    check_segment_r[0] <= check_segment_ahead_r;
+    for (int cycle = 1; cycle <= LAST_CYCLE; cycle++) begin
+      check_segment_r[cycle] <= check_segment_r[cycle-1];
+    end
+  end
+
+  // Flag a packet that read a bucket row or an index outside its partition
+  always_comb begin
+    check_bucket_outside = 1'b0;
+    for (int way = 0; way < EXACT_WAYS; way++) begin
+      if (u_exact.read && !check_inside(int'(u_exact.bucket[way][BUCKET_W-1:0]),
+                                        int'(check_segment_r[1].exact_base),
+                                        int'(check_segment_r[1].exact_count))) begin
+        check_bucket_outside = 1'b1;
+      end
+    end
+    check_index_outside = control_r[3].live &&
+        ((stash_hit && !check_inside(int'(stash_index), int'(check_segment_r[3].stash_base),
+                                     int'(check_segment_r[3].stash_count))) ||
+         (ternary_hit && !check_inside(int'(ternary_index), int'(check_segment_r[3].ternary_base),
+                                       int'(check_segment_r[3].ternary_count))));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_outside_r <= '0;
+    end else begin
+      check_outside_r[2] <= check_bucket_outside;
+      check_outside_r[3] <= check_outside_r[2];
+      check_outside_r[4] <= check_outside_r[3] || check_index_outside;
+      for (int cycle = 5; cycle <= LAST_CYCLE; cycle++) begin
+        check_outside_r[cycle] <= check_outside_r[cycle-1];
+      end
+    end
+  end
+
+  for (genvar alu = 0; alu < N_STATEFUL; alu++) begin : g_check_stateful
+    assign check_stateful_read_inside[alu] = check_inside(
+        int'(stateful_read_addr[alu]), int'(check_segment_r[1].stateful[alu].offset),
+        int'(check_segment_r[1].stateful[alu].range));
+    assign check_stateful_write[alu] = g_stateful[alu].u_stateful.write_valid_r;
+    assign check_stateful_write_inside[alu] = check_inside(
+        int'(g_stateful[alu].u_stateful.write_addr_r),
+        int'(check_segment_r[LAST_CYCLE].stateful[alu].offset),
+        int'(check_segment_r[LAST_CYCLE].stateful[alu].range));
+  end
+
+  // A bucket row outside is read only by a packet dropped for it in the next cycle
+  a_bucket_read_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_exact.read |-> control_r[1].live);
+  a_bucket_partition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check_bucket_outside |=> control_r[2].live && !control_partition.live &&
+                   control_partition.reason == DROP_PARTITION);
+  // A stash or ternary hit outside drops the packet, unless a bucket ECC drop comes first
+  a_index_partition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check_index_outside |-> !control_match.live &&
+                   (control_match.reason == DROP_PARTITION || exact_ecc.double_bit));
+  a_action_partition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   action_read_r |-> check_action_inside(
+      action_row_r,
+      int'(check_segment_r[4].exact_base),
+      int'(check_segment_r[4].exact_count),
+      int'(check_segment_r[4].stash_base),
+      int'(check_segment_r[4].stash_count),
+      int'(check_segment_r[4].ternary_base),
+      int'(check_segment_r[4].ternary_count)
+  ));
+  // Nothing is read, applied or written for the packet afterwards
+  a_outside_no_action_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_outside_r[4] |-> !action_read_r);
+  a_outside_no_vliw_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check_outside_r[6] |-> !control_r[6].live);
+  a_outside_no_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check_outside_r[8] |-> !control_stateful.live && stateful_return == '0);
+  a_outside_no_stateful_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check_outside_r[LAST_CYCLE] && control_r[LAST_CYCLE].valid |->
+                   check_stateful_write == '0 && control_r[LAST_CYCLE].drop);
+  // A stateful word outside the range is never read or written for a packet
+  a_stateful_read_partition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (stateful_read & {N_STATEFUL{control_r[1].valid}}) != '0 |->
+                   (stateful_read & ~check_stateful_read_inside) == '0);
+  a_stateful_write_partition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   control_r[LAST_CYCLE].valid |->
+                   (check_stateful_write & ~check_stateful_write_inside) == '0);
 `endif
 
 endmodule
