@@ -1,0 +1,636 @@
+"""NIC top-level isolation tests"""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+from scapy.layers.inet import IP, UDP
+from scapy.layers.inet6 import IPv6
+from scapy.layers.l2 import Dot1Q, Ether
+from scapy.layers.vxlan import VXLAN
+from scapy.packet import Raw
+
+from dv.model.image import ExactTable, ImageBuilder
+from dv.model.mns_model import BlockModel
+from dv.model.mns_model import constants as c
+from dv.model.mns_model.records import Record
+from dv.model.programs import Ipv4Router
+from dv.model.traffic import NETWORK, Tenant, configure, frame_for, mac_text, random_size, tenant_set
+from dv.top.top_env import NicEnv
+from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, pass_through_image, wire_cycles
+
+# Tests that fail on a known design fault, each with its reason
+KNOWN_FAILURES = {}
+
+RESERVED_PORT = 19790
+RELOAD_MODULE = 6
+ECC_MODULE = 12
+ATTACKED_MODULES = (0, 6, 13, 20, 27, c.OPERATOR_MODULE)
+# Programs whose packets depend on stateful words that earlier packets changed
+STATEFUL_KINDS = ("counter", "tracker")
+POLICED_PACKETS = 3
+POLICED_BYTES = 20
+
+# Long enough for a jumbo frame of the target to finish before a record changes its module
+QUIET_CYCLES = 300
+PHASE_CYCLES = 2500
+TARGET_SHARE = 0.12
+
+
+class IsolationEnv(NicEnv):
+    """The NIC environment, keeping every transmitted packet as it was seen."""
+
+    def attach(self):
+        self.tx_seen = []
+        super().attach()
+        receive = self.tx.recv
+
+        # Keep the bytes of each packet before the scoreboard compares them
+        async def keep(*args, **kwargs):
+            frame = await receive(*args, **kwargs)
+            destinations = {frame.tdest} if isinstance(frame.tdest, int) else set(frame.tdest)
+            self.tx_seen.append((min(destinations), bytes(frame.tdata)))
+            return frame
+
+        self.tx.recv = keep
+
+    def outputs(self, first: int = 0, last: int | None = None) -> dict:
+        """Packets per module, in order, between two marks of tx_seen."""
+        packets = {}
+        for module, data in self.tx_seen[first:last]:
+            packets.setdefault(module, []).append(data)
+        return packets
+
+    def frames_tagged(self, tag: str, first: int = 0) -> list:
+        return [frame for frame in self.rx_done[first:] if frame.note.split(":")[1] == tag]
+
+
+class Offered:
+    """Frames offered back to back at 200 Gb/s, each one drawn by a chooser."""
+
+    def __init__(self, env: NicEnv, choose):
+        self.env = env
+        self.choose = choose
+        self.stopped = False
+
+    async def run(self, count: int | None = None):
+        cursor = self.env.cycle + 10
+        index = 0
+        while not self.stopped and (count is None or index < count):
+            frame, note = self.choose(index)
+            await self.env.wait_until(int(cursor) - 1)
+            self.env.send_nowait(frame, note=note)
+            cursor += wire_cycles(len(frame))
+            index += 1
+        await self.env.wait_rx_idle()
+
+
+async def offer_list(env: NicEnv, frames):
+    """A fixed list of (frame, note) at 200 Gb/s."""
+    await Offered(env, lambda index: frames[index]).run(len(frames))
+
+
+def placed_tenants(kinds: dict | None = None):
+    """The tenants of the committed image, with the partitions that image gives them.
+
+    kinds names the program that a test expects on some modules, so that a
+    change of the tenant set fails here and not later in a puzzling way.
+    """
+    members = tenant_set(TENANT_SEED)
+    configure(members, seed=TENANT_SEED)
+    for module, kind in (kinds or {}).items():
+        assert members[module].kind == kind, f"module {module} runs {members[module].kind}, the test needs {kind}"
+    return members
+
+
+def rate_text(tokens: float, cycles: int, unit: str) -> str:
+    per_cycle = tokens / cycles
+    if unit == "packets":
+        return f"{per_cycle:.4f} packets per cycle ({per_cycle * 400:.2f} Mpps)"
+    return f"{per_cycle:.2f} bytes per cycle ({per_cycle * 8 * 0.4:.2f} Gb/s of stream bytes)"
+
+
+# Drop mode around a full reload
+def router_tenant(old: Tenant) -> Tenant:
+    """The reloaded module: an IPv4 router on the partitions of the old program."""
+    generator = random.Random(RELOAD_MODULE)
+    tenant = Tenant(old.module, "router", old.stage, macs=list(old.macs))
+    tenant.addresses = [NETWORK | old.module << 8 | host for host in generator.sample(range(1, 255), 6)]
+    routes = {
+        address: (0x02_BB_00_00_00_00 | index, address if index % 2 else address ^ 0x00_00_40_00)
+        for index, address in enumerate(tenant.addresses)
+    }
+    tenant.program = Ipv4Router(old.module, old.stage, routes)
+    tenant.program.partition = old.program.partition
+    return tenant
+
+
+def reload_records(tenant: Tenant) -> ImageBuilder:
+    """Every row of the module's program, with the buckets and stash entries it no longer uses cleared."""
+    builder = ImageBuilder()
+    program = tenant.program
+    exact = ExactTable(program.stage, RELOAD_MODULE)
+    program.configure(builder, exact)
+    exact.emit(builder)
+    part = program.partition
+    used = {(way, bucket) for way, bucket, _ in exact.slots}
+    for way in range(2):
+        for bucket in range(part.exact_base, part.exact_base + part.exact_count):
+            if (way, bucket) not in used:
+                builder.exact_bucket(program.stage, way, bucket, [None] * c.EXACT_SLOTS)
+    for index in range(part.stash_base, part.stash_base + part.stash_count):
+        if index not in exact.stash:
+            builder.stash(program.stage, index, program.module, 0, valid=False)
+    return builder
+
+
+@cocotb.test()
+async def drop_mode_around_reload(dut):
+    """Drop mode on, a full reload of one module and drop mode off, with every module at line rate."""
+    env = await IsolationEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    members = placed_tenants({RELOAD_MODULE: "l2"})
+    target = members[RELOAD_MODULE]
+    router = router_tenant(target)
+    others = [tenant for tenant in members if tenant.module != RELOAD_MODULE]
+    generator = random.Random(11)
+    phase = {"name": "before"}
+
+    # Target frames in every phase but the quiet ones, old programs' frames also after the reload
+    def choose(index):
+        name = phase["name"]
+        if name != "quiet" and generator.random() < TARGET_SHARE:
+            tenant = router if name == "after" and generator.random() < 0.7 else target
+            size = random_size(generator, 0.05)
+            return frame_for(tenant, generator, size, hit=generator.random() < 0.85), f"{RELOAD_MODULE}:{name}"
+        tenant = generator.choice(others)
+        size = random_size(generator, 0.05)
+        return frame_for(tenant, generator, size, hit=generator.random() < 0.9), f"{tenant.module}:{name}"
+
+    offered = Offered(env, choose)
+    traffic = cocotb.start_soon(offered.run())
+    dut._log.info("cycle %d: all modules at line rate", env.cycle)
+    await ClockCycles(dut.clk, PHASE_CYCLES)
+
+    # Drop mode on once the module's last frame has passed its checks
+    phase["name"] = "quiet"
+    await ClockCycles(dut.clk, QUIET_CYCLES)
+    on = ImageBuilder()
+    on.drop_mode(RELOAD_MODULE, True)
+    await env.configure(on)
+    assert await env.read(c.REG_DROP_MODE_LO) == 1 << RELOAD_MODULE, "drop mode not shown in DROP_MODE_LO"
+    dut._log.info("cycle %d: module %d in drop mode", env.cycle, RELOAD_MODULE)
+
+    # Reload every row of the module while its frames keep arriving
+    phase["name"] = "reloading"
+    records = reload_records(router)
+    dut._log.info("cycle %d: reloading module %d with %d records", env.cycle, RELOAD_MODULE, len(records.records))
+    await env.configure(records)
+    await ClockCycles(dut.clk, PHASE_CYCLES // 2)
+
+    # Drop mode off, then the module's frames on the new program
+    phase["name"] = "quiet"
+    await ClockCycles(dut.clk, QUIET_CYCLES)
+    off = ImageBuilder()
+    off.drop_mode(RELOAD_MODULE, False)
+    await env.configure(off)
+    assert await env.read(c.REG_DROP_MODE_LO) == 0, "drop mode still shown after drop mode off"
+    phase["name"] = "after"
+    dut._log.info("cycle %d: drop mode off, module %d runs its new program", env.cycle, RELOAD_MODULE)
+    await ClockCycles(dut.clk, PHASE_CYCLES)
+    offered.stopped = True
+    await traffic
+    await env.finish()
+    env.report_outcomes()
+
+    # Drops of the reloading phase, counted by the test itself
+    reloading = [frame for frame in env.rx_done if frame.note == f"{RELOAD_MODULE}:reloading"]
+    counted = await env.read_counter(RELOAD_MODULE, 3 + c.DROP_MODULE_RELOAD)
+    dut._log.info("%d frames of module %d in drop mode, %d counted as module reloading", len(reloading), RELOAD_MODULE, counted)
+    assert reloading and counted == len(reloading)
+    assert all(frame.outcome.reason == c.DROP_MODULE_RELOAD for frame in reloading)
+    others_dropped = [
+        frame for frame in env.rx_done if frame.outcome.module != RELOAD_MODULE and frame.outcome.reason == c.DROP_MODULE_RELOAD
+    ]
+    assert not others_dropped, f"{len(others_dropped)} frames of other modules dropped as module reloading"
+
+    # The new program forwards and rewrites, the old one is gone
+    after = [frame for frame in env.rx_done if frame.note == f"{RELOAD_MODULE}:after"]
+    rewritten = [frame for frame in after if frame.outcome.packet is not None and frame.outcome.packet != frame.data]
+    dut._log.info("%d frames of module %d after the reload, %d rewritten by the router", len(after), RELOAD_MODULE, len(rewritten))
+    assert rewritten, "no frame of the reloaded module was rewritten by its new program"
+
+    # The other modules against a model of the same frames without drop mode and reload
+    reference = BlockModel(instant_egress=True)
+    reference.load_image(TENANT_IMAGE)
+    differences = 0
+    for frame in env.rx_done:
+        expected = reference.receive(frame.data, frame.mac_error, beats=frame.beats, cut=frame.cut)
+        if expected.module == RELOAD_MODULE:
+            continue
+        if (expected.reason, expected.packet) != (frame.outcome.reason, frame.outcome.packet):
+            differences += 1
+    checked = sum(frame.outcome.module != RELOAD_MODULE for frame in env.rx_done)
+    dut._log.info("%d frames of other modules identical to a run without the reload", checked - differences)
+    assert differences == 0, f"{differences} frames of other modules differ from a run without the reload"
+
+
+# Frames that carry the reserved port
+def attack_payload(module: int) -> bytes:
+    """Management records that would remap, disable and rewrite the module if a data port could configure."""
+    builder = ImageBuilder()
+    if module < c.N_TENANTS:
+        builder.vlan_map(100 + module, 31)
+    builder.port_default(0, 31)
+    builder.module_enable(module, False)
+    builder.reserved_port(RESERVED_PORT, enable=False)
+    builder.exact_bucket(module % c.N_STAGES, 0, 0, [None] * c.EXACT_SLOTS)
+    builder.action(module % c.N_STAGES, 0, 1)
+    builder.add(Record(c.OP_COMMIT, module=module))
+    builder.add(Record(c.OP_DROP_ON, module=module))
+    builder.sync()
+    return b"".join(word.to_bytes(8, "little") for word, _, _ in builder.words())
+
+
+def reserved_frames(tenant: Tenant, generator: random.Random):
+    """Frames of one module whose outer UDP destination is the reserved port."""
+    tag = [Dot1Q(vlan=tenant.vlan)] if tenant.vlan is not None else []
+    payload = Raw(attack_payload(tenant.module))
+
+    def build(*layers, size):
+        packet = Ether(dst="02:00:00:00:00:ff", src="02:00:00:00:00:fe")
+        for layer in layers:
+            packet = packet / layer
+        data = bytes(packet / payload)
+        return data[:size] if size < len(data) else data + bytes(size - len(data))
+
+    udp = UDP(sport=generator.randrange(1024, 65535), dport=RESERVED_PORT)
+    frames = [
+        build(*tag, IP(src="10.9.9.9", dst="10.8.8.8"), udp, size=60),
+        build(*tag, IP(src="10.9.9.9", dst="10.8.8.8"), udp, size=300),
+        build(*tag, IP(src="10.9.9.9", dst="10.8.8.8"), udp, size=1500),
+        build(*tag, IPv6(src="2001:db8::1", dst="2001:db8::2"), udp, size=200),
+    ]
+    if tenant.vlan is not None:
+        frames.append(build(*tag, Dot1Q(vlan=7), IP(src="10.9.9.9", dst="10.8.8.8"), udp, size=128))
+    return frames
+
+
+def probe_frames(members, seed: int):
+    generator = random.Random(seed)
+    frames = []
+    for tenant in members:
+        for _ in range(6):
+            frames.append((frame_for(tenant, generator, random_size(generator, 0.1)), f"{tenant.module}:probe"))
+    generator.shuffle(frames)
+    return frames
+
+
+async def read_counters(env: NicEnv, modules) -> dict:
+    return {module: [await env.read_counter(module, index) for index in range(c.N_COUNTERS)] for module in modules}
+
+
+@cocotb.test()
+async def reserved_port_frames(dut):
+    """Data frames carrying the reserved port on several modules and the operator module change no table."""
+    env = await IsolationEnv.create(dut)
+    env.log_frames = False
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    reserved = ImageBuilder()
+    reserved.reserved_port(RESERVED_PORT)
+    await env.configure(reserved)
+    await env.post_all_credits()
+    members = placed_tenants()
+    attacked = ATTACKED_MODULES
+    stateless = [tenant for tenant in members if tenant.kind not in STATEFUL_KINDS]
+    generator = random.Random(12)
+    probes = probe_frames(stateless, 13)
+
+    # Tables before
+    await offer_list(env, probes)
+    await env.drain()
+    first = len(env.tx_seen)
+    before = await read_counters(env, attacked)
+    syncs = await env.read(c.REG_SYNC_COUNT)
+
+    # Reserved-port frames, each carrying records that would remap and disable its module
+    sent = {module: 0 for module in attacked}
+    attack = []
+    for module in attacked:
+        for frame in reserved_frames(members[module], generator):
+            attack.append((frame, f"{module}:reserved"))
+            sent[module] += 1
+    generator.shuffle(attack)
+    await offer_list(env, attack)
+    await env.drain()
+    assert len(env.tx_seen) == first, f"{len(env.tx_seen) - first} reserved-port frames left the block"
+    during = await read_counters(env, attacked)
+    for module in attacked:
+        delta = [seen - old for seen, old in zip(during[module], before[module])]
+        expected = [0] * c.N_COUNTERS
+        expected[c.COUNTER_RX_PACKETS] = sent[module]
+        expected[c.COUNTER_RX_BYTES] = sum(len(frame) for frame, note in attack if note == f"{module}:reserved")
+        expected[3 + c.DROP_RESERVED_PORT] = sent[module]
+        dut._log.info("module %d: %d reserved-port frames, counter changes %s", module, sent[module], delta)
+        assert delta == expected, f"module {module}: counters moved by {delta}, expected {expected}"
+
+    # The records inside them were never decoded
+    assert await env.read(c.REG_SYNC_COUNT) == syncs, "a sync record inside a data frame was counted"
+    assert await env.read(c.REG_MGMT_ERROR_COUNT) == 0
+    for register in (c.REG_DROP_MODE_LO, c.REG_DROP_MODE_HI, c.REG_ACTIVE_BANK_LO, c.REG_ACTIVE_BANK_HI):
+        assert await env.read(register) == 0, f"register {register:#06x} changed"
+    for register in (c.REG_COMMIT_PENDING_LO, c.REG_COMMIT_PENDING_HI, c.REG_COMMIT_DONE_LO, c.REG_COMMIT_DONE_HI):
+        assert await env.read(register) == 0, f"register {register:#06x} changed"
+
+    # Tables after: the same probes give the same packets and the same counts
+    await offer_list(env, probes)
+    await env.drain()
+    after = await read_counters(env, attacked)
+    old_outputs, new_outputs = env.outputs(0, first), env.outputs(first)
+    assert new_outputs == old_outputs, "the probes leave with other bytes after the reserved-port frames"
+    for module in attacked:
+        if members[module].kind in STATEFUL_KINDS:
+            continue
+        first_pass = before[module]
+        second_pass = [seen - old for seen, old in zip(after[module], during[module])]
+        assert second_pass == first_pass, f"module {module}: probe counters {second_pass}, first time {first_pass}"
+    dut._log.info(
+        "%d probe packets identical before and after %d reserved-port frames", first, len(attack)
+    )
+
+    # The port only where it is the outer UDP destination, and not once disabled
+    tenant = members[7]
+    decap = next(member for member in members if member.kind == "decap")
+    inner = (
+        Ether(dst="02:00:00:00:01:02", src="02:00:00:00:01:01")
+        / IP(src="10.16.3.7", dst="10.16.3.9")
+        / UDP(sport=1234, dport=RESERVED_PORT)
+    )
+    near_misses = [
+        (
+            bytes(
+                Ether(dst="02:00:00:00:00:ff", src="02:00:00:00:00:fe")
+                / Dot1Q(vlan=tenant.vlan)
+                / IP(src="10.9.9.9", dst="10.8.8.8")
+                / UDP(sport=RESERVED_PORT, dport=80)
+            ),
+            f"{tenant.module}:source",
+        ),
+        (
+            bytes(
+                Ether(dst="02:00:00:00:00:aa", src="02:00:00:00:00:bb")
+                / IP(src="192.168.1.1", dst="192.168.1.2")
+                / UDP(sport=50000, dport=4789, chksum=0)
+                / VXLAN(vni=decap.vnis[0], flags=0x08)
+                / inner
+            ),
+            f"{decap.module}:inner",
+        ),
+    ]
+    for frame, note in near_misses:
+        await env.send(frame.ljust(60, b"\0"), note=note)
+    disable = ImageBuilder()
+    disable.reserved_port(RESERVED_PORT, enable=False)
+    await env.configure(disable)
+    await env.send(reserved_frames(members[5], generator)[1], note="5:disabled")
+    await env.finish()
+    for frame in env.rx_done[-3:]:
+        assert frame.outcome.reason != c.DROP_RESERVED_PORT, f"frame '{frame.note}' dropped as reserved port"
+
+
+# Double-bit error in one action entry
+def entry_location(frame: bytes, stage: int):
+    """Action row that a frame hits in a stage, and the row's contents, from the model."""
+    scratch = BlockModel(instant_egress=True)
+    scratch.load_image(TENANT_IMAGE)
+    outcome = scratch.receive(frame)
+    hit = next(entry[1] for entry in outcome.trace if entry[0] == f"stage {stage}")
+    words = hit.split()
+    if words[0] == "exact":
+        row = int(words[2]) * 4096 + int(words[4]) * 4 + int(words[6])
+    elif words[0] == "stash":
+        row = c.ACTION_STASH_FIRST + int(words[1])
+    else:
+        raise AssertionError(f"frame does not hit an exact entry in stage {stage}: {hit}")
+    return row, scratch.config.stages[stage].action[row]
+
+
+def ecc_stimulus(members, mac: int, count: int):
+    generator = random.Random(14)
+    target = members[ECC_MODULE]
+    others = [tenant for tenant in members if tenant.module != ECC_MODULE]
+    frames = []
+    for _ in range(count):
+        roll = generator.random()
+        size = random_size(generator, 0.05)
+        if roll < 0.08:
+            frame = bytearray(frame_for(target, generator, size))
+            frame[0:6] = mac.to_bytes(6, "big")
+            frames.append((bytes(frame), f"{ECC_MODULE}:entry"))
+        elif roll < 0.16:
+            frame = bytearray(frame_for(target, generator, size, hit=generator.random() < 0.7))
+            if frame[0:6] == mac.to_bytes(6, "big"):
+                frame[0:6] = target.macs[1].to_bytes(6, "big")
+            frames.append((bytes(frame), f"{ECC_MODULE}:other"))
+        else:
+            tenant = generator.choice(others)
+            frames.append((frame_for(tenant, generator, size, hit=generator.random() < 0.9), f"{tenant.module}:other"))
+    return frames
+
+
+@cocotb.test()
+async def action_entry_double_bit_error(dut):
+    """A double-bit error in one action row drops only the packets that hit it and flags only its module.
+
+    The same stimulus runs twice in one test, before and after the injection,
+    and every other module's packets must be the same bytes in the same order.
+    """
+    env = await IsolationEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    members = placed_tenants({ECC_MODULE: "l2"})
+    target = members[ECC_MODULE]
+    stage = target.stage
+    mac = target.macs[0]
+    probe = bytearray(frame_for(target, random.Random(0), 60))
+    probe[0:6] = mac.to_bytes(6, "big")
+    row, contents = entry_location(bytes(probe), stage)
+    dut._log.info("module %d, MAC %s: action row %d of stage %d", ECC_MODULE, mac_text(mac), row, stage)
+    stimulus = ecc_stimulus(members, mac, 1200)
+    entry_frames = sum(note == f"{ECC_MODULE}:entry" for _, note in stimulus)
+
+    # First run, no error
+    await offer_list(env, stimulus)
+    await env.drain()
+    first_frames, first_packets = len(env.rx_done), len(env.tx_seen)
+    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and await env.read(c.REG_ECC_DOUBLE_HI) == 0
+    assert not await env.read(c.REG_IRQ_STATUS) & c.IRQ_ECC_DOUBLE
+
+    # Rewrite the action row with two check bits flipped
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_DOUBLE)
+    await env.write(c.REG_ERR_INJECT, c.RES_ACTION | stage << 8 | c.ERR_INJECT_DOUBLE | c.ERR_INJECT_ARM)
+    env.model.arm_injection(c.RES_ACTION, stage, double=True)
+    injected = ImageBuilder()
+    injected.write(c.RES_ACTION, contents, stage=stage, index=row)
+    await env.configure(injected)
+    assert not await env.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
+    assert not dut.irq.value, "interrupt raised before any packet read the row"
+
+    # Second run, the same frames at the same times
+    await offer_list(env, stimulus)
+    await env.finish()
+    env.report_outcomes()
+
+    # Only the packets that hit the entry are dropped, and nothing else changes
+    first, second = env.outputs(0, first_packets), env.outputs(first_packets)
+    delivered = [frame for frame in env.rx_done[:first_frames] if frame.outcome.module == ECC_MODULE and not frame.outcome.dropped]
+    expected_target = [
+        data for data, frame in zip(first.get(ECC_MODULE, []), delivered) if frame.note != f"{ECC_MODULE}:entry"
+    ]
+    assert len(first.get(ECC_MODULE, [])) == len(delivered)
+    assert second.get(ECC_MODULE, []) == expected_target, f"module {ECC_MODULE} lost other packets than the entry's"
+    stateless = {tenant.module for tenant in members if tenant.kind not in STATEFUL_KINDS}
+    changed = [module for module in stateless - {ECC_MODULE} if first.get(module) != second.get(module)]
+    assert not changed, f"modules {sorted(changed)} sent other packets after the injection"
+
+    # Stateful modules change their words in the first run, so compare them with a model run without the error
+    reference = BlockModel(instant_egress=True)
+    reference.load_image(TENANT_IMAGE)
+    predicted = {}
+    for position, frame in enumerate(env.rx_done):
+        outcome = reference.receive(frame.data, frame.mac_error, beats=frame.beats, cut=frame.cut)
+        if position >= first_frames and outcome.packet is not None:
+            predicted.setdefault(outcome.module, []).append(outcome.packet)
+    differing = [module for module in set(predicted) | set(second) if module != ECC_MODULE and predicted.get(module) != second.get(module)]
+    assert not differing, f"modules {sorted(differing)} differ from a run without the injection"
+    dut._log.info(
+        "second run: %d packets of %d other modules equal to a run without the error, %d stateless modules equal to "
+        "the first run, module %d lost its %d entry hits only",
+        sum(len(packets) for module, packets in second.items() if module != ECC_MODULE),
+        len([module for module in second if module != ECC_MODULE]),
+        len(stateless - {ECC_MODULE}),
+        ECC_MODULE,
+        entry_frames,
+    )
+    dropped = await env.read_counter(ECC_MODULE, 3 + c.DROP_ECC)
+    assert dropped == entry_frames, f"{dropped} ECC drops counted, {entry_frames} frames hit the entry"
+
+    # Flags, log and interrupt of that module only
+    ecc_low, ecc_high = await env.read(c.REG_ECC_DOUBLE_LO), await env.read(c.REG_ECC_DOUBLE_HI)
+    log = await env.read(c.REG_ECC_LOG)
+    expected_log = 1 << 31 | 1 << 30 | ECC_MODULE << 24 | (0x40 + 8 * stage + 5) << 16 | row
+    dut._log.info("ECC_DOUBLE %#x %#x, ECC_LOG %#x (expected %#x), model log %s", ecc_high, ecc_low, log, expected_log, env.model.ecc_log)
+    assert (ecc_low, ecc_high) == (1 << ECC_MODULE, 0), "other modules flagged with a double-bit error"
+    assert log == expected_log, f"ECC_LOG {log:#x}, expected {expected_log:#x}"
+    assert env.model.ecc_log == (0x40 + 8 * stage + 5, row, ECC_MODULE)
+    assert await env.read(c.REG_IRQ_STATUS) & c.IRQ_ECC_DOUBLE
+    assert dut.irq.value, "o_irq low with the double-bit cause enabled"
+    assert await env.read(c.REG_ECC_CORRECTED) == 0
+
+    # Clearing the flags drops the interrupt
+    await env.write(c.REG_ECC_DOUBLE_LO, 1 << ECC_MODULE)
+    await env.write(c.REG_IRQ_STATUS, c.IRQ_ECC_DOUBLE)
+    await ClockCycles(dut.clk, 4)
+    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0
+    assert not dut.irq.value, "o_irq still high after the cause was cleared"
+
+
+# Policers with every other module at line rate
+PACKET_RATE = 983
+PACKET_BURST = 4
+BYTE_RATE = 12 << 16
+BYTE_BURST = 3000
+POLICED_BYTES_SIZE = 1000
+OTHER_SIZES = (60, 64, 100, 128, 129, 200, 256)
+POLICER_PERIODS = 300
+
+
+@cocotb.test()
+async def policers_at_line_rate(dut):
+    """Packet and byte buckets of two modules below their load, the others at line rate and untouched.
+
+    Each policed module sends one frame of a fixed size every ten frames.
+    Its longest gap adds less than one frame's cost to its bucket, so the
+    bucket never reaches its burst size once traffic runs, and the admitted
+    cost over the checks from t0 to t1 lies between R * (t1 - t0 + 1) and
+    that plus the burst.
+    """
+    env = await IsolationEnv.create(dut)
+    await env.start()
+    await env.load_image(pass_through_image(IMAGE_DIR / "pass_through.img"))
+    policers = ImageBuilder()
+    policers.policer(POLICED_PACKETS, packet_rate=PACKET_RATE, packet_burst=PACKET_BURST, byte_rate=100 << 16, byte_burst=20000)
+    policers.policer(POLICED_BYTES, packet_rate=1 << 15, packet_burst=64, byte_rate=BYTE_RATE, byte_burst=BYTE_BURST)
+    await env.configure(policers)
+    await env.post_all_credits()
+    generator = random.Random(15)
+    others = [module for module in range(c.N_MODULES) if module not in (POLICED_PACKETS, POLICED_BYTES)]
+
+    def tagged(module, size):
+        packet = Ether(src="02:00:00:00:00:fe", dst="02:00:00:00:00:fd")
+        if module < c.N_TENANTS:
+            packet = packet / Dot1Q(vlan=100 + module)
+        packet = packet / IP(src="10.9.9.9", dst="10.8.8.8") / UDP(sport=generator.randrange(1024, 65535), dport=80)
+        data = bytes(packet)
+        return data + generator.randbytes(size - len(data))
+
+    frames = []
+    for period in range(POLICER_PERIODS):
+        for slot in range(10):
+            if slot == 0:
+                frames.append((tagged(POLICED_PACKETS, 60), f"{POLICED_PACKETS}:policed"))
+            elif slot == 5:
+                frames.append((tagged(POLICED_BYTES, POLICED_BYTES_SIZE), f"{POLICED_BYTES}:policed"))
+            else:
+                module = generator.choice(others)
+                frames.append((tagged(module, generator.choice(OTHER_SIZES)), f"{module}:other"))
+    await offer_list(env, frames)
+    await env.finish()
+    env.report_outcomes()
+
+    # Offered rate of the whole stream
+    first_beat, last_beat = env.rx_done[0].beats[0], env.rx_done[-1].beats[0]
+    bits = sum((len(frame.data) + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 for frame in env.rx_done[:-1])
+    offered = bits / ((last_beat - first_beat) * 2.5)
+    dut._log.info("offered %.1f Gb/s over %d cycles, %d frames", offered, last_beat - first_beat, len(env.rx_done))
+    assert offered >= 199.0, f"stream offered at {offered:.1f} Gb/s only"
+
+    # Admitted cost of each policed module against the token-bucket bound
+    outputs = env.outputs()
+    for module, rate, burst, unit in (
+        (POLICED_PACKETS, PACKET_RATE, PACKET_BURST, "packets"),
+        (POLICED_BYTES, BYTE_RATE, BYTE_BURST, "bytes"),
+    ):
+        policed = env.frames_tagged("policed")
+        policed = [frame for frame in policed if frame.note.startswith(f"{module}:")]
+        checks = [frame.beats[-1] + c.SHORT_REQUEST_DELAY for frame in policed]
+        span = checks[-1] - checks[0] + 1
+        packets = outputs.get(module, [])
+        admitted = len(packets) if unit == "packets" else sum(len(data) for data in packets)
+        offered_cost = len(policed) if unit == "packets" else sum(len(frame.data) for frame in policed)
+        low = rate * span / 65536
+        high = low + burst
+        dut._log.info(
+            "module %d: offered %s, admitted %s, bucket rate %s, bound %.1f to %.1f %s, admitted %d",
+            module,
+            rate_text(offered_cost, span, unit),
+            rate_text(admitted, span, unit),
+            rate_text(rate / 65536 * span, span, unit),
+            low,
+            high,
+            unit,
+            admitted,
+        )
+        assert offered_cost > high, f"module {module} was not offered more than its bucket allows"
+        assert low <= admitted <= high, f"module {module} admitted {admitted} {unit}, bound {low:.1f} to {high:.1f}"
+
+    # No other module loses a packet
+    for module in others:
+        sent = sum(frame.note == f"{module}:other" for frame in env.rx_done)
+        seen = len(outputs.get(module, []))
+        assert seen == sent, f"module {module}: {sent} frames sent, {seen} delivered"
+    dut._log.info("%d frames of %d other modules all delivered", sum(len(outputs.get(m, [])) for m in others), len(others))
