@@ -498,6 +498,56 @@ through a port does not fail in the stage.
 Verification
 ------------
 
+Partition assertions
+~~~~~~~~~~~~~~~~~~~~
+
+``mns_stage`` keeps a simulation copy of the segment table, written by the
+same row writes as the segment RAM and read with ``i_ahead`` like the
+overlay, and checks each packet's table accesses against the copy of its
+own module and bank. The assertions are built into every Verilator run
+with ``--assert``, so they run in the unit tests and in every top-level
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - fails when
+   * - ``a_bucket_read_live``
+     - a bucket row is read without a live packet in cycle 1
+   * - ``a_bucket_partition``
+     - a bucket row outside ``[exact_base, exact_base + exact_count)`` is
+       read and the packet is not dropped with ``DROP_PARTITION`` in cycle 2
+   * - ``a_index_partition``
+     - a stash or ternary hit lies outside the module's range and the
+       packet is not dropped in cycle 3, with ``DROP_PARTITION`` or by a
+       bucket ``DROP_ECC`` of the same cycle
+   * - ``a_action_partition``
+     - an action row outside the rows of the module's buckets, stash range
+       and ternary range is read
+   * - ``a_outside_no_action_read``, ``a_outside_no_vliw_read``,
+       ``a_outside_no_update``, ``a_outside_no_stateful_write``
+     - a packet that made one of the accesses above still reads an action
+       or VLIW row, applies an action, returns a stateful value, writes a
+       stateful word or leaves without ``drop``
+   * - ``a_stateful_read_partition``, ``a_stateful_write_partition``
+     - a packet reads or writes a stateful word outside ``[sfk_offset,
+       sfk_offset + sfk_range)``
+
+Each assertion was run once against a copy of the RTL with a planted
+fault and failed in the stage testbench: a bucket read for a packet that
+arrived dropped, a bucket number without the count mask, stash and
+ternary hits without the range mask and without the drop, a ternary hit
+mapped to a stash action row, an action row read after a partition drop,
+and, with bucket rows read past the table end, a lost drop, an action
+applied and a stateful word written after the drop. A stateful range check
+that lets the index equal the range, and a write-back redirected one word
+past the range, failed the stateful assertions. A stash hit outside the
+range that the stage drops with ``DROP_PARTITION`` fails none of them.
+
+Testbench
+~~~~~~~~~
+
 The stage has its own cocotb testbench in ``dv/stage``, which you run with
 ``pytest dv/stage``. It checks every output cycle (``o_ahead``, ``o_hv``,
 ``o_side`` and ``o_ecc``) against a Python model of the stage,
@@ -521,8 +571,9 @@ model. Every test uses a fixed seed.
        ternary index over the default action, with another module's
        entries at lower indices
    * - ``partitions``
-     - a bucket range that runs past bucket 1,023, stateful indices on
-       and around the limit, and a stateful range of zero with and
+     - a bucket range that runs past bucket 1,023 with a stateful add that
+       only the kept packets make, stateful indices on and around the
+       range and the array end, and a stateful range of zero with and
        without an instruction that uses the ALU
    * - ``shadow_swap``
      - stash and ternary entries loaded into a shadow range under traffic
