@@ -31,10 +31,7 @@ LATENCY_LIMIT = 110
 RELEASE_SETTLE_CYCLES = 1300
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "cut_and_oversize_frames": "a long frame cut after its third beat, or longer than 9,212 bytes, ends its payload "
-    "without o_payload_last and trips a_end_finds_chain in the buffer's payload writer",
-}
+KNOWN_FAILURES = {}
 
 
 def wire_cycles(stream_bytes: int) -> float:
@@ -356,7 +353,7 @@ async def drop_reasons(dut):
 
 @cocotb.test()
 async def cut_and_oversize_frames(dut):
-    """Long frames cut by a new start beat and frames over 9,212 bytes, whose payload stops early."""
+    """Long frames cut by a new start beat, frames over 9,212 bytes and MAC errors, alone and at line rate."""
     env = await NicEnv.create(dut)
     env.log_frames = True
     await env.start()
@@ -372,9 +369,38 @@ async def cut_and_oversize_frames(dut):
     for size in (9213, 9400, 9340):
         await env.send(tagged_frame(generator.randrange(33), size, generator), note="oversize")
         await env.send(tagged_frame(generator.randrange(33), 200, generator), note="after oversize")
-    await env.finish()
+    await env.drain()
+    await env.audit_cells()
     for reason in (c.DROP_MAC_ERROR, c.DROP_OVERSIZE):
         assert any(counters[3 + reason] for counters in env.model.counters), f"reason {reason} was not reached"
+
+    # Repeat the cases for one module between the other modules' frames at 200 Gb/s
+    module = 5
+    others = [other for other in range(c.N_MODULES) if other != module]
+    cases = [("cut", beats) for beats in (1, 2, 3, 4, 5, 8, 72)]
+    cases += [("oversize", size) for size in (9213, 9340, 9400)] + [("error", size) for size in (700, 3000, 9212)]
+    generator.shuffle(cases)
+    dut._log.info("%d cut, oversize and MAC error frames of module %d among line-rate traffic", len(cases), module)
+    start = env.cycle + 10
+    offset = 0.0
+    for index in range(40 * len(cases) + 20):
+        await env.wait_until(start + int(offset) - 1)
+        if index % 40 == 20:
+            kind, value = cases.pop()
+            if kind == "cut":
+                partial = tagged_frame(module, value * c.WORD_BYTES + 40, generator)[: value * c.WORD_BYTES]
+                following = tagged_frame(module, 300, generator)
+                await env.send_cut(partial, following, note=f"cut after {value} beats at line rate")
+                offset += wire_cycles(len(partial)) + wire_cycles(len(following))
+            else:
+                frame = tagged_frame(module, value, generator)
+                await env.send(frame, mac_error=kind == "error", note=f"{kind} at line rate")
+                offset += wire_cycles(value)
+            continue
+        size = generator.choice((60, 60, 61, 128, 129, 256, 257, 600, 1500))
+        env.send_nowait(tagged_frame(generator.choice(others), size, generator))
+        offset += wire_cycles(size)
+    await env.finish()
 
 
 @cocotb.test()
