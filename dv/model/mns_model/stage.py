@@ -307,6 +307,9 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     # ALUs read the vector as it arrived and write together
     before = vector.copy()
     for number in range(lay.N_ALUS):
+        # Skip an ALU without an operation, which writes nothing
+        if not (row >> (18 * number)) & 0xF:
+            continue
         instruction = lay.alu_instruction(row, number)
         kind, index, width = alu_target(number)
         a = operand(before, instruction["a"], width, action_data, kind)
