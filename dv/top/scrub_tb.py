@@ -1,0 +1,507 @@
+"""NIC top-level scrubber tests"""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from dv.model.image import ImageBuilder, key_bits
+from dv.model.mns_model import constants as c
+from dv.model.mns_model import layouts as lay
+from dv.model.mns_model import scrub
+from dv.model.mns_model.stage import bucket_numbers
+from dv.model.programs import COUNT, COUNT_READ
+from dv.model.traffic import frame_for, stats_frame
+from dv.top.isolation_tb import IsolationEnv, Offered, placed_tenants
+from dv.top.top_tb import (
+    ENQUEUE_VALID_AFTER_FIRST_BEAT,
+    IMAGE_DIR,
+    TENANT_IMAGE,
+    pass_through_image,
+    tagged_frame,
+    wire_cycles,
+)
+
+# Tests that fail on a known design fault, each with its reason
+KNOWN_FAILURES = {
+    "single_bit_errors_corrected": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer SLVERR",
+    "double_bit_error_flags_owner": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer SLVERR",
+    "scrub_under_line_rate": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer SLVERR",
+    "correction_races_configuration_write": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer "
+    "SLVERR",
+    "scrub_slot_races_stateful_updates": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer SLVERR",
+}
+
+POLL_CYCLES = 200
+RACE_ROUNDS = 40
+
+
+class ScrubEnv(IsolationEnv):
+    """The NIC environment with the scrubber's registers and error injection."""
+
+    async def scrubber(self, select: int, row_limit: int, interval: int = scrub.INTERVAL_MIN):
+        """Program the walk and start it, failing at once if the registers are missing."""
+        await self.write(scrub.REG_SCRUB_INTERVAL, interval)
+        await self.write(scrub.REG_SCRUB_SELECT, select)
+        await self.write(scrub.REG_SCRUB_ROW_LIMIT, row_limit)
+        readback = (
+            await self.read(scrub.REG_SCRUB_INTERVAL),
+            await self.read(scrub.REG_SCRUB_SELECT),
+            await self.read(scrub.REG_SCRUB_ROW_LIMIT),
+        )
+        assert readback == (interval, select, row_limit), f"scrubber registers read back {readback}"
+        await self.write(scrub.REG_SCRUB_CONTROL, scrub.SCRUB_ENABLE)
+        self.log.info(
+            "cycle %d: scrubber on, select %#x, rows 0 to %d, interval %d, %d rows a pass",
+            self.cycle,
+            select,
+            row_limit,
+            interval,
+            scrub.pass_rows(select, row_limit),
+        )
+
+    async def wait_passes(self, count: int, timeout: int) -> int:
+        started = self.cycle
+        while self.cycle - started < timeout:
+            passes = await self.read(scrub.REG_SCRUB_PASS_COUNT)
+            if passes >= count:
+                return passes
+            await ClockCycles(self.dut.clk, POLL_CYCLES)
+        raise AssertionError(f"SCRUB_PASS_COUNT did not reach {count} in {timeout} cycles")
+
+    async def class_counts(self):
+        corrected = [await self.read(scrub.reg_corrected(ram_class)) for ram_class in range(scrub.N_CLASSES)]
+        uncorrectable = [await self.read(scrub.reg_uncorrectable(ram_class)) for ram_class in range(scrub.N_CLASSES)]
+        return corrected, uncorrectable
+
+    async def inject(self, builder: ImageBuilder, double: bool = False):
+        """Write the single record of builder with one or two check bits flipped."""
+        record = builder.records[-1]
+        kind = c.ERR_INJECT_DOUBLE if double else c.ERR_INJECT_SINGLE
+        await self.write(c.REG_ERR_INJECT, record.resource | record.stage << 8 | kind | c.ERR_INJECT_ARM)
+        self.model.arm_injection(record.resource, record.stage, single=not double, double=double)
+        await self.configure(builder)
+        assert not await self.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
+        ram_class, row = scrub.row_of_write(record.resource, record.module, record.bank, record.index)
+        return ram_class, record.stage if ram_class in scrub.STAGE_CLASSES else 0, row
+
+
+def pass_timeout(select: int, row_limit: int, passes: int, interval: int = scrub.INTERVAL_MIN) -> int:
+    """Generous cycles for some passes: every row at its interval plus the longest stateful wait."""
+    rows = scrub.pass_rows(select, row_limit)
+    return passes * rows * (interval + scrub.STATEFUL_WAIT + 16) + 4000
+
+
+def single_bit_rows():
+    """Writes to rows that pass-through traffic never reads, one per class, in stages 0 and 5."""
+    writes = []
+
+    def add(build):
+        builder = ImageBuilder()
+        build(builder)
+        writes.append(builder)
+
+    add(lambda b: b.vlan_map(9, 0, valid=False))
+    add(lambda b: b.parse_state(0, 1, 3, 0))
+    add(lambda b: b.deparse(1, 1))
+    add(lambda b: b.key_extract(0, 2, 1))
+    add(lambda b: b.key_mask(5, 3, 1, 0))
+    add(lambda b: b.segment(0, 4, 1))
+    add(lambda b: b.vliw(5, 0, 0, 7, 0))
+    add(lambda b: b.exact_bucket(0, 0, 12, [None] * c.EXACT_SLOTS))
+    add(lambda b: b.action(5, 3, 0))
+    add(lambda b: b.stateful_word(0, 0, 2, 0x1234_5678))
+    add(lambda b: b.stateful_word(5, 1, 10, 0x0BAD_F00D))
+    return writes
+
+
+class SparseOffered(Offered):
+    """Offered frames with idle slots of a 60-byte frame where the chooser gives none."""
+
+    async def run(self, count: int | None = None):
+        cursor = self.env.cycle + 10
+        index = 0
+        while not self.stopped and (count is None or index < count):
+            frame, note = self.choose(index)
+            await self.env.wait_until(int(cursor) - 1)
+            if frame is None:
+                cursor += wire_cycles(60)
+            else:
+                self.env.send_nowait(frame, note=note)
+                cursor += wire_cycles(len(frame))
+            index += 1
+        await self.env.wait_rx_idle()
+
+
+def background_choice(generator, load: float):
+    if generator.random() >= load:
+        return None, None
+    module = generator.randrange(c.N_MODULES)
+    return tagged_frame(module, generator.choice((60, 100, 200, 600)), generator), f"{module}:background"
+
+
+@cocotb.test()
+async def single_bit_errors_corrected(dut):
+    """Single-bit errors in rows that traffic does not read are corrected within one pass, and stay corrected."""
+    env = await ScrubEnv.create(dut)
+    await env.start()
+    await env.load_image(pass_through_image(IMAGE_DIR / "pass_through.img"))
+    await env.post_all_credits()
+
+    # One error per class, two in the stateful arrays
+    injected = []
+    for builder in single_bit_rows():
+        injected.append(await env.inject(builder))
+    dut._log.info("single-bit errors in %s", injected)
+    select = scrub.select_value(range(scrub.N_CLASSES), (0, 5))
+    row_limit = 15
+    walk = list(scrub.walk(select, row_limit))
+    assert all(location in walk for location in injected), "an injected row is outside the walk"
+
+    # Traffic of every module while the scrubber runs
+    generator = random.Random(21)
+    traffic = SparseOffered(env, lambda index: background_choice(generator, 0.3))
+    sender = cocotb.start_soon(traffic.run())
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_CORRECTED | scrub.IRQ_SCRUB_PASS)
+    started = env.cycle
+    await env.scrubber(select, row_limit)
+    await env.wait_passes(1, pass_timeout(select, row_limit, 1))
+    first_pass = env.cycle - started
+    corrected, uncorrectable = await env.class_counts()
+    pass_cycles = await env.read(scrub.REG_SCRUB_PASS_CYCLES)
+    rows = len(walk)
+    dut._log.info(
+        "first pass of %d rows in %d cycles (polled within %d), corrected per class %s, uncorrectable %s",
+        rows,
+        pass_cycles,
+        first_pass,
+        corrected,
+        uncorrectable,
+    )
+
+    # Every error corrected and counted once, none flagged as double
+    expected = [0] * scrub.N_CLASSES
+    for ram_class, _, _ in injected:
+        expected[ram_class] += 1
+    assert corrected == expected, f"corrected per class {corrected}, expected {expected}"
+    assert uncorrectable == [0] * scrub.N_CLASSES
+    assert await env.read(c.REG_ECC_CORRECTED) == len(injected)
+    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and await env.read(c.REG_ECC_DOUBLE_HI) == 0
+    status = await env.read(c.REG_IRQ_STATUS)
+    assert status & c.IRQ_ECC_CORRECTED and status & scrub.IRQ_SCRUB_PASS, f"IRQ_STATUS {status:#x}"
+    assert dut.irq.value, "o_irq low with the correction and pass causes enabled"
+    last_class, last_stage, last_row = max(injected, key=walk.index)
+    owner = scrub.owner(env.model.config, last_class, last_stage, last_row)
+    expected_last = scrub.last_value(last_class, last_stage, last_row, owner, False)
+    last = await env.read(scrub.REG_SCRUB_LAST)
+    assert last == expected_last, f"SCRUB_LAST {last:#x}, expected {expected_last:#x}"
+    assert pass_cycles >= rows * scrub.INTERVAL_MIN, f"a pass of {rows} rows took {pass_cycles} cycles"
+
+    # The next pass reads every row back clean
+    await env.wait_passes(2, pass_timeout(select, row_limit, 1))
+    again, _ = await env.class_counts()
+    assert again == corrected, f"rows read with errors again after correction: {again}"
+    assert await env.read(c.REG_ECC_CORRECTED) == len(injected)
+    dut._log.info("second pass found every corrected row clean")
+    traffic.stopped = True
+    await sender
+    await env.write(scrub.REG_SCRUB_CONTROL, 0)
+    await env.finish()
+
+
+@cocotb.test()
+async def double_bit_error_flags_owner(dut):
+    """Double-bit errors in idle rows flag only the module that owns each row, in every pass."""
+    env = await ScrubEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    members = placed_tenants({0: "l2", 8: "router", 24: "tracker"})
+    config = env.model.config
+    tables = config.stages[0]
+
+    # An empty slot in module 0's buckets, a bucket row and a stateful word of modules kept idle
+    part = members[0].program.partition
+    empty = next(
+        (bucket, slot)
+        for bucket in range(part.exact_base, part.exact_base + 12)
+        for slot in range(c.EXACT_SLOTS)
+        if not lay.bucket_slot(tables.bucket.get(bucket, 0), slot)["valid"]
+    )
+    action_row = empty[0] * 4 + empty[1]
+    bucket_row = members[8].program.partition.exact_base + 4
+    segment = lay.SEGMENT.unpack(tables.segment[(24, 0)])
+    word = segment["sf1_offset"] + 5
+    writes = []
+    for build in (
+        lambda b: b.vlan_map(9, 0, valid=False),
+        lambda b: b.segment(0, 3, 1),
+        lambda b: b.vliw(0, 1, 0, 9, 0),
+        lambda b: b.write(c.RES_EXACT_BUCKET, tables.bucket.get(bucket_row, 0), stage=0, index=bucket_row),
+        lambda b: b.write(c.RES_ACTION, tables.action.get(action_row, 0), stage=0, index=action_row),
+        lambda b: b.stateful_word(0, 1, word, 0x5A5A_0001, module=24),
+    ):
+        builder = ImageBuilder()
+        build(builder)
+        writes.append(builder)
+    injected = [await env.inject(builder, double=True) for builder in writes]
+    owners = [scrub.owner(config, *location) for location in injected]
+    dut._log.info("double-bit errors in %s, owners %s", injected, owners)
+
+    # Traffic of every module except those whose packets would read the rows
+    select = scrub.select_value((0, 5, 6, 7, 8, 9), (0,))
+    row_limit = 47
+    walk = list(scrub.walk(select, row_limit))
+    assert all(location in walk for location in injected)
+    idle = {8, 24}
+    generator = random.Random(22)
+    busy = [tenant for tenant in members if tenant.module not in idle]
+
+    def choose(index):
+        if generator.random() >= 0.3:
+            return None, None
+        tenant = generator.choice(busy)
+        return frame_for(tenant, generator, generator.choice((60, 100, 200)), hit=generator.random() < 0.9), (
+            f"{tenant.module}:background"
+        )
+
+    traffic = SparseOffered(env, choose)
+    sender = cocotb.start_soon(traffic.run())
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_DOUBLE)
+    await env.scrubber(select, row_limit)
+    await env.wait_passes(1, pass_timeout(select, row_limit, 1))
+
+    # Flags of the owners only, counts per class and the last location
+    flags = await env.read(c.REG_ECC_DOUBLE_LO) | await env.read(c.REG_ECC_DOUBLE_HI) << 32
+    expected_flags = sum(1 << module for module in set(owners))
+    corrected, uncorrectable = await env.class_counts()
+    dut._log.info("ECC_DOUBLE %#x (expected %#x), uncorrectable per class %s", flags, expected_flags, uncorrectable)
+    assert flags == expected_flags, f"ECC_DOUBLE {flags:#x}, the owners give {expected_flags:#x}"
+    expected = [0] * scrub.N_CLASSES
+    for ram_class, _, _ in injected:
+        expected[ram_class] += 1
+    assert uncorrectable == expected, f"uncorrectable per class {uncorrectable}, expected {expected}"
+    assert corrected == [0] * scrub.N_CLASSES
+    last_location = max(injected, key=walk.index)
+    expected_last = scrub.last_value(*last_location, owners[injected.index(last_location)], True)
+    last = await env.read(scrub.REG_SCRUB_LAST)
+    assert last == expected_last, f"SCRUB_LAST {last:#x}, expected {expected_last:#x}"
+    assert await env.read(c.REG_IRQ_STATUS) & c.IRQ_ECC_DOUBLE and dut.irq.value
+    dut._log.info("ECC_LOG after the pass reads %#x", await env.read(c.REG_ECC_LOG))
+
+    # The rows stay in error, so the next pass counts and flags them again
+    await env.write(c.REG_ECC_DOUBLE_LO, 0xFFFFFFFF)
+    await env.write(c.REG_ECC_DOUBLE_HI, 1)
+    await env.wait_passes(await env.read(scrub.REG_SCRUB_PASS_COUNT) + 1, pass_timeout(select, row_limit, 2))
+    _, again = await env.class_counts()
+    flags = await env.read(c.REG_ECC_DOUBLE_LO) | await env.read(c.REG_ECC_DOUBLE_HI) << 32
+    assert flags == expected_flags, f"second pass: ECC_DOUBLE {flags:#x}, expected {expected_flags:#x}"
+    assert all(count >= 2 * one for count, one in zip(again, expected)), f"second pass counts {again}"
+    traffic.stopped = True
+    await sender
+    await env.write(scrub.REG_SCRUB_CONTROL, 0)
+    await env.finish()
+    drops = [frame for frame in env.rx_done if frame.outcome.reason == c.DROP_ECC]
+    assert not drops, f"{len(drops)} packets read a row that the test meant to keep idle"
+
+
+@cocotb.test()
+async def scrub_under_line_rate(dut):
+    """Whole scrub passes under 64-byte line rate, with write-backs, change no latency, rate or packet.
+
+    The decapsulation tenants are left out, because their frames are longer
+    than 60 bytes. A few router frames with IPv4 options are too, and they
+    are left out of the latency figure.
+    """
+    env = await ScrubEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    probed = await env.watch_enqueue()
+    members = [tenant for tenant in placed_tenants() if tenant.kind != "decap"]
+
+    # Idle rows with single-bit errors, so that write-backs meet the traffic
+    injected = []
+    for build in (
+        lambda b: b.vlan_map(2, 0, valid=False),
+        lambda b: b.parse_state(0, 1, 5, 0),
+        lambda b: b.key_extract(3, 1, 1),
+        lambda b: b.segment(0, 1, 1),
+    ):
+        builder = ImageBuilder()
+        build(builder)
+        injected.append(await env.inject(builder))
+    select = scrub.select_value(range(scrub.N_CLASSES), (0, 3))
+    row_limit = 3
+
+    # Every module at 64-byte line rate, the scrubber started under it
+    generator = random.Random(23)
+
+    def choose(index):
+        tenant = generator.choice(members)
+        return frame_for(tenant, generator, 60, hit=generator.random() < 0.9), f"{tenant.module}:line"
+
+    traffic = Offered(env, choose)
+    sender = cocotb.start_soon(traffic.run())
+    await ClockCycles(dut.clk, 500)
+    await env.scrubber(select, row_limit)
+    await env.wait_passes(2, pass_timeout(select, row_limit, 2))
+    traffic.stopped = True
+    await sender
+    pass_cycles = await env.read(scrub.REG_SCRUB_PASS_CYCLES)
+    corrected, uncorrectable = await env.class_counts()
+    await env.write(scrub.REG_SCRUB_CONTROL, 0)
+    await env.finish()
+    env.report_outcomes()
+
+    # Rate, latency and corrections
+    frames = env.rx_done
+    span = frames[-1].beats[0] - frames[0].beats[0]
+    offered = sum((len(frame.data) + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 for frame in frames[:-1]) / (span * 2.5)
+    starts = {frame.outcome.sequence: frame.beats[0] for frame in frames if len(frame.data) == 60}
+    delivered = [outcome for outcome, _ in env.tx_checked]
+    enqueue = set()
+    for module in range(c.N_MODULES):
+        cycles = [cycle for cycle, owner in env.enqueues if owner == module]
+        outcomes = [outcome for outcome in delivered if outcome.module == module]
+        assert len(cycles) == len(outcomes), f"module {module}: {len(cycles)} enqueued, {len(outcomes)} delivered"
+        enqueue |= {
+            cycle - starts[outcome.sequence] for cycle, outcome in zip(cycles, outcomes) if outcome.sequence in starts
+        }
+    enqueue = sorted(enqueue)
+    dut._log.info(
+        "%d frames offered at %.1f Gb/s, %d delivered, enqueue latency %s, scrub pass of %d cycles, corrected %s",
+        len(frames),
+        offered,
+        len(delivered),
+        enqueue,
+        pass_cycles,
+        corrected,
+    )
+    assert probed is not None, "the buffer's o_enq_valid is not visible"
+    assert offered >= 199.0, f"offered {offered:.1f} Gb/s only"
+    assert env.rx_ready_low == 0, f"rx tready fell in {env.rx_ready_low} cycles"
+    assert enqueue == [ENQUEUE_VALID_AFTER_FIRST_BEAT], f"enqueue latency {enqueue} under scrubbing"
+    expected = [0] * scrub.N_CLASSES
+    for ram_class, _, _ in injected:
+        expected[ram_class] += 1
+    assert corrected == expected and uncorrectable == [0] * scrub.N_CLASSES, f"corrected {corrected}"
+
+
+@cocotb.test()
+async def correction_races_configuration_write(dut):
+    """A configuration write of a row that the scrubber is correcting wins, at every offset the test reaches.
+
+    The scrubber reads one action row every 16 cycles. Each round writes
+    the row with a single-bit error and then, after a varying delay, with
+    new action data, and a packet that hits the entry must carry the data
+    of the last write.
+    """
+    env = await ScrubEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    members = placed_tenants({2: "router"})
+    router = members[2]
+    stage = router.stage
+    config = env.model.config
+    tables = config.stages[stage]
+
+    # An entry of the router in slot 0 of its first way-0 bucket, so that its action row is row 0 of a bucket
+    base = router.program.partition.exact_base
+    row0 = tables.bucket.get(base, 0)
+    slot = lay.bucket_slot(row0, 0)
+    if slot["valid"]:
+        destination = slot["key"] >> 64 & 0xFFFFFFFF
+    else:
+        destination = next(
+            address
+            for address in range(0x0A_10_02_00, 0x0A_10_03_00)
+            if bucket_numbers(key_bits(w1=address) | 2 << c.KEY_BITS, base, router.program.partition.exact_count)[0]
+            == base
+        )
+        builder = ImageBuilder()
+        builder.action(stage, base * 4, 2, 0)
+        entry = lay.SLOT.pack(valid=1, key=key_bits(w1=destination), module_id=2)
+        builder.write(c.RES_EXACT_BUCKET, (row0 & ~((1 << 232) - 1)) | entry, stage=stage, index=base)
+        await env.configure(builder)
+    action_row = base * 4
+    select = scrub.select_value((scrub.ACTION,), (stage,))
+    await env.scrubber(select, action_row)
+    generator = random.Random(24)
+    router.addresses = [destination]
+
+    def action_data(mac: int, address: int) -> int:
+        return (mac >> 32) | 0x0100 << 16 | (mac & 0xFFFFFFFF) << 32 | address << 64
+
+    # Rounds: error write, a delay, clean write, then a packet through the entry
+    for round_number in range(RACE_ROUNDS):
+        await env.write(c.REG_ERR_INJECT, c.RES_ACTION | stage << 8 | c.ERR_INJECT_SINGLE | c.ERR_INJECT_ARM)
+        env.model.arm_injection(c.RES_ACTION, stage, single=True)
+        stale = ImageBuilder()
+        stale.action(stage, action_row, 2, action_data(0x02_EE_00_00_00_00 | round_number, destination))
+        await env.configure(stale, wait=False)
+        await ClockCycles(dut.clk, round_number % 20)
+        fresh = ImageBuilder()
+        fresh.action(stage, action_row, 2, action_data(0x02_CC_00_00_00_00 | round_number, destination ^ 0x100))
+        await env.configure(fresh)
+        assert not await env.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
+        await env.send(frame_for(router, generator, 100), note=f"2:round {round_number}")
+        await ClockCycles(dut.clk, generator.randrange(8))
+    corrected, _ = await env.class_counts()
+    dut._log.info("%d rounds, %d corrections by the scrubber", RACE_ROUNDS, corrected[scrub.ACTION])
+    assert corrected[scrub.ACTION] <= RACE_ROUNDS
+    await env.write(scrub.REG_SCRUB_CONTROL, 0)
+    await env.finish()
+
+
+@cocotb.test()
+async def scrub_slot_races_stateful_updates(dut):
+    """Scrub slots on a word that packets update and read back to back, and that writes refill with errors.
+
+    Every packet returns the word, so one lost update or one write-back of
+    an older value shows in the packet after it.
+    """
+    env = await ScrubEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    members = placed_tenants({17: "counter"})
+    counter = members[17]
+    stage = counter.stage
+    address = counter.program.address(0, 0)
+    select = scrub.select_value((scrub.STATEFUL,), (stage,))
+    await env.scrubber(select, address + 1)
+    generator = random.Random(25)
+    others = [tenant for tenant in members if tenant.module != 17]
+    phase = {"counter": False, "adds": 0.0}
+
+    # The counter's frames on word 0 between other modules' frames, reads first and then adds among them
+    def choose(index):
+        if phase["counter"] and index % 3 == 0:
+            command = COUNT if generator.random() < phase["adds"] else COUNT_READ
+            return stats_frame(counter.vlan, command, 0, generator.getrandbits(8), 60), "17:word"
+        tenant = generator.choice(others)
+        return frame_for(tenant, generator, 60, hit=generator.random() < 0.9), f"{tenant.module}:other"
+
+    traffic = Offered(env, choose)
+    sender = cocotb.start_soon(traffic.run())
+    for round_number in range(12):
+        phase["counter"] = False
+        await ClockCycles(dut.clk, 40)
+        builder = ImageBuilder()
+        builder.stateful_word(stage, 0, address, 0x7000_0000 + round_number * 0x100, module=17)
+        await env.inject(builder)
+        phase["counter"], phase["adds"] = True, 0.0
+        await ClockCycles(dut.clk, 300 + generator.randrange(300))
+        phase["adds"] = 0.3
+        await ClockCycles(dut.clk, 300)
+    phase["counter"] = False
+    traffic.stopped = True
+    await sender
+    corrected, _ = await env.class_counts()
+    dut._log.info("12 rounds, %d stateful corrections by the scrubber", corrected[scrub.STATEFUL])
+    await env.write(scrub.REG_SCRUB_CONTROL, 0)
+    await env.finish()
+    words = [frame for frame in env.rx_done if frame.note == "17:word"]
+    assert words and all(not frame.outcome.dropped for frame in words)
