@@ -284,3 +284,158 @@ requests and events of the ingress are compared with it.
      - 200 frames of 60 bytes on four ports launched on consecutive cycles
 
 The two simulations take about 50 seconds together, builds included.
+
+Top level
+~~~~~~~~~
+
+``dv/switch_top`` runs the whole switch build against the reference model
+of :doc:`verification`. The wrapper ``tb_switch_top.sv`` splits the ports
+of ``mns_switch_top`` into streams named ``rx0`` to ``rx3`` and ``tx0`` to
+``tx3`` for cocotbext-axi, and ``tb_switch_top.vlt`` makes them and the
+buffer's ``o_enq_valid`` and ``o_enq`` visible to the testbench.
+``switch_env.py`` extends the NIC environment of ``dv/top`` and shares its
+image loading, counter checks and cell audit. The model is built with four
+outputs, so it takes the output port from M1 bits 15:8 and drops a port of
+4 or more as an invalid egress port.
+
+The monitor follows the slots and the packing rules of this page from the
+beats it sees, and hands each frame to the model once its last word has
+reached the ingress. The cycle it gives for each word is one less than the
+cycle of the word on ``o_word``, because that is when the NIC port would
+have accepted the same beat. It also checks that every start beat is taken
+in the cycle before its port's slot. Each output has its own scoreboard,
+which compares every packet with the next packet the model expects for the
+same module on that output, so the order between outputs and between
+modules is free.
+
+The model takes frames in the order in which their last words reach the
+ingress. A long frame asks for its cells at its second word, so when ports
+overlap, the model can judge that request after a later frame of another
+port. Its buffer answers are then exact only well away from the admission
+limits, and the switch tests stay there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - test
+     - drives
+     - checks
+   * - ``first_cycle_after_reset``
+     - an AXI4-Lite read and write for the first cycle after reset, a frame
+       on every port and a sync record held from reset on
+     - AXI4-Lite ready in the first cycle, every stream closed during the
+       sweep, each port's start beat taken in the first cycle of its phase,
+       the four frames unclassified, then frames on every port delivered
+   * - ``random_traffic``
+     - 1,000 random frames of 60 to 9,212 bytes from all 33 modules and
+       every tenant program, 250 per port at about 42 Gb/s each
+     - every packet, counter and the cell audit against the model, every
+       output used
+   * - ``latency``
+     - 60-byte probe frames of modules 5, 11, 1 and 7 on ports 0 to 3,
+       idle and between 60-byte frames of all other modules at 50 Gb/s on
+       every port
+     - first beat accepted to ``o_enq_valid`` of the buffer, constant and
+       equal to 109 (linked one cycle later, at most 110), and 122 to the
+       last transmit beat when idle
+   * - ``line_rate``
+     - the sizes of the NIC ``line_rate`` test at 50 Gb/s on each port,
+       200 Gb/s in all, from all 33 modules, module ``m`` forwarded to
+       output ``m mod 4``
+     - no drop, every frame delivered and checked, delivered rate, start
+       beats held for at most three cycles and ``tready`` never low inside
+       a frame
+   * - ``line_rate_one_port``
+     - the same sizes on one port back to back while the others are idle,
+       a different port for each size
+     - frames start every ``4 * ceil(b / 4)`` cycles for ``b`` beats, no
+       drop, delivered rate equal to the offered rate
+   * - ``output_backpressure``
+     - 50 Gb/s on every port spread over the four outputs, output 2 held
+       with ``tready`` low for 60% of the run
+     - output 2 sends nothing during the stall, the other outputs send at
+       least 97% of the bytes offered to them, every packet afterwards
+   * - ``dwrr_per_output``
+     - quanta 1:2:4:8 on output 1 and 8:4:2:1 on output 3, both outputs
+       filled while held, then released
+     - each module's share of its output's bytes while every queue of the
+       output is backlogged, within 3 points of its weight
+   * - ``reset_mid_traffic``
+     - reset with a frame open on every port and records in flight, then
+       the rest of a frame on every port and a leftover record word held
+       from reset on
+     - no packet after the reset, each port takes its held beat in its
+       first ready cycle, each rest is one MAC error drop of module 32 and
+       no frame, reset values and the cell audit, traffic afterwards
+   * - ``invalid_egress_port``
+     - modules forwarding to outputs 4, 5 and 63 by action, and by exact
+       match to 255, 4, 2 and 8, on every port
+     - drop reason 17 counted against each module, the valid outputs
+       delivered
+
+You run them with ``pytest dv/switch_top``. The switch top is built once
+into ``build/top_switch`` and each test runs in its own simulation, as for
+the NIC build. The simulation runs at about 450 cycles per second of one
+core, and each test spends 33,000 cycles in the init sweep.
+
+.. list-table:: Latency of a 64-byte frame (60 stream bytes), ``latency``
+   :header-rows: 1
+
+   * - port
+     - first beat to ``o_enq_valid``, idle
+     - under load
+     - linked into its queue
+     - first beat to last transmit beat, idle
+   * - 0 to 3
+     - 109
+     - 109
+     - 110
+     - 122
+
+.. list-table:: Line rate, ``line_rate`` and ``line_rate_one_port``
+   :header-rows: 1
+
+   * - stream bytes
+     - four ports, offered and delivered (Gb/s)
+     - one port alone, offered and delivered (Gb/s)
+   * - 60
+     - 199.4
+     - 67.2
+   * - 61
+     - 199.8
+     - 68.0
+   * - 124
+     - 200.3
+     - 118.4
+   * - 125
+     - 199.4
+     - 119.2
+   * - 128
+     - 200.0
+     - 121.6
+   * - 129
+     - 200.3
+     - 61.2
+   * - 252
+     - 200.4
+     - 110.4
+   * - 256
+     - 199.8
+     - 112.0
+   * - 257
+     - 200.0
+     - 74.9
+   * - 1,496
+     - 200.3
+     - 101.3
+   * - 9,212
+     - 200.0
+     - 102.6
+
+Rates count the frame with its FCS, preamble and gap. With four ports every
+port offered between 49.7 and 50.3 Gb/s, no frame was dropped and every
+packet matched the model. The rates are taken between the first beats of
+the first and last frames, so a short run can show slightly more or less
+than 200 Gb/s where the schedule rounds start cycles. One port alone runs
+at the rate of the port stage, which is above 50 Gb/s for every size.

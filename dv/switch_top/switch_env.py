@@ -1,0 +1,359 @@
+"""Switch top-level testbench environment"""
+
+from collections import deque
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from dv.model.mns_model import BlockModel
+from dv.model.mns_model import constants as c
+from dv.top.top_env import NicEnv, SentFrame
+
+N_PORTS = 4
+BEAT_BYTES = 32
+BEATS_PER_WORD = c.WORD_BYTES // BEAT_BYTES
+# doc/switch.rst "Slots": a word completed in cycle c waits at least until c + 2
+WORD_READY_DELAY = 2
+# The ingress sees a word one cycle after the NIC port would have accepted its beat
+WORD_TO_NIC_BEAT = 1
+
+
+def beat_tuser(length: int, start: bool = True, mac_error: bool = False) -> list:
+    """tuser per byte of 32-byte beats: start on the first beat, MAC error on the last."""
+    beats = max(1, -(-length // BEAT_BYTES))
+    tuser = []
+    for beat in range(beats):
+        value = (2 if start and beat == 0 else 0) | (1 if mac_error and beat == beats - 1 else 0)
+        tuser += [value] * min(BEAT_BYTES, length - beat * BEAT_BYTES)
+    return tuser
+
+
+@dataclass
+class PortTx:
+    first: int
+    last: int
+    module: int
+    beats: int
+    port: int
+
+
+class PortState:
+    """Receive side of one port: frames sent, the open frame and the word schedule."""
+
+    def __init__(self):
+        self.sent = deque()
+        self.open_frame = None
+        self.word_beats = 0
+        self.last_word = None
+        self.words = []
+        self.ready_low = 0
+        self.waiting = 0
+        self.start_wait_max = 0
+        self.frame_waits = 0
+
+    def clear(self):
+        self.sent.clear()
+        self.open_frame = None
+        self.waiting = 0
+        self.word_beats = 0
+        self.last_word = None
+        self.words = []
+
+
+class SwitchEnv(NicEnv):
+    """Four receive and four transmit ports around the shared model, scoreboard and checks."""
+
+    IDLE_INPUTS = (
+        *(f"rx{port}_tvalid" for port in range(N_PORTS)),
+        "mgmt_tvalid",
+        "axil_arvalid",
+        "axil_awvalid",
+        "axil_wvalid",
+    )
+
+    def __init__(self, dut, connect_axil: bool = True):
+        self.ports = [PortState() for _ in range(N_PORTS)]
+        self.handoff = []
+        self.slot_origin = None
+        self.tx_open = [None] * N_PORTS
+        self.tx_queues = [deque() for _ in range(N_PORTS)]
+        self.tx_port_count = [0] * N_PORTS
+        self.tx_port_bytes = [0] * N_PORTS
+        super().__init__(dut, connect_axil)
+
+    def new_model(self) -> BlockModel:
+        return BlockModel(outputs=N_PORTS)
+
+    def attach(self):
+        dut = self.dut
+        self.rx_ports = [
+            AxiStreamSource(AxiStreamBus.from_prefix(dut, f"rx{port}"), dut.clk, dut.rst_n, reset_active_level=False)
+            for port in range(N_PORTS)
+        ]
+        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.tx_ports = [
+            AxiStreamSink(AxiStreamBus.from_prefix(dut, f"tx{port}"), dut.clk, dut.rst_n, reset_active_level=False)
+            for port in range(N_PORTS)
+        ]
+        for stream in (*self.rx_ports, self.mgmt, *self.tx_ports):
+            stream.log.setLevel("WARNING")
+        self.rx = self.rx_ports[0]
+        self.tx = self.tx_ports[0]
+        self.axil = None
+        if self.connect_axil_later:
+            self.connect_axil()
+        cocotb.start_soon(self.monitor())
+        for port in range(N_PORTS):
+            cocotb.start_soon(self.port_scoreboard(port))
+
+    def input_sources(self) -> list:
+        return [*self.rx_ports, self.mgmt]
+
+    def receive_sources(self) -> list:
+        return list(self.rx_ports)
+
+    def receive_outstanding(self) -> int:
+        waiting = sum(len(state.sent) + (state.open_frame is not None) for state in self.ports)
+        return waiting + len(self.handoff)
+
+    def unmatched_tx(self) -> int:
+        return sum(len(queue) for queue in self.tx_queues)
+
+    def clear_traffic(self):
+        for state in self.ports:
+            state.clear()
+        self.handoff.clear()
+        self.tx_open = [None] * N_PORTS
+        for queue in self.tx_queues:
+            queue.clear()
+
+    def clear_first_transfers(self):
+        names = [f"rx{port}" for port in range(N_PORTS)] + ["mgmt"]
+        self.first_ready = {name: None for name in names}
+        self.first_accept = {name: None for name in names}
+        self.accepted_in_reset = {name: 0 for name in names}
+
+    @property
+    def rx_ready_low(self) -> int:
+        return sum(state.ready_low for state in self.ports)
+
+    @rx_ready_low.setter
+    def rx_ready_low(self, value: int):
+        for state in getattr(self, "ports", []):
+            state.ready_low = value
+            state.waiting = 0
+            state.start_wait_max = 0
+            state.frame_waits = 0
+
+    def check_ready(self, limit: int = 3):
+        """tready low only in front of a start beat, and for at most limit cycles, doc/switch.rst "Line rate"."""
+        for port, state in enumerate(self.ports):
+            self.log.info(
+                "port %d: tready low for %d cycles with tvalid high, longest wait before a start beat %d",
+                port,
+                state.ready_low,
+                state.start_wait_max,
+            )
+            if state.start_wait_max > limit:
+                self.error(f"port {port} held a start beat for {state.start_wait_max} cycles")
+            if state.frame_waits:
+                self.error(f"port {port} held tready low for {state.frame_waits} cycles inside frames")
+
+    # Slots of the port stage, doc/switch.rst "Slots"
+    def slot_of(self, cycle: int) -> int:
+        return (cycle - self.slot_origin) % N_PORTS
+
+    def next_slot(self, port: int, cycle: int) -> int:
+        """First cycle at or after cycle that belongs to the port."""
+        return cycle + (port - self.slot_of(cycle)) % N_PORTS
+
+    # Clocked monitor, a transfer seen at the falling edge happens at the next rising edge
+    async def monitor(self):
+        dut = self.dut
+        streams = {f"rx{port}": (getattr(dut, f"rx{port}_tvalid"), getattr(dut, f"rx{port}_tready")) for port in range(N_PORTS)}
+        streams["mgmt"] = (dut.mgmt_tvalid, dut.mgmt_tready)
+        rx_user = [getattr(dut, f"rx{port}_tuser") for port in range(N_PORTS)]
+        rx_last = [getattr(dut, f"rx{port}_tlast") for port in range(N_PORTS)]
+        rx_keep = [getattr(dut, f"rx{port}_tkeep") for port in range(N_PORTS)]
+        tx = [
+            (
+                getattr(dut, f"tx{port}_tvalid"),
+                getattr(dut, f"tx{port}_tready"),
+                getattr(dut, f"tx{port}_tlast"),
+                getattr(dut, f"tx{port}_tdest"),
+                getattr(dut, f"tx{port}_tkeep"),
+            )
+            for port in range(N_PORTS)
+        ]
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+
+            # A reset written at a falling edge is read back one edge later, so cycle 0 is the one before
+            if not dut.rst_n.value:
+                self.slot_origin = None
+                for name, (valid, ready) in streams.items():
+                    if valid.value and ready.value:
+                        self.accepted_in_reset[name] += 1
+                continue
+            if self.slot_origin is None:
+                self.slot_origin = self.cycle - 1
+
+            # Input streams, read only where a transfer is offered
+            for name, (valid, ready) in streams.items():
+                if not valid.value:
+                    continue
+                ready_now = bool(ready.value)
+                if ready_now and self.first_ready[name] is None:
+                    self.first_ready[name] = self.cycle
+                if ready_now and self.first_accept[name] is None:
+                    self.first_accept[name] = self.cycle
+                if name == "mgmt":
+                    continue
+                port = int(name[2:])
+                state = self.ports[port]
+                if not ready_now:
+                    state.ready_low += 1
+                    state.waiting += 1
+                    continue
+                tuser = int(rx_user[port].value)
+                if tuser & 2:
+                    state.start_wait_max = max(state.start_wait_max, state.waiting)
+                elif state.open_frame is not None:
+                    state.frame_waits += state.waiting
+                state.waiting = 0
+                self.on_port_beat(port, tuser, bool(rx_last[port].value), int(rx_keep[port].value))
+            if self.handoff:
+                self.hand_over()
+
+            # Transmit beats
+            for port, (valid, ready, last, dest, keep) in enumerate(tx):
+                if not (valid.value and ready.value):
+                    continue
+                if self.tx_open[port] is None:
+                    self.tx_open[port] = PortTx(self.cycle, self.cycle, int(dest.value), 0, port)
+                packet = self.tx_open[port]
+                packet.beats += 1
+                if last.value:
+                    self.tx_port_bytes[port] += BEAT_BYTES * (packet.beats - 1) + bin(int(keep.value)).count("1")
+                    packet.last = self.cycle
+                    self.tx_queues[port].append(packet)
+                    self.tx_port_count[port] += 1
+                    self.tx_count += 1
+                    self.tx_open[port] = None
+
+    def on_port_beat(self, port: int, tuser: int, last: bool, keep: int):
+        state = self.ports[port]
+
+        # A start beat is taken only in the cycle before the port's slot, doc/switch.rst "Phase rule"
+        if tuser & 2 and self.slot_of(self.cycle + 1) != port:
+            self.error(f"port {port} took a first beat in cycle {self.cycle}, slot {self.slot_of(self.cycle)}")
+
+        if tuser & 2:
+            if state.open_frame is not None:
+                self.error(f"port {port}: frame '{state.open_frame.note}' was cut by a new start beat")
+                state.open_frame = None
+            if not state.sent:
+                self.error(f"port {port}: a frame arrived that the test did not send")
+            else:
+                state.open_frame = state.sent.popleft()
+                state.open_frame.beats = []
+                state.words = []
+
+        # Words complete at four beats, a short beat or the last beat
+        state.word_beats += 1
+        if state.word_beats == BEATS_PER_WORD or last or keep != (1 << BEAT_BYTES) - 1:
+            earliest = self.next_slot(port, self.cycle + WORD_READY_DELAY)
+            if state.last_word is not None:
+                earliest = max(earliest, state.last_word + N_PORTS)
+            state.last_word = earliest
+            state.word_beats = 0
+            if state.open_frame is not None:
+                state.words.append(earliest)
+        if state.open_frame is not None:
+            state.open_frame.beats.append(self.cycle)
+            if last:
+                frame, state.open_frame = state.open_frame, None
+                frame.words = state.words
+                frame.port = port
+                self.handoff.append(frame)
+
+    def hand_over(self):
+        """Give the model each received frame once its last word has reached the ingress, in that order."""
+        due = sorted((frame for frame in self.handoff if frame.words[-1] <= self.cycle), key=lambda f: f.words[-1])
+        for frame in due:
+            self.handoff.remove(frame)
+            self.finish_port_frame(frame)
+
+    def finish_port_frame(self, frame):
+        beats = [word - WORD_TO_NIC_BEAT for word in frame.words]
+        try:
+            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, port=frame.port)
+            self.frames[frame.outcome.sequence] = frame
+            if self.log_frames:
+                outcome = frame.outcome
+                self.log.info(
+                    "frame %d '%s' of %d bytes on port %d in cycles %d to %d: module %d, %s",
+                    outcome.sequence,
+                    frame.note,
+                    len(frame.data),
+                    frame.port,
+                    frame.beats[0],
+                    frame.beats[-1],
+                    outcome.module,
+                    c.DROP_NAMES.get(outcome.reason, f"output {outcome.port}"),
+                )
+        except Exception as failure:
+            self.error(f"the model cannot predict frame '{frame.note}' of {len(frame.data)} bytes: {failure!r}")
+        self.rx_done.append(frame)
+
+    # Transmitted packets against the model, in each module's order on each output
+    async def port_scoreboard(self, port: int):
+        sink = self.tx_ports[port]
+        while True:
+            received = await sink.recv()
+            while not self.tx_queues[port]:
+                await FallingEdge(self.dut.clk)
+            timing = self.tx_queues[port].popleft()
+            data = bytes(received.tdata)
+            destinations = {received.tdest} if isinstance(received.tdest, int) else set(received.tdest)
+            tdest = min(destinations)
+            if len(destinations) > 1 or tdest != timing.module:
+                self.error(f"output {port}: tdest {sorted(destinations)} in one packet, {timing.module} first")
+            if not self.check_tx:
+                continue
+            if tdest >= c.N_MODULES:
+                self.error(f"output {port}: a packet of {len(data)} bytes left with tdest {tdest}")
+                continue
+            try:
+                outcome = self.model.transmitted(tdest, timing.last, port)
+            except AssertionError as failure:
+                self.error(f"output {port}: {failure}, {len(data)} bytes: {data[:32].hex()}")
+                continue
+            self.tx_checked.append((outcome, timing))
+            if data != outcome.packet:
+                self.error(f"output {port}: " + self.describe_mismatch(tdest, outcome, data))
+
+    # Frames
+    def frame_for_port(self, port: int, data: bytes, mac_error: bool, note: str):
+        self.ports[port].sent.append(SentFrame(bytes(data), mac_error, False, note))
+        return AxiStreamFrame(bytes(data), tuser=beat_tuser(len(data), True, mac_error))
+
+    def send_nowait(self, data: bytes, mac_error: bool = False, note: str = "", port: int = 0):
+        self.rx_ports[port].send_nowait(self.frame_for_port(port, data, mac_error, note))
+
+    async def send(self, data: bytes, mac_error: bool = False, note: str = "", port: int = 0):
+        await self.rx_ports[port].send(self.frame_for_port(port, data, mac_error, note))
+
+    async def send_stray(self, data: bytes, port: int = 0):
+        """Beats without a start bit, as the rest of a frame cut by a reset."""
+        await self.rx_ports[port].send(AxiStreamFrame(bytes(data), tuser=beat_tuser(len(data), False, False)))
+
+    def port_backlog(self, port: int) -> int:
+        return len(self.ports[port].sent)
+
+    async def wait_port_backlog(self, port: int, limit: int):
+        while self.port_backlog(port) > limit:
+            await ClockCycles(self.dut.clk, 1)
