@@ -24,7 +24,7 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
 
 # The test modules of the top-level testbenches, each with a build() of its top
-TOP_TEST_MODULES = ["dv.top.test_top"]
+TOP_TEST_MODULES = ["dv.top.test_top", "dv.switch_top.test_switch_top"]
 
 
 class PortsOnlyVerilator(Verilator):
