@@ -37,22 +37,29 @@ module mns_egress_credits
   assign o_credit_ready = ready_r;
   assign accept = i_credit_valid && ready_r;
 
-  // Add returns and take one per scheduled packet, saturating at the top
+  // Add returns and take one per scheduled packet, saturating at the top.
+  // Both counts are formed before the schedule is known, so the late spend
+  // only selects one at the flop.
   for (genvar queue = 0; queue < N_QUEUES; queue++) begin : g_queue
-    logic add_here;
-    logic spend_here;
-    sum_t sum;
+    logic    add_here;
+    logic    spend_here;
+    sum_t    kept_sum;
+    sum_t    spent_sum;
+    credit_t kept;
+    credit_t spent;
 
     assign add_here = accept && i_credit_queue == MODULE_W'(queue);
     assign spend_here = i_spend_valid && i_spend_queue == MODULE_W'(queue);
-    assign sum = SUM_W'(credit_r[queue]) + (add_here ? SUM_W'(i_credit_count) : '0) -
-        SUM_W'(spend_here);
+    assign kept_sum = SUM_W'(credit_r[queue]) + (add_here ? SUM_W'(i_credit_count) : '0);
+    assign spent_sum = kept_sum - 1'b1;
+    assign kept = kept_sum > CREDIT_MAX ? CREDIT_MAX[CREDIT_W-1:0] : kept_sum[CREDIT_W-1:0];
+    assign spent = spent_sum > CREDIT_MAX ? CREDIT_MAX[CREDIT_W-1:0] : spent_sum[CREDIT_W-1:0];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         credit_r[queue] <= '0;
       end else begin
-        credit_r[queue] <= sum > CREDIT_MAX ? CREDIT_MAX[CREDIT_W-1:0] : sum[CREDIT_W-1:0];
+        credit_r[queue] <= spend_here ? spent : kept;
       end
     end
 
