@@ -322,19 +322,8 @@ class SwitchEnv(NicEnv):
             tdest = min(destinations)
             if len(destinations) > 1 or tdest != timing.module:
                 self.error(f"output {port}: tdest {sorted(destinations)} in one packet, {timing.module} first")
-            if not self.check_tx:
-                continue
-            if tdest >= c.N_MODULES:
-                self.error(f"output {port}: a packet of {len(data)} bytes left with tdest {tdest}")
-                continue
-            try:
-                outcome = self.model.transmitted(tdest, timing.last, port)
-            except AssertionError as failure:
-                self.error(f"output {port}: {failure}, {len(data)} bytes: {data[:32].hex()}")
-                continue
-            self.tx_checked.append((outcome, timing))
-            if data != outcome.packet:
-                self.error(f"output {port}: " + self.describe_mismatch(tdest, outcome, data))
+            if self.check_tx:
+                self.board.check(tdest, data, timing, port)
 
     # Frames
     def frame_for_port(self, port: int, data: bytes, mac_error: bool, note: str):

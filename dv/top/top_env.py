@@ -90,23 +90,27 @@ class Scoreboard:
         # A test may choose between two predictions of a packet, as around a commit
         self.resolve = None
 
-    def check(self, tdest: int, data: bytes, timing=None):
-        """Compare one packet and return its outcome, or None if the model expects nothing of the module."""
+    def check(self, tdest: int, data: bytes, timing=None, port: int | None = None):
+        """Compare one packet and return its outcome, or None if the model expects nothing of the module.
+
+        On the switch build port names the output, and the order is kept per module and output.
+        """
         if tdest >= c.N_MODULES:
             self.error(f"a packet of {len(data)} bytes left with tdest {tdest}: {data[:32].hex()}")
             return None
         earlier = self.delivered[tdest].get(data)
-        if not self.model.expected[tdest]:
+        pending = [other for other in self.model.expected[tdest] if port is None or other.port == port]
+        if not pending:
             if earlier is not None:
                 self.error(f"module {tdest} sent frame {earlier} twice")
             else:
                 self.error(f"module {tdest} sent {len(data)} bytes that the model does not expect")
             return None
-        outcome = self.model.transmitted(tdest, None if timing is None else timing.last)
+        outcome = self.model.transmitted(tdest, None if timing is None else timing.last, port)
         self.checked.append((outcome, timing))
         expected = outcome.packet if self.resolve is None else self.resolve(tdest, outcome, data)
         if data != expected:
-            later = next((other.sequence for other in self.model.expected[tdest] if other.packet == data), None)
+            later = next((other.sequence for other in pending[1:] if other.packet == data), None)
             if earlier is not None:
                 self.error(f"module {tdest} sent frame {earlier} twice, in place of frame {outcome.sequence}")
             elif later is not None:
