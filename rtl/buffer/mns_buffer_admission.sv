@@ -39,37 +39,42 @@ module mns_buffer_admission
   localparam cell_count_t ALL_CELLS = cell_count_t'(N_CELLS);
 
   // Registered configuration write
-  logic                         cfg_valid_r;
-  module_id_t                   cfg_module_r;
-  quota_t                       cfg_quota_r;
+  logic                          cfg_valid_r;
+  module_id_t                    cfg_module_r;
+  quota_t                        cfg_quota_r;
 
   // Per-module quota and usage
-  quota_t                       quota_r        [N_MODULES];
-  cell_count_t                  usage_r        [N_MODULES];
-  cell_count_t                  usage_nxt      [N_MODULES];
+  quota_t                        quota_r          [N_MODULES];
+  cell_count_t                   usage_r          [N_MODULES];
+  cell_count_t                   usage_nxt        [N_MODULES];
+  cell_count_t                   usage_returned   [N_MODULES];
+  cell_count_t                   usage_charged    [N_MODULES];
+  logic          [N_MODULES-1:0] admit_here;
 
   // Global counts
-  cell_count_t                  free_total_r;
-  cell_count_t                  reserved_r;
-  cell_count_t                  held_r;
-  cell_count_t                  unreserved;
+  cell_count_t                   free_total_r;
+  cell_count_t                   reserved_r;
+  cell_count_t                   held_r;
+  cell_count_t                   unreserved;
+  cell_count_t                   reserved_left;
+  cell_count_t                   reserved_charged;
 
   // Admission terms
-  logic                         module_known;
-  quota_t                       quota;
-  cell_count_t                  usage;
-  bank_count_t                  min_count;
-  logic          [DEMAND_W-1:0] global_demand;
-  logic          [DEMAND_W-1:0] module_demand;
-  logic          [DEMAND_W-1:0] pool;
-  logic          [SCALED_W-1:0] scaled_demand;
-  logic          [SCALED_W-1:0] scaled_free;
-  logic                         fits_buffer;
-  logic                         fits_quota;
-  logic                         fits_threshold;
-  admit_result_t                result;
-  logic                         admit;
-  admit_result_t                result_r;
+  logic                          module_known;
+  quota_t                        quota;
+  cell_count_t                   usage;
+  bank_count_t                   min_count;
+  logic          [ DEMAND_W-1:0] global_demand;
+  logic          [ DEMAND_W-1:0] module_demand;
+  logic          [ DEMAND_W-1:0] pool;
+  logic          [ SCALED_W-1:0] scaled_demand;
+  logic          [ SCALED_W-1:0] scaled_free;
+  logic                          fits_buffer;
+  logic                          fits_quota;
+  logic                          fits_threshold;
+  admit_result_t                 result;
+  logic                          admit;
+  admit_result_t                 result_r;
 
   // Register the configuration bus
   always_ff @(posedge i_clk) begin
@@ -147,22 +152,24 @@ module mns_buffer_admission
 
   assign o_admit_result = result_r;
 
-  // Charge and credit each module
+  // Charge and credit each module. The returns and the charged sum are
+  // formed beside the admission decision, which only selects one of them.
   always_comb begin
     for (int module_index = 0; module_index < N_MODULES; module_index++) begin
-      usage_nxt[module_index] = usage_r[module_index];
-      if (admit && i_admit_module == MODULE_W'(module_index)) begin
-        usage_nxt[module_index] = usage_nxt[module_index] + i_admit_cells;
-      end
+      usage_returned[module_index] = usage_r[module_index];
       if (i_end_return.valid && i_end_return.module_id == MODULE_W'(module_index)) begin
-        usage_nxt[module_index] = usage_nxt[module_index] - i_end_return.cells;
+        usage_returned[module_index] = usage_returned[module_index] - i_end_return.cells;
       end
       if (i_header_return.valid && i_header_return.module_id == MODULE_W'(module_index)) begin
-        usage_nxt[module_index] = usage_nxt[module_index] - i_header_return.cells;
+        usage_returned[module_index] = usage_returned[module_index] - i_header_return.cells;
       end
       if (i_free_valid && i_free_module == MODULE_W'(module_index)) begin
-        usage_nxt[module_index] = usage_nxt[module_index] - 1'b1;
+        usage_returned[module_index] = usage_returned[module_index] - 1'b1;
       end
+      usage_charged[module_index] = usage_returned[module_index] + i_admit_cells;
+      admit_here[module_index] = i_admit_module == MODULE_W'(module_index);
+      usage_nxt[module_index] = admit && admit_here[module_index] ? usage_charged[module_index] :
+          usage_returned[module_index];
     end
   end
 
@@ -178,7 +185,12 @@ module mns_buffer_admission
     end
   end
 
-  // Move cells between free, reserved and held
+  // Move cells between free, reserved and held, the admission last
+  assign reserved_left = reserved_r - cell_count_t'(i_take_count) -
+      (i_end_return.valid ? i_end_return.cells : '0) -
+      (i_header_return.valid ? i_header_return.cells : '0);
+  assign reserved_charged = reserved_left + i_admit_cells;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_total_r <= ALL_CELLS;
@@ -186,10 +198,8 @@ module mns_buffer_admission
       held_r       <= '0;
     end else begin
       free_total_r <= free_total_r - cell_count_t'(i_take_count) + cell_count_t'(i_free_valid);
-      reserved_r <= reserved_r + (admit ? i_admit_cells : '0) - cell_count_t'(i_take_count) -
-          (i_end_return.valid ? i_end_return.cells : '0) -
-          (i_header_return.valid ? i_header_return.cells : '0);
-      held_r <= held_r + cell_count_t'(i_take_count) - cell_count_t'(i_free_valid);
+      reserved_r   <= admit ? reserved_charged : reserved_left;
+      held_r       <= held_r + cell_count_t'(i_take_count) - cell_count_t'(i_free_valid);
     end
   end
 
