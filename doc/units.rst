@@ -261,6 +261,11 @@ maintenance slots, and a stage reports the result on ``o_ecc`` with
 ``module_valid`` clear, ``ram`` set to its stateful RAM number and ``row``
 to the word index, only when it finds an error.
 
+``mns_ecc_ram`` is tested alone in ``dv/common_units/test_ecc_ram.py``
+against a cycle model of this section, and the answers of each unit in
+``test_ingress_scrub.py``, ``test_parser_scrub.py``, ``test_stage_scrub.py``
+and ``test_deparser_scrub.py`` of its folder under ``dv/``.
+
 Ingress to buffer
 -----------------
 
