@@ -147,6 +147,22 @@ The quantum defaults to 2,048 bytes after reset. A quantum smaller than a
 packet costs the queue one decision cycle per visit until the deficit has
 grown enough, and a quantum of zero means the queue is never served.
 
+Shares
+~~~~~~
+
+DWRR divides an output only among the queues that are eligible, so a
+queue's share is defined over the steady part of a run, in which every
+queue being measured holds a packet and has a credit from start to end.
+Its share is the bytes it delivers on the output in that part, counted beat
+by beat, divided by the bytes that all the measured queues deliver. When
+the output is the bottleneck, each queue's share is its quantum divided by
+the sum of their quanta. A queue's delivered bytes can differ from that by
+up to its quantum plus the longest packet at either end of the part, which
+is the deficit it carries across the boundary.
+
+A queue that is not eligible for the whole run (for example one that never
+receives a credit) takes no share and moves no other queue's share.
+
 Credits
 -------
 

@@ -5,7 +5,8 @@ The block is checked at two levels. Each unit has its own testbench,
 described on the unit's page. The NIC build is checked as a whole by the
 top-level testbench in ``dv/top``, which drives ``mns_nic_top`` on every
 port and compares everything it sees with a transaction-level reference
-model in ``dv/model``. The model and the top-level tests are written from
+model in ``dv/model``. The switch build is checked in the same way by
+``dv/switch_top``, described in :doc:`switch`. The model and the top-level tests are written from
 this specification alone, and where the design and the model disagree, the
 specification decides which one is fixed.
 
@@ -62,29 +63,43 @@ Two points of the model need care when you write a test.
 * The buffer answer depends on the free count of each bank and on when the
   host frees cells. The model follows the bank of every write from the last
   point at which every cell was back on its free list, as long as no cell
-  has come back since, and otherwise bounds the smallest bank. A packet's
-  cells are freed at the earliest when it has been enqueued and has a
-  credit, and at the latest a fixed bound after it has been seen on the
-  transmit stream. The model evaluates each admission at the earliest and
-  latest times, and one cycle either side of the request, and stops with
-  ``AdmissionAmbiguous`` if the answers differ. A test that runs close to
-  the admission limit must therefore be built so that its answers do not
-  depend on those margins.
-* The stateful ALU is modelled for add, saturating add, min, max and read
-  with the obvious meaning. The specification does not define the
-  conditional write, so the model stops with ``UnspecifiedBehaviour``
-  when a packet uses it.
+  has come back since, and otherwise bounds the smallest bank by its
+  share of the cells held, which decides only while fewer than about
+  1,950 cells are held. A packet's cells are freed at the earliest when it
+  has been enqueued and has a credit, and at the latest a fixed bound after
+  it has been seen on the transmit stream. The model evaluates each
+  admission at the earliest and latest times, and one cycle either side of
+  the request, and stops with ``AdmissionAmbiguous`` if the answers differ.
+  A test that runs close to the admission limit must therefore be built so
+  that its answers do not depend on those margins: a module at its limit
+  either frees no cells at the time (it has no credit) or is far from the
+  limit, and the buffer holds fewer cells than the bound of the smallest
+  bank allows. The model keeps the cells of each module's packets in queue
+  order and folds every change that no later request can miss, so a run of
+  20,000 frames costs it about a minute and a half.
+* The model runs the stateful operations of :doc:`interface` one packet
+  after the other in the order the frames end, which is the sequential
+  execution that the hardware must match. Each outcome lists its updates
+  (stage, ALU, address, operation, operand, old and new word, returned
+  value), and ``BlockModel.stateful_log`` holds all of them in order. A
+  stateful word written by a record is applied when the test sends the
+  record, so a test writes stateful words only while no frame of the
+  module is in flight.
 
 Where the specification leaves a choice, the model takes these readings:
 
-* A conditional write of a stateful ALU is not defined, as said above.
 * An oversize frame sends payload words up to the last one that ends at or
   below byte 9,212, so its chain holds at most 35 cells.
 * The deparser program row is written only at index 0, although
   :doc:`interface` gives the resource a depth of 16, so a record with index
   1 to 15 is well formed and changes nothing.
-* A freed cell is back on its free list at most 1,200 cycles after the
-  packet's last transmit beat, or after the drop that released it.
+* A cell read by egress is back on its free list at most 4 cycles after
+  its packet's last transmit beat, because the read comes at least two
+  cycles before the beat that carries the cell's last byte and the cell is
+  freed three cycles after the read when no dropped chain is walked
+  (:doc:`buffer`, "Reader and release path"). When a dropped chain may be
+  walked around that beat, and for the cells of a dropped chain, the bound
+  is 1,200 cycles.
 
 Configuration images and tenant programs
 ----------------------------------------
@@ -97,7 +112,7 @@ bucket along a random walk when both are full, and the last one left over
 goes into the module's stash range. Action rows are written before the
 match entries that point at them.
 
-``dv/model/programs.py`` holds five tenant programs and a pass-through
+``dv/model/programs.py`` holds seven tenant programs and a pass-through
 program. Each one writes its module's parse graph, key extractor, key mask,
 segment entry, VLIW rows and table entries, and takes its partitions from a
 per-stage allocator.
@@ -126,17 +141,38 @@ per-stage allocator.
      - exact match on the destination MAC, which writes the tunnel address
        and the VNI into W5 and W6 and pushes a 50-byte Ethernet, IPv4, UDP
        and VXLAN template with both fields laid over it
+   * - ``FlowCounter``
+     - per-flow packet counter in stateful array 0 and byte counter in
+       array 1, indexed by the stats header. The stage before masks the
+       frame length out of M0 into M2 for the byte counter
+   * - ``Tracker``
+     - saturating counter and minimum in array 0, conditional write
+       (value above 0x80000000) and maximum in array 1, reads with both
+       read codes, and a command whose two returns and a container ALU
+       meet on one word
    * - ``PassThrough``
      - parses Ethernet, VLAN tags, IPv4 or IPv6 and TCP or UDP and leaves
        every byte unchanged
 
-``dv/model/traffic.py`` puts one program on each of the 33 modules (the
-kind follows the module number, module 32 passes through) in stage
-``module % 8``, classifies tenant ``m`` by VLAN ``100 + m``, the VXLAN
-decapsulation tenants by their VNIs and module 32 by the port default, and
-builds scapy frames for each tenant that hit or miss its tables. The image
-of that set is committed as ``dv/tests/cases/tenants.img``. You regenerate
-it with ``python -m dv.model.traffic > dv/tests/cases/tenants.img``, and
+The two stateful programs parse a 12-byte stats header after UDP to port
+0x4D53: a command (H8), a flow index (H9) and a value (W9), followed by a
+second word (W10). Ternary entries turn each command into an action, and
+command 0 or an unknown command takes action 0, which runs no stateful
+ALU. The index selects the word in both arrays, within 16 words each. The
+first result is returned into W9 over the value and the second into W10,
+so both leave in the packet.
+
+``dv/model/traffic.py`` puts one program on each of the 33 modules in
+stage ``module % 8``. Modules 16 to 31 run the stateful programs, the odd
+ones ``FlowCounter`` and the even ones ``Tracker``, so both stateful ALUs
+of every stage are used. The kind of the other modules follows the module
+number, and module 32 passes through. Tenant ``m`` is classified by VLAN
+``100 + m``, the VXLAN decapsulation tenants by their VNIs and module 32
+by the port default. The scapy frames built for each tenant hit or miss
+its tables, and a stateful tenant's frames carry random commands, values
+and indices, a few of them past the range. The image of that set is
+committed as ``dv/tests/cases/tenants.img``. You regenerate it with
+``python -m dv.model.traffic > dv/tests/cases/tenants.img``, and
 ``test_model.py`` fails when it is out of date.
 
 Top-level testbench
@@ -152,7 +188,13 @@ every beat, as soon as its last beat is taken, and passes every credit
 return to the model. A scoreboard compares each transmitted packet, byte
 for byte, with the next packet the model expects for its ``tdest``. The
 order between modules is not compared, because DWRR decides it from timing
-that the model does not follow, but the order within each module is.
+that the model does not follow, but the order within each module is. A
+packet that differs from the expected one is reported as a duplicate when
+it equals a packet that already left, as reordered or lost when it equals
+a later expected one, and as a mismatch otherwise. A packet that never
+leaves stops the drain. ``dv/top/test_scoreboard.py`` runs the scoreboard
+without a simulator on a duplicated, a reordered, a lost and a changed
+packet and checks that each one is reported.
 
 Configuration is sent as the records of an image file, and the model reads
 the same file. A test waits for a sync record to complete before it sends
@@ -239,7 +281,8 @@ Test plan
    * - ``random_traffic``
      - 1,200 frames of 60 to 9,212 bytes from all 33 modules and every
        tenant program, mostly hits, with idle gaps
-     - every packet, counter and the cell audit against the model
+     - every packet, counter and the cell audit against the model, and
+       both stateful ALUs of every stage used by some packet
    * - ``host_backpressure``
      - random host ``tready``, then a stall of 3,000 cycles under traffic
      - no packet leaves during the stall, ``rx_tready`` never falls,
@@ -287,11 +330,223 @@ Test plan
        low, delivered rate and latency spread (acceptance target 1,
        design review 7 and 9)
 
+.. list-table:: Stateful top-level tests (``dv/top/stateful_tb.py``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - drives
+     - checks and covers
+   * - ``same_word_line_rate``
+     - 300 frames of 60 bytes of one flow, one per cycle, then 200 at
+       200 Gb/s with jumbo frames and every counter command, then 600
+       tracker frames on two words one per cycle, and read frames
+     - the results of every packet against the model and against a
+       sequential reference in the test, a saturating counter reaching
+       0xFFFFFFFF and staying there, the final words read back in the data
+       path (requirements, corner case of same-word updates, design review
+       3 and 5)
+   * - ``segment_limit``
+     - indices at the range limit and one above it for each stateful ALU
+       alone and both, a range that ends at the last word, one that runs
+       past it, commands that enable no stateful ALU with indices up to
+       0xFFFF, then the same cases back to back
+     - range limit minus one served, the limit dropped with
+       ``DROP_STATEFUL_RANGE`` and counted, no drop without a stateful ALU
+       (design review 13)
+   * - ``commit_mid_pipeline``
+     - every overlay of one module's other bank written under its traffic
+       (parser, key extractor, key mask, segment, VLIW rows in all eight
+       stages and deparser), then two commits with the module's frames
+       every few cycles and two other modules, one of them a counter on
+       one word, running beside them
+     - each packet equal to the model on the bank it launched in, the flip
+       between two packets with old-bank packets still in the pipeline,
+       the first new-bank packet within 150 cycles of the commit,
+       ``COMMIT_DONE``, and the other modules' packets and stateful results
+       against the model
+   * - ``shadow_swap``
+     - exact, stash and ternary entries with the same keys loaded into a
+       shadow partition above the active one under traffic, flipped by a
+       commit, then a new generation loaded below it and flipped back
+     - every packet hits only the entries of its own bank, and the
+       generations follow each other (design review 1)
+
+A packet's bank around a commit is decided by the hardware, so the test
+predicts each of the module's packets in a window after the commit on
+both banks. The scoreboard takes the new-bank prediction from the first
+packet that matches it, and every later packet of the module must match
+the new bank too. Stateful words have no register, so the final words are
+read by packets whose action reads them.
+
 The line-rate sweep uses stream lengths, which are the frame sizes less
 the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
 129-byte stream frame (133 bytes with the FCS), which takes two beats per
 153 wire bytes, and it is in the sweep together with its neighbours. The
 129-byte frame of the requirements is 125 stream bytes and takes one beat.
+
+.. list-table:: Acceptance tests (``dv/top/acceptance_tb.py``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - drives
+     - checks and covers
+   * - ``dwrr_shares``
+     - 20,000 frames of 60 to 9,212 stream bytes (55% of 60 bytes, 1% of
+       9,212) at 200 Gb/s from four pass-through modules with quanta of
+       256, 512, 1,024 and 2,048 bytes. The first 80,000 bytes are split
+       evenly to fill every queue, then each module is offered its weighted
+       share with 0.5% of the bytes moved to the module of weight 1. The
+       host model takes beats at 0.8% below the rate offered after that
+       fill, posts 1,024 receive descriptors per queue when the fill ends
+       and one more for every packet it takes, every 64 cycles. A 60-byte
+       probe of a fifth module every 150 cycles
+     - each module's delivered bytes over the steady part within 3% of its
+       weighted share, every queue holding a packet throughout the steady
+       part, every packet, counter and the cell audit against the model,
+       the probe's first beat to ``o_enq_valid`` constant at 105 cycles
+       (acceptance targets 2 and 3)
+   * - ``dwrr_backpressured_tenant``
+     - the run of ``dwrr_shares``, then after a reset the same run with 5%
+       more frames from module 20, which has a quota of 128 cells, alpha
+       1/16 and never a credit. Its slots are idle in the first run, so
+       both runs offer the other frames in the same cycles
+     - no other module's delivered bytes in the steady part moved by more
+       than 1%, module 20 refused only with ``DROP_BUFFER_QUOTA``, each of
+       its admitted packets enqueued, ``rx_tready`` never low, the probe
+       latency constant (acceptance targets 2 and 3)
+   * - ``buffer_quota_and_threshold``
+     - quota rows from the image: module 9 a static quota of 300 cells,
+       modules 10 and 13 alpha 1/16. Frames of each module without credit,
+       spaced so that no answer depends on the timing of a neighbour: module
+       9 with mixed sizes and then single cells, module 10 alone, and module
+       13 beside 110 jumbo frames of two other modules. Each module's cells
+       are freed before the next one starts
+     - module 9 holding exactly 300 cells, modules 10 and 13 holding the
+       largest usage that the dynamic threshold of :doc:`buffer` allows,
+       481 cells alone and fewer beside the others, the counts against
+       the model, refusals counted as ``DROP_BUFFER_QUOTA``, the cell audit
+   * - ``full_reload``
+     - the tenant image with frames of all 33 modules at 200 Gb/s, module 2
+       in every fourth slot with 60-byte frames and without credit until
+       the end. In the second run, after a reset, module 2 is reloaded
+       under the traffic: drop mode on, every overlay row of the parser,
+       the eight stages and the deparser in its idle bank, its exact
+       bucket, stash and action rows, commit, drop mode off (3,183 words)
+     - the other modules' packets bit-identical and in the same order in
+       both runs, module 2's packets first on its old bank, then dropped as
+       reloading, then on its new bank and never a mix, the first beat
+       launched on the new bank (last beat accepted plus 5) at most 150
+       cycles after the commit record is accepted, counters and the cell
+       audit of both runs, the probe latency constant (acceptance targets 2
+       and 4)
+
+The steady part of the DWRR runs starts 2,000 cycles after the host posts
+its first receive descriptors and ends when the last frame of the run has
+been accepted. A queue holds a packet from the cycle in which the model
+puts its descriptor on ``o_enq_valid`` (first beat plus 105 for a 60-byte
+frame) until its last transmit beat.
+The model cannot place management records between frames, so in
+``full_reload`` the records reach only the block, and the reloaded
+module's packets are compared with the model's packet on each bank.
+
+.. list-table:: Isolation tests (``dv/top/isolation_tb.py``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - drives
+     - checks and covers
+   * - ``drop_mode_around_reload``
+     - every module at line rate. Module 6 goes quiet, drop mode on, a
+       full reload of module 6 from L2 forwarding to IPv4 routing on the
+       same partitions while its frames keep arriving, quiet again, drop
+       mode off, then its frames on the new program
+     - the module's frames in drop mode counted as module reloading and
+       by ``DROP_MODE_LO``, the new program rewriting packets, and every
+       frame of the other modules equal to a model run of the same frames
+       without drop mode and reload (requirement 4)
+   * - ``reserved_port_frames``
+     - frames whose outer UDP destination is the reserved port on modules
+       0, 6, 13, 20, 27 and 32, over IPv4, IPv6 and two tags, from 60 to
+       1,500 bytes, each carrying records that would remap, disable,
+       commit and sync its module. The same probe frames of every stateless
+       module before and after them. The port as UDP source and as the
+       inner destination of a VXLAN frame, and after it is disabled
+     - only the receive and reserved-port counters move, no record inside
+       a frame is decoded (sync and error counts, bank, drop mode and
+       commit registers unchanged), the probes leave with the same bytes
+       and counts as before (requirement 4)
+   * - ``action_entry_double_bit_error``
+     - the same 1,200 frames at line rate twice, with a double-bit error
+       injected through ``ERR_INJECT`` into the action row of one exact
+       entry of module 12 between the two runs
+     - only the frames that hit the entry are dropped and counted as ECC.
+       Every stateless module leaves the same bytes in both runs, and every
+       module other than 12 the bytes of a model run without the error.
+       ``ECC_DOUBLE`` of module 12 alone, ``ECC_LOG``, the interrupt and
+       its clear
+   * - ``policers_at_line_rate``
+     - a packet bucket on module 3 and a byte bucket on module 20 below
+       their load, one frame of each in every ten and the other modules
+       filling the stream at 200 Gb/s
+     - the admitted packets and bytes of each policed module within the
+       token-bucket bound, every frame of the other modules delivered
+       (requirement 3)
+
+The policed modules send one frame of a fixed size every ten frames, and
+the longest gap between two of them adds less than one frame's cost to the
+bucket. Once traffic runs the bucket never reaches its burst, so the
+admitted cost over the checks from cycle ``t0`` to ``t1`` lies between
+``R * (t1 - t0 + 1)`` and that plus the burst ``B``.
+
+.. list-table:: Scrubber tests (``dv/top/scrub_tb.py``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - drives
+     - checks and covers
+   * - ``single_bit_errors_corrected``
+     - single-bit errors through ``ERR_INJECT`` in one idle row of every
+       RAM class and two stateful words, the walk narrowed to rows 0 to 15
+       of stages 0 and 5, pass-through traffic of every module at 30% of
+       line rate
+     - every error corrected and counted in its class within the first
+       pass, ``ECC_CORRECTED``, ``SCRUB_LAST``, the interrupts, the pass
+       length against the interval, and the next pass finding every row
+       clean
+   * - ``double_bit_error_flags_owner``
+     - double-bit errors in idle rows of the VLAN map, a segment entry, a
+       VLIW row, a bucket row, an action row and a stateful word, owned by
+       six different modules, with the other modules' traffic
+     - ``ECC_DOUBLE`` of exactly the owners that the owner rule gives, the
+       uncorrectable counts, ``SCRUB_LAST``, no packet dropped, and the
+       same flags and counts again in the next pass
+   * - ``scrub_under_line_rate``
+     - 60-byte frames of every module at 200 Gb/s, with two passes over
+       rows 0 to 3 of every class of stages 0 and 3 and four single-bit
+       errors in idle rows
+     - ``rx_tready`` never low, every packet equal to the model, the
+       enqueue latency of every packet at 105 cycles, the corrections
+       counted
+   * - ``correction_races_configuration_write``
+     - the scrubber reading one action row every 16 cycles, and 40 rounds
+       that write the row with a single-bit error, then with new data
+       after 0 to 19 cycles, then send a packet through the entry
+     - every packet carries the data of the last write, so a write-back
+       never replaces a newer configuration write
+   * - ``scrub_slot_races_stateful_updates``
+     - scrub slots on four words of a flow counter's arrays while its
+       packets read and add word 0 back to back, with the word written
+       again with a single-bit error in twelve rounds
+     - every returned value equal to sequential execution in the model,
+       so a scrub write-back never replaces a newer value
+
+The two race tests reach the exact cycle of a race by chance, not by
+construction, because the ports of the block do not show when the
+scrubber reads a row.
 
 Measured results
 ----------------
@@ -438,4 +693,4 @@ The following are not yet run at the top level:
 * The full reload of one module with the others at line rate, and a
   commit with the module's packets in flight.
 * Stateful ALU operations other than the range check, ECC single-bit
-  corrections, the scrubber, and the switch build.
+  corrections and the scrubber.
