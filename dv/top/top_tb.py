@@ -168,6 +168,12 @@ async def random_traffic(dut):
     await env.finish()
     env.report_outcomes()
 
+    # Every stateful ALU of every stage served some module
+    used = {(update.stage, update.alu) for _, update in env.model.stateful_log}
+    dut._log.info("%d stateful updates on %d of 16 stateful ALUs", len(env.model.stateful_log), len(used))
+    unused = sorted({(stage, alu) for stage in range(c.N_STAGES) for alu in range(2)} - used)
+    assert not unused, f"(stage, ALU) pairs that no packet used: {unused}"
+
 
 @cocotb.test()
 async def host_backpressure(dut):
