@@ -27,7 +27,9 @@ test does not exist yet says so.
        encoder.
      - Stage ``shadow_swap`` (``dv/stage``): stash and ternary entries
        loaded into the shadow range under traffic and swapped by the
-       bank flip, with both range orders.
+       bank flip, with both range orders. Top-level ``shadow_swap``
+       (``dv/top/stateful_tb.py``): exact, stash and ternary entries
+       swapped the same way end to end, with traffic through the commit.
    * - 2
      - A 240-byte packet gets a 50-byte VXLAN push and needs two header
        cells, but admission reserved one. At the buffer limit the header
@@ -52,8 +54,10 @@ test does not exist yet says so.
      - Ingress ``long_frames`` and ``drop_reasons`` (launch only at the
        frame end, end requests with keep or drop), buffer
        ``drops_after_launch``, and the cell audit at the end of every
-       buffer and egress test. The top-level jumbo case with a stateful
-       byte counter is not yet covered.
+       buffer and egress test. Top-level ``same_word_line_rate``
+       (``dv/top/stateful_tb.py``): jumbo frames among 60-byte frames at
+       200 Gb/s counted by a stateful byte counter, every result against
+       the model and a sequential reference.
    * - 4
      - A header write waits in a bank's write queue while the reader
        streams from that bank. The packet is enqueued and read before its
@@ -153,7 +157,9 @@ test does not exist yet says so.
        that stateful ALU. Out-of-range reads stay blocked.
      - Stage ``stateful``: addresses at and beyond the segment range on
        packets whose instruction enables only one stateful ALU, and a
-       module range of 8 words at the top of an array.
+       module range of 8 words at the top of an array. Top-level
+       ``segment_limit``: the same cases end to end, alone and back to
+       back, with the drop counters.
    * - 14
      - A reset of the block in mid-frame leaves the MAC holding the rest of
        the frame, which is then taken as a new frame and classified from
