@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
 from dv.common.harness import build_root
 from dv.model.image import ExactEntry, ExactTable, ImageBuilder, Partition, data_slice, imm, key_bits, source, vliw_row
@@ -34,7 +34,7 @@ from dv.model.programs import (
     write_parse_graph,
 )
 from dv.model.traffic import stats_fields, stats_frame
-from dv.top.top_env import CREDIT_MAX, NicEnv, record_frame
+from dv.top.top_env import NicEnv, record_frame
 
 IMAGE_DIR = build_root() / "top_nic" / "images"
 # 200 Gb/s at 2.5 ns is 500 bits per cycle on the wire
