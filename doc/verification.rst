@@ -6,9 +6,9 @@ described on the unit's page. The NIC build is checked as a whole by the
 top-level testbench in ``dv/top``, which drives ``mns_nic_top`` on every
 port and compares everything it sees with a transaction-level reference
 model in ``dv/model``. The switch build is checked in the same way by
-``dv/switch_top``, described in :doc:`switch`. The model and the top-level tests are written from
-this specification alone, and where the design and the model disagree, the
-specification decides which one is fixed.
+``dv/switch_top``, described in :doc:`switch`. The model and the top-level
+tests are written from this specification alone, and where the design and
+the model disagree, the specification decides which one is fixed.
 
 Reference model
 ---------------
@@ -668,7 +668,7 @@ schedule rounds start cycles down.
 What ran
 --------
 
-``pytest dv/model`` runs the 31 model tests in a few seconds, and all
+``pytest dv/model`` runs the 35 model tests in a few seconds, and all
 pass. ``pytest -n 8 dv/top`` builds the NIC top once and runs the nine
 top-level tests in parallel. Eight pass. ``cut_and_oversize_frames`` fails
 and is marked as an expected failure in ``dv/top/test_top.py``. A long
@@ -686,11 +686,29 @@ about 33,000 cycles in the init sweep. The build leaves out
 ``--public-flat-rw``, which makes Verilator treat every signal as writable
 through VPI and slows this design by a factor of about eight.
 
+The four tests of ``dv/top/stateful_tb.py`` and ``random_traffic`` with
+the stateful tenant set were run with
+``pytest -n 2 dv/top -k "stateful_tb or random_traffic"`` on the RTL as
+committed just before the tests were added, and all five pass. Changes
+to the stage, ingress, buffer and egress RTL landed after that run, and
+the five tests were not repeated on them. Each test took three to five
+minutes on a loaded machine. In ``commit_mid_pipeline`` and
+``shadow_swap`` the first frame on the new bank ended 2 to 9 cycles after
+the commit record was taken, against the 150 cycles of the requirements.
+The module's frames ended every four to ten cycles up to the flip, so
+old-bank packets were in every stage when it came. ``random_traffic`` made
+612 stateful updates on all 16 stateful ALUs. ``dv/top/test_scoreboard.py``
+and the stateful model tests run with ``pytest dv/model dv/top``.
+
 The following are not yet run at the top level:
 
 * DWRR shares with weights 1:2:4:8 and the backpressured module. They run
   on the model and in the egress unit tests.
-* The full reload of one module with the others at line rate, and a
-  commit with the module's packets in flight.
-* Stateful ALU operations other than the range check, ECC single-bit
-  corrections and the scrubber.
+* The full reload of one module with the others at line rate. The commit
+  tests reload a module's other bank under traffic of three modules, not
+  at line rate.
+* A stateful configuration write among packets that update the same word.
+  The model applies such a write when the test sends it, so the top-level
+  tests write stateful words only before traffic, and the race runs in
+  the stage unit test ``stateful`` only.
+* ECC single-bit corrections and the scrubber.
