@@ -665,6 +665,52 @@ the model. The rates are taken between the first beats of the first and
 last frame, so a short run shows a little above 200 Gb/s where the
 schedule rounds start cycles down.
 
+The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
+``make test``.
+
+.. list-table:: Acceptance figures
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - figure
+     - required
+     - measured
+     - test
+   * - delivered bytes against the weighted share, modules of weight 1, 2,
+       4 and 8, over cycles 38,262 to 198,581 of the run
+     - within 3%
+     - +1.09%, +0.03%, -0.17%, -0.06%
+     - ``dwrr_shares``
+   * - delivered bytes of the weighted modules moved by a module without
+       credit
+     - at most 1%
+     - not measured yet
+     - ``dwrr_backpressured_tenant``
+   * - cells held by a module with a static quota of 300 cells
+     - 300
+     - 300
+     - ``buffer_quota_and_threshold``
+   * - cells held by a module with alpha 1/16, alone and beside 3,960 cells
+       of others
+     - 481 and 249
+     - 481 and 249
+     - ``buffer_quota_and_threshold``
+   * - other modules' packets during a full reload of module 2
+     - bit-identical, in order
+     - 1,074 packets identical and in the same order
+     - ``full_reload``
+   * - commit record accepted to the first packet launched on the new bank
+     - at most 150 cycles
+     - 29 cycles. Module 2's previous frame launched one cycle after the
+       commit record and its frames come about 27 cycles apart, so most of
+       the figure is that wait
+     - ``full_reload``
+   * - first beat accepted to ``o_enq_valid`` of a 60-byte frame during the
+       DWRR run (1,092 probes) and the reload (37 probes)
+     - constant, linked by 110
+     - 105 every time, linked at 106
+     - ``dwrr_shares``, ``full_reload``
+
 What ran
 --------
 
@@ -700,13 +746,27 @@ old-bank packets were in every stage when it came. ``random_traffic`` made
 612 stateful updates on all 16 stateful ALUs. ``dv/top/test_scoreboard.py``
 and the stateful model tests run with ``pytest dv/model dv/top``.
 
+The acceptance tests were run one at a time through
+``dv/common/top_runner.py`` on a build of the working tree of the same
+afternoon, whose RTL version was not recorded. ``buffer_quota_and_threshold``,
+``full_reload`` and ``dwrr_shares`` pass there. ``buffer_quota_and_threshold``
+also passes with ``pytest -k acceptance_tb`` on a build of the RTL at
+``578e75f`` (``MNS_RTL_ROOT`` pointing at a copy of it), with the same
+figures. The machine ran 35 to 55 processes on eight cores at the time, so
+each simulation got a fifth to a half of a core. The simulator process used
+3 CPU minutes for ``buffer_quota_and_threshold`` (74,000 cycles), 5.5 for
+``full_reload`` (two runs, 129,000 cycles) and 9.5 for ``dwrr_shares``
+(210,000 cycles), which on a loaded machine overstates the time of an idle
+one. ``dwrr_backpressured_tenant`` simulates the DWRR run twice and did not
+finish in the time available, so its figure is missing. The stock
+cocotbext-axi stream drivers convert ``tdata`` once per byte lane, 128
+times a beat, so the acceptance tests use the per-beat drivers of
+``dv/top/fast_axis.py``.
+
 The following are not yet run at the top level:
 
-* DWRR shares with weights 1:2:4:8 and the backpressured module. They run
-  on the model and in the egress unit tests.
-* The full reload of one module with the others at line rate. The commit
-  tests reload a module's other bank under traffic of three modules, not
-  at line rate.
+* The backpressured module beside the DWRR run
+  (``dwrr_backpressured_tenant`` exists and was not run to its end).
 * A stateful configuration write among packets that update the same word.
   The model applies such a write when the test sends it, so the top-level
   tests write stateful words only before traffic, and the race runs in
