@@ -82,6 +82,9 @@ test does not exist yet says so.
        maintenance writes and scrub slots mixed in, against the model's
        sequential execution. The scrub slots are made by the test,
        because the scrubber that issues them is not built yet.
+       Top-level ``stateful_write_among_updates``: a stateful write
+       record among two modules' same-word updates at 200 Gb/s lands
+       between two packets, and the other module's counts are unchanged.
    * - 6
      - On the switch build a 64-byte frame is two beats, and round-robin
        port arbitration adds zero to three cycles that depend on the other

@@ -371,13 +371,24 @@ Test plan
        commit, then a new generation loaded below it and flipped back
      - every packet hits only the entries of its own bank, and the
        generations follow each other (design review 1)
+   * - ``stateful_write_among_updates``
+     - two modules counting on a word each in one stage at 200 Gb/s, and
+       a stateful write record to one of the words in their midst
+     - the write lands between two packets: the counts follow the model
+       until one packet returns the written value plus one, and the later
+       ones continue from it, the other module's counts unchanged, and a
+       read of the word at the end (design review 5)
 
 A packet's bank around a commit is decided by the hardware, so the test
 predicts each of the module's packets in a window after the commit on
 both banks. The scoreboard takes the new-bank prediction from the first
 packet that matches it, and every later packet of the module must match
 the new bank too. Stateful words have no register, so the final words are
-read by packets whose action reads them.
+read by packets whose action reads them. A stateful write record among
+packets is handled the same way: the model does not apply it, and the
+test accepts the counts of the module from the first packet that returns
+the written value plus one, at the same distance from the model's counts,
+and moves the model's word by that distance once the traffic has drained.
 
 The line-rate sweep uses stream lengths, which are the frame sizes less
 the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
@@ -459,14 +470,16 @@ module's packets are compared with the model's packet on each bank.
      - drives
      - checks and covers
    * - ``drop_mode_around_reload``
-     - every module at line rate. Module 6 goes quiet, drop mode on, a
-       full reload of module 6 from L2 forwarding to IPv4 routing on the
-       same partitions while its frames keep arriving, quiet again, drop
-       mode off, then its frames on the new program
-     - the module's frames in drop mode counted as module reloading and
-       by ``DROP_MODE_LO``, the new program rewriting packets, and every
-       frame of the other modules equal to a model run of the same frames
-       without drop mode and reload (requirement 4)
+     - every module at line rate. A burst of short frames of module 6,
+       20 quiet cycles, then drop mode on with a full reload of module 6
+       from L2 forwarding to IPv4 routing on the same partitions right
+       behind it, while its frames keep arriving. Quiet again, drop mode
+       off, then its frames on the new program
+     - the burst's frames still in the pipeline finishing on the old
+       program, the module's frames in drop mode counted as module
+       reloading and shown by ``DROP_MODE_LO``, the new program rewriting
+       packets, and every frame of the other modules equal to a model run
+       of the same frames without drop mode and reload (requirement 4)
    * - ``reserved_port_frames``
      - frames whose outer UDP destination is the reserved port on modules
        0, 6, 13, 20, 27 and 32, over IPv4, IPv6 and two tags, from 60 to
@@ -732,19 +745,24 @@ about 33,000 cycles in the init sweep. The build leaves out
 ``--public-flat-rw``, which makes Verilator treat every signal as writable
 through VPI and slows this design by a factor of about eight.
 
-The four tests of ``dv/top/stateful_tb.py`` and ``random_traffic`` with
-the stateful tenant set were run with
+The first four tests of ``dv/top/stateful_tb.py`` and ``random_traffic``
+with the stateful tenant set were run with
 ``pytest -n 2 dv/top -k "stateful_tb or random_traffic"`` on the RTL as
-committed just before the tests were added, and all five pass. Changes
+committed just before the tests were added (``MNS_RTL_ROOT`` pointing at a
+copy of it), and all five pass. Changes
 to the stage, ingress, buffer and egress RTL landed after that run, and
 the five tests were not repeated on them. Each test took three to five
 minutes on a loaded machine. In ``commit_mid_pipeline`` and
 ``shadow_swap`` the first frame on the new bank ended 2 to 9 cycles after
 the commit record was taken, against the 150 cycles of the requirements.
 The module's frames ended every four to ten cycles up to the flip, so
-old-bank packets were in every stage when it came. ``random_traffic`` made
-612 stateful updates on all 16 stateful ALUs. ``dv/top/test_scoreboard.py``
-and the stateful model tests run with ``pytest dv/model dv/top``.
+old-bank packets were in every stage when it came. ``random_traffic``
+made 612 stateful updates on all 16 stateful ALUs.
+``stateful_write_among_updates`` was added later and run alone on the
+same build, and it passes. Its write record was taken in one cycle, and
+the first packet to see it ended five cycles later. The RTL of that
+build is the one at ``578e75f``. ``dv/top/test_scoreboard.py`` and the
+stateful model tests run with ``pytest dv/model dv/top``.
 
 The acceptance tests were run one at a time through
 ``dv/common/top_runner.py`` on a build of the working tree of the same
@@ -767,8 +785,6 @@ The following are not yet run at the top level:
 
 * The backpressured module beside the DWRR run
   (``dwrr_backpressured_tenant`` exists and was not run to its end).
-* A stateful configuration write among packets that update the same word.
-  The model applies such a write when the test sends it, so the top-level
-  tests write stateful words only before traffic, and the race runs in
-  the stage unit test ``stateful`` only.
+* A scrub slot among packets that update the same word. It runs in the
+  stage unit test ``stateful``, with the scrub slots made by the test.
 * ECC single-bit corrections and the scrubber.

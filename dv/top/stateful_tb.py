@@ -583,3 +583,98 @@ async def shadow_swap(dut):
     env.log.info("hits per generation in order (generation, bank, packets): %s", generations)
     assert [generation for generation, _, _ in generations] == [0, 1, 2], f"generations {generations}"
     env.assert_clean()
+
+
+class WriteWindow:
+    """Packets of one counter word around a stateful write that the model has not applied.
+
+    The write lands between two packets, so the packet counts returned in
+    W9 follow the model's until one packet returns the written value plus
+    one, and every later one stays the same distance from the model's.
+    """
+
+    def __init__(self, env: NicEnv, module: int, value: int):
+        self.env = env
+        self.module = module
+        self.value = value
+        self.offset = None
+        self.switch = None
+        env.board.resolve = self.resolve
+
+    def resolve(self, module: int, outcome, data: bytes):
+        if module != self.module or outcome.packet is None:
+            return outcome.packet
+        _, _, predicted, _ = stats_fields(outcome.packet)
+        _, _, seen, _ = stats_fields(data)
+        if self.offset is None and seen != predicted:
+            if seen != (self.value + 1) & ALL_ONES:
+                return outcome.packet
+            self.offset, self.switch = (seen - predicted) & ALL_ONES, outcome.sequence
+        if self.offset is None:
+            return outcome.packet
+
+        # The model's packet with the shifted count, and the UDP checksum updated for it
+        want = bytearray(outcome.packet)
+        start = 14 + 4 + 20 + 8 + 4
+        want[start : start + 4] = ((predicted + self.offset) & ALL_ONES).to_bytes(4, "big")
+        checksum_at = 14 + 4 + 20 + 6
+        total = int.from_bytes(outcome.packet[checksum_at : checksum_at + 2], "big") ^ 0xFFFF
+        for position in range(start, start + 4, 2):
+            total += int.from_bytes(want[position : position + 2], "big")
+            total += int.from_bytes(outcome.packet[position : position + 2], "big") ^ 0xFFFF
+        while total >> 16:
+            total = (total & 0xFFFF) + (total >> 16)
+        checksum = total ^ 0xFFFF or 0xFFFF
+        want[checksum_at : checksum_at + 2] = checksum.to_bytes(2, "big")
+        outcome.packet = bytes(want)
+        return outcome.packet
+
+
+@cocotb.test()
+async def stateful_write_among_updates(dut):
+    """A stateful write to a word that packets update every cycle lands between two of them."""
+    env = await NicEnv.create(dut)
+    await env.start()
+    counter, other = FlowCounter(29, 5), FlowCounter(30, 5)
+    builder = ImageBuilder()
+    classify(builder, (29, 30))
+    build_image([counter, other], builder)
+    await env.load_image(builder.save(IMAGE_DIR / "stateful_write.img", "two flow counters in one stage"))
+    await env.post_all_credits(modules=(29, 30))
+
+    # Both modules count on their word 5 at 200 Gb/s, and the write comes in the middle
+    value = 0x1000_0000
+    window = WriteWindow(env, 29, value)
+    write = ImageBuilder()
+    write.stateful_word(5, 0, counter.address(0, 5), value, module=29)
+
+    async def counting():
+        start, period = env.cycle + 10, wire_cycles(60)
+        for index in range(600):
+            await env.wait_until(start + int(index * period) - 1)
+            env.send_nowait(stats_frame(129 + index % 2, COUNT, 5, 0), note="count")
+
+    env.log.info("cycle %d: 600 counter frames of two modules at 200 Gb/s, a write among them", env.cycle)
+    sender = cocotb.start_soon(counting())
+    await ClockCycles(dut.clk, 300)
+    await env.mgmt.send(record_frame(write.words()))
+    await env.mgmt.wait()
+    written = env.cycle
+    await sender
+    await env.drain()
+    assert window.switch is not None, "no packet returned the written value"
+    landed = env.frames[window.switch].beats[-1]
+    env.log.info("write taken in cycle %d, first count after it on a frame that ended in cycle %d", written, landed)
+    assert landed + c.LAUNCH_DELAY > written, "a packet saw the write before the record was taken"
+
+    # The model takes the word as the hardware left it, and a read confirms it
+    memory = env.model.config.stages[5].stateful[0]
+    memory[counter.address(0, 5)] = (memory[counter.address(0, 5)] + window.offset) & ALL_ONES
+    env.board.resolve = None
+    await env.send(stats_frame(129, COUNT_READ, 5, 0), note="read")
+    await env.send(stats_frame(130, COUNT_READ, 5, 0), note="read")
+    await env.finish()
+    counts = [returned(outcome)[0] for outcome in checked_of(env, 29)]
+    assert counts[-1] == memory[counter.address(0, 5)]
+    assert [returned(outcome)[0] for outcome in checked_of(env, 30)] == [*range(1, 301), 300]
+    env.log.info("module 29 counts around the write: %s", counts[max(0, counts.index(value + 1) - 3) :][:6])
