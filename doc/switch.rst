@@ -354,17 +354,19 @@ limits, and the switch tests stay there.
    * - ``output_backpressure``
      - 50 Gb/s on every port spread over the four outputs, output 2 held
        with ``tready`` low for 60% of the run
-     - output 2 sends nothing during the stall, the other outputs send at
-       least 97% of the bytes offered to them, every packet afterwards
+     - output 2 sends nothing during the stall. On the other outputs the
+       latency of packets that arrive during the stall stays within two
+       600-byte packets of the latency before it, and at least 97% of the
+       bytes that arrive are sent within the stall. Every packet afterwards
    * - ``dwrr_per_output``
      - quanta 1:2:4:8 on output 1 and 8:4:2:1 on output 3, both outputs
        filled while held, then released
      - each module's share of its output's bytes while every queue of the
        output is backlogged, within 3 points of its weight
    * - ``reset_mid_traffic``
-     - reset with a frame open on every port and records in flight, then
-       the rest of a frame on every port and a leftover record word held
-       from reset on
+     - reset with a frame open on every receive port, a packet open on
+       every output and records in flight, then the rest of a frame on
+       every port and a leftover record word held from reset on
      - no packet after the reset, each port takes its held beat in its
        first ready cycle, each rest is one MAC error drop of module 32 and
        no frame, reset values and the cell audit, traffic afterwards
@@ -377,7 +379,9 @@ limits, and the switch tests stay there.
 You run them with ``pytest dv/switch_top``. The switch top is built once
 into ``build/top_switch`` and each test runs in its own simulation, as for
 the NIC build. The simulation runs at about 450 cycles per second of one
-core, and each test spends 33,000 cycles in the init sweep.
+core, and each test spends 33,000 cycles in the init sweep. The figures
+below come from ``make test``, which runs these tests and logs each figure
+as it is measured.
 
 .. list-table:: Latency of a 64-byte frame (60 stream bytes), ``latency``
    :header-rows: 1
@@ -439,3 +443,47 @@ packet matched the model. The rates are taken between the first beats of
 the first and last frames, so a short run can show slightly more or less
 than 200 Gb/s where the schedule rounds start cycles. One port alone runs
 at the rate of the port stage, which is above 50 Gb/s for every size.
+
+.. list-table:: One output held, ``output_backpressure`` (output 2 held for 5,134 cycles)
+   :header-rows: 1
+
+   * - output
+     - latency before the stall (cycles)
+     - latency during the stall (cycles)
+     - bytes sent of the bytes that arrived during the stall
+   * - 0
+     - 122 to 180
+     - 122 to 180
+     - 100.0%
+   * - 1
+     - 122 to 167
+     - 122 to 174
+     - 99.9%
+   * - 2 (held)
+     - 122 to 165
+     - 2,709 to 5,455
+     - 0
+   * - 3
+     - 122 to 158
+     - 122 to 170
+     - 99.6%
+
+.. list-table:: Byte shares while backlogged, ``dwrr_per_output``
+   :header-rows: 1
+
+   * - output
+     - weights
+     - target shares
+     - measured shares
+   * - 1
+     - 1:2:4:8
+     - 0.067, 0.133, 0.267, 0.533
+     - 0.071, 0.125, 0.264, 0.540
+   * - 3
+     - 8:4:2:1
+     - 0.533, 0.267, 0.133, 0.067
+     - 0.539, 0.273, 0.125, 0.063
+
+The DWRR run holds 20 to 160 packets per module, far fewer than the 20,000
+packets of the acceptance target, so it shows that each output keeps its
+own weights and is not a measurement of the 3% figure.
