@@ -259,9 +259,11 @@ of length zero.
 Errors, maintenance and configuration
 -------------------------------------
 
-**Drop precedence.** A packet that arrives with ``drop`` set keeps its
-reason. Otherwise an uncorrectable ECC error in its program drops it with
-``DROP_ECC``, and only then can a parse error drop it.
+**Drop precedence.** Ingress launches only admitted packets, so a packet
+always arrives with ``drop`` clear, and the assertion
+``a_no_drop_at_entry`` fails otherwise. An uncorrectable ECC error in its
+program drops it with ``DROP_ECC``, and only then can a parse error drop
+it.
 
 **ECC.** Every program row is stored as a SECDED code word. A single-bit
 error is corrected on read. A double-bit error in any row of the program
