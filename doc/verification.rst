@@ -697,7 +697,9 @@ The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
    * - delivered bytes of the weighted modules moved by a module without
        credit
      - at most 1%
-     - not measured yet
+     - 0.000% for all four, the same bytes to the byte. Module 20 sent
+       1,025 frames, 956 were refused with ``DROP_BUFFER_QUOTA`` and the
+       69 admitted (128 cells) were all enqueued
      - ``dwrr_backpressured_tenant``
    * - cells held by a module with a static quota of 300 cells
      - 300
@@ -767,24 +769,27 @@ stateful model tests run with ``pytest dv/model dv/top``.
 The acceptance tests were run one at a time through
 ``dv/common/top_runner.py`` on a build of the working tree of the same
 afternoon, whose RTL version was not recorded. ``buffer_quota_and_threshold``,
-``full_reload`` and ``dwrr_shares`` pass there. ``buffer_quota_and_threshold``
-also passes with ``pytest -k acceptance_tb`` on a build of the RTL at
-``578e75f`` (``MNS_RTL_ROOT`` pointing at a copy of it), with the same
-figures. The machine ran 35 to 55 processes on eight cores at the time, so
+``full_reload`` and ``dwrr_shares`` pass there. ``buffer_quota_and_threshold`` and
+``full_reload`` also pass with ``pytest -k acceptance_tb`` on a build of
+the RTL at ``578e75f`` (``MNS_RTL_ROOT`` pointing at a copy of it), with
+the same figures. The machine ran 35 to 55 processes on eight cores at the time, so
 each simulation got a fifth to a half of a core. The simulator process used
 3 CPU minutes for ``buffer_quota_and_threshold`` (74,000 cycles), 5.5 for
 ``full_reload`` (two runs, 129,000 cycles) and 9.5 for ``dwrr_shares``
 (210,000 cycles), which on a loaded machine overstates the time of an idle
-one. ``dwrr_backpressured_tenant`` simulates the DWRR run twice and did not
-finish in the time available, so its figure is missing. The stock
+one. ``dwrr_backpressured_tenant`` simulates the DWRR run twice (421,000
+cycles, about 20 CPU minutes) and gave the figures above on the build of the
+working tree, but failed on its last check, which compared the two steady
+parts in absolute cycles although the second run starts 210,542 cycles
+later. The steady parts are now compared from the start of each run's
+traffic, where both are cycles 3,358 to 163,677. The test was not run again
+after that change. The stock
 cocotbext-axi stream drivers convert ``tdata`` once per byte lane, 128
 times a beat, so the acceptance tests use the per-beat drivers of
 ``dv/top/fast_axis.py``.
 
 The following are not yet run at the top level:
 
-* The backpressured module beside the DWRR run
-  (``dwrr_backpressured_tenant`` exists and was not run to its end).
 * A scrub slot among packets that update the same word. It runs in the
   stage unit test ``stateful``, with the scrub slots made by the test.
 * ECC single-bit corrections and the scrubber.

@@ -291,6 +291,7 @@ class HostModel:
 class DwrrResult:
     delivered: dict
     window: tuple
+    start: int
     latencies: list
     blocked: dict = field(default_factory=dict)
 
@@ -393,7 +394,7 @@ async def dwrr_run(env: AcceptanceEnv, slots: list, frames: list, with_blocked: 
     await env.finish()
     if env.rx_ready_low:
         env.error(f"{label}: rx tready fell in {env.rx_ready_low} cycles")
-    return DwrrResult(delivered, window, latencies, blocked)
+    return DwrrResult(delivered, window, start, latencies, blocked)
 
 
 # UDP source port of a VLAN-tagged IPv4 frame
@@ -482,7 +483,8 @@ async def dwrr_backpressured_tenant(dut):
             100 * moves[module],
         )
     env.assert_clean()
-    assert alone.window == beside.window, f"steady parts differ: {alone.window} and {beside.window}"
+    steady = [tuple(cycle - result.start for cycle in result.window) for result in (alone, beside)]
+    assert steady[0] == steady[1], f"steady parts differ from the start of traffic: {steady[0]} and {steady[1]}"
     worst = max(moves.values(), key=abs)
     assert all(abs(move) <= MOVE_TOLERANCE for move in moves.values()), f"delivered bytes moved by {100 * worst:+.3f}%"
 
