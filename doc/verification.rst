@@ -690,7 +690,8 @@ The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
      - measured
      - test
    * - delivered bytes against the weighted share, modules of weight 1, 2,
-       4 and 8, over cycles 38,262 to 198,581 of the run
+       4 and 8, over the steady part (cycles 3,358 to 163,677 after the
+       first frame)
      - within 3%
      - +1.09%, +0.03%, -0.17%, -0.06%
      - ``dwrr_shares``
@@ -768,25 +769,25 @@ stateful model tests run with ``pytest dv/model dv/top``.
 
 The acceptance tests were run one at a time through
 ``dv/common/top_runner.py`` on a build of the working tree of the same
-afternoon, whose RTL version was not recorded. ``buffer_quota_and_threshold``,
-``full_reload`` and ``dwrr_shares`` pass there. ``buffer_quota_and_threshold`` and
-``full_reload`` also pass with ``pytest -k acceptance_tb`` on a build of
-the RTL at ``578e75f`` (``MNS_RTL_ROOT`` pointing at a copy of it), with
-the same figures. The machine ran 35 to 55 processes on eight cores at the time, so
-each simulation got a fifth to a half of a core. The simulator process used
-3 CPU minutes for ``buffer_quota_and_threshold`` (74,000 cycles), 5.5 for
+afternoon, whose RTL version was not recorded.
+``buffer_quota_and_threshold``, ``full_reload`` and ``dwrr_shares`` pass
+there. ``buffer_quota_and_threshold`` and ``full_reload`` also pass with
+``pytest -k acceptance_tb`` on a build of the RTL at ``578e75f``
+(``MNS_RTL_ROOT`` pointing at a copy of it), with the same figures. The
+machine ran 35 to 55 processes on eight cores at the time, so each
+simulation got a fifth to a half of a core. The simulator process used 3
+CPU minutes for ``buffer_quota_and_threshold`` (74,000 cycles), 5.5 for
 ``full_reload`` (two runs, 129,000 cycles) and 9.5 for ``dwrr_shares``
 (210,000 cycles), which on a loaded machine overstates the time of an idle
 one. ``dwrr_backpressured_tenant`` simulates the DWRR run twice (421,000
-cycles, about 20 CPU minutes) and gave the figures above on the build of the
-working tree, but failed on its last check, which compared the two steady
-parts in absolute cycles although the second run starts 210,542 cycles
-later. The steady parts are now compared from the start of each run's
-traffic, where both are cycles 3,358 to 163,677. The test was not run again
-after that change. The stock
-cocotbext-axi stream drivers convert ``tdata`` once per byte lane, 128
-times a beat, so the acceptance tests use the per-beat drivers of
-``dv/top/fast_axis.py``.
+cycles, about 20 CPU minutes) and gave the figures above on the build of
+the working tree, but failed on its last check, which compared the two
+steady parts in absolute cycles although the second run starts 210,542
+cycles later. The steady parts are now compared from the start of each
+run's traffic, where both are cycles 3,358 to 163,677. The test was not
+run again after that change. The stock cocotbext-axi stream drivers
+convert ``tdata`` once per byte lane, 128 times a beat, so the acceptance
+tests use the per-beat drivers of ``dv/top/fast_axis.py``.
 
 The following are not yet run at the top level:
 
