@@ -33,9 +33,10 @@ DESIGN ?= $(TOP)
 
 .PHONY: ci venv lint elab tops test mutants synth stage-timing unit-timing parser-timing pnr clean
 
-# Lint, elaborate and build the tops side by side, then test
+# Lint and build the tops side by side, elaborate, then test
 ci:
-	$(MAKE) -j6 --output-sync=target lint elab tops
+	$(MAKE) -j3 --output-sync=target lint tops
+	$(MAKE) -j2 --output-sync=target elab
 	$(MAKE) test
 	$(MAKE) mutants MUTANTS_ARGS=--ci
 

@@ -172,6 +172,9 @@ def build_all() -> int:
     """Build every top side by side, so that the tests find their builds ready."""
     started = time.monotonic()
 
+    # Share the cores, so that the C++ compilers of all tops fit in memory at once
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(2, (os.cpu_count() or 4) // len(TOP_TEST_MODULES))
+
     def build_one(name):
         module = importlib.import_module(name)
         module.build()
