@@ -35,6 +35,11 @@ POLICED_BYTES = 20
 QUIET_CYCLES = 300
 PHASE_CYCLES = 2500
 TARGET_SHARE = 0.12
+# Short frames only just before drop mode, so that the last one is checked well before the flip
+BURST_CYCLES = 150
+BURST_SHARE = 0.5
+QUIET_BEFORE_DROP_CYCLES = 20
+DROP_MODE_TIMEOUT = 2000
 
 
 class IsolationEnv(NicEnv):
@@ -161,9 +166,10 @@ async def drop_mode_around_reload(dut):
     # Target frames in every phase but the quiet ones, old programs' frames also after the reload
     def choose(index):
         name = phase["name"]
-        if name != "quiet" and generator.random() < TARGET_SHARE:
+        share = BURST_SHARE if name == "burst" else TARGET_SHARE
+        if name != "quiet" and generator.random() < share:
             tenant = router if name == "after" and generator.random() < 0.7 else target
-            size = random_size(generator, 0.05)
+            size = random_size(generator, 0.0 if name == "burst" else 0.05)
             return frame_for(tenant, generator, size, hit=generator.random() < 0.85), f"{RELOAD_MODULE}:{name}"
         tenant = generator.choice(others)
         size = random_size(generator, 0.05)
@@ -174,20 +180,39 @@ async def drop_mode_around_reload(dut):
     dut._log.info("cycle %d: all modules at line rate", env.cycle)
     await ClockCycles(dut.clk, PHASE_CYCLES)
 
-    # Drop mode on once the module's last frame has passed its checks
+    # A burst of the module's short frames, so that some are still in the pipeline when drop mode starts
+    phase["name"] = "burst"
+    await ClockCycles(dut.clk, BURST_CYCLES)
     phase["name"] = "quiet"
-    await ClockCycles(dut.clk, QUIET_CYCLES)
+    await ClockCycles(dut.clk, QUIET_BEFORE_DROP_CYCLES)
+
+    # Drop mode on with every row of the reload behind it, which must wait until those frames have left
+    sent_at = env.cycle
     on = ImageBuilder()
     on.drop_mode(RELOAD_MODULE, True)
-    await env.configure(on)
-    assert await env.read(c.REG_DROP_MODE_LO) == 1 << RELOAD_MODULE, "drop mode not shown in DROP_MODE_LO"
-    dut._log.info("cycle %d: module %d in drop mode", env.cycle, RELOAD_MODULE)
-
-    # Reload every row of the module while its frames keep arriving
-    phase["name"] = "reloading"
     records = reload_records(router)
-    dut._log.info("cycle %d: reloading module %d with %d records", env.cycle, RELOAD_MODULE, len(records.records))
-    await env.configure(records)
+    await env.configure_words(on.words() + records.words(), wait=False)
+    while not await env.read(c.REG_DROP_MODE_LO) & 1 << RELOAD_MODULE:
+        assert env.cycle - sent_at < DROP_MODE_TIMEOUT, "drop mode not shown in DROP_MODE_LO"
+    in_flight = [
+        frame
+        for frame in env.rx_done
+        if frame.note == f"{RELOAD_MODULE}:burst" and frame.beats[-1] + c.PIPE_DRAIN > sent_at
+    ]
+    dut._log.info(
+        "cycle %d: module %d in drop mode, %d of its frames launched less than %d cycles before, %d records behind",
+        env.cycle,
+        RELOAD_MODULE,
+        len(in_flight),
+        c.PIPE_DRAIN,
+        len(records.records),
+    )
+    assert in_flight, "no frame of the module was in the pipeline when drop mode started"
+
+    # Frames of the module keep arriving while the reload is applied and after it
+    phase["name"] = "reloading"
+    await env.sync()
+    dut._log.info("cycle %d: reload of module %d applied", env.cycle, RELOAD_MODULE)
     await ClockCycles(dut.clk, PHASE_CYCLES // 2)
 
     # Drop mode off, then the module's frames on the new program
