@@ -24,12 +24,13 @@ from dv.top.top_tb import (
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {
-    "single_bit_errors_corrected": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer SLVERR",
-    "double_bit_error_flags_owner": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer SLVERR",
-    "scrub_under_line_rate": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer SLVERR",
-    "correction_races_configuration_write": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer "
-    "SLVERR",
-    "scrub_slot_races_stateful_updates": "scrubber not built: the SCRUB_* registers of doc/registers.rst answer SLVERR",
+    "single_bit_errors_corrected": "not yet run to the end on the scrubber RTL: one run reached the first-pass checks, "
+    "which held, and was cut by a time-out in the second pass",
+    "double_bit_error_flags_owner": "not yet run on the scrubber RTL, which landed after these tests were written",
+    "scrub_under_line_rate": "not yet run on the scrubber RTL, which landed after these tests were written",
+    "correction_races_configuration_write": "not yet run on the scrubber RTL, which landed after these tests were "
+    "written",
+    "scrub_slot_races_stateful_updates": "not yet run on the scrubber RTL, which landed after these tests were written",
 }
 
 POLL_CYCLES = 200
