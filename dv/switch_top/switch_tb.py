@@ -508,13 +508,13 @@ async def dwrr_per_output(dut):
 
 @cocotb.test()
 async def reset_mid_traffic(dut):
-    """Reset with frames open on every port and records in flight, then the rest of each frame after init."""
+    """Reset with a frame open on all eight streams and records in flight, then the rest of each frame after init."""
     env = await SwitchEnv.create(dut)
     await env.start()
-    await env.load_image(TENANT_IMAGE)
+    await env.load_image(forward_image(IMAGE_DIR / "forward_reset.img"))
     members = tenants()
     senders = [
-        cocotb.start_soon(random_frames(env, port, 200, random.Random(60 + port), members, 1.0, 0.3))
+        cocotb.start_soon(random_frames(env, port, 300, random.Random(60 + port), members[:16], 1.0, 0.5))
         for port in range(N_PORTS)
     ]
     updates = ImageBuilder()
@@ -523,15 +523,25 @@ async def reset_mid_traffic(dut):
     cocotb.start_soon(env.configure(updates, wait=False))
     await ClockCycles(dut.clk, 900)
 
-    # Reset while every port is inside a frame
-    while not all(state.open_frame is not None for state in env.ports):
-        assert not all(sender.done() for sender in senders), "no moment with a frame open on every port"
+    # Hold each output inside a packet, then reset while every receive port is inside a frame
+    held = set()
+    while len(held) < N_PORTS or not all(state.open_frame is not None for state in env.ports):
+        assert not all(sender.done() for sender in senders), "no moment with a frame open on all eight streams"
+        for port in range(N_PORTS):
+            if port not in held and env.tx_open[port] is not None:
+                env.tx_ports[port].pause = True
+                held.add(port)
         await FallingEdge(dut.clk)
+    open_packets = [env.tx_open[port] is not None for port in range(N_PORTS)]
+    dut._log.info("cycle %d: reset with a frame open on every port, packets open on outputs %s", env.cycle, open_packets)
+    assert all(open_packets), f"outputs inside a packet at the reset: {open_packets}"
     for sender in senders:
         sender.cancel()
     sent_before = len(env.tx_checked)
     env.check_tx = False
     await env.reset(cycles=6, flush=True)
+    for sink in env.tx_ports:
+        sink.pause = False
     env.check_tx = True
     leftover = await env.count_tx(100)
     assert leftover == 0, f"{leftover} packets left in the 100 cycles after reset"
