@@ -24,9 +24,9 @@ from dv.top.top_tb import (
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {
-    "double_bit_error_flags_owner": "its first run on the scrubber RTL read the counts while the next pass had "
-    "already found the VLAN map row again, a fault of the test that is fixed and not yet run again",
-    "scrub_under_line_rate": "not yet run on the scrubber RTL, which landed after these tests were written",
+    "double_bit_error_flags_owner": "on the scrubber RTL its first-pass checks passed, and its second-pass check "
+    "waited for the end of the pass in progress, which had already walked the VLAN map row before the flags were "
+    "cleared. The test now waits for a whole pass after the clear and has not run again",
     "correction_races_configuration_write": "not yet run on the scrubber RTL, which landed after these tests were "
     "written",
     "scrub_slot_races_stateful_updates": "not yet run on the scrubber RTL, which landed after these tests were written",
@@ -290,10 +290,10 @@ async def double_bit_error_flags_owner(dut):
     assert await env.read(c.REG_IRQ_STATUS) & c.IRQ_ECC_DOUBLE and dut.irq.value
     dut._log.info("ECC_LOG after the pass reads %#x", await env.read(c.REG_ECC_LOG))
 
-    # The rows stay in error, so the next pass counts and flags them again
+    # The rows stay in error, so a whole pass after the clear counts and flags them again
     await env.write(c.REG_ECC_DOUBLE_LO, 0xFFFFFFFF)
     await env.write(c.REG_ECC_DOUBLE_HI, 1)
-    await env.wait_passes(await env.read(scrub.REG_SCRUB_PASS_COUNT) + 1, pass_timeout(select, row_limit, 2))
+    await env.wait_passes(await env.read(scrub.REG_SCRUB_PASS_COUNT) + 2, pass_timeout(select, row_limit, 3))
     _, again = await env.class_counts()
     flags = await env.read(c.REG_ECC_DOUBLE_LO) | await env.read(c.REG_ECC_DOUBLE_HI) << 32
     assert flags == expected_flags, f"second pass: ECC_DOUBLE {flags:#x}, expected {expected_flags:#x}"
