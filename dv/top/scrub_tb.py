@@ -24,11 +24,9 @@ from dv.top.top_tb import (
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {
-    "double_bit_error_flags_owner": "on the scrubber RTL its first-pass checks passed, and its second-pass check "
-    "waited for the end of the pass in progress, which had already walked the VLAN map row before the flags were "
-    "cleared. The test now waits for a whole pass after the clear and has not run again",
-    "correction_races_configuration_write": "not yet run on the scrubber RTL, which landed after these tests were "
-    "written",
+    "correction_races_configuration_write": "its first run on the scrubber RTL sent each round's writes while the "
+    "previous round's packet was still before stage 2, so the packet saw the newer row. The test now waits for the "
+    "packet to leave the pipeline and has not run again",
     "scrub_slot_races_stateful_updates": "not yet run on the scrubber RTL, which landed after these tests were written",
 }
 
@@ -448,7 +446,7 @@ async def correction_races_configuration_write(dut):
         await env.configure(fresh)
         assert not await env.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
         await env.send(frame_for(router, generator, 100), note=f"2:round {round_number}")
-        await ClockCycles(dut.clk, generator.randrange(8))
+        await ClockCycles(dut.clk, c.PIPE_DRAIN + 20 + generator.randrange(8))
     corrected, _ = await env.class_counts()
     dut._log.info("%d rounds, %d corrections by the scrubber", RACE_ROUNDS, corrected[scrub.ACTION])
     assert corrected[scrub.ACTION] <= RACE_ROUNDS
