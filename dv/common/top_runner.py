@@ -172,16 +172,18 @@ def build_all() -> int:
     """Build every top side by side, so that the tests find their builds ready."""
     started = time.monotonic()
 
-    # Share the cores, so that the C++ compilers of all tops fit in memory at once
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(2, (os.cpu_count() or 4) // len(TOP_TEST_MODULES))
+    modules = [importlib.import_module(name) for name in TOP_TEST_MODULES]
 
-    def build_one(name):
-        module = importlib.import_module(name)
+    # Share the cores between the tops. Run as a script, this file is not the
+    # module the test modules import, so the setting goes on the runner itself.
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(2, (os.cpu_count() or 4) // len(modules))
+
+    def build_one(module):
         module.build()
         print(f"built {module.TOPLEVEL} in {time.monotonic() - started:.0f} s", flush=True)
 
-    with ThreadPoolExecutor(max_workers=len(TOP_TEST_MODULES)) as pool:
-        list(pool.map(build_one, TOP_TEST_MODULES))
+    with ThreadPoolExecutor(max_workers=len(modules)) as pool:
+        list(pool.map(build_one, modules))
     return 0
 
 
