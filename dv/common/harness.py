@@ -7,7 +7,7 @@ import shutil
 from pathlib import Path
 from typing import Iterable, Mapping, Sequence
 
-from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
+from cocotb_tools.runner import Verilator, VerilatorControlFile, get_results
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
 
@@ -16,6 +16,34 @@ COCOTB_SEED = 20261220
 VERILATOR_SEED = 7
 
 BUILD_FAILED_MARKER = "BUILD_FAILED"
+
+# Compiler cache kept outside the checkout, so that a fresh clone, a mutant's
+# copy of rtl/ and a later run reuse the objects of unchanged C++ files
+CCACHE_DIR = Path(os.environ.get("MNS_CCACHE_DIR", "/var/tmp/minas-rmt-ccache"))
+
+
+def use_ccache() -> None:
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
+        os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+
+
+class RelativeVerilator(Verilator):
+    """Verilator given its sources relative to the build folder.
+
+    Verilator writes each source's name into the C++ it generates (assertion
+    messages), so absolute names would make every checkout and every mutant's
+    copy of rtl/ compile different C++ and miss the compiler cache.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        verilate = commands[0]
+        for index, argument in enumerate(verilate):
+            path = Path(argument)
+            if path.is_absolute() and path.suffix in (".sv", ".v", ".vlt") and path.is_file():
+                verilate[index] = os.path.relpath(path, self.build_dir)
+        return commands
 
 
 def rtl_root() -> Path:
@@ -121,13 +149,9 @@ def run_unit(
         *(extra_args or []),
     ]
 
-    # Share compiled Verilator runtime objects between builds
-    if shutil.which("ccache"):
-        os.environ.setdefault("OBJCACHE", "ccache")
-        os.environ.setdefault("CCACHE_DIR", str(REPO_ROOT / "build" / "ccache"))
-
+    use_ccache()
     print(f"building {toplevel} in {target}", flush=True)
-    runner = get_runner("verilator")
+    runner = RelativeVerilator()
     try:
         runner.build(
             sources=[*control, *files],

@@ -5,7 +5,6 @@ import fcntl
 import hashlib
 import importlib
 import os
-import shutil
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
@@ -14,9 +13,18 @@ from typing import Sequence
 
 import cocotb_tools.runner
 import pytest
-from cocotb_tools.runner import Verilator, VerilatorControlFile, get_results, get_runner
+from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
 
-from dv.common.harness import COCOTB_SEED, REPO_ROOT, VERILATOR_SEED, build_root, expand_sources, rtl_root
+from dv.common.harness import (
+    COCOTB_SEED,
+    REPO_ROOT,
+    VERILATOR_SEED,
+    RelativeVerilator,
+    build_root,
+    expand_sources,
+    rtl_root,
+    use_ccache,
+)
 
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 
@@ -27,7 +35,7 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
 TOP_TEST_MODULES = ["dv.top.test_top", "dv.switch_top.test_switch_top"]
 
 
-class PortsOnlyVerilator(Verilator):
+class PortsOnlyVerilator(RelativeVerilator):
     """Verilator without --public-flat-rw, which makes every signal of the block public.
 
     Public signals may be written through VPI at any time, so Verilator moves
@@ -72,9 +80,7 @@ def build_top(toplevel: str, sources: Sequence[str], public_signals: Path, build
         control.append(VerilatorControlFile(public_signals))
 
         # Reuse compiled objects of unchanged generated files
-        if shutil.which("ccache"):
-            os.environ.setdefault("OBJCACHE", "ccache")
-            os.environ.setdefault("CCACHE_DIR", str(REPO_ROOT / "build" / "ccache"))
+        use_ccache()
         try:
             PortsOnlyVerilator().build(
                 sources=[*control, *files],
