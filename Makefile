@@ -33,10 +33,12 @@ DESIGN ?= $(TOP)
 
 .PHONY: ci venv lint elab tops test mutants synth stage-timing unit-timing parser-timing pnr clean
 
-# Lint and build the tops side by side, elaborate, then test
+# Lint and elaborate one build at a time while the tops build, then test
 ci:
-	$(MAKE) -j3 --output-sync=target lint tops
-	$(MAKE) -j2 --output-sync=target elab
+	mkdir -p build
+	$(MAKE) tops > build/tops.log 2>&1 & tops=$$!; status=0; \
+	  { $(MAKE) -j2 --output-sync=target lint && $(MAKE) -j1 elab; } || status=1; \
+	  wait $$tops || status=1; cat build/tops.log; exit $$status
 	$(MAKE) test
 	$(MAKE) mutants MUTANTS_ARGS=--ci
 
