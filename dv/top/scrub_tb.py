@@ -23,12 +23,7 @@ from dv.top.top_tb import (
 )
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "correction_races_configuration_write": "its first run on the scrubber RTL sent each round's writes while the "
-    "previous round's packet was still before stage 2, so the packet saw the newer row. The test now waits for the "
-    "packet to leave the pipeline and has not run again",
-    "scrub_slot_races_stateful_updates": "not yet run on the scrubber RTL, which landed after these tests were written",
-}
+KNOWN_FAILURES = {}
 
 POLL_CYCLES = 200
 RACE_ROUNDS = 40
