@@ -80,11 +80,11 @@ test does not exist yet says so.
        part of the forwarding window.
      - Stage ``stateful``: same-word updates every cycle with
        maintenance writes and scrub slots mixed in, against the model's
-       sequential execution. The scrub slots are made by the test,
-       because the scrubber that issues them is not built yet.
-       Top-level ``stateful_write_among_updates``: a stateful write
-       record among two modules' same-word updates at 200 Gb/s lands
-       between two packets, and the other module's counts are unchanged.
+       sequential execution. Top-level ``stateful_write_among_updates``:
+       a stateful write record among two modules' same-word updates at
+       200 Gb/s lands between two packets, and the other module's counts
+       are unchanged. Top-level ``scrub_slot_races_stateful_updates``:
+       scrubber slots among same-word updates give the sequential result.
    * - 6
      - On the switch build a 64-byte frame is two beats, and round-robin
        port arbitration adds zero to three cycles that depend on the other
@@ -94,8 +94,9 @@ test does not exist yet says so.
        first beat only at a fixed phase of its slot. The NIC budget is 106
        cycles so that the switch build fits 110.
      - Switch port stage ``latency_independent_of_other_ports`` (first
-       word at a constant 5 cycles). The end-to-end latency on the
-       switch build is not yet covered.
+       word at a constant 5 cycles). Switch top ``latency``: 110 cycles
+       to the linked descriptor on every port, idle and loaded, and NIC
+       top ``latency``: 106 cycles.
    * - 7
      - DWRR on one queue of 64-byte packets follows a linked list whose
        next-pointer read takes two cycles, so one queue drains at 200 Mpps
