@@ -78,7 +78,7 @@ tops: venv
 
 test: venv
 	@echo "== test"
-	$(PYTHON) -m pytest -n auto -v --durations=25 dv
+	$(PYTHON) -m pytest -n auto --maxschedchunk 1 -v --durations=25 dv
 
 mutants: venv
 	@echo "== mutants"

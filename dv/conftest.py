@@ -1,20 +1,50 @@
 """Test ordering for parallel runs"""
 
-# Folders whose tests simulate a whole top, longest first
+# Folders whose tests simulate a whole top
 TOP_FOLDERS = ("switch_top", "top")
+
+# Top-level runs that took longest in the last full run, longest first
+LONGEST_FIRST = (
+    "acceptance_tb.dwrr_backpressured_tenant",
+    "acceptance_tb.dwrr_shares",
+    "switch_tb.reset_mid_traffic",
+    "top_tb.drop_reasons",
+    "top_tb.random_traffic",
+    "top_tb.host_backpressure",
+    "top_tb.credits",
+    "acceptance_tb.full_reload",
+)
+
+# Test files that run no simulator and take a few seconds
+QUICK_FILES = ("test_model.py", "test_scoreboard.py", "test_bank_invariant.py", "test_regs_header.py")
 
 
 def pytest_collection_modifyitems(session, config, items):
-    """Start the top-level simulations first.
+    """Start the long top-level simulations first, one on each worker.
 
-    Workers take tests in collection order, so the long top-level runs start
-    while the short unit tests fill the remaining workers, and no long run is
-    left to start at the end.
+    With --maxschedchunk 1, xdist hands each worker two consecutive tests at
+    the start and one at a time after that. A quick test therefore follows
+    each long run, so that no worker starts with two long runs.
     """
 
-    def rank(item):
+    def folder(item):
         parts = item.path.parts
-        folder = parts[parts.index("dv") + 1] if "dv" in parts else ""
-        return 0 if folder in TOP_FOLDERS else 1
+        return parts[parts.index("dv") + 1] if "dv" in parts else ""
 
-    items.sort(key=rank)
+    def long_rank(item):
+        for position, name in enumerate(LONGEST_FIRST):
+            if item.name.endswith(f"[{name}]"):
+                return position
+        return None
+
+    longest = sorted((item for item in items if long_rank(item) is not None), key=long_rank)
+    quick = [item for item in items if item.path.name in QUICK_FILES]
+    tops = [item for item in items if item not in longest and folder(item) in TOP_FOLDERS and item not in quick]
+    units = [item for item in items if item not in longest and item not in quick and item not in tops]
+
+    ordered = []
+    for item in longest:
+        ordered.append(item)
+        if quick:
+            ordered.append(quick.pop(0))
+    items[:] = ordered + tops + units + quick
