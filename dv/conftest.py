@@ -7,12 +7,12 @@ TOP_FOLDERS = ("switch_top", "top")
 LONGEST_FIRST = (
     "acceptance_tb.dwrr_backpressured_tenant",
     "acceptance_tb.dwrr_shares",
+    "scrub_tb.double_bit_error_flags_owner",
     "switch_tb.reset_mid_traffic",
     "top_tb.drop_reasons",
-    "top_tb.random_traffic",
-    "top_tb.host_backpressure",
-    "top_tb.credits",
     "acceptance_tb.full_reload",
+    "top_tb.latency",
+    "switch_tb.line_rate",
 )
 
 # Test files that run no simulator and take a few seconds
