@@ -730,67 +730,58 @@ The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
 What ran
 --------
 
-``pytest dv/model`` runs the 35 model tests in a few seconds, and all
-pass. ``pytest -n 8 dv/top`` builds the NIC top once and runs the nine
-top-level tests in parallel. Eight pass. ``cut_and_oversize_frames`` fails
-and is marked as an expected failure in ``dv/top/test_top.py``. A long
-frame cut after its third beat, or longer than 9,212 bytes, ends its
-payload without ``o_payload_last`` as :doc:`ingress` specifies, and its end
-request then trips the assertion ``a_end_finds_chain`` of the buffer's
-payload writer, which stops the simulation.
+The last full run was ``bash .ci/run`` on a fresh clone of the
+repository, with ``CI=true`` and an empty ``HOME``, on an eight-core
+machine that ran nothing else. It was the first run with the compiler
+cache in ``/var/tmp/minas-rmt-ccache``, so every build was compiled from
+scratch. All 135 tests passed, of which 36 are top-level simulations
+(27 of the NIC top, 9 of the switch top). Two of them,
+``correction_races_configuration_write`` and
+``scrub_slot_races_stateful_updates``, were still listed as known
+failures and passed for the first time on the scrubber RTL, so they were
+taken off the list after the run. The per-test tables above were first filled
+from runs of single tests during development, and the run above repeated
+each test and printed the same figures where it was checked
+(``dwrr_shares``).
 
-On a shared machine with eight cores the top-level build took about ten
-minutes, most of it in the C++ compiler, and it is repeated only when a
-source changes. With the build in place, ``pytest -n 8 dv/top dv/model``
-took five minutes, each top-level test between one and four minutes. The
-simulation runs at 800 to 1,500 cycles per second, and each test spends
-about 33,000 cycles in the init sweep. The build leaves out
-``--public-flat-rw``, which makes Verilator treat every signal as writable
-through VPI and slows this design by a factor of about eight.
+.. list-table::
+   :header-rows: 1
 
-The first four tests of ``dv/top/stateful_tb.py`` and ``random_traffic``
-with the stateful tenant set were run with
-``pytest -n 2 dv/top -k "stateful_tb or random_traffic"`` on the RTL as
-committed just before the tests were added (``MNS_RTL_ROOT`` pointing at a
-copy of it), and all five pass. Changes
-to the stage, ingress, buffer and egress RTL landed after that run, and
-the five tests were not repeated on them. Each test took three to five
-minutes on a loaded machine. In ``commit_mid_pipeline`` and
-``shadow_swap`` the first frame on the new bank ended 2 to 9 cycles after
-the commit record was taken, against the 150 cycles of the requirements.
-The module's frames ended every four to ten cycles up to the flip, so
-old-bank packets were in every stage when it came. ``random_traffic``
-made 612 stateful updates on all 16 stateful ALUs.
-``stateful_write_among_updates`` was added later and run alone on the
-same build, and it passes. Its write record was taken in one cycle, and
-the first packet to see it ended five cycles later. The RTL of that
-build is the one at ``578e75f``. ``dv/top/test_scoreboard.py`` and the
-stateful model tests run with ``pytest dv/model dv/top``.
+   * - step
+     - seconds
+   * - tools and Python environment
+     - 20
+   * - lint of both builds beside the two top builds (cold cache)
+     - 753
+   * - elaboration of both builds, side by side
+     - 311
+   * - tests
+     - 1,680
+   * - mutants of the CI units (29 killed of 29)
+     - 264
+   * - total
+     - 3,028
 
-The acceptance tests were run one at a time through
-``dv/common/top_runner.py`` on a build of the working tree of the same
-afternoon, whose RTL version was not recorded.
-``buffer_quota_and_threshold``, ``full_reload`` and ``dwrr_shares`` pass
-there. ``buffer_quota_and_threshold`` and ``full_reload`` also pass with
-``pytest -k acceptance_tb`` on a build of the RTL at ``578e75f``
-(``MNS_RTL_ROOT`` pointing at a copy of it), with the same figures. The
-machine ran 35 to 55 processes on eight cores at the time, so each
-simulation got a fifth to a half of a core. The simulator process used 3
-CPU minutes for ``buffer_quota_and_threshold`` (74,000 cycles), 5.5 for
-``full_reload`` (two runs, 129,000 cycles) and 9.5 for ``dwrr_shares``
-(210,000 cycles), which on a loaded machine overstates the time of an idle
-one. ``dwrr_backpressured_tenant`` simulates the DWRR run twice (421,000
-cycles, about 20 CPU minutes) and gave the figures above on the build of
-the working tree, but failed on its last check, which compared the two
-steady parts in absolute cycles although the second run starts 210,542
-cycles later. The steady parts are now compared from the start of each
-run's traffic, where both are cycles 3,358 to 163,677. The test was not
-run again after that change. The stock cocotbext-axi stream drivers
-convert ``tdata`` once per byte lane, 128 times a beat, so the acceptance
-tests use the per-beat drivers of ``dv/top/fast_axis.py``.
+The NIC top is 198 generated C++ files (267 MB) and took 708 seconds to
+compile on four cores, the switch top 753 seconds. Each elaboration took
+about 300 seconds and 6 GB, half of it in Yosys ``check`` on the
+flattened design. The longest top-level run is
+``dwrr_backpressured_tenant`` at 949 seconds of simulation, then
+``dwrr_shares`` at 411 seconds and ``double_bit_error_flags_owner`` at
+372 seconds. The other top-level runs took 58 to 260 seconds each. The
+test step took 28 minutes. In its last eight minutes the machine ran
+little but the NIC tests ``random_traffic``, ``host_backpressure`` and
+``credits``, which had waited in one worker's queue behind long runs. The simulation runs at about 1,100 to 1,700 cycles per
+second, and every top-level test spends its first 33,000 cycles in the
+init sweep.
 
-The following are not yet run at the top level:
-
-* A scrub slot among packets that update the same word. It runs in the
-  stage unit test ``stateful``, with the scrub slots made by the test.
-* ECC single-bit corrections and the scrubber.
+After that run, two changes were made to the CI steps and were not
+measured by a full run. The two elaborations now run one after the other
+beside the top builds, so that their 6 GB each never meet all of the
+compilers' memory. The long top-level runs now start first, each on its
+own worker, because in that run the last three NIC tests waited behind a
+long run on one worker while the others were idle. The compiler cache
+(``MNS_CCACHE_DIR``, by default ``/var/tmp/minas-rmt-ccache``) is kept
+outside the checkout and Verilator is given relative source names, so a
+later clone on the same machine compiles only what changed. A new
+machine starts with an empty cache.

@@ -24,7 +24,7 @@ stream out with credits) and `mns_switch_top` (four 256-bit ports each way).
              |                                     | descriptors          ^ cell reads
              v                                     v                      |
  mgmt stream --> cfg decoder --> configuration bus to every table    +--------+
- AXI4-Lite  <--> registers, counters, interrupts                     | egress |--> tx ports
+ AXI4-Lite  <--> registers, counters, interrupts, scrubber           | egress |--> tx ports
                                                                      +--------+
 ```
 
@@ -39,74 +39,107 @@ register header is `sw/mns_regs.h`.
 | folder | content |
 |---|---|
 | `rtl/` | SystemVerilog, one folder per unit, `nic.f` and `switch.f` list each build |
-| `dv/` | cocotb tests per unit, the reference model (`dv/model`), top-level tests (`dv/top`), the mutant table |
+| `dv/` | cocotb tests per unit, the reference model (`dv/model`), NIC top-level tests (`dv/top`), switch top-level tests (`dv/switch_top`), the mutant table |
 | `doc/` | user guide and specification |
-| `syn/` | Yosys elaboration and synthesis scripts, OpenROAD flow configuration |
+| `syn/` | Yosys elaboration and synthesis scripts, timing scripts, OpenROAD flow configuration |
 | `sw/` | register header |
 | `scripts/` | mutant draw and run, H3 constant table generator |
 
 ## Running
 
-The test command is `bash .ci/run`. It checks the tools, builds the Python
-virtual environment (`make venv`) and runs `make ci`, which is
-`make lint elab test` followed by the CI mutants.
+The test command is `bash .ci/run`. It installs what is missing, builds
+the Python virtual environment (`make venv`) and then runs, printing the
+elapsed time of each step: `make lint` beside `make tops`, `make elab`,
+`make test` and the CI mutants.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build's top, waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys with `read_slang` on each build, failing on latches, loops, undriven or multiply driven nets |
-| `make test` | every unit and top-level test with pytest and cocotb on Verilator |
-| `make mutants` | the planted faults of `dv/mutants.tsv`, each on a copy of `rtl/` |
+| `make tops` | one Verilator build of each top, shared by all of its tests |
+| `make test` | every unit and top-level test with pytest and cocotb on Verilator, top-level runs first |
+| `make mutants` | the planted faults of `dv/mutants.tsv`, each on a copy of `rtl/` against the one test that catches it |
+| `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI) |
 | `make synth TOP=... FLIST=...` | Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=...` | the OpenROAD flow on one block (outside CI) |
 
+A top-level testbench module marks a test that fails on a listed design or
+testbench fault in its `KNOWN_FAILURES` dict. Such a test still runs and
+is reported as an expected failure, so it does not fail CI.
+
 ## Features that work now
 
-Each line names the tests that show it. Unit tests run under `make test`.
+Each line names the tests that show it. All of them run under `make test`.
 
 | feature | shown by |
 |---|---|
-| NIC port stage, start bit in `tuser`, classification by VNI (VXLAN, Geneve), VLAN (outer tag of QinQ) and port default, every ingress drop reason, packet and bit-rate policers, launch 5 cycles after a 60-byte frame's beat | `dv/ingress` |
-| switch port stage, four 256-bit ports packed into slots, fixed first-beat phase, first word at a constant 5 cycles | `dv/switch_port` |
-| packet buffer: four banks, greedy most-free bank choice for up to three writes a cycle, two-cell headers in one cycle, reservations, static quota and dynamic threshold, release path, cell audit | `dv/buffer` |
-| parser: per-module parse programs in two banks, eight unrolled steps, parse errors including reads past the frame end, header cache | `dv/parser` |
-| match-action stage: key extractor and mask, H3 exact match with stash, ternary match with range masking, action RAM, VLIW ALUs, segment ranges and partition drops, SECDED on every table RAM, two stateful ALUs with an eight-deep forwarding window and maintenance slots | `dv/stage` |
+| NIC port stage, start bit in `tuser`, classification by VNI (VXLAN, Geneve), VLAN (outer tag of QinQ) and port default, every ingress drop reason, packet and bit-rate policers, launch 5 cycles after a 60-byte frame's beat, cut and oversize frames closed and freed | `dv/ingress`, `dv/top` `cut_and_oversize_frames` |
+| switch port stage, four 256-bit ports packed into slots, fixed first-beat phase, first word at a constant 5 cycles, short beats inside long frames | `dv/switch_port` |
+| packet buffer: four banks, greedy most-free bank choice for up to three writes a cycle, two-cell headers in one cycle, reservations, static quota and dynamic threshold, release path, cut chains freed, cell audit, assertions that every reservation, cell, link and free is booked to the packet's own module | `dv/buffer`, `dv/top` `acceptance_tb.buffer_quota_and_threshold` |
+| parser: per-module parse programs in two banks, eight unrolled steps, parse errors including reads past the frame end, header cache, transition rows in register-file macros | `dv/parser` |
+| match-action stage: key extractor and mask, H3 exact match with stash, ternary match with range masking, action RAM, VLIW ALUs, segment ranges and partition drops, SECDED on every table RAM, two stateful ALUs (add, saturating add, min, max, conditional write, read, old or new value returned) with an eight-deep forwarding window and maintenance slots, partition assertions on every bucket, stash, ternary, action and stateful access | `dv/stage`, `dv/top` `stateful_tb` |
 | deparser: write-back of extracted and written containers, pop and push with length fields, IPv4 checksum, incremental TCP and UDP checksums | `dv/deparser` |
-| egress: 33 queues as interleaved lists, one packet a cycle from one queue, DWRR, host credits, realignment of header and payload cells | `dv/egress` |
+| egress: 33 queues as interleaved lists, one packet a cycle from one queue, DWRR, host credits, realignment of header and payload cells | `dv/egress`, `dv/top` `acceptance_tb.dwrr_shares` |
 | configuration: management records with start-bit framing, malformed-record log, commit and drop mode sequencing, sync, stateful writes as maintenance slots, AXI4-Lite registers, 64-bit counters, interrupts, error injection | `dv/cfg` |
-| common library: 1R1W and single-port RAM wrappers with ASAP7 macro tiling, TCAM, SECDED, FIFO | `dv/common_units` |
+| SECDED scrubber: one common SECDED RAM module for every table, table rows read in idle read cycles, stateful words through maintenance slots, single-bit errors written back, double-bit errors flagged to the row's owner, counters per RAM class, last error, pass count and length | `dv/cfg` `test_scrub`, `dv/*/test_*_scrub.py`, `dv/common_units` `test_ecc_ram`, `dv/top` `scrub_tb` |
+| common library: 1R1W and single-port RAM wrappers with ASAP7 macro tiling and a forced-macro option, SECDED RAM, TCAM, SECDED, FIFO | `dv/common_units` |
 | both builds lint clean and elaborate without latches, loops, undriven or multiply driven nets | `make lint`, `make elab` |
-| NIC top level: random traffic from all 33 modules checked packet by packet against the reference model, host backpressure, credits, reset in mid-traffic, a transfer on every port in the first cycle after reset, free-cell audit | `dv/top` |
+| NIC top level: random traffic from all 33 modules with stateless and stateful programs on every stage's two stateful ALUs, checked packet by packet against the reference model, host backpressure, credits, reset in mid-traffic, a transfer on every port in the first cycle after reset, free-cell audit, a scoreboard that fails on a lost, duplicated or reordered packet | `dv/top` `top_tb`, `dv/top/test_scoreboard.py` |
+| stateful operations at the top: same-word updates in consecutive cycles at line rate, the segment limit, a stateful write among updates | `dv/top` `stateful_tb` |
+| hitless reconfiguration: a commit with the module's packets mid-pipeline, a shadow partition swap of exact, stash and ternary entries, drop mode around a reload, a full reload beside 32 modules at line rate | `dv/top` `stateful_tb`, `isolation_tb`, `acceptance_tb.full_reload` |
+| isolation: reserved-port frames dropped and counted with no table change, a double-bit error in an action entry dropping only the packets that hit it, policers of two modules at line rate | `dv/top` `isolation_tb` |
+| switch top level: line rate on four ports and on one port, latency on every port, output backpressure, DWRR per output, reset in mid-traffic, first cycle after reset, invalid egress port | `dv/switch_top` |
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| 64-byte frame (60 stream bytes), first beat accepted to descriptor linked into its queue, NIC build | constant, at most 110 cycles | 106 cycles (descriptor on the enqueue port at 105, linked one cycle later), the same idle and with the other modules loaded | `make test` (`dv/top` `latency`) |
-| line rate at 200 Gb/s, all 33 modules active, frame sizes 64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes | no drop, all delivered | 200.0 to 200.4 Gb/s offered and delivered at every size, no drop | `make test` (`dv/top` `line_rate`) |
+| 64-byte frame (60 stream bytes), first beat accepted to descriptor linked into its queue, NIC build | constant, at most 110 cycles | 106 cycles (descriptor on the enqueue port at 105, linked one cycle later), the same idle, with the other modules loaded, during the DWRR run and during the full reload | `make test` (`dv/top` `top_tb.latency`, `acceptance_tb.dwrr_shares`, `acceptance_tb.full_reload`) |
+| the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded | `make test` (`dv/switch_top` `latency`) |
+| line rate at 200 Gb/s, NIC build, all 33 modules active, frame sizes 64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes | no drop, all delivered | 200.0 to 200.4 Gb/s offered and delivered at every size, no drop | `make test` (`dv/top` `top_tb.line_rate`) |
+| line rate at 200 Gb/s, switch build, four ports at 50 Gb/s each, all 33 modules, 60 to 9,212 stream bytes | no drop, all delivered | 199.4 to 200.4 Gb/s offered and delivered at every size, each port 49.7 to 50.3 Gb/s, no drop | `make test` (`dv/switch_top` `line_rate`) |
+| DWRR shares, weights 1:2:4:8, 20,000 mixed packets over the host output | each within 3% of its share | +1.09%, +0.03%, -0.17%, -0.06% | `make test` (`dv/top` `acceptance_tb.dwrr_shares`) |
+| the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets were enqueued, `rx_tready` never fell | `make test` (`dv/top` `acceptance_tb.dwrr_backpressured_tenant`) |
+| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top` `acceptance_tb.full_reload`) |
+| commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top` `acceptance_tb.full_reload`, `stateful_tb.commit_mid_pipeline`, `stateful_tb.shadow_swap`) |
+| buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top` `acceptance_tb.buffer_quota_and_threshold`) |
+| policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top` `isolation_tb.policers_at_line_rate`) |
+| scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top` `scrub_tb.scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress` `single_queue_rate`) |
-| first word of a 64-byte frame on the switch port stage | constant | 5 cycles on every port, with the other ports idle or loaded | `make test` (`dv/switch_port`) |
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +87.8 ps worst setup slack (64-bit D ALU add into the cycle-8 vector register) | `make stage-timing` |
-| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +411 ps worst setup slack (SECDED syndrome of a transition row to the ECC event register) | `make parser-timing` |
-| mutants run in CI | every one killed, at most two waived | 29 killed, 1 waived as equivalent (M012), 1 retired because it does not build (M026) | `make mutants` |
+| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +411 ps worst setup slack, measured before its transition rows moved to macros | `make parser-timing` |
+| ingress, full size, same method | 2,500 ps | +299.2 ps (`u_classify.vni_r` to `o_admit_cells`) | `make unit-timing UNIT=ingress` |
+| buffer, full size, same method | 2,500 ps | -562.8 ps at first, +365.1 ps after the admission sums moved beside the decision (`i_read_cell` to `o_read_ready`) | `make unit-timing UNIT=buffer` |
+| egress, full size, same method | 2,500 ps | -126.3 ps at first, +582.6 ps after both credit counts were formed before the schedule (`u_queues.deq_list_r` to `u_credits.credit_r`) | `make unit-timing UNIT=egress` |
+| configuration controller, same method | 2,500 ps | +729.5 ps (counter base register to the counter RAM macro) | `make unit-timing UNIT=cfg` |
+| parser flops | as few as the macros allow | 181,567 before and 67,935 after its 32 transition RAMs moved to `fakeregfile_128x64` macros (Yosys `synth -flatten -noabc` and `stat`, a lighter run than `make parser-timing`) | none, run by hand |
+| mutants run in CI | every one killed, at most two waived | 29 killed, 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make mutants` |
+| `bash .ci/run` on 8 cores, fresh clone, empty compiler cache | at most 30 minutes | 3,028 s (50.5 minutes): 20 s setup, 753 s lint beside the top builds, 311 s elaboration, 1,680 s tests, 264 s mutants | `bash .ci/run` |
 
-The DWRR share and backpressured-tenant targets and the full-reload target
-are not measured yet (see the known issues). The stage and parser figures
-leave out placement, wire delay, the clock tree and the fast corner. The other units
-have no closed timing figure yet, as listed below.
+The timing figures leave out placement, wire delay, the clock tree and the
+fast corner. The other figures come from the last run of each test, as
+listed in `doc/verification.rst`.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| top-level test `cut_and_oversize_frames` fails | a long frame cut after its third beat, or longer than 9,212 bytes, ends its payload without `o_payload_last` and trips the buffer assertion `a_end_finds_chain`. Marked as an expected failure in `dv/top/test_top.py` |
-| scrubber not built | the configuration controller has no scrubber and the lookup-table RAMs have no scrubber read port. Stateful scrub slots exist in the stage and are tested there with slots made by the testbench |
-| DWRR acceptance target not measured at the top level | weights 1:2:4:8 over 20,000 mixed packets and the backpressured-tenant case run only in the egress unit test (3,000 packets, shares within 0.1%) |
-| full reload of one module not measured | the bit-identical output of the other modules and the 150-cycle commit figure have no top-level test yet |
-| switch build not simulated end to end | `mns_switch_top` is linted and elaborated, and its port stage and ingress are tested, but no top-level test runs it. Its 110-cycle latency follows from the unit latencies and is not measured |
-| buffer, deparser, egress and ingress not timed | no slow-corner run with buffered fanout has been made on them |
-| coverage and formal targets not in CI | every unit now runs at the top level, so `make coverage` and `make formal` are due, and neither exists yet |
+| the two scrub race tests reach the exact race cycle only by chance | the ports do not show when the scrubber reads a row, so the tests run many rounds with the write or update placed around the expected slot |
+| stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed |
+| a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
+| segment corrections made while the scrubber looks up a row's owner are not counted | the owner lookup reads the segment table through the same scrub bus, and its single-bit corrections are not added to `SCRUB_CORRECTED` |
+| deparser not timed | `make unit-timing UNIT=deparser` was still in ABC's final mapping after 101 minutes (1,023,034 gates, 44,729 flops, 4.8 GB) and was stopped |
+| whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` was stopped after 6 minutes at Yosys `proc_dlatch` with 4.1 GB resident, by a 5.7 GiB limit set to leave memory for other runs on the machine. It has not been tried alone |
+| configuration bus fan-out and the core's glue not timed | `mns_core` holds only the scrub-bus registers and the OR of the scrub answers. The paths between units need the whole-top run above |
+| parser timing figure predates the macro mapping | `make parser-timing` has not been re-run since the transition rows moved to macros |
+| switch build: DWRR per output is a smaller check | `dwrr_per_output` uses 20 to 160 packets per module and a tolerance of 3 points, not the 20,000-packet acceptance run, which runs on the NIC build |
+| switch build: model exact only away from the buffer limits | the model takes frames in the order their last word reaches the ingress, so near the buffer limits a long frame's request at its second word can be judged after a later frame on another port |
+| switch build: cases not run at its top level | drop reasons other than unclassified, MAC error and invalid egress port, frames cut by a start beat, oversize frames, and the stateful and commit scenarios run on the NIC build only |
+| model admission near the buffer limit | with cells being freed, the model decides admission only below about 1,950 held cells, because it bounds the smallest bank rather than tracking it. The tests keep below that or keep any module at a limit without credit |
+| model ECC log of the parser | the model logs a parser double-bit error as RAM 0x10, row 0, and no test checks that log entry |
+| redundant stage sweep | the stage's own table sweep and stateful sweep multiplexer repeat the init sweep that every common SECDED RAM now makes by itself |
+| coverage and formal targets not in CI | every unit runs at the top level, so `make coverage` and `make formal` are due, and neither exists yet |
 | `make pnr` not run on any unit | only the default RAM wrapper block has been through the flow |
-| area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles, and the parser is about 176,000 flops, of which about 113,000 hold its 32 transition RAMs (66 x 53 bits each, under the 4,096-bit macro limit) and about 32,000 carry its program beside the packet |
-| CI time | `bash .ci/run` took about 40 minutes on a heavily loaded 8-core machine (22 minutes of tests, most of it the NIC top-level build and simulation, and 13 minutes of mutants), above the ten-minute aim |
-| unit models | each unit's own test model was written by the unit's designer from the unit's document. Only the top-level model was written by a verifier who did not read the RTL |
+| area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser is 67,935 flops after the macro mapping, about 32,000 of which carry its program beside the packet |
+| CI time above 30 minutes | one cold run took 3,028 s on 8 cores (see measured results). The top builds (267 MB of generated C++ for the NIC top) and a badly packed end of the test step cost most of it. The long runs now start first on separate workers, the elaborations run beside the top builds, and the compiler cache is kept outside the checkout, but no full run has measured the result. On a 2-core machine the cold run would be several times longer |
+| unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
