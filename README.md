@@ -48,9 +48,9 @@ register header is `sw/mns_regs.h`.
 ## Running
 
 The test command is `bash .ci/run`. It installs what is missing, builds
-the Python virtual environment (`make venv`) and then runs, printing the
-elapsed time of each step: `make lint` beside `make tops`, `make elab`,
-`make test` and the CI mutants.
+the Python virtual environment (`make venv`) and then runs `make lint`
+and `make elab` while `make tops` builds the tops, then `make test` and
+the CI mutants, printing the elapsed time of each step.
 
 | target | what it runs |
 |---|---|
