@@ -446,6 +446,46 @@ def test_commit_switches_bank():
     assert (outcome.bank, outcome.reason) == (1, c.DROP_PROGRAM)
 
 
+def test_parser_ecc_log():
+    """Double-bit errors in parse program rows, doc/parser.rst "Errors, maintenance and configuration"."""
+    builder = ImageBuilder()
+    builder.vlan_map(105, 5)
+    builder.module_enable(5)
+    states, transitions = parse_graph()
+    write_parse_graph(builder, 5, 0, states, transitions)
+    write_parse_graph(builder, 5, 1, states, transitions)
+    model = model_with(builder)
+    frame = pad(tagged(105, IP()), 60)
+
+    def rewrite(resource, bank, index, double):
+        table = model.config.parse_state if resource == c.RES_PARSE_STATE else model.config.parse_trans
+        model.arm_injection(resource, double=double, single=not double)
+        rows = ImageBuilder()
+        rows.write(resource, table.get((5, bank, index), 0), module=5, bank=bank, index=index)
+        model.apply_records(rows.records)
+
+    # A single-bit error is corrected and logs nothing
+    rewrite(c.RES_PARSE_TRANS, 0, 3, double=False)
+    assert model.receive(frame).reason is None
+    assert model.ecc_log is None and not model.ecc_double_modules
+
+    # A transition row, then a state row of a higher index, which is named first
+    rewrite(c.RES_PARSE_TRANS, 0, 9, double=True)
+    assert model.receive(frame).reason == c.DROP_ECC
+    assert model.ecc_log == (c.RES_PARSE_TRANS, 9 * 128 + 5 * 2, 5)
+    rewrite(c.RES_PARSE_STATE, 0, 12, double=True)
+    assert model.receive(frame).reason == c.DROP_ECC
+    assert model.ecc_log == (c.RES_PARSE_STATE, 12 * 128 + 5 * 2, 5)
+    assert model.ecc_double_modules == {5}
+
+    # The other bank is clean until its own row is hit
+    model.apply_records([records.Record(c.OP_COMMIT, module=5)])
+    assert model.receive(frame).reason is None
+    rewrite(c.RES_PARSE_TRANS, 1, 31, double=True)
+    assert model.receive(frame).reason == c.DROP_ECC
+    assert model.ecc_log == (c.RES_PARSE_TRANS, 31 * 128 + 5 * 2 + 1, 5)
+
+
 # Stateful operations, doc/interface.rst "Stateful operations"
 def stats(model, vlan, command, index, value, size=60):
     outcome = model.receive(stats_frame(vlan, command, index, value, size))

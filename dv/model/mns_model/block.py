@@ -275,8 +275,9 @@ class BlockModel:
         length = len(frame)
 
         # Parser, doc/parser.rst
-        if program_ecc_double(self.config, module, bank):
-            self.ecc_report(c.RES_PARSE_STATE, 0, module)
+        ecc_location = program_ecc_double(self.config, module, bank)
+        if ecc_location is not None:
+            self.ecc_report(*ecc_location, module)
             return c.DROP_ECC, None
         states, transitions = program(self.config, module, bank)
         parse = walk(window, length, states, transitions)

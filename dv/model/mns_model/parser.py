@@ -9,6 +9,7 @@ from .config import ECC_DOUBLE, ConfigState
 N_PARSE_STEPS = 8
 N_PROGRAM_STATES = 16
 N_PROGRAM_TRANSITIONS = 32
+PROGRAM_ROW_STRIDE = 128
 
 
 def container_bytes(container: int) -> int:
@@ -40,10 +41,15 @@ def program(config: ConfigState, module: int, bank: int):
     return states, transitions
 
 
-def program_ecc_double(config: ConfigState, module: int, bank: int) -> bool:
+# doc/parser.rst "ECC": state rows before transition rows, lowest index first
+def program_ecc_double(config: ConfigState, module: int, bank: int):
+    """RAM and row of the first program row with a double-bit error, or None."""
     keys = [(c.RES_PARSE_STATE, index) for index in range(N_PROGRAM_STATES)]
     keys += [(c.RES_PARSE_TRANS, index) for index in range(N_PROGRAM_TRANSITIONS)]
-    return any(config.ecc_of(res, 0, (module, bank, index)) == ECC_DOUBLE for res, index in keys)
+    for res, index in keys:
+        if config.ecc_of(res, 0, (module, bank, index)) == ECC_DOUBLE:
+            return res, index * PROGRAM_ROW_STRIDE + module * 2 + bank
+    return None
 
 
 # doc/parser.rst "The walk" and "Parse errors"
