@@ -63,10 +63,10 @@ Two points of the model need care when you write a test.
 * The buffer answer depends on the free count of each bank and on when the
   host frees cells. The model follows the bank of every write from the last
   point at which every cell was back on its free list, as long as no cell
-  has come back since, and otherwise bounds the smallest bank by its
-  share of the cells held, which decides only while fewer than about
-  1,950 cells are held. A packet's cells are freed at the earliest when it
-  has been enqueued and has a credit, and at the latest a fixed bound after
+  has come back since, and otherwise bounds the smallest bank, which
+  decides only while fewer than about 1,950 cells are held (see "Bank
+  counts after a release" below). A packet's cells are freed at the
+  earliest when it has been enqueued and has a credit, and at the latest a fixed bound after
   it has been seen on the transmit stream. The model evaluates each
   admission at the earliest and latest times, and one cycle either side of
   the request, and stops with ``AdmissionAmbiguous`` if the answers differ.
@@ -100,6 +100,47 @@ Where the specification leaves a choice, the model takes these readings:
   (:doc:`buffer`, "Reader and release path"). When a dropped chain may be
   walked around that beat, and for the cells of a dropped chain, the bound
   is 1,200 cycles.
+
+Bank counts after a release
+---------------------------
+
+``ADMIT_FULL`` compares the reservations with four times the free count of
+the smallest bank (:doc:`buffer`, "Admission"). No port or register shows a
+bank's count, because ``BUFFER_FREE`` is the sum of the four. The model
+therefore has to follow every bank from the writes and frees it can
+predict, and after the first cell comes back it cannot do so exactly, for
+these reasons:
+
+* A writer takes the most-free bank, and a tie is broken against the bank
+  that egress reads in that cycle (:doc:`buffer`, "Writers and bank
+  choice"). Egress reads are not visible at the ports.
+* The transmit stream gives only a window for each read. Egress reads up
+  to 8 cells ahead into its return buffer, and a read that meets a write
+  to its bank is refused and made again (:doc:`egress`, "Cell reader").
+  The cell is freed three cycles after the read, or later behind the
+  walker of a dropped chain (:doc:`buffer`, "Reader and release path").
+  Whether a free lands before or after a write decides which bank that
+  write takes.
+* The greedy choice keeps the banks level, so ties and frees within a
+  write's window are the usual case. A tie broken the other way places
+  the cell in another bank, and the counts differ once an older cell is
+  freed. With two banks at 10 free cells, a write to the first followed by
+  the free of an older cell of the first leaves 10 and 10, while a write to
+  the second leaves 11 and 9. The difference lasts until greedy writes
+  level the banks again or the buffer empties.
+
+Once a cell has come back, the model uses ``max(0, 2,048 - H) <= min(f)
+<= floor((8,192 - H) / 4)`` for ``H`` held cells. The lower bound is
+reached when every held cell sits in one bank, which frees in a suitable
+order can produce. The answer is decided when ``R + r`` is at most four times the
+lower bound or above four times the upper one, and the model raises
+``AdmissionAmbiguous`` in between. A request that meets about 400 cells
+already reserved is therefore decided only below about 1,950 held cells.
+An exact model would need the reads between egress and the buffer
+(``i_read_valid``, ``i_read_cell``, ``o_read_ready``) and the walker's
+frees, cycle by cycle, which are signals between units and not ports of
+the block. The top-level tests therefore run near the buffer limit only with the
+modules at their limit holding no credit, or with fewer cells held.
 
 Configuration images and tenant programs
 ----------------------------------------
@@ -500,6 +541,17 @@ module's packets are compared with the model's packet on each bank.
        module other than 12 the bytes of a model run without the error.
        ``ECC_DOUBLE`` of module 12 alone, ``ECC_LOG``, the interrupt and
        its clear
+   * - ``parser_double_bit_error``
+     - frames of every module at line rate in four runs of 300, module 2
+       in about a sixth of them. Before the second run a double-bit error
+       is injected into transition row 20 of module 2's parse program,
+       before the third into state row 7, and before the fourth both rows
+       are rewritten clean
+     - every frame of module 2 dropped as ECC while a row is in error and
+       none in the clean runs, ``ECC_LOG`` read after each run against the
+       model and against the row rule of :doc:`parser` (RAM 0x11, then
+       0x10 because state rows come first), ``ECC_DOUBLE`` of module 2
+       alone, the interrupt, and the log kept after the flags are cleared
    * - ``policers_at_line_rate``
      - a packet bucket on module 3 and a byte bucket on module 20 below
        their load, one frame of each in every ten and the other modules
