@@ -479,9 +479,16 @@ looks up the owner. It reads the segment entries of the stage on the
 scrub bus in the order module 0 bank 0, module 0 bank 1, module 1 bank 0
 and so on, compares each corrected entry with the row, and stops at the
 first that holds it, or after the last with module 32. The walk waits
-during the lookup, and ``SCRUB_STATUS.OWNER`` is set. These reads
-correct a segment entry with a single-bit error like any scrub read but
-are not counted. The owner of the other classes follows from the row.
+during the lookup, and ``SCRUB_STATUS.OWNER`` is set. The owner of the
+other classes follows from the row.
+
+A segment entry that reads with a single-bit error during the lookup is
+written back and counted like a row of the walk, in ``SCRUB_CORRECTED`` of
+class 5 and in ``ECC_CORRECTED``, and ``SCRUB_LAST`` names it until the
+result of the row being looked up replaces it. The count is taken here
+because the walk finds the entry clean afterwards. An entry with a
+double-bit error is passed over and not counted by the lookup, since the
+walk counts it every pass in which it reads the entry.
 
 The result then updates the registers of :doc:`registers`: the class
 counter, ``SCRUB_LAST``, and for a double-bit error the owner's
@@ -581,6 +588,10 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
        class, the owner from the row and from the segment entries (a broken
        entry passed over, none found gives module 32), ``ECC_DOUBLE`` of the
        owners only, ``SCRUB_LAST``, ``ECC_CORRECTED``
+   * - ``test_scrub_owner_lookup_corrections``
+     - a segment entry corrected during an owner lookup counted once in
+       class 5 and in ``ECC_CORRECTED``, a double-bit entry passed over
+       and not counted, with the segment class left out of the walk
    * - ``test_scrub_stateful_words``
      - scrub slots in walk order, a stateful write taking the maintenance
        port from a waiting slot, results from ECC reports counted by the
@@ -592,6 +603,6 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
 segment entries placed by each test, and checks against
 ``scrub_walk`` and the owner rule in ``cfg_model.py``. It runs in its own
 simulation with flop counters (``test_scrub``). Both builds pass all 14
-tests of ``cfg_tb.py``, and the flop build passes the 4 scrubber tests.
+tests of ``cfg_tb.py``, and the flop build passes the 5 scrubber tests.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.

@@ -676,7 +676,11 @@ a segment entry in the same stage, in either bank, whose range holds it:
 * a word ``w`` of ALU ``a``: ``offset_a <= w < offset_a + range_a``.
 
 A row that no entry holds belongs to module 32. A segment entry that
-itself reads with a double-bit error is left out of the search.
+itself reads with a double-bit error is left out of the search. The
+search reads the entries through the scrubber, so an entry with a
+single-bit error is corrected and counted as in the table below. An entry
+with a double-bit error is counted only when the walk reads it as a row
+of class 5.
 
 The scrubber reads a lookup-table row only in a cycle in which no packet
 reads that RAM, so it never delays a packet or changes its latency, and

@@ -99,7 +99,11 @@ class ScrubResponder:
 
 
 def expected_requests(walk, errors, stateful_errors, segments):
-    """Walk requests with the owner searches that errors start, and the results in order."""
+    """Walk requests with the owner searches that errors start, and the results in order.
+
+    A segment entry that an owner search corrects is a result of its own,
+    ahead of the row whose owner is searched.
+    """
     requests = []
     results = []
     errors = dict(errors)
@@ -122,6 +126,7 @@ def expected_requests(walk, errors, stateful_errors, segments):
                 segment_kind = errors.get((m.SCRUB_SEGMENT, stage, segment_row))
                 if segment_kind == "single":
                     del errors[(m.SCRUB_SEGMENT, stage, segment_row)]
+                    results.append((m.SCRUB_SEGMENT, stage, segment_row, segment_row >> 1, False))
                 fields = SEGMENT.unpack(segments.get((stage, segment_row), 0))
                 if segment_kind != "double" and m.segment_holds(ram_class, row, fields):
                     owner = segment_row >> 1
@@ -264,6 +269,66 @@ async def test_scrub_errors_and_owners(dut):
     totals = results + second
     await check_results(env, totals)
     dut._log.info("pass 2 flagged the %d double-bit rows again", len(second))
+
+
+@cocotb.test()
+async def test_scrub_owner_lookup_corrections(dut):
+    """A segment entry corrected by an owner lookup counts once in
+    SCRUB_CORRECTED of the segment class and in ECC_CORRECTED, and a
+    double-bit entry that the lookup passes over is not counted."""
+    env, responder = await start_env(dut, seed=35)
+    class_select = 1 << m.SCRUB_BUCKET | 1 << m.SCRUB_ACTION
+    stage_select = 1 << 1
+    limit = 12
+    single_entry = (m.SCRUB_SEGMENT, 1, 3)
+    double_entry = (m.SCRUB_SEGMENT, 1, 1)
+    errors = {
+        (m.SCRUB_BUCKET, 1, 11): "double",
+        (m.SCRUB_ACTION, 1, 9): "single",
+        single_entry: "single",
+        double_entry: "double",
+    }
+    responder.errors = dict(errors)
+
+    # Buckets 2 to 11 in module 1 bank 1, behind a broken entry of module 0 that also holds them
+    responder.segment(1, 0, 1, exact_base=2, exact_count=10)
+    responder.segment(1, 1, 1, exact_base=2, exact_count=10)
+    await env.write(m.REG_SCRUB_SELECT, class_select | stage_select << 16)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+    await env.write(m.REG_IRQ_ENABLE, m.IRQ_ECC_CORRECTED)
+
+    # The walk leaves the segment class out, so only a lookup reads the entries
+    walk = m.scrub_walk(class_select, stage_select, limit)
+    assert all(ram_class != m.SCRUB_SEGMENT for ram_class, _, _ in walk)
+    requests, results = expected_requests(walk, errors, {}, dict(responder.segments))
+    lookup_reads = [request for request in requests if request[0] == m.SCRUB_SEGMENT]
+    dut._log.info("pass 1: %d requests, %d of them owner lookups", len(requests), len(lookup_reads))
+    assert lookup_reads.count(single_entry) == 2 and lookup_reads.count(double_entry) == 2
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    await wait_passes(env, 1, 40 * len(requests) + 500)
+
+    # Stop before the next pass reaches bucket row 11
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+    seen = [request[1:] for request in responder.requests[: len(requests)]]
+    assert seen == requests, "requests with owner lookups"
+    assert single_entry not in responder.errors, "the lookup did not answer the entry with its single-bit error"
+    await check_results(env, results)
+    corrected = await env.read(m.REG_SCRUB_CORRECTED + 4 * m.SCRUB_SEGMENT)
+    uncorrectable = await env.read(m.REG_SCRUB_UNCORRECTABLE + 4 * m.SCRUB_SEGMENT)
+    assert (corrected, uncorrectable) == (1, 0), f"segment class counts {corrected}, {uncorrectable}"
+    assert await env.read(m.REG_ECC_CORRECTED) == 2
+    assert int(dut.irq.value), "correction interrupt not raised"
+    dut._log.info("pass 1: segment entry corrected by a lookup and counted once, broken entry not counted")
+
+    # The next pass looks the owner up again and finds the entry clean
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    await wait_passes(env, 2, 40 * len(requests) + 500)
+    second = [result for result in results if result[0] == m.SCRUB_BUCKET]
+    await check_results(env, results + second)
+    assert await env.read(m.REG_SCRUB_CORRECTED + 4 * m.SCRUB_SEGMENT) == 1
+    assert await env.read(m.REG_SCRUB_UNCORRECTABLE + 4 * m.SCRUB_SEGMENT) == 0
+    dut._log.info("pass 2: no further segment counts, bucket row counted again")
 
 
 @cocotb.test()

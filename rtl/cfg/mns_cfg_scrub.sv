@@ -7,25 +7,25 @@ module mns_cfg_scrub
 #(
     parameter int N_ECC_SOURCES = 1
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_init_done,
-    input  logic                               i_write,
-    input  logic       [      AXIL_ADDR_W-1:2] i_write_addr,
-    input  logic       [      AXIL_DATA_W-1:0] i_write_data,
-    input  logic       [      AXIL_STRB_W-1:0] i_write_strb,
-    input  logic       [      AXIL_ADDR_W-1:2] i_read_addr,
-    output logic       [      AXIL_DATA_W-1:0] o_read_value,
-    output scrub_req_t                         o_scrub_req,
-    input  scrub_rsp_t                         i_scrub_rsp,
-    output logic                               o_slot_valid,
-    output maint_t                             o_slot,
-    input  logic                               i_slot_taken,
-    input  ecc_ev_t    [    N_ECC_SOURCES-1:0] i_ecc,
-    output logic                               o_corrected,
-    output logic                               o_double,
-    output module_id_t                         o_double_module,
-    output logic                               o_pass_done
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_init_done,
+    input  logic                           i_write,
+    input  logic       [  AXIL_ADDR_W-1:2] i_write_addr,
+    input  logic       [  AXIL_DATA_W-1:0] i_write_data,
+    input  logic       [  AXIL_STRB_W-1:0] i_write_strb,
+    input  logic       [  AXIL_ADDR_W-1:2] i_read_addr,
+    output logic       [  AXIL_DATA_W-1:0] o_read_value,
+    output scrub_req_t                     o_scrub_req,
+    input  scrub_rsp_t                     i_scrub_rsp,
+    output logic                           o_slot_valid,
+    output maint_t                         o_slot,
+    input  logic                           i_slot_taken,
+    input  ecc_ev_t    [N_ECC_SOURCES-1:0] i_ecc,
+    output logic                           o_corrected,
+    output logic                           o_double,
+    output module_id_t                     o_double_module,
+    output logic                           o_pass_done
 );
 
   localparam int SCRUB_ROW_W = CFG_INDEX_W;
@@ -66,56 +66,62 @@ module mns_cfg_scrub
   typedef logic [AXIL_DATA_W-1:0] word_t;
 
   // Registers
-  logic                                             enable_r;
-  logic                                             stop_r;
-  logic              [                        15:0] interval_r;
-  logic              [             N_SCRUB_CLASSES-1:0] class_select_r;
-  logic              [                    N_STAGES-1:0] stage_select_r;
-  logic              [                       SCRUB_ROW_W-1:0] row_limit_r;
-  logic              [                            31:0] pass_count_r;
-  logic              [                            31:0] pass_cycles_r;
-  logic              [                            31:0] pass_timer_r;
-  word_t                                            last_r;
-  logic              [N_SCRUB_CLASSES-1:0][31:0]    corrected_count_r;
-  logic              [N_SCRUB_CLASSES-1:0][31:0]    uncorrectable_count_r;
+  logic                                     enable_r;
+  logic                                     stop_r;
+  logic         [               15:0]       interval_r;
+  logic         [N_SCRUB_CLASSES-1:0]       class_select_r;
+  logic         [       N_STAGES-1:0]       stage_select_r;
+  logic         [    SCRUB_ROW_W-1:0]       row_limit_r;
+  logic         [               31:0]       pass_count_r;
+  logic         [               31:0]       pass_cycles_r;
+  logic         [               31:0]       pass_timer_r;
+  word_t                                    last_r;
+  logic         [N_SCRUB_CLASSES-1:0][31:0] corrected_count_r;
+  logic         [N_SCRUB_CLASSES-1:0][31:0] uncorrectable_count_r;
   // Scrubber fields end at bit 23
   /* verilator lint_off UNUSEDSIGNAL */
-  word_t                                            write_mask;
-  word_t                                            write_bits;
+  word_t                                    write_mask;
+  word_t                                    write_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Walk
-  state_t                                           state_r;
-  scrub_class_t                                     class_r;
-  logic              [                     STAGE_W-1:0] stage_r;
-  logic              [                       SCRUB_ROW_W-1:0] row_r;
-  logic              [                            15:0] since_issue_r;
-  logic              [                            15:0] interval;
-  logic              [                      WAIT_W-1:0] wait_r;
-  logic                                             found_single_r;
-  logic                                             found_double_r;
-  module_id_t                                       owner_r;
-  logic              [              OVERLAY_ADDR_W-1:0] segment_row_r;
-  logic                                             selected;
-  logic              [                       SCRUB_ROW_W-1:0] last_row;
-  logic                                             row_last;
-  logic              [                       SCRUB_ROW_W-1:0] row_next;
-  logic                                             stage_class;
-  logic                                             class_last;
-  scrub_req_t                                       request_r;
-  scrub_rsp_t                                       answer_r;
-  logic              [               N_ECC_SOURCES-1:0] event_single;
-  logic              [               N_ECC_SOURCES-1:0] event_double;
-  logic                                             event_single_r;
-  logic                                             event_double_r;
+  state_t                                   state_r;
+  scrub_class_t                             class_r;
+  logic         [        STAGE_W-1:0]       stage_r;
+  logic         [    SCRUB_ROW_W-1:0]       row_r;
+  logic         [               15:0]       since_issue_r;
+  logic         [               15:0]       interval;
+  logic         [         WAIT_W-1:0]       wait_r;
+  logic                                     found_single_r;
+  logic                                     found_double_r;
+  module_id_t                               owner_r;
+  logic         [ OVERLAY_ADDR_W-1:0]       segment_row_r;
+  logic                                     selected;
+  logic         [    SCRUB_ROW_W-1:0]       last_row;
+  logic                                     row_last;
+  logic         [    SCRUB_ROW_W-1:0]       row_next;
+  logic                                     stage_class;
+  logic                                     class_last;
+  scrub_req_t                               request_r;
+  scrub_rsp_t                               answer_r;
+  logic         [  N_ECC_SOURCES-1:0]       event_single;
+  logic         [  N_ECC_SOURCES-1:0]       event_double;
+  logic                                     event_single_r;
+  logic                                     event_double_r;
   // The owner search needs only the ranges of a segment entry
   /* verilator lint_off UNUSEDSIGNAL */
-  segment_t                                         segment;
+  segment_t                                 segment;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             segment_holds;
-  logic                                             corrected_r;
-  logic                                             double_r;
-  logic                                             pass_done_r;
+  logic                                     segment_holds;
+  logic                                     lookup_corrected;
+  logic                                     report;
+  scrub_class_t                             report_class;
+  logic         [    SCRUB_ROW_W-1:0]       report_row;
+  module_id_t                               report_owner;
+  logic                                     report_double;
+  logic                                     corrected_r;
+  logic                                     double_r;
+  logic                                     pass_done_r;
 
   // Register writes with byte strobes
   for (genvar lane = 0; lane < AXIL_STRB_W; lane++) begin : g_strobe
@@ -144,8 +150,7 @@ module mns_cfg_scrub
         REG_SCRUB_SELECT: begin
           class_select_r <= (class_select_r & ~write_mask[N_SCRUB_CLASSES-1:0]) |
               write_bits[N_SCRUB_CLASSES-1:0];
-          stage_select_r <= (stage_select_r & ~write_mask[16+:N_STAGES]) |
-              write_bits[16+:N_STAGES];
+          stage_select_r <= (stage_select_r & ~write_mask[16+:N_STAGES]) | write_bits[16+:N_STAGES];
         end
         REG_SCRUB_ROW_LIMIT: begin
           row_limit_r <= (row_limit_r & ~write_mask[SCRUB_ROW_W-1:0]) | write_bits[SCRUB_ROW_W-1:0];
@@ -201,8 +206,9 @@ module mns_cfg_scrub
   // Stateful results from the stage of the word, with no module
   for (genvar source = 0; source < N_ECC_SOURCES; source++) begin : g_event
     logic match;
-    assign match = ecc_is_stateful_scrub(i_ecc[source].module_valid, i_ecc[source].ram) &&
-        i_ecc[source].ram == {RAM_STAGE_TAG, stage_r, RAM_STATEFUL} && i_ecc[source].row == row_r;
+    assign match = ecc_is_stateful_scrub(
+        i_ecc[source].module_valid, i_ecc[source].ram
+    ) && i_ecc[source].ram == {RAM_STAGE_TAG, stage_r, RAM_STATEFUL} && i_ecc[source].row == row_r;
     assign event_single[source] = match && i_ecc[source].single_bit;
     assign event_double[source] = match && i_ecc[source].double_bit;
   end
@@ -231,24 +237,29 @@ module mns_cfg_scrub
     unique case (class_r)
       SCRUB_BUCKET: begin
         segment_holds = holds_index(int'(row_r[BUCKET_W-1:0]), int'(segment.exact_base),
-                               int'(segment.exact_count));
+                                    int'(segment.exact_count));
       end
       SCRUB_ACTION: begin
         if (32'(row_r) < ACTION_STASH_FIRST) begin
           segment_holds = holds_index(int'(row_r[SLOT_SEL_W+:BUCKET_W]), int'(segment.exact_base),
-                                 int'(segment.exact_count));
+                                      int'(segment.exact_count));
         end else if (32'(row_r) < ACTION_TERNARY_FIRST) begin
           segment_holds = holds_index(int'(row_r) - ACTION_STASH_FIRST, int'(segment.stash_base),
-                                 int'(segment.stash_count));
+                                      int'(segment.stash_count));
         end else begin
-          segment_holds = holds_index(int'(row_r) - ACTION_TERNARY_FIRST, int'(segment.ternary_base),
-                                 int'(segment.ternary_count));
+          segment_holds = holds_index(
+            int'(row_r) - ACTION_TERNARY_FIRST,
+            int'(segment.ternary_base),
+            int'(segment.ternary_count)
+          );
         end
       end
       SCRUB_STATEFUL: begin
-        segment_holds = holds_index(int'(row_r[STATEFUL_ADDR_W-1:0]),
-                               int'(segment.stateful[row_r[STATEFUL_ADDR_W]].offset),
-                               int'(segment.stateful[row_r[STATEFUL_ADDR_W]].range));
+        segment_holds = holds_index(
+          int'(row_r[STATEFUL_ADDR_W-1:0]),
+          int'(segment.stateful[row_r[STATEFUL_ADDR_W]].offset),
+          int'(segment.stateful[row_r[STATEFUL_ADDR_W]].range)
+        );
       end
       default: begin
         segment_holds = 1'b0;
@@ -415,6 +426,17 @@ module mns_cfg_scrub
     end
   end
 
+  // Results to count. A segment entry that the owner lookup corrects is
+  // counted here, because the walk would later find it clean. A double-bit
+  // entry is only passed over, and the walk counts it when it reads the entry.
+  assign lookup_corrected = state_r == S_OWNER_WAIT && answer_r.valid && answer_r.single_bit &&
+      !answer_r.double_bit;
+  assign report = state_r == S_REPORT || lookup_corrected;
+  assign report_class = lookup_corrected ? SCRUB_SEGMENT : class_r;
+  assign report_row = lookup_corrected ? SCRUB_ROW_W'(segment_row_r) : row_r;
+  assign report_owner = lookup_corrected ? module_id_t'(segment_row_r[OVERLAY_ADDR_W-1:1]) : owner_r;
+  assign report_double = !lookup_corrected && found_double_r;
+
   // Counters, log and pass length
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -428,23 +450,23 @@ module mns_cfg_scrub
       double_r              <= 1'b0;
       pass_done_r           <= 1'b0;
     end else begin
-      corrected_r <= state_r == S_REPORT && !found_double_r;
-      double_r    <= state_r == S_REPORT && found_double_r;
+      corrected_r <= report && !report_double;
+      double_r    <= report && report_double;
       pass_done_r <= state_r == S_END;
 
-      if (state_r == S_REPORT) begin
-        if (found_double_r) begin
-          uncorrectable_count_r[class_r] <= uncorrectable_count_r[class_r] + 32'(1);
+      if (report) begin
+        if (report_double) begin
+          uncorrectable_count_r[report_class] <= uncorrectable_count_r[report_class] + 32'(1);
         end else begin
-          corrected_count_r[class_r] <= corrected_count_r[class_r] + 32'(1);
+          corrected_count_r[report_class] <= corrected_count_r[report_class] + 32'(1);
         end
-        last_r                         <= '0;
-        last_r[SCRUB_LAST_VALID]       <= 1'b1;
-        last_r[SCRUB_LAST_DOUBLE]      <= found_double_r;
-        last_r[SCRUB_LAST_MODULE_LSB+:MODULE_W] <= owner_r;
-        last_r[SCRUB_LAST_STAGE_LSB+:STAGE_W] <= stage_r;
-        last_r[SCRUB_LAST_CLASS_LSB+:4] <= class_r;
-        last_r[SCRUB_ROW_W-1:0]              <= row_r;
+        last_r                                  <= '0;
+        last_r[SCRUB_LAST_VALID]                <= 1'b1;
+        last_r[SCRUB_LAST_DOUBLE]               <= report_double;
+        last_r[SCRUB_LAST_MODULE_LSB+:MODULE_W] <= report_owner;
+        last_r[SCRUB_LAST_STAGE_LSB+:STAGE_W]   <= stage_r;
+        last_r[SCRUB_LAST_CLASS_LSB+:4]         <= report_class;
+        last_r[SCRUB_ROW_W-1:0]                 <= report_row;
       end
 
       if (state_r == S_IDLE) begin
@@ -466,22 +488,22 @@ module mns_cfg_scrub
     unique case ({
       i_read_addr, 2'b00
     })
-      REG_SCRUB_CONTROL:    o_read_value[0] = enable_r;
-      REG_SCRUB_INTERVAL:   o_read_value[15:0] = interval_r;
+      REG_SCRUB_CONTROL:     o_read_value[0] = enable_r;
+      REG_SCRUB_INTERVAL:    o_read_value[15:0] = interval_r;
       REG_SCRUB_SELECT: begin
         o_read_value[N_SCRUB_CLASSES-1:0] = class_select_r;
         o_read_value[16+:N_STAGES] = stage_select_r;
       end
-      REG_SCRUB_ROW_LIMIT:  o_read_value[SCRUB_ROW_W-1:0] = row_limit_r;
+      REG_SCRUB_ROW_LIMIT:   o_read_value[SCRUB_ROW_W-1:0] = row_limit_r;
       REG_SCRUB_STATUS: begin
         o_read_value[SCRUB_STATUS_ACTIVE] = state_r != S_IDLE;
         o_read_value[SCRUB_STATUS_OWNER] = state_r == S_OWNER_REQUEST || state_r == S_OWNER_WAIT;
         o_read_value[SCRUB_STATUS_CLASS_LSB+:4] = class_r;
         o_read_value[SCRUB_STATUS_STAGE_LSB+:STAGE_W] = stage_r;
       end
-      REG_SCRUB_PASS_COUNT: o_read_value = pass_count_r;
+      REG_SCRUB_PASS_COUNT:  o_read_value = pass_count_r;
       REG_SCRUB_PASS_CYCLES: o_read_value = pass_cycles_r;
-      REG_SCRUB_LAST:       o_read_value = last_r;
+      REG_SCRUB_LAST:        o_read_value = last_r;
       default: begin
         for (int index = 0; index < N_SCRUB_CLASSES; index++) begin
           if ({i_read_addr, 2'b00} == REG_SCRUB_CORRECTED + AXIL_ADDR_W'(4 * index)) begin
@@ -517,7 +539,9 @@ module mns_cfg_scrub
                    o_scrub_req.valid |-> state_r == S_TABLE || state_r == S_OWNER_WAIT);
   a_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_slot_valid && !i_slot_taken |=> o_slot_valid && $stable(o_slot));
+                   o_slot_valid && !i_slot_taken |=> o_slot_valid && $stable(
+      o_slot
+  ));
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    answer_r.valid |-> state_r == S_TABLE || state_r == S_OWNER_WAIT);
