@@ -516,6 +516,39 @@ def test_flow_counters_and_reads():
     assert memory[1][counter.address(1, 7)] == 60
 
 
+def test_stateful_double_bit_error():
+    """A word in error drops the packets whose instruction uses it, doc/stage.rst "Stateful addresses"."""
+    counter = FlowCounter(6, 3)
+    model = program_model(counter)
+    assert stats(model, 106, COUNT, 5, 0) == (1, 60)
+
+    def write_word(alu, value, double):
+        model.arm_injection(c.RES_STATEFUL, stage=3, double=double)
+        words = ImageBuilder()
+        words.stateful_word(3, alu, counter.address(alu, 5), value, module=6)
+        model.apply_records(words.records)
+
+    # Array 0 in error, so only the commands that use ALU 0 are dropped
+    write_word(0, 1, double=True)
+    assert stats(model, 106, COUNT, 5, 0) == c.DROP_ECC
+    assert model.ecc_log == (0x40 + 8 * 3 + 7, counter.address(0, 5), 6)
+    assert stats(model, 106, COUNT_BYTES_ONLY, 5, 0, 100) == (0, 160)
+    assert stats(model, 106, COUNT, 6, 0) == (1, 60)
+
+    # Both arrays in error, ALU 0 named first
+    write_word(1, 160, double=True)
+    assert stats(model, 106, COUNT, 5, 0) == c.DROP_ECC
+    assert model.ecc_log == (0x40 + 8 * 3 + 7, counter.address(0, 5), 6)
+    assert stats(model, 106, COUNT_BYTES_ONLY, 5, 0) == c.DROP_ECC
+    assert model.ecc_log == (0x40 + 8 * 3 + 7, c.STATEFUL_WORDS + counter.address(1, 5), 6)
+
+    # Clean writes end the drops
+    write_word(0, 1, double=False)
+    write_word(1, 160, double=False)
+    assert stats(model, 106, COUNT, 5, 0) == (2, 220)
+    assert model.ecc_double_modules == {6}
+
+
 def test_tracker_operations():
     tracker = Tracker(8, 0, initial=[(0, 2, 0xFFFF_FFF0)])
     model = program_model(tracker)

@@ -169,7 +169,7 @@ class BlockModel:
         self.count(module, c.COUNTER_RX_PACKETS)
         self.count(module, c.COUNTER_RX_BYTES, min(len(frame), c.RX_BYTES_SATURATION))
         if classification.ecc_double:
-            self.ecc_report(1, classification.vlan_id, None)
+            self.ecc_report(c.RES_VLAN_MAP, classification.vlan_id, None)
 
         # Long frames ask at their second word when checks 1 to 4 pass
         long_frame = len(frame) > c.WINDOW_BYTES

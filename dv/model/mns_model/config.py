@@ -21,6 +21,7 @@ ECC_RESOURCES = {
     c.RES_VLIW,
     c.RES_EXACT_BUCKET,
     c.RES_ACTION,
+    c.RES_STATEFUL,
     c.RES_DEPARSE,
 }
 
@@ -159,7 +160,9 @@ class ConfigState:
             store(tables.action, index, index)
         elif res == c.RES_STATEFUL:
             # doc/rows/cfg.rst "Stateful word": index bit 15 selects the ALU
-            tables.stateful[(index >> 15) & 1][index & 0x7FFF] = row & 0xFFFFFFFF
+            alu, address = (index >> 15) & 1, index & 0x7FFF
+            tables.stateful[alu][address] = row & 0xFFFFFFFF
+            self.ecc[(res, stage, (alu, address))] = mark
 
         # doc/rows/deparser.rst: index 0 only
         elif res == c.RES_DEPARSE:

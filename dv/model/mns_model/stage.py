@@ -304,6 +304,15 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
         if stateful[index]["op"] and stateful_address[index] is None:
             return StageResult(c.DROP_STATEFUL_RANGE, hit or "miss", action_index)
 
+    # Stateful words in error, ALU 0 named first
+    for index in range(2):
+        address = stateful_address[index]
+        if stateful[index]["op"] and ecc(c.RES_STATEFUL, (index, address)):
+            stateful_row = index * c.STATEFUL_WORDS + address
+            return StageResult(
+                c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 7, ecc_row=stateful_row
+            )
+
     # ALUs read the vector as it arrived and write together
     before = vector.copy()
     for number in range(lay.N_ALUS):
