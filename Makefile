@@ -31,7 +31,7 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint elab tops test mutants synth stage-timing unit-timing parser-timing pnr clean
+.PHONY: ci venv lint elab tops test coverage mutants synth stage-timing unit-timing parser-timing pnr clean
 
 # Lint and elaborate one build at a time while the tops build, then test
 ci:
@@ -79,6 +79,13 @@ tops: venv
 test: venv
 	@echo "== test"
 	$(PYTHON) -m pytest -n auto --maxschedchunk 1 -v --durations=25 dv
+
+# Line, branch and cover-point coverage of every test, outside CI
+COVERAGE_JOBS ?= 4
+
+coverage: venv
+	@echo "== coverage"
+	$(PYTHON) -m dv.common.coverage run -n $(COVERAGE_JOBS) --maxschedchunk 1 -v --durations=25 dv
 
 mutants: venv
 	@echo "== mutants"

@@ -2,6 +2,7 @@
 
 import json
 import os
+import re
 import shlex
 import shutil
 from pathlib import Path
@@ -16,6 +17,12 @@ COCOTB_SEED = 20261220
 VERILATOR_SEED = 7
 
 BUILD_FAILED_MARKER = "BUILD_FAILED"
+
+# Line, branch and cover-property counters, switched on by MNS_COVERAGE=1
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# Cover points of the test plan, bound into the top builds under coverage
+COVER_FOLDER = REPO_ROOT / "dv" / "cover"
 
 # Compiler cache kept outside the checkout, so that a fresh clone, a mutant's
 # copy of rtl/ and a later run reuse the objects of unchanged C++ files
@@ -52,9 +59,36 @@ def rtl_root() -> Path:
     return Path(override).resolve() if override else REPO_ROOT / "rtl"
 
 
+def coverage_enabled() -> bool:
+    return os.environ.get("MNS_COVERAGE") == "1"
+
+
 def build_root() -> Path:
     override = os.environ.get("MNS_BUILD_ROOT")
-    return Path(override).resolve() if override else REPO_ROOT / "build"
+    root = Path(override).resolve() if override else REPO_ROOT / "build"
+    # Coverage builds take other arguments, so they get folders of their own
+    return root / "coverage" if coverage_enabled() else root
+
+
+def cover_point_sources() -> list[Path]:
+    """The cover modules, then the file that binds them."""
+    modules = sorted(COVER_FOLDER.glob("mns_*_cover.sv"))
+    return [*modules, COVER_FOLDER / "mns_cover_bind.sv"]
+
+
+def coverage_data_folder() -> Path:
+    return build_root() / "coverage_data"
+
+
+def coverage_plusargs(name: str) -> list[str]:
+    """The plusarg that sends a coverage build's counters to a file of its own."""
+    if not coverage_enabled():
+        return []
+    folder = coverage_data_folder()
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / (re.sub(r"[^A-Za-z0-9_.-]+", "_", name).strip("_") + ".dat")
+    path.unlink(missing_ok=True)
+    return [f"+verilator+coverage+file+{path}"]
 
 
 def resolve_source(path: str | Path) -> Path:
@@ -148,6 +182,8 @@ def run_unit(
         "unique",
         *(extra_args or []),
     ]
+    if coverage_enabled():
+        build_args.extend(COVERAGE_ARGS)
 
     use_ccache()
     print(f"building {toplevel} in {target}", flush=True)
@@ -175,6 +211,10 @@ def run_unit(
         "PYTHONPATH": os.pathsep.join(filter(None, [str(REPO_ROOT), os.environ.get("PYTHONPATH")])),
         "MNS_PARAMETERS": json.dumps(dict(parameters or {})),
     }
+
+    # Name the counter file after the pytest test, which may build several units
+    pytest_test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
+    coverage_name = ".".join(filter(None, [pytest_test, build_dir, testcase]))
     # A test that expects an assertion to stop the simulator leaves a non-zero
     # exit code, so the results file decides.
     try:
@@ -184,7 +224,11 @@ def run_unit(
             build_dir=target,
             test_dir=target,
             seed=COCOTB_SEED,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{VERILATOR_SEED}"],
+            plusargs=[
+                "+verilator+rand+reset+2",
+                f"+verilator+seed+{VERILATOR_SEED}",
+                *coverage_plusargs(coverage_name),
+            ],
             extra_env=env,
             testcase=testcase,
             results_xml=str(results),

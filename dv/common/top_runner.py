@@ -17,10 +17,14 @@ from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
 
 from dv.common.harness import (
     COCOTB_SEED,
+    COVERAGE_ARGS,
     REPO_ROOT,
     VERILATOR_SEED,
     RelativeVerilator,
     build_root,
+    cover_point_sources,
+    coverage_enabled,
+    coverage_plusargs,
     expand_sources,
     rtl_root,
     use_ccache,
@@ -65,8 +69,12 @@ def build_top(toplevel: str, sources: Sequence[str], public_signals: Path, build
     with open(target / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         files = expand_sources(list(sources))
+        build_args = list(BUILD_ARGS)
+        if coverage_enabled():
+            build_args.extend(COVERAGE_ARGS)
+            files.extend(cover_point_sources())
         waivers = rtl_root() / "lint_waivers.vlt"
-        digest = hashlib.sha256(" ".join(BUILD_ARGS).encode())
+        digest = hashlib.sha256(" ".join(build_args).encode())
         for path in [*files, waivers, public_signals]:
             if path.is_file():
                 digest.update(relative_name(path).encode())
@@ -86,7 +94,7 @@ def build_top(toplevel: str, sources: Sequence[str], public_signals: Path, build
                 sources=[*control, *files],
                 hdl_toplevel=toplevel,
                 build_dir=target,
-                build_args=BUILD_ARGS,
+                build_args=build_args,
                 timescale=("1ns", "1ps"),
                 log_file=target / "build.log",
             )
@@ -114,7 +122,11 @@ def run_case(target: Path, toplevel: str, test_module: str, testcase: str) -> No
             test_dir=run_dir,
             testcase=testcase,
             seed=COCOTB_SEED,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{VERILATOR_SEED}"],
+            plusargs=[
+                "+verilator+rand+reset+2",
+                f"+verilator+seed+{VERILATOR_SEED}",
+                *coverage_plusargs(f"{target.name}.{testcase}"),
+            ],
             extra_env=env,
             results_xml=str(results),
             log_file=run_dir / "sim.log",
