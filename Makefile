@@ -33,11 +33,11 @@ DESIGN ?= $(TOP)
 
 .PHONY: ci venv lint elab tops test coverage mutants synth stage-timing unit-timing parser-timing pnr clean
 
-# Lint and elaborate one build at a time while the tops build, then test
+# Lint and elaborate both builds while the tops build, then test
 ci:
 	mkdir -p build
 	$(MAKE) tops > build/tops.log 2>&1 & tops=$$!; status=0; \
-	  { $(MAKE) -j2 --output-sync=target lint && $(MAKE) -j1 elab; } || status=1; \
+	  $(MAKE) -j4 --output-sync=target lint-nic lint-switch elab-nic elab-switch || status=1; \
 	  wait $$tops || status=1; cat build/tops.log; exit $$status
 	$(MAKE) test
 	$(MAKE) mutants MUTANTS_ARGS=--ci
