@@ -456,7 +456,8 @@ when ``SCRUB_CONTROL.ENABLE`` is set and ``o_init_done`` is high.
    * - next row read
      - issued no earlier than ``SCRUB_INTERVAL`` cycles (at least 16)
        after the previous one, and only once the previous row has its
-       result
+       result. This also holds for the first row of a pass, after the
+       last row of the pass before or after a restart
    * - lookup-table row
      - one ``scrub_req_t`` on ``o_scrub_req``. Its result is the
        ``scrub_rsp_t`` that returns on ``i_scrub_rsp``
@@ -583,6 +584,8 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
      - the rows of selected classes and stages up to the row limit in pass
        order, one request at a time, the interval and its floor of 16,
        pass count, pass length and interrupt, the next pass from row 0
+       and the interval kept from the last row of a pass to the first row
+       of the next
    * - ``test_scrub_errors_and_owners``
      - single-bit errors counted once and double-bit errors every pass, per
        class, the owner from the row and from the segment entries (a broken

@@ -210,6 +210,15 @@ async def test_scrub_walk_order_and_rate(dut):
     assert [request[1:] for request in third] == walk
     gaps = [b[0] - a[0] for a, b in zip(third, third[1:])]
     assert min(gaps) >= m.SCRUB_INTERVAL_MIN, f"requests {min(gaps)} cycles apart under the floor"
+
+
+    # The first row of a pass also waits for the interval after the last row of the one before
+    await env.write(m.REG_SCRUB_INTERVAL, 40)
+    await wait_passes(env, 5, 60 * len(walk) * 2 + 500)
+    edge = 4 * len(walk)
+    across = responder.requests[edge][0] - responder.requests[edge - 1][0]
+    assert across >= 40, f"first row of pass 5 issued {across} cycles after the last row of pass 4"
+    dut._log.info("first row of a pass %d cycles after the last row of the one before", across)
     dut._log.info("%d passes in order, gaps from %d cycles", await env.read(m.REG_SCRUB_PASS_COUNT), min(gaps))
 
 

@@ -290,11 +290,10 @@ module mns_cfg_scrub
       unique case (state_r)
         S_IDLE: begin
           if (enable_r && i_init_done) begin
-            class_r       <= SCRUB_VLAN_MAP;
-            stage_r       <= '0;
-            row_r         <= '0;
-            since_issue_r <= '1;
-            state_r       <= S_SELECT;
+            class_r <= SCRUB_VLAN_MAP;
+            stage_r <= '0;
+            row_r   <= '0;
+            state_r <= S_SELECT;
           end
         end
 
