@@ -155,7 +155,7 @@ def run_unit(
     defines: Mapping[str, object] | None = None,
     extra_args: Iterable[str] | None = None,
     timescale: tuple[str, str] = ("1ns", "1ps"),
-    testcase: str | None = None,
+    testcase: str | Sequence[str] | None = None,
 ) -> None:
     """Build toplevel with Verilator into build/<build_dir>/ and run test_module.
 
@@ -214,7 +214,8 @@ def run_unit(
 
     # Name the counter file after the pytest test, which may build several units
     pytest_test = os.environ.get("PYTEST_CURRENT_TEST", "").split(" ")[0]
-    coverage_name = ".".join(filter(None, [pytest_test, build_dir, testcase]))
+    single_case = testcase if isinstance(testcase, str) else None
+    coverage_name = ".".join(filter(None, [pytest_test, build_dir, single_case]))
     # A test that expects an assertion to stop the simulator leaves a non-zero
     # exit code, so the results file decides.
     try:
