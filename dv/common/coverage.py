@@ -99,9 +99,10 @@ def repository_path(name: str) -> str:
 def normalize(source: Path, target: Path) -> None:
     """Rewrite a counter file so that the same source line is one point in every build.
 
-    Each point names its file relative to the build folder and its instance
-    path in that build, and the tool merges only identical keys. The file
-    becomes its name in the repository and the instance path is dropped.
+    Each point names its file relative to the build folder, its module with
+    the parameter set of that build and its instance path, and the tool
+    merges only identical keys. The file becomes its name in the repository,
+    the module its plain name, and the instance path is dropped.
     """
     lines = source.read_text(errors="strict").splitlines()
     if not lines or not lines[0].startswith("# SystemC::Coverage-3"):
@@ -121,6 +122,9 @@ def normalize(source: Path, target: Path) -> None:
                 raise CoverageError(f"{source}:{number}: unparsed key {item!r}")
             elif key == "f":
                 items.append(f"f\x02{repository_path(value)}")
+            elif key == "page":
+                # Drop the suffix that Verilator gives each parameter set
+                items.append(f"page\x02{re.sub(r'__.*$', '', value)}")
             elif key != "h":
                 items.append(item)
         out.append(f"C '{chr(1).join(items)}' {match.group(2)}")
@@ -267,10 +271,13 @@ def report(out_dir: Path) -> int:
         if exclusion:
             exclusion.used += 1
             units[unit_of(point.path)][point.kind].excluded += 1
-            total[point.kind].excluded += 1
+            if unit_of(point.path) != "macros":
+                total[point.kind].excluded += 1
             continue
         units[unit_of(point.path)][point.kind].add(point)
-        total[point.kind].add(point)
+        # The macro models stand in for the PDK and are not taped out
+        if unit_of(point.path) != "macros":
+            total[point.kind].add(point)
 
     unused = [exclusion for exclusion in exclusions if exclusion.used == 0]
     if unused:
@@ -284,7 +291,7 @@ def report(out_dir: Path) -> int:
         excluded = tallies[LINE_TYPE].excluded + tallies[BRANCH_TYPE].excluded
         lines.append(f"{unit:<10} {tallies[LINE_TYPE].text():>22} {tallies[BRANCH_TYPE].text():>22} {excluded:>9}")
     excluded = total[LINE_TYPE].excluded + total[BRANCH_TYPE].excluded
-    lines.append(f"{'all RTL':<10} {total[LINE_TYPE].text():>22} {total[BRANCH_TYPE].text():>22} {excluded:>9}")
+    lines.append(f"{'RTL':<10} {total[LINE_TYPE].text():>22} {total[BRANCH_TYPE].text():>22} {excluded:>9}")
 
     # Files with the most points never reached
     lines.append("")
