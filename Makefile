@@ -31,7 +31,7 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint elab tops test coverage mutants synth stage-timing unit-timing parser-timing pnr clean
+.PHONY: ci venv lint elab tops test coverage formal mutants synth stage-timing unit-timing parser-timing pnr clean
 
 # Lint and elaborate both builds while the tops build, then test
 ci:
@@ -86,6 +86,11 @@ COVERAGE_JOBS ?= 4
 coverage: venv
 	@echo "== coverage"
 	$(PYTHON) -m dv.common.coverage run -n $(COVERAGE_JOBS) --maxschedchunk 1 -v --durations=25 dv
+
+# SymbiYosys proofs at reduced sizes
+formal: venv
+	@echo "== formal"
+	$(PYTHON) dv/formal/run.py
 
 mutants: venv
 	@echo "== mutants"

@@ -12,6 +12,14 @@ from dv.common.harness import run_unit
 
 SOURCES = ["rtl/common/common.f", "rtl/buffer/buffer.f"]
 
+# Checkers of the formal proofs, run here in their concurrent form
+FORMAL_CHECKS = [
+    "dv/formal/mns_fifo_check.sv",
+    "dv/formal/mns_fifo_bind.sv",
+    "dv/formal/mns_buffer_free_list_check.sv",
+    "dv/formal/mns_buffer_free_list_bind.sv",
+]
+
 # The one-port build shares every block but the per-port payload state
 ONE_PORT_TESTS = [
     "init_and_first_access",
@@ -27,7 +35,7 @@ ONE_PORT_TESTS = [
 def test_buffer(n_ports):
     run_unit(
         toplevel="mns_buffer",
-        sources=SOURCES,
+        sources=[*SOURCES, *FORMAL_CHECKS],
         test_module="dv.buffer.buffer_tb",
         build_dir=f"buffer/ports{n_ports}",
         parameters={"N_PORTS": n_ports},

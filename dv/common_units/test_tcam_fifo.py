@@ -9,6 +9,9 @@ TCAM_SIZES = [(256, 231), (32, 12)]
 
 FIFO_SIZES = [(4, 32), (5, 7)]
 
+# Order checker of the formal proof, run here in its concurrent form
+FIFO_CHECK = ["dv/formal/mns_fifo_check.sv", "dv/formal/mns_fifo_bind.sv"]
+
 
 @pytest.mark.parametrize("depth,width", TCAM_SIZES, ids=lambda size: str(size))
 def test_tcam(depth, width):
@@ -25,7 +28,7 @@ def test_tcam(depth, width):
 def test_fifo(depth, width):
     run_unit(
         toplevel="mns_fifo",
-        sources="rtl/common/common.f",
+        sources=["rtl/common/common.f", *FIFO_CHECK],
         test_module="dv.common_units.fifo_tb",
         build_dir=f"common_units/fifo_{depth}x{width}",
         parameters={"DEPTH": depth, "WIDTH": width},

@@ -7,6 +7,16 @@ import pytest
 
 from dv.common.harness import run_unit
 
+# Checkers of the formal proofs, run here in their concurrent form
+FORMAL_CHECKS = [
+    "dv/formal/mns_fifo_check.sv",
+    "dv/formal/mns_fifo_bind.sv",
+    "dv/formal/mns_egress_queues_check.sv",
+    "dv/formal/mns_egress_queues_bind.sv",
+    "dv/formal/mns_egress_dwrr_check.sv",
+    "dv/formal/mns_egress_dwrr_bind.sv",
+]
+
 BUILDS = {
     "nic": {"N_OUTPUTS": 1, "OUT_BYTES": 128},
     "switch": {"N_OUTPUTS": 4, "OUT_BYTES": 32},
@@ -20,7 +30,7 @@ def test_egress(build, monkeypatch):
     monkeypatch.setenv("MNS_PARAMETERS", json.dumps(parameters))
     run_unit(
         toplevel="mns_egress",
-        sources=["rtl/common/common.f", "rtl/egress/egress.f"],
+        sources=["rtl/common/common.f", "rtl/egress/egress.f", *FORMAL_CHECKS],
         test_module="dv.egress.egress_tb",
         build_dir=f"egress/{build}",
         parameters=parameters,

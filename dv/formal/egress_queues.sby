@@ -1,0 +1,24 @@
+[tasks]
+queues2
+
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top mns_egress_queues mns_pkg.sv mns_ram_1r1w.sv mns_egress_pkg.sv mns_egress_queues.sv mns_egress_queues_check.sv mns_egress_queues_bind.sv
+prep -top mns_egress_queues
+memory_map
+opt -fast
+setundef -undriven -anyseq
+
+[files]
+queues2: src/queues2/mns_pkg.sv
+src/mns_ram_1r1w.sv
+src/mns_egress_pkg.sv
+src/mns_egress_queues.sv
+mns_egress_queues_check.sv
+mns_egress_queues_bind.sv

@@ -1,0 +1,178 @@
+"""Run the SymbiYosys proofs of dv/formal at their reduced sizes."""
+
+import argparse
+import os
+import resource
+import shutil
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+FORMAL_DIR = Path(__file__).resolve().parent
+
+# Limits of one proof task
+TASK_TIMEOUT_SECONDS = 480
+TASK_MEMORY_BYTES = 4 << 30
+
+
+@dataclass
+class Proof:
+    name: str
+    sources: list[str]
+    tasks: dict[str, dict[str, int]] = field(default_factory=dict)
+    # A bounded check passes at the depth of its .sby file, a proof only by k-induction
+    bounded: bool = False
+
+
+# Each task may shrink sizes of mns_pkg, written into src/<task>/mns_pkg.sv
+PROOFS = [
+    Proof(
+        name="fifo",
+        sources=["common/mns_pkg.sv", "common/mns_fifo.sv"],
+        tasks={"depth4": {}, "depth5": {}, "depth16": {}},
+    ),
+    Proof(
+        name="free_list",
+        sources=[
+            "common/mns_ram_1r1w.sv",
+            "buffer/mns_buffer_pkg.sv",
+            "buffer/mns_buffer_free_list.sv",
+        ],
+        tasks={"rows4": {"ROW_W": 2, "BANK_ROWS": 4}},
+    ),
+    Proof(
+        name="egress_queues",
+        sources=[
+            "common/mns_ram_1r1w.sv",
+            "egress/mns_egress_pkg.sv",
+            "egress/mns_egress_queues.sv",
+        ],
+        tasks={
+            "queues2": {"N_MODULES": 2, "ROW_W": 1, "BANK_ROWS": 2, "N_CELLS": 8},
+        },
+        bounded=True,
+    ),
+    Proof(
+        name="egress_dwrr",
+        sources=["egress/mns_egress_pkg.sv", "egress/mns_egress_dwrr.sv"],
+        tasks={"turns3": {"N_MODULES": 3}, "bound3": {"N_MODULES": 3}},
+    ),
+]
+
+
+def shrink_package(text: str, sizes: dict[str, int]) -> str:
+    """Replace the value of each named localparam. A missing name is an error."""
+    lines = text.splitlines(keepends=True)
+    for name, value in sizes.items():
+        prefix = f"  localparam int {name} = "
+        matches = [index for index, line in enumerate(lines) if line.startswith(prefix)]
+        if len(matches) != 1:
+            raise RuntimeError(f"mns_pkg.sv: expected one line starting '{prefix.strip()}', found {len(matches)}")
+        lines[matches[0]] = f"{prefix}{value};\n"
+    return "".join(lines)
+
+
+def limit_memory() -> None:
+    resource.setrlimit(resource.RLIMIT_AS, (TASK_MEMORY_BYTES, TASK_MEMORY_BYTES))
+
+
+def prepare(proof: Proof, rtl_root: Path, work: Path) -> None:
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "src").mkdir(parents=True)
+    shutil.copy(FORMAL_DIR / f"{proof.name}.sby", work)
+    for checker in FORMAL_DIR.glob("*.sv"):
+        shutil.copy(checker, work)
+    for source in proof.sources:
+        shutil.copy(rtl_root / source, work / "src")
+    package = (rtl_root / "common" / "mns_pkg.sv").read_text()
+    for task, sizes in proof.tasks.items():
+        (work / "src" / task).mkdir()
+        (work / "src" / task / "mns_pkg.sv").write_text(shrink_package(package, sizes))
+
+
+def run_task(proof: Proof, task: str, work: Path) -> tuple[str, str, float]:
+    """Run one task and return its status, the way it closed and its time."""
+    start = time.monotonic()
+    env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "dumb"))
+    try:
+        completed = subprocess.run(
+            ["sby", "-f", f"{proof.name}.sby", task],
+            cwd=work,
+            env=env,
+            capture_output=True,
+            text=True,
+            timeout=TASK_TIMEOUT_SECONDS,
+            preexec_fn=limit_memory,
+        )
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", f"stopped after {TASK_TIMEOUT_SECONDS} s", time.monotonic() - start
+    elapsed = time.monotonic() - start
+    status_file = work / f"{proof.name}_{task}" / "status"
+    if not status_file.is_file():
+        tail = "\n".join(completed.stdout.splitlines()[-5:] + completed.stderr.splitlines()[-5:])
+        return "ERROR", f"no status written (exit {completed.returncode})\n{tail}", elapsed
+    words = status_file.read_text().split()
+    status = words[0] if words else "ERROR"
+    closed = ""
+    for line in completed.stdout.splitlines():
+        if "successful proof by k-induction" in line:
+            closed = "k-induction"
+        elif "failed assertion" in line or "counterexample trace" in line:
+            closed += "\n    " + line.split("summary:", 1)[-1].strip()
+    if status == "PASS" and proof.bounded:
+        closed = f"bounded, depth {sby_depth(work / f'{proof.name}.sby')}"
+    elif status == "PASS" and closed != "k-induction":
+        status, closed = "ERROR", "passed without a k-induction proof"
+    return status, closed, elapsed
+
+
+def sby_depth(sby: Path) -> str:
+    for line in sby.read_text().splitlines():
+        if line.startswith("depth "):
+            return line.split()[1]
+    raise RuntimeError(f"{sby}: no depth option")
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--rtl-root", type=Path, default=Path(os.environ.get("MNS_RTL_ROOT", REPO_ROOT / "rtl")))
+    parser.add_argument("--build", type=Path, default=REPO_ROOT / "build" / "formal")
+    parser.add_argument("--only", nargs="*", help="proofs or proof:task to run")
+    args = parser.parse_args()
+
+    if shutil.which("sby") is None:
+        print("formal: sby not found", file=sys.stderr)
+        return 1
+
+    failures = []
+    start = time.monotonic()
+    for proof in PROOFS:
+        selected = [
+            task
+            for task in proof.tasks
+            if not args.only or proof.name in args.only or f"{proof.name}:{task}" in args.only
+        ]
+        if not selected:
+            continue
+        work = args.build.resolve() / proof.name
+        prepare(proof, args.rtl_root.resolve(), work)
+        for task in selected:
+            print(f"== formal {proof.name}:{task}", flush=True)
+            status, closed, elapsed = run_task(proof, task, work)
+            print(f"   {status} in {elapsed:.0f} s {closed}", flush=True)
+            if status != "PASS":
+                failures.append(f"{proof.name}:{task}")
+
+    print(f"== formal done in {time.monotonic() - start:.0f} s", flush=True)
+    if failures:
+        print(f"formal: not proved: {' '.join(failures)}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
