@@ -2,11 +2,13 @@
 
 import random
 from dataclasses import dataclass, field
+from functools import lru_cache
 
 from scapy.layers.inet import IP, TCP, UDP
 from scapy.layers.inet6 import IPv6
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.layers.vxlan import VXLAN
+from scapy.packet import Raw
 
 from dv.model.image import ImageBuilder
 from dv.model.mns_model import constants as c
@@ -132,11 +134,24 @@ def tenant_image(seed: int = 1) -> str:
     )
 
 
+def stack(*layers):
+    """Layers joined as by "/", without the copy of the packet so far that each "/" makes."""
+    packet = layers[0]
+    for layer in layers[1:]:
+        packet.add_payload(layer)
+    return packet
+
+
+@lru_cache(maxsize=None)
+def padding(size: int, count: int) -> bytes:
+    return random.Random(size).randbytes(count)
+
+
 def pad(packet, size: int) -> bytes:
     data = bytes(packet)
     if len(data) > size:
         return data
-    return data + random.Random(size).randbytes(size - len(data))
+    return data + padding(size, size - len(data))
 
 
 def l4(generator: random.Random, protocol: str | None = None, port: int | None = None):
@@ -149,10 +164,10 @@ def l4(generator: random.Random, protocol: str | None = None, port: int | None =
 
 def inner_frame(generator: random.Random, tenant: Tenant):
     destination = generator.choice(tenant.addresses)
-    return (
-        Ether(dst=mac_text(generator.choice(tenant.macs)), src="02:00:00:00:01:01")
-        / IP(src=ip_text(NETWORK | tenant.module << 8 | 7), dst=ip_text(destination), ttl=generator.randrange(2, 255))
-        / l4(generator)
+    return stack(
+        Ether(dst=mac_text(generator.choice(tenant.macs)), src="02:00:00:00:01:01"),
+        IP(src=ip_text(NETWORK | tenant.module << 8 | 7), dst=ip_text(destination), ttl=generator.randrange(2, 255)),
+        l4(generator),
     )
 
 
@@ -161,10 +176,7 @@ def frame_for(tenant: Tenant, generator: random.Random, size: int, hit: bool = T
     tag = [Dot1Q(vlan=tenant.vlan)] if tenant.vlan is not None else []
 
     def tagged(*layers):
-        packet = Ether(dst="02:00:00:00:00:ff", src="02:00:00:00:00:fe")
-        for layer in [*tag, *layers]:
-            packet = packet / layer
-        return packet
+        return stack(Ether(dst="02:00:00:00:00:ff", src="02:00:00:00:00:fe"), *tag, *layers)
 
     if tenant.kind in ("l2", "encap"):
         mac = generator.choice(tenant.macs[:4]) if hit else 0x02_FF_00_00_00_00 | generator.getrandbits(16)
@@ -186,12 +198,12 @@ def frame_for(tenant: Tenant, generator: random.Random, size: int, hit: bool = T
         packet = tagged(IP(src=ip_text(source), dst=ip_text(destination)), l4(generator, protocol, port))
     elif tenant.kind == "decap":
         vni = generator.choice(tenant.vnis[:2]) if hit else tenant.vnis[2]
-        packet = (
-            Ether(dst="02:00:00:00:00:aa", src="02:00:00:00:00:bb")
-            / IP(src="192.168.1.1", dst="192.168.1.2")
-            / UDP(sport=generator.randrange(49152, 65535), dport=4789, chksum=0)
-            / VXLAN(vni=vni, flags=0x08)
-            / inner_frame(generator, tenant)
+        packet = stack(
+            Ether(dst="02:00:00:00:00:aa", src="02:00:00:00:00:bb"),
+            IP(src="192.168.1.1", dst="192.168.1.2"),
+            UDP(sport=generator.randrange(49152, 65535), dport=4789, chksum=0),
+            VXLAN(vni=vni, flags=0x08),
+            inner_frame(generator, tenant),
         )
     elif tenant.kind in ("counter", "tracker"):
         if generator.random() < 0.15:
@@ -223,10 +235,13 @@ def stats_header(command: int, index: int, value: int) -> bytes:
 def stats_frame(vlan, command, index, value, size=60, source_port=0xC001, extra=b"") -> bytes:
     """A UDP frame to STATS_PORT carrying one stats header and extra bytes, at least 58 bytes with a VLAN tag."""
     tag = [Dot1Q(vlan=vlan)] if vlan is not None else []
-    packet = Ether(dst="02:00:00:00:00:ff", src="02:00:00:00:00:fe")
-    for layer in [*tag, IP(src="10.7.0.1", dst="10.7.0.2"), UDP(sport=source_port, dport=STATS_PORT)]:
-        packet = packet / layer
-    packet = packet / (stats_header(command, index, value) + bytes(extra))
+    packet = stack(
+        Ether(dst="02:00:00:00:00:ff", src="02:00:00:00:00:fe"),
+        *tag,
+        IP(src="10.7.0.1", dst="10.7.0.2"),
+        UDP(sport=source_port, dport=STATS_PORT),
+        Raw(stats_header(command, index, value) + bytes(extra)),
+    )
     return pad(packet, size)
 
 
