@@ -105,8 +105,8 @@ with ``i_ahead`` two cycles earlier and is corrected by then.
    * - 0
      - header cache read, M1 decode, overlay field sources
    * - 1
-     - pop offset and drop decision, write-back byte selection, template
-       overlay fields, header geometry
+     - pop offset and drop decision, template overlay fields, header
+       geometry
    * - 2
      - write-back, template length fields, checksum field tags
    * - 3

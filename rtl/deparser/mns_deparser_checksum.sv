@@ -22,7 +22,7 @@ module mns_deparser_checksum
   localparam int POSITION_W = OFFSET_W + 2;
   localparam int DELTA_W = 17;
   localparam int NEGATE_W = 32;
-  localparam int L4_TERMS = 5 + N_PARSE_STEPS;
+  localparam int L4_TERMS = 7 + 3 * N_PARSE_STEPS;
 
   typedef logic [WORD_INDEX_W-1:0] word_index_t;
   typedef logic [HEADER_W-1:0] header_index_t;
@@ -75,11 +75,14 @@ module mns_deparser_checksum
   logic          [N_PARSE_STEPS-1:0]                    own_pseudo;
   logic          [N_PARSE_STEPS-1:0]                    next_pseudo;
   header_index_t [N_PARSE_STEPS-1:0]                    next_ip_index;
+  word_index_t   [N_PARSE_STEPS-1:0]                    low_word;
+  word_index_t   [N_PARSE_STEPS-1:0]                    high_word;
 
   geometry_t     [N_PARSE_STEPS-1:0]                    geometry_c5_r;
   logic          [N_PARSE_STEPS-1:0]                    recompute_c5_r;
   logic          [N_PARSE_STEPS-1:0]                    active_c5_r;
-  word_index_t   [N_PARSE_STEPS-1:0]                    region_end_c5_r;
+  word_index_t   [N_PARSE_STEPS-1:0]                    low_word_c5_r;
+  word_index_t   [N_PARSE_STEPS-1:0]                    high_word_c5_r;
   logic          [N_PARSE_STEPS-1:0][N_PARSE_STEPS-1:0] inner_ipv4_c5_r;
   logic          [N_PARSE_STEPS-1:0]                    own_pseudo_c5_r;
   logic          [N_PARSE_STEPS-1:0]                    next_pseudo_c5_r;
@@ -88,13 +91,8 @@ module mns_deparser_checksum
 
   logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] sum_start;
   logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] sum_end;
-  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] delta_start;
-  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] delta_end;
-  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] address_start;
-  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] address_end;
-  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] ipv4_negated;
-  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] pseudo;
-  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] pseudo_negated;
+  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] delta_low;
+  logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] delta_high;
   logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] total;
 
   logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] total_c6_r;
@@ -287,6 +285,13 @@ module mns_deparser_checksum
       end
       region_end[header] = next_valid[header] ?
           geometry_c4_r[next_index[header]].start_word : word_index_t'(WINDOW_WORDS);
+      if (geometry_c4_r[header].tcp || geometry_c4_r[header].udp) begin
+        low_word[header]  = geometry_c4_r[header].start_word;
+        high_word[header] = region_end[header];
+      end else begin
+        low_word[header]  = geometry_c4_r[header].address_start_word;
+        high_word[header] = geometry_c4_r[header].address_end_word;
+      end
       for (int inner = 0; inner < N_PARSE_STEPS; inner++) begin
         inner_ipv4[header][inner] = recompute[inner] && inner > header &&
             (!next_valid[header] || header_index_t'(inner) < next_index[header]);
@@ -304,7 +309,8 @@ module mns_deparser_checksum
     geometry_c5_r      <= geometry_c4_r;
     recompute_c5_r     <= recompute;
     active_c5_r        <= active;
-    region_end_c5_r    <= region_end;
+    low_word_c5_r      <= low_word;
+    high_word_c5_r     <= high_word;
     inner_ipv4_c5_r    <= inner_ipv4;
     own_pseudo_c5_r    <= own_pseudo;
     next_pseudo_c5_r   <= next_pseudo;
@@ -312,42 +318,50 @@ module mns_deparser_checksum
     old_check_c5_r     <= old_check_c4_r;
   end
 
-  // Read the prefix arrays at the region edges
+  // Read the prefix arrays at the region edges. A TCP or UDP header reads
+  // the delta prefix at its own region, an IP header at its addresses.
   always_comb begin
     for (int header = 0; header < N_PARSE_STEPS; header++) begin
-      sum_start[header]     = sum_prefix[geometry_c5_r[header].start_word];
-      sum_end[header]       = sum_prefix[geometry_c5_r[header].end_word];
-      delta_start[header]   = delta_prefix[geometry_c5_r[header].start_word];
-      delta_end[header]     = delta_prefix[region_end_c5_r[header]];
-      address_start[header] = delta_prefix[geometry_c5_r[header].address_start_word];
-      address_end[header]   = delta_prefix[geometry_c5_r[header].address_end_word];
+      sum_start[header]  = sum_prefix[geometry_c5_r[header].start_word];
+      sum_end[header]    = sum_prefix[geometry_c5_r[header].end_word];
+      delta_low[header]  = delta_prefix[low_word_c5_r[header]];
+      delta_high[header] = delta_prefix[high_word_c5_r[header]];
     end
   end
 
-  // Sum each checksum's terms, in ones' complement up to a multiple of 0xFFFF
+  // Sum each checksum's terms in ones' complement, up to a multiple of
+  // 0xFFFF. Each read enters the multi-operand sum as its own term, so no
+  // adder sits ahead of the carry-save tree.
   always_comb begin
     for (int header = 0; header < N_PARSE_STEPS; header++) begin
-      // Change of an IPv4 checksum field from its original value
-      ipv4_negated[header] = negate(sum_end[header]) + widen(sum_start[header]) +
-          negate_word(old_check_c5_r[header]);
-      pseudo[header] = widen(address_end[header]) + negate(address_start[header]);
-      pseudo_negated[header] = negate(address_end[header]) + widen(address_start[header]);
-    end
-
-    // Masked terms feed one multi-operand sum per checksum
-    for (int header = 0; header < N_PARSE_STEPS; header++) begin
       logic [TOTAL_W-1:0] terms[L4_TERMS];
+      header_index_t ip;
+      header_index_t next_ip;
+      ip = geometry_c5_r[header].ip_index;
+      next_ip = next_ip_index_c5_r[header];
+      terms = '{default: '0};
       if (geometry_c5_r[header].l4_ok) begin
         terms[0] = negate_word(old_check_c5_r[header]);
-        terms[1] = widen(delta_end[header]);
-        terms[2] = negate(delta_start[header]);
-        terms[3] = own_pseudo_c5_r[header] ? pseudo[geometry_c5_r[header].ip_index] : '0;
-        terms[4] = next_pseudo_c5_r[header] ? pseudo_negated[next_ip_index_c5_r[header]] : '0;
+        terms[1] = widen(delta_high[header]);
+        terms[2] = negate(delta_low[header]);
+        if (own_pseudo_c5_r[header]) begin
+          terms[3] = widen(delta_high[ip]);
+          terms[4] = negate(delta_low[ip]);
+        end
+        if (next_pseudo_c5_r[header]) begin
+          terms[5] = negate(delta_high[next_ip]);
+          terms[6] = widen(delta_low[next_ip]);
+        end
+
+        // Change of each inner IPv4 checksum field from its original value
         for (int inner = 0; inner < N_PARSE_STEPS; inner++) begin
-          terms[5+inner] = inner_ipv4_c5_r[header][inner] ? ipv4_negated[inner] : '0;
+          if (inner_ipv4_c5_r[header][inner]) begin
+            terms[7+3*inner]   = negate(sum_end[inner]);
+            terms[7+3*inner+1] = widen(sum_start[inner]);
+            terms[7+3*inner+2] = negate_word(old_check_c5_r[inner]);
+          end
         end
       end else begin
-        terms = '{default: '0};
         terms[0] = widen(sum_end[header]);
         terms[1] = negate(sum_start[header]);
       end

@@ -18,77 +18,86 @@ module mns_deparser_template
 );
 
   localparam int PLACE_W = TEMPLATE_OFFSET_W + 1;
-  localparam int WIDTH_W = 4;
+  localparam int TEMPLATE_W = TEMPLATE_BYTES * 8;
   localparam int IPV4_WORDS = IPV4_MIN_LEN / 2;
   localparam int SUM_W = 20;
 
+  typedef logic [MAX_CONTAINER_BYTES-1:0][7:0] field_bytes_t;
+  typedef logic [MAX_CONTAINER_BYTES-1:0] field_mask_t;
+
   // Cycle 1 registers
-  logic [         N_FIELDS-1:0][MAX_CONTAINER_BYTES-1:0][7:0] field_value_r;
-  logic [         N_FIELDS-1:0][            WIDTH_W-1:0]      field_width_r;
-  logic [         N_FIELDS-1:0]                               field_enable_r;
-  logic [         N_FIELDS-1:0][  TEMPLATE_OFFSET_W-1:0]      field_offset_r;
-  logic [   TEMPLATE_BYTES-1:0][                    7:0]      base_c1_r;
-  logic                                                       ipv4_enable_c1_r;
-  logic [TEMPLATE_OFFSET_W-1:0]                               ipv4_offset_c1_r;
-  logic                                                       udp_enable_c1_r;
-  logic [TEMPLATE_OFFSET_W-1:0]                               udp_offset_c1_r;
+  field_bytes_t [         N_FIELDS-1:0]                        field_value_r;
+  field_mask_t  [         N_FIELDS-1:0]                        field_mask_r;
+  logic         [         N_FIELDS-1:0][TEMPLATE_OFFSET_W-1:0] field_offset_r;
+  logic         [   TEMPLATE_BYTES-1:0][                  7:0] base_c1_r;
+  logic                                                        ipv4_enable_c1_r;
+  logic         [TEMPLATE_OFFSET_W-1:0]                        ipv4_offset_c1_r;
+  logic                                                        udp_enable_c1_r;
+  logic         [TEMPLATE_OFFSET_W-1:0]                        udp_offset_c1_r;
 
   // Cycle 2 registers
-  logic [   TEMPLATE_BYTES-1:0][                    7:0]      overlay_c2_r;
-  logic                                                       ipv4_enable_c2_r;
-  logic [TEMPLATE_OFFSET_W-1:0]                               ipv4_offset_c2_r;
-  logic                                                       udp_enable_c2_r;
-  logic [TEMPLATE_OFFSET_W-1:0]                               udp_offset_c2_r;
+  logic         [   TEMPLATE_BYTES-1:0][                  7:0] overlay_c2_r;
+  logic                                                        ipv4_enable_c2_r;
+  logic         [TEMPLATE_OFFSET_W-1:0]                        ipv4_offset_c2_r;
+  logic                                                        udp_enable_c2_r;
+  logic         [TEMPLATE_OFFSET_W-1:0]                        udp_offset_c2_r;
 
   // Cycle 3 and 4 registers
-  logic [   TEMPLATE_BYTES-1:0][                    7:0]      lengths_c3_r;
-  logic                                                       ipv4_enable_c3_r;
-  logic [TEMPLATE_OFFSET_W-1:0]                               ipv4_offset_c3_r;
-  logic [   TEMPLATE_BYTES-1:0][                    7:0]      lengths_c4_r;
-  logic                                                       ipv4_enable_c4_r;
-  logic [TEMPLATE_OFFSET_W-1:0]                               ipv4_offset_c4_r;
-  logic [            SUM_W-1:0]                               ipv4_sum_c4_r;
-  logic [   TEMPLATE_BYTES-1:0][                    7:0]      template_c5_r;
+  logic         [   TEMPLATE_BYTES-1:0][                  7:0] lengths_c3_r;
+  logic                                                        ipv4_enable_c3_r;
+  logic         [TEMPLATE_OFFSET_W-1:0]                        ipv4_offset_c3_r;
+  logic         [   TEMPLATE_BYTES-1:0][                  7:0] lengths_c4_r;
+  logic                                                        ipv4_enable_c4_r;
+  logic         [TEMPLATE_OFFSET_W-1:0]                        ipv4_offset_c4_r;
+  logic         [            SUM_W-1:0]                        ipv4_sum_c4_r;
+  logic         [   TEMPLATE_BYTES-1:0][                  7:0] template_c5_r;
 
-  logic [         N_FIELDS-1:0][MAX_CONTAINER_BYTES-1:0][7:0] field_value;
-  logic [         N_FIELDS-1:0][            WIDTH_W-1:0]      field_width;
-  logic [         N_FIELDS-1:0]                               field_enable;
-  logic [   TEMPLATE_BYTES-1:0][                    7:0]      overlay;
-  logic [   TEMPLATE_BYTES-1:0][                    7:0]      lengths;
-  logic [                 15:0]                               ipv4_total_len;
-  logic [                 15:0]                               udp_len;
-  logic [     IPV4_MIN_LEN-1:0][                    7:0]      ipv4_bytes;
-  logic [            SUM_W-1:0]                               ipv4_sum;
-  logic [            SUM_W-1:0]                               fold_once;
-  logic [                 16:0]                               fold_twice;
-  logic [                 15:0]                               ipv4_checksum;
-  logic [   TEMPLATE_BYTES-1:0][                    7:0]      with_checksum;
+  field_bytes_t [     N_CONTAINERS-1:0]                        source_bytes;
+  field_mask_t  [     N_CONTAINERS-1:0]                        source_mask;
+  field_bytes_t [         N_FIELDS-1:0]                        field_value;
+  field_mask_t  [         N_FIELDS-1:0]                        field_mask;
+  logic         [         N_FIELDS-1:0][       TEMPLATE_W-1:0] placed_value;
+  logic         [         N_FIELDS-1:0][   TEMPLATE_BYTES-1:0] placed_mask;
+  logic         [   TEMPLATE_BYTES-1:0][                  7:0] overlay;
+  logic         [   TEMPLATE_BYTES-1:0][                  7:0] lengths;
+  logic         [                 15:0]                        ipv4_total_len;
+  logic         [                 15:0]                        udp_len;
+  // Only the first bytes of the shifted template are summed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [       TEMPLATE_W-1:0]                        shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [     IPV4_MIN_LEN-1:0][                  7:0] ipv4_bytes;
+  logic         [            SUM_W-1:0]                        ipv4_sum;
+  logic         [            SUM_W-1:0]                        fold_once;
+  logic         [                 16:0]                        fold_twice;
+  logic         [                 15:0]                        ipv4_checksum;
+  logic         [   TEMPLATE_BYTES-1:0][                  7:0] with_checksum;
 
-  // Fetch each field's source container, the sources are exclusive
+  // Fetch each field's source container
   always_comb begin
+    for (int container = 0; container < N_CONTAINERS; container++) begin
+      source_bytes[container] = '0;
+      source_mask[container]  = field_mask_t'((1 << container_width(container)) - 1);
+      for (int index = 0; index < container_width(container); index++) begin
+        source_bytes[container][index] = i_container_bytes[container_base(container)+index];
+      end
+    end
     for (int field = 0; field < N_FIELDS; field++) begin
-      field_value[field]  = '0;
-      field_width[field]  = '0;
-      field_enable[field] = 1'b0;
-      for (int container = 0; container < N_CONTAINERS; container++) begin
-        logic chosen;
-        chosen = i_program.field[field].source == container_id_t'(container);
-        for (int index = 0; index < container_width(container); index++) begin
-          field_value[field][index] = field_value[field][index] |
-              ({8{chosen}} & i_container_bytes[container_base(container)+index]);
-        end
-        field_width[field] = field_width[field] |
-            ({WIDTH_W{chosen}} & WIDTH_W'(container_width(container)));
-        field_enable[field] = field_enable[field] |
-            (chosen && i_program.field[field].enable && i_container_valid[container]);
+      container_id_t source;
+      source = i_program.field[field].source;
+      field_value[field] = '0;
+      field_mask[field] = '0;
+      if (source < container_id_t'(N_CONTAINERS) && i_program.field[field].enable &&
+          i_container_valid[source]) begin
+        field_value[field] = source_bytes[source];
+        field_mask[field]  = source_mask[source];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    field_value_r  <= field_value;
-    field_width_r  <= field_width;
-    field_enable_r <= field_enable;
+    field_value_r <= field_value;
+    field_mask_r  <= field_mask;
     for (int field = 0; field < N_FIELDS; field++) begin
       field_offset_r[field] <= i_program.field[field].offset;
     end
@@ -99,24 +108,21 @@ module mns_deparser_template
     udp_offset_c1_r  <= i_program.udp_offset;
   end
 
+  // Shift each field to its offset, bytes past the template fall off
+  always_comb begin
+    for (int field = 0; field < N_FIELDS; field++) begin
+      placed_value[field] = TEMPLATE_W'(field_value_r[field]) << {field_offset_r[field], 3'b000};
+      placed_mask[field]  = TEMPLATE_BYTES'(field_mask_r[field]) << field_offset_r[field];
+    end
+  end
+
   // Lay the fields over the template, the higher field wins
-  for (genvar position = 0; position < TEMPLATE_BYTES; position++) begin : g_overlay
-    always_comb begin
-      overlay[position] = base_c1_r[position];
-      for (int field = 0; field < N_FIELDS; field++) begin
-        logic       hit;
-        logic [7:0] value;
-        hit   = 1'b0;
-        value = '0;
-        for (int index = 0; index < MAX_CONTAINER_BYTES; index++) begin
-          if (field_enable_r[field] && WIDTH_W'(index) < field_width_r[field] &&
-              PLACE_W'(field_offset_r[field]) + PLACE_W'(index) == PLACE_W'(position)) begin
-            hit   = 1'b1;
-            value = value | field_value_r[field][index];
-          end
-        end
-        if (hit) begin
-          overlay[position] = value;
+  always_comb begin
+    overlay = base_c1_r;
+    for (int field = 0; field < N_FIELDS; field++) begin
+      for (int position = 0; position < TEMPLATE_BYTES; position++) begin
+        if (placed_mask[field][position]) begin
+          overlay[position] = placed_value[field][8*position+:8];
         end
       end
     end
@@ -160,12 +166,8 @@ module mns_deparser_template
 
   // Sum the pushed IPv4 header without its checksum field
   always_comb begin
-    logic [TEMPLATE_BYTES+IPV4_MIN_LEN-1:0][7:0] padded;
-    padded = '0;
-    padded[TEMPLATE_BYTES-1:0] = lengths_c3_r;
-    for (int index = 0; index < IPV4_MIN_LEN; index++) begin
-      ipv4_bytes[index] = padded[PLACE_W'(ipv4_offset_c3_r)+PLACE_W'(index)];
-    end
+    shifted = lengths_c3_r >> {ipv4_offset_c3_r, 3'b000};
+    ipv4_bytes = shifted[IPV4_MIN_LEN*8-1:0];
     ipv4_sum = '0;
     for (int word = 0; word < IPV4_WORDS; word++) begin
       if (word != IPV4_CHECKSUM_OFFSET / 2) begin

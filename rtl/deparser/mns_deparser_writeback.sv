@@ -16,50 +16,101 @@ module mns_deparser_writeback
     output logic [   WINDOW_BYTES-1:0][         7:0] o_new
 );
 
+  localparam int LANES = MAX_CONTAINER_BYTES;
+  localparam int LANE_W = $clog2(LANES);
   localparam int PICK_LEAVES = 1 << $clog2(N_CONTAINERS);
+  localparam int DECODE_W = OFFSET_W / 2;
+  localparam int DECODE_SIZE = 1 << DECODE_W;
+
+  typedef logic [LANES-1:0][7:0] lanes_t;
 
   typedef struct packed {
-    logic                              valid;
-    logic [CONTAINER_BYTE_INDEX_W-1:0] index;
+    logic       valid;
+    logic [7:0] data;
   } pick_t;
 
-  logic [   WINDOW_BYTES-1:0]                             select_valid;
-  logic [   WINDOW_BYTES-1:0][CONTAINER_BYTE_INDEX_W-1:0] select_index;
+  logic   [N_CONTAINERS-1:0][    OFFSET_W-1:0] offset_r;
+  logic   [N_CONTAINERS-1:0]                   enable_r;
+  logic   [WINDOW_BYTES-1:0][             7:0] window_c2_r;
+  lanes_t [N_CONTAINERS-1:0]                   container_r;
+  logic   [WINDOW_BYTES-1:0]                   in_frame_r;
 
-  logic [   WINDOW_BYTES-1:0]                             select_valid_r;
-  logic [   WINDOW_BYTES-1:0][CONTAINER_BYTE_INDEX_W-1:0] select_index_r;
-  logic [   WINDOW_BYTES-1:0][                       7:0] window_c2_r;
-  logic [CONTAINER_BYTES-1:0][                       7:0] container_bytes_r;
-  logic [   WINDOW_BYTES-1:0]                             in_frame_r;
+  logic   [N_CONTAINERS-1:0][WINDOW_BYTES-1:0] covered;
+  lanes_t [N_CONTAINERS-1:0]                   rotated;
+  logic   [WINDOW_BYTES-1:0]                   select_valid;
+  logic   [WINDOW_BYTES-1:0][             7:0] select_data;
 
-  logic [   WINDOW_BYTES-1:0][                       7:0] original;
-  logic [   WINDOW_BYTES-1:0][                       7:0] written;
-  logic [   WINDOW_BYTES-1:0][                       7:0] old_c3_r;
-  logic [   WINDOW_BYTES-1:0][                       7:0] new_c3_r;
+  logic   [WINDOW_BYTES-1:0][             7:0] original;
+  logic   [WINDOW_BYTES-1:0][             7:0] written;
+  logic   [WINDOW_BYTES-1:0][             7:0] old_c3_r;
+  logic   [WINDOW_BYTES-1:0][             7:0] new_c3_r;
 
-  // Pick the container byte for every window byte, the highest container wins
-  for (genvar position = 0; position < WINDOW_BYTES; position++) begin : g_select
-    pick_t [PICK_LEAVES-1:0] leaf;
-    pick_t                   winner;
+  if (WINDOW_BYTES != DECODE_SIZE * DECODE_SIZE) begin : g_bad_decode
+    $error("mns_deparser_writeback needs a window of 2^OFFSET_W bytes");
+  end
 
-    // Each container covers a byte at most once
+  // Register the header cache answer and the containers
+  always_ff @(posedge i_clk) begin
+    offset_r    <= i_offset;
+    enable_r    <= i_enable;
+    window_c2_r <= i_window;
+    for (int container = 0; container < N_CONTAINERS; container++) begin
+      container_r[container] <= '0;
+      for (int index = 0; index < container_width(container); index++) begin
+        container_r[container][index] <= i_container_bytes[container_base(container)+index];
+      end
+    end
+    for (int position = 0; position < WINDOW_BYTES; position++) begin
+      in_frame_r[position] <= HEADER_SPAN_W'(position) < i_frame_bytes;
+    end
+  end
+
+  // Mark the bytes each container covers
+  for (genvar container = 0; container < N_CONTAINERS; container++) begin : g_cover
+    logic [ DECODE_SIZE-1:0] low;
+    logic [ DECODE_SIZE-1:0] high;
+    logic [WINDOW_BYTES-1:0] start;
+
+    assign low  = DECODE_SIZE'(1) << offset_r[container][DECODE_W-1:0];
+    assign high = DECODE_SIZE'(enable_r[container]) << offset_r[container][OFFSET_W-1:DECODE_W];
+
+    for (genvar position = 0; position < WINDOW_BYTES; position++) begin : g_start
+      assign start[position] = high[position/DECODE_SIZE] & low[position%DECODE_SIZE];
+    end
+
     always_comb begin
-      leaf = '0;
-      for (int container = 0; container < N_CONTAINERS; container++) begin
-        for (int index = 0; index < container_width(container); index++) begin
-          if (position >= index && i_enable[container] &&
-              i_offset[container] == OFFSET_W'(position - index)) begin
-            leaf[container].valid = 1'b1;
-            leaf[container].index = CONTAINER_BYTE_INDEX_W'(container_base(container) + index);
-          end
+      covered[container] = start;
+      for (int step = 1; step < container_width(container); step = step * 2) begin
+        covered[container] = covered[container] | (covered[container] << step);
+      end
+    end
+  end
+
+  // Rotate each container so that its bytes sit in the lanes of their window bytes
+  for (genvar container = 0; container < N_CONTAINERS; container++) begin : g_rotate
+    always_comb begin
+      lanes_t next;
+      rotated[container] = container_r[container];
+      for (int level = 0; level < LANE_W; level++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          next[lane] = rotated[container][(lane+LANES-(1<<level))%LANES];
+        end
+        if (offset_r[container][level]) begin
+          rotated[container] = next;
         end
       end
     end
+  end
 
-    // Balanced tree, the upper half of each pair has the higher numbers
+  // Pick one container byte per window byte, the highest container wins
+  for (genvar position = 0; position < WINDOW_BYTES; position++) begin : g_select
     always_comb begin
       pick_t [PICK_LEAVES-1:0] level;
-      level = leaf;
+      level = '0;
+      for (int container = 0; container < N_CONTAINERS; container++) begin
+        level[container].valid = covered[container][position];
+        level[container].data  = rotated[container][position%LANES];
+      end
       for (int span = 1; span < PICK_LEAVES; span = span * 2) begin
         for (int node = 0; node < PICK_LEAVES; node = node + 2 * span) begin
           if (level[node+span].valid) begin
@@ -67,20 +118,8 @@ module mns_deparser_writeback
           end
         end
       end
-      winner = level[0];
-    end
-
-    assign select_valid[position] = winner.valid;
-    assign select_index[position] = winner.index;
-  end
-
-  always_ff @(posedge i_clk) begin
-    select_valid_r    <= select_valid;
-    select_index_r    <= select_index;
-    window_c2_r       <= i_window;
-    container_bytes_r <= i_container_bytes;
-    for (int position = 0; position < WINDOW_BYTES; position++) begin
-      in_frame_r[position] <= HEADER_SPAN_W'(position) < i_frame_bytes;
+      select_valid[position] = level[0].valid;
+      select_data[position]  = level[0].data;
     end
   end
 
@@ -90,8 +129,8 @@ module mns_deparser_writeback
       original[position] = in_frame_r[position] ? window_c2_r[position] : '0;
       if (!in_frame_r[position]) begin
         written[position] = '0;
-      end else if (select_valid_r[position]) begin
-        written[position] = container_bytes_r[select_index_r[position]];
+      end else if (select_valid[position]) begin
+        written[position] = select_data[position];
       end else begin
         written[position] = window_c2_r[position];
       end
