@@ -76,6 +76,19 @@ def cover_point_sources() -> list[Path]:
     return [*modules, COVER_FOLDER / "mns_cover_bind.sv"]
 
 
+def cover_points_for(files: Sequence[Path]) -> list[Path]:
+    """The cover modules bound into a module of a unit build, then the bind file.
+
+    A file holds one module and is named after it. Verilator skips a bind
+    whose target is not in the build.
+    """
+    bind_file = COVER_FOLDER / "mns_cover_bind.sv"
+    pairs = re.findall(r"^bind\s+(\w+)\s+(\w+)", bind_file.read_text(), re.MULTILINE)
+    modules = {path.stem for path in files}
+    covers = [COVER_FOLDER / f"{cover}.sv" for target, cover in pairs if target in modules]
+    return [*covers, bind_file] if covers else []
+
+
 def coverage_data_folder() -> Path:
     return build_root() / "coverage_data"
 
@@ -166,6 +179,8 @@ def run_unit(
     files = expand_sources(sources)
     if "MNS_MACROS" in defines:
         files.extend(macro_models())
+    if coverage_enabled():
+        files.extend(cover_points_for(files))
     waivers = rtl_root() / "lint_waivers.vlt"
     control = [VerilatorControlFile(waivers)] if waivers.is_file() else []
 
