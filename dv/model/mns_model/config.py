@@ -56,8 +56,10 @@ class ConfigState:
         self.quantum = [c.QUANTUM_RESET] * c.N_MODULES
         self.parse_state = {}
         self.parse_trans = {}
+        self.parse_programs = {}
         self.deparse = {}
         self.stages = [StageTables() for _ in range(c.N_STAGES)]
+        # Rows written with a flipped check bit, and nothing for clean rows
         self.ecc = {}
         self.active_bank = [0] * c.N_MODULES
         self.drop_mode = [0] * c.N_MODULES
@@ -72,6 +74,12 @@ class ConfigState:
 
     def ecc_of(self, resource, stage, key) -> int:
         return self.ecc.get((resource, stage, key), ECC_NONE)
+
+    def mark(self, resource, stage, key, mark: int):
+        if mark == ECC_NONE:
+            self.ecc.pop((resource, stage, key), None)
+        else:
+            self.ecc[(resource, stage, key)] = mark
 
     def apply(self, record: Record):
         """Apply one well-formed record in stream order."""
@@ -101,7 +109,7 @@ class ConfigState:
         def store(table, key, ecc_key):
             table[key] = row
             if res in ECC_RESOURCES:
-                self.ecc[(res, stage, ecc_key)] = mark
+                self.mark(res, stage, ecc_key, mark)
 
         overlay = (module, bank)
         tables = self.stages[stage]
@@ -138,8 +146,10 @@ class ConfigState:
         # doc/rows/parser.rst
         elif res == c.RES_PARSE_STATE:
             store(self.parse_state, (module, bank, index), (module, bank, index))
+            self.parse_programs.pop(overlay, None)
         elif res == c.RES_PARSE_TRANS:
             store(self.parse_trans, (module, bank, index), (module, bank, index))
+            self.parse_programs.pop(overlay, None)
 
         # doc/rows/stage.rst
         elif res == c.RES_KEY_EXTRACT:
@@ -162,7 +172,7 @@ class ConfigState:
             # doc/rows/cfg.rst "Stateful word": index bit 15 selects the ALU
             alu, address = (index >> 15) & 1, index & 0x7FFF
             tables.stateful[alu][address] = row & 0xFFFFFFFF
-            self.ecc[(res, stage, (alu, address))] = mark
+            self.mark(res, stage, (alu, address), mark)
 
         # doc/rows/deparser.rst: index 0 only
         elif res == c.RES_DEPARSE:

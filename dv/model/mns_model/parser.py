@@ -36,14 +36,20 @@ class ParseResult:
 
 
 def program(config: ConfigState, module: int, bank: int):
-    states = [lay.PARSE_STATE.unpack(config.parse_state.get((module, bank, index), 0)) for index in range(16)]
-    transitions = [lay.PARSE_TRANS.unpack(config.parse_trans.get((module, bank, index), 0)) for index in range(32)]
-    return states, transitions
+    """Unpacked rows of one program, kept until a row of it is written. Callers must not change them."""
+    rows = config.parse_programs.get((module, bank))
+    if rows is None:
+        states = [lay.PARSE_STATE.unpack(config.parse_state.get((module, bank, index), 0)) for index in range(16)]
+        transitions = [lay.PARSE_TRANS.unpack(config.parse_trans.get((module, bank, index), 0)) for index in range(32)]
+        rows = config.parse_programs[(module, bank)] = (states, transitions)
+    return rows
 
 
 # doc/parser.rst "ECC": state rows before transition rows, lowest index first
 def program_ecc_double(config: ConfigState, module: int, bank: int):
     """RAM and row of the first program row with a double-bit error, or None."""
+    if not config.ecc:
+        return None
     keys = [(c.RES_PARSE_STATE, index) for index in range(N_PROGRAM_STATES)]
     keys += [(c.RES_PARSE_TRANS, index) for index in range(N_PROGRAM_TRANSITIONS)]
     for res, index in keys:

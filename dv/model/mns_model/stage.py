@@ -1,5 +1,6 @@
 """Match-action stage"""
 
+import operator
 from dataclasses import dataclass, field
 from functools import lru_cache
 
@@ -84,21 +85,16 @@ def bucket_numbers(key: int, exact_base: int, exact_count: int):
 
 
 # doc/rows/stage.rst "Key extractor"
+PREDICATE_TESTS = (None, operator.eq, operator.ne, operator.lt, operator.ge, operator.gt, operator.le, None)
+
+
 def predicate(vector: Vector, fields: dict) -> int:
+    code = fields["pred_op"]
+    if code == 0 or code == 7:
+        return int(code == 7)
     a = vector.word(fields["pred_a"]) & MASK64
     b = fields["pred_const"] if fields["pred_b_const"] else vector.word(fields["pred_b"]) & MASK64
-    return int(
-        {
-            0: False,
-            1: a == b,
-            2: a != b,
-            3: a < b,
-            4: a >= b,
-            5: a > b,
-            6: a <= b,
-            7: True,
-        }[fields["pred_op"]]
-    )
+    return int(PREDICATE_TESTS[code](a, b))
 
 
 def word_source(vector: Vector, select: int) -> int:
@@ -221,8 +217,10 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     tables = config.stages[stage]
     overlay = (module, bank)
 
+    marked = bool(config.ecc)
+
     def ecc(resource, key):
-        return config.ecc_of(resource, stage, key) == ECC_DOUBLE
+        return marked and config.ecc_of(resource, stage, key) == ECC_DOUBLE
 
     # Overlay rows, reported as in doc/stage.rst "RAM numbers"
     ram_base = 0x40 + 8 * stage
