@@ -7,9 +7,10 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
+from dv.model.image import ImageBuilder
 from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
-from dv.top.top_env import NicEnv, SentFrame
+from dv.top.top_env import CREDIT_MAX, NicEnv, SentFrame
 
 N_PORTS = 4
 BEAT_BYTES = 32
@@ -45,6 +46,7 @@ class PortState:
     def __init__(self):
         self.sent = deque()
         self.open_frame = None
+        self.cut_frame = None
         self.word_beats = 0
         self.last_word = None
         self.words = []
@@ -56,6 +58,7 @@ class PortState:
     def clear(self):
         self.sent.clear()
         self.open_frame = None
+        self.cut_frame = None
         self.waiting = 0
         self.word_beats = 0
         self.last_word = None
@@ -115,7 +118,7 @@ class SwitchEnv(NicEnv):
         return list(self.rx_ports)
 
     def receive_outstanding(self) -> int:
-        waiting = sum(len(state.sent) + (state.open_frame is not None) for state in self.ports)
+        waiting = sum(len(state.sent) + (state.open_frame is not None) + (state.cut_frame is not None) for state in self.ports)
         return waiting + len(self.handoff)
 
     def unmatched_tx(self) -> int:
@@ -252,9 +255,14 @@ class SwitchEnv(NicEnv):
             self.error(f"port {port} took a first beat in cycle {self.cycle}, slot {self.slot_of(self.cycle)}")
 
         if tuser & 2:
-            if state.open_frame is not None:
+            if state.open_frame is not None and state.open_frame.cut:
+                self.cut_open_frame(state)
+            elif state.open_frame is not None:
                 self.error(f"port {port}: frame '{state.open_frame.note}' was cut by a new start beat")
                 state.open_frame = None
+
+            # A start beat completes the word being filled, doc/switch.rst "Packing"
+            state.word_beats = 0
             if not state.sent:
                 self.error(f"port {port}: a frame arrived that the test did not send")
             else:
@@ -272,6 +280,8 @@ class SwitchEnv(NicEnv):
             state.word_beats = 0
             if state.open_frame is not None:
                 state.words.append(earliest)
+                if state.cut_frame is not None:
+                    self.end_cut_frame(state, port, earliest)
         if state.open_frame is not None:
             state.open_frame.beats.append(self.cycle)
             if last:
@@ -279,6 +289,22 @@ class SwitchEnv(NicEnv):
                 frame.words = state.words
                 frame.port = port
                 self.handoff.append(frame)
+
+    @staticmethod
+    def cut_open_frame(state: PortState):
+        """Hold a frame cut by a start beat until the first word of the cutting frame is scheduled."""
+        frame, state.open_frame = state.open_frame, None
+        frame.words = list(state.words)
+        frame.partial_word = state.word_beats != 0
+        state.cut_frame = frame
+
+    def end_cut_frame(self, state: PortState, port: int, start_word: int):
+        """The ingress ends a cut frame at the start word, so that word takes the place of its last word."""
+        frame, state.cut_frame = state.cut_frame, None
+        words = frame.words if frame.partial_word else frame.words[:-1]
+        frame.words = [*words, start_word]
+        frame.port = port
+        self.handoff.append(frame)
 
     def hand_over(self):
         """Give the model each received frame once its last word has reached the ingress, in that order."""
@@ -290,7 +316,7 @@ class SwitchEnv(NicEnv):
     def finish_port_frame(self, frame):
         beats = [word - WORD_TO_NIC_BEAT for word in frame.words]
         try:
-            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, port=frame.port)
+            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, cut=frame.cut, port=frame.port)
             self.frames[frame.outcome.sequence] = frame
             if self.log_frames:
                 outcome = frame.outcome
@@ -336,6 +362,15 @@ class SwitchEnv(NicEnv):
     async def send(self, data: bytes, mac_error: bool = False, note: str = "", port: int = 0):
         await self.rx_ports[port].send(self.frame_for_port(port, data, mac_error, note))
 
+    async def send_cut(self, partial: bytes, following: bytes, note: str = "", port: int = 0):
+        """Whole beats of a frame, then a new frame whose start beat cuts it."""
+        if len(partial) % BEAT_BYTES:
+            raise ValueError("a cut frame is made of whole beats")
+        self.ports[port].sent.append(SentFrame(bytes(partial), False, True, note))
+        self.ports[port].sent.append(SentFrame(bytes(following), False, False, "after a cut"))
+        tuser = beat_tuser(len(partial), True, False) + beat_tuser(len(following), True, False)
+        await self.rx_ports[port].send(AxiStreamFrame(bytes(partial) + bytes(following), tuser=tuser))
+
     async def send_stray(self, data: bytes, port: int = 0):
         """Beats without a start bit, as the rest of a frame cut by a reset."""
         await self.rx_ports[port].send(AxiStreamFrame(bytes(data), tuser=beat_tuser(len(data), False, False)))
@@ -346,3 +381,26 @@ class SwitchEnv(NicEnv):
     async def wait_port_backlog(self, port: int, limit: int):
         while self.port_backlog(port) > limit:
             await ClockCycles(self.dut.clk, 1)
+
+
+class HeldQueuesEnv(SwitchEnv):
+    """Queues with a quantum of zero are never served, doc/egress.rst "Scheduling".
+
+    The model sees such a queue as one without credit, so no cell of it can
+    be freed and admission stays exact up to the limits. The credits are
+    given when the quanta are restored.
+    """
+
+    def new_model(self) -> BlockModel:
+        model = super().new_model()
+        model.credits_unlimited = False
+        return model
+
+    async def restore_quanta(self, quanta: dict):
+        """Write the quantum of each (module, output) and let the model free their cells from then on."""
+        builder = ImageBuilder()
+        for (module, output), quantum in quanta.items():
+            builder.dwrr_quantum(module, quantum, output)
+        await self.configure(builder)
+        for module in sorted({module for module, _ in quanta}):
+            self.model.credit(module, CREDIT_MAX, self.cycle)
