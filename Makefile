@@ -22,9 +22,6 @@ nic_TOPS ?= mns_nic_top
 switch_TOPS ?= mns_switch_top
 WAIVERS := rtl/lint_waivers.vlt
 
-# Units whose mutants run in CI
-MUTANT_CI_UNITS ?= ingress buffer parser deparser egress cfg stage
-
 # One block for synthesis and layout
 TOP ?= mns_ram_1r1w
 FLIST ?= rtl/common/common.f
@@ -40,7 +37,6 @@ ci:
 	  $(MAKE) -j4 --output-sync=target lint-nic lint-switch elab-nic elab-switch || status=1; \
 	  wait $$tops || status=1; cat build/tops.log; exit $$status
 	$(MAKE) test
-	$(MAKE) mutants MUTANTS_ARGS=--ci
 
 venv: $(VENV)/.installed
 
@@ -85,7 +81,7 @@ COVERAGE_JOBS ?= 4
 
 coverage: venv
 	@echo "== coverage"
-	$(PYTHON) -m dv.common.coverage run -n $(COVERAGE_JOBS) --maxschedchunk 1 -v --durations=25 dv
+	$(PYTHON) -m dv.common.coverage run -n $(COVERAGE_JOBS) --maxschedchunk 1 -v --durations=25 -m "not mutant" dv
 
 # SymbiYosys proofs at reduced sizes
 formal: venv
@@ -94,7 +90,7 @@ formal: venv
 
 mutants: venv
 	@echo "== mutants"
-	$(PYTHON) scripts/mutants.py run $(MUTANTS_ARGS) --ci-units "$(MUTANT_CI_UNITS)"
+	$(PYTHON) scripts/mutants.py run $(MUTANTS_ARGS)
 
 synth:
 	@echo "== synth $(TOP) $(PARAMS)"

@@ -40,11 +40,12 @@ def pytest_collection_modifyitems(session, config, items):
     longest = sorted((item for item in items if long_rank(item) is not None), key=long_rank)
     quick = [item for item in items if item.path.name in QUICK_FILES]
     tops = [item for item in items if item not in longest and folder(item) in TOP_FOLDERS and item not in quick]
-    units = [item for item in items if item not in longest and item not in quick and item not in tops]
+    mutants = [item for item in items if item.get_closest_marker("mutant") is not None]
+    units = [item for item in items if item not in longest and item not in quick and item not in tops + mutants]
 
     ordered = []
     for item in longest:
         ordered.append(item)
         if quick:
             ordered.append(quick.pop(0))
-    items[:] = ordered + tops + units + quick
+    items[:] = ordered + tops + mutants + units + quick

@@ -19,6 +19,7 @@ WORK = ROOT / "build" / "mutants"
 TABLE_NOTE = "# Deliberate one-line RTL bugs, each applied to a copy of rtl/ to show that its test catches it"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test", "status"]
 RETIRED = ("gone", "no-build")
+CI_UNITS = ("ingress", "buffer", "parser", "deparser", "egress", "cfg", "stage")
 MAX_WAIVED = 2
 
 # Signals whose next-state logic counts as control
@@ -262,7 +263,16 @@ def locate(path: Path, number: int, old: str) -> int | None:
     return min(matches, key=lambda match: abs(match - number)) if matches else None
 
 
-def run_one(row: dict) -> str:
+def ci_rows(table: Path, units: list[str]) -> list[dict]:
+    """Live, unwaived rows of the units whose mutants run in CI."""
+    return [
+        row
+        for row in read_table(table)
+        if row["unit"] in units and row["status"] not in RETIRED and not row["status"].startswith("waived")
+    ]
+
+
+def run_one(row: dict, workers: str = "2") -> str:
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -279,7 +289,7 @@ def run_one(row: dict) -> str:
     log = work / "pytest.log"
     with log.open("w") as handle:
         result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-x", "-q", "-n", "2", row["test"]],
+            [sys.executable, "-m", "pytest", "-x", "-q", "-n", workers, row["test"]],
             cwd=ROOT,
             env=env,
             stdout=handle,
@@ -351,7 +361,7 @@ def main() -> int:
     draw_parser.add_argument("--test", help="pytest node id that catches the mutants")
     run_parser = commands.add_parser("run", help="apply each row to a copy of rtl/ and run its test")
     run_parser.add_argument("--ci", action="store_true", help="only rows of the CI units")
-    run_parser.add_argument("--ci-units", default="", help="units whose rows run in CI")
+    run_parser.add_argument("--ci-units", default=" ".join(CI_UNITS), help="units whose rows run in CI")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
