@@ -9,6 +9,7 @@ from scapy.layers.l2 import Ether
 
 from dv.model.image import ImageBuilder, key_bits, vliw_row
 from dv.model.mns_model import constants as c
+from dv.model.mns_model.admission import RELEASE_BOUND
 from dv.model.mns_model.records import Record
 from dv.model.programs import L2Forward, build_image, parse_graph, write_parse_graph
 from dv.model.traffic import pad
@@ -256,6 +257,9 @@ async def cut_and_oversize_frames(dut):
     for sender in senders:
         await sender
     await env.drain()
+
+    # Let the release path walk the chains of the last dropped frames before the audit
+    await ClockCycles(dut.clk, RELEASE_BOUND)
     await env.audit_cells()
     reached = outcomes_by_port(env)
     for port in range(N_PORTS):

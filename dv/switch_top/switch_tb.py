@@ -14,7 +14,7 @@ from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
 from dv.model.programs import ACTION_HIT, L2Forward, PassThrough, build_image
 from dv.model.traffic import frame_for, mac_text, pad, random_size, tenant_set
-from dv.switch_top.switch_env import BEAT_BYTES, BEATS_PER_WORD, N_PORTS, SwitchEnv
+from dv.switch_top.switch_env import BEAT_BYTES, BEATS_PER_WORD, N_PORTS, HeldQueuesEnv, SwitchEnv
 from dv.top.top_env import record_frame
 
 CASES_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -451,59 +451,84 @@ async def output_backpressure(dut):
     assert not failures, "; ".join(failures)
 
 
+DWRR_GROUPS = {1: (1, 5, 9, 13), 3: (3, 7, 11, 15)}
+DWRR_WEIGHTS = {1: (1, 2, 4, 8), 3: (8, 4, 2, 1)}
+# A quantum unit of the longest packet keeps each share within one quantum and one packet of its target
+DWRR_QUANTUM_UNIT = 128
+DWRR_SIZES = (60, 64, 96, 128)
+DWRR_PACKETS_PER_WEIGHT = 180
+# Requirements, acceptance: each share within 3% of its weighted share
+SHARE_TOLERANCE = 0.03
+
+
 @cocotb.test()
 async def dwrr_per_output(dut):
     """Weights 1:2:4:8 on one output and 8:4:2:1 on another, each output backlogged on its own."""
-    env = await SwitchEnv.create(dut)
+    env = await HeldQueuesEnv.create(dut)
     await env.start()
     builder = ImageBuilder()
     classify_all(builder, range(c.N_MODULES))
-    groups = {1: (1, 5, 9, 13), 3: (3, 7, 11, 15)}
-    weights = {1: (1, 2, 4, 8), 3: (8, 4, 2, 1)}
     programs = [PortForward(module, module % c.N_STAGES, module % N_PORTS) for module in range(c.N_MODULES)]
     build_image(programs, builder)
-    for output, modules in groups.items():
-        for module, weight in zip(modules, weights[output]):
-            builder.dwrr_quantum(module, 256 * weight, output)
-    await env.load_image(builder.save(IMAGE_DIR / "dwrr.img", "quanta 1:2:4:8 on output 1 and 8:4:2:1 on output 3"))
+    quanta = {}
+    for output, modules in DWRR_GROUPS.items():
+        for module, weight in zip(modules, DWRR_WEIGHTS[output]):
+            builder.dwrr_quantum(module, 0, output)
+            quanta[(module, output)] = DWRR_QUANTUM_UNIT * weight
+    await env.load_image(builder.save(IMAGE_DIR / "dwrr.img", "the weighted queues of outputs 1 and 3 held by a zero quantum"))
     generator = random.Random(12)
 
-    # Fill both outputs with their tready low, each module in proportion to its weight
-    for output in groups:
-        env.tx_ports[output].pause = True
+    # Fill the held queues, each module in proportion to its weight
     fill = [
-        (module, generator.choice((200, 256, 300, 500)))
-        for output, modules in groups.items()
-        for module, weight in zip(modules, weights[output])
-        for _ in range(20 * weight)
+        (module, generator.choice(DWRR_SIZES))
+        for output, modules in DWRR_GROUPS.items()
+        for module, weight in zip(modules, DWRR_WEIGHTS[output])
+        for _ in range(DWRR_PACKETS_PER_WEIGHT * weight)
     ]
     generator.shuffle(fill)
+    templates = {}
     for index, (module, size) in enumerate(fill):
-        env.send_nowait(tagged_frame(module, size, generator), port=index % N_PORTS)
+        frame = templates.setdefault((module, size), bytearray(tagged_frame(module, size, generator)))
+        frame[6:12] = (0x0200_0000_0000 | index).to_bytes(6, "big")
+        env.send_nowait(bytes(frame), port=index % N_PORTS)
+    env.log.info("cycle %d: %d frames queued for outputs 1 and 3", env.cycle, len(fill))
     await env.wait_rx_idle()
-    await ClockCycles(dut.clk, 400)
-    first_checked = len(env.tx_checked)
-    for output in groups:
-        env.tx_ports[output].pause = False
-    await env.finish()
+    await ClockCycles(dut.clk, 200)
+    held = await env.read(c.REG_BUFFER_HELD)
+    env.log.info("cycle %d: %d cells held, %d packets sent while the queues were held", env.cycle, held, env.tx_count)
+    assert env.tx_count == 0, f"{env.tx_count} packets left a queue with a zero quantum"
 
-    # Shares while every queue of the output is backlogged
-    for output, modules in groups.items():
-        sent = [(outcome.module, len(outcome.packet)) for outcome, timing in env.tx_checked[first_checked:] if timing.port == output]
-        remaining = {module: sum(1 for module_sent, _ in sent if module_sent == module) for module in modules}
-        delivered = {module: 0 for module in modules}
-        for module, length in sent:
-            remaining[module] -= 1
-            delivered[module] += length
-            if remaining[module] == 0:
-                break
+    # Serve the queues with their weights
+    await env.restore_quanta(quanta)
+    start = env.cycle
+    await env.finish(modules=[*DWRR_GROUPS[1], *DWRR_GROUPS[3], c.OPERATOR_MODULE])
+
+    # Shares from the restore until the first queue of the output runs empty
+    failures = []
+    for output, modules in DWRR_GROUPS.items():
+        sent = [(timing.last, outcome.module, len(outcome.packet)) for outcome, timing in env.tx_checked if timing.port == output]
+        end = min(max(last for last, module, _ in sent if module == owner) for owner in modules)
+        delivered = {owner: sum(length for last, module, length in sent if module == owner and start <= last <= end) for owner in modules}
         total = sum(delivered.values())
-        share_sum = sum(weights[output])
-        for module, weight in zip(modules, weights[output]):
-            share = delivered[module] / total
-            target = weight / share_sum
-            dut._log.info("output %d, module %d: %.3f of the bytes, weighted share %.3f", output, module, share, target)
-            assert abs(share - target) <= 0.03, f"output {output} module {module}: share {share:.3f}, target {target:.3f}"
+        weight_sum = sum(DWRR_WEIGHTS[output])
+        for module, weight in zip(modules, DWRR_WEIGHTS[output]):
+            share, target = delivered[module] / total, weight / weight_sum
+            deviation = share / target - 1
+            dut._log.info(
+                "output %d, module %d weight %d: %d bytes in cycles %d to %d, share %.4f, target %.4f, deviation %+.2f%%",
+                output,
+                module,
+                weight,
+                delivered[module],
+                start,
+                end,
+                share,
+                target,
+                100 * deviation,
+            )
+            if abs(deviation) > SHARE_TOLERANCE:
+                failures.append(f"output {output} module {module}: share {share:.4f}, target {target:.4f}")
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test()
