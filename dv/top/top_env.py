@@ -7,10 +7,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import HierarchyObject, Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, Lock
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from dv.model.mns_model import BlockModel, read_image
 from dv.model.mns_model import constants as c
+from dv.top.fast_axis import BeatAxiStreamSink, BeatAxiStreamSource
 
 CLOCK_PS = 2500
 INIT_TIMEOUT_CYCLES = 80000
@@ -132,8 +133,8 @@ class Scoreboard:
 class NicEnv:
     """Drivers, monitors, the reference model and the end-of-test checks."""
 
-    rx_source_class = AxiStreamSource
-    tx_sink_class = AxiStreamSink
+    rx_source_class = BeatAxiStreamSource
+    tx_sink_class = BeatAxiStreamSink
     IDLE_INPUTS = ("rx_tvalid", "mgmt_tvalid", "credit_tvalid", "axil_arvalid", "axil_awvalid", "axil_wvalid")
 
     def __init__(self, dut, connect_axil: bool = True):
