@@ -211,6 +211,26 @@ def excluded_by(point: Point, exclusions: list[Exclusion]) -> Exclusion | None:
     return None
 
 
+def declared_cover_points() -> dict[tuple[str, int], str]:
+    """The labelled cover properties of dv/cover/, by file and line of the property."""
+    declared = {}
+    for path in sorted(COVER_FOLDER.glob("mns_*_cover.sv")):
+        label = None
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            match = re.match(r"^\s*(c_\w+)\s*:\s*(cover property.*)?$", text)
+            if match:
+                label = (match.group(1), number)
+            if label and "cover property" in text:
+                name, label_line = label
+                # Verilator puts the point on the label when it shares the line
+                line = label_line if match and match.group(2) else number
+                declared[(str(path.relative_to(REPO_ROOT)), line)] = name
+                label = None
+    if not declared:
+        raise CoverageError(f"no cover property in {COVER_FOLDER}")
+    return declared
+
+
 def unit_of(path: str) -> str:
     """The unit folder under rtl/, with the models of the PDK macros apart."""
     parts = Path(path).parts
@@ -303,14 +323,27 @@ def report(out_dir: Path) -> int:
     for path, count in sorted(by_file.items(), key=lambda item: -item[1])[:20]:
         lines.append(f"  {count:5d}  {path}")
 
+    # Every labelled cover property of dv/cover/, run or not
     lines.append("")
     lines.append("cover points")
+    counts: dict[tuple[str, int], int] = defaultdict(int)
+    for point in cover_points:
+        counts[(point.path, point.line)] += point.count
+    expected = declared_cover_points()
     missed_covers = 0
-    for point in sorted(cover_points, key=lambda point: (point.path, point.line)):
-        name = point.hierarchy.rsplit(".", 1)[-1] if point.comment == "cover" else point.comment
-        state = "hit" if point.count > 0 else "MISSED"
-        missed_covers += point.count == 0
-        lines.append(f"  {state:<6} {point.count:>10}  {name}  ({point.path}:{point.line})")
+    not_run = 0
+    for (path, line), name in sorted(expected.items()):
+        if (path, line) not in counts:
+            state, count = "NOT RUN", ""
+            not_run += 1
+        else:
+            count = counts[(path, line)]
+            state = "hit" if count > 0 else "MISSED"
+            missed_covers += count == 0
+        lines.append(f"  {state:<7} {count:>10}  {name}  ({path}:{line})")
+    unknown = sorted(set(counts) - set(expected))
+    if unknown:
+        raise CoverageError(f"cover points in the counters without a label in dv/cover: {unknown}")
 
     missed_text = []
     for point in sorted(total[LINE_TYPE].missed + total[BRANCH_TYPE].missed, key=lambda p: (p.path, p.line)):
@@ -321,10 +354,10 @@ def report(out_dir: Path) -> int:
     for kind in (LINE_TYPE, BRANCH_TYPE):
         if total[kind].percent() < TARGET_PERCENT:
             failures.append(f"{kind} coverage {total[kind].percent():.1f}% is below {TARGET_PERCENT:.0f}%")
-    if not cover_points:
-        failures.append("no cover point in the counters, so no top ran on a coverage build")
     if missed_covers:
-        failures.append(f"{missed_covers} of {len(cover_points)} cover points missed")
+        failures.append(f"{missed_covers} of {len(expected)} cover points missed")
+    if not_run:
+        failures.append(f"{not_run} of {len(expected)} cover points in no build that ran")
     lines.append("")
     lines.append(f"{len(data_files)} counter files, {len(exclusions)} exclusions")
     lines.append("coverage target met" if not failures else "coverage target missed: " + "; ".join(failures))
