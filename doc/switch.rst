@@ -300,9 +300,11 @@ outputs, so it takes the output port from M1 bits 15:8 and drops a port of
 
 The monitor follows the slots and the packing rules of this page from the
 beats it sees, and hands each frame to the model once its last word has
-reached the ingress. The cycle it gives for each word is one less than the
-cycle of the word on ``o_word``, because that is when the NIC port would
-have accepted the same beat. It also checks that every start beat is taken
+reached the ingress. A frame cut by a start beat ends at the first word of
+the frame that cuts it, because that is where the ingress sees the cut.
+The cycle it gives for each word is one less than the cycle of the word on
+``o_word``, because that is when the NIC port would have accepted the same
+beat. It also checks that every start beat is taken
 in the cycle before its port's slot. Each output has its own scoreboard,
 which compares every packet with the next packet the model expects for the
 same module on that output, so the order between outputs and between
@@ -312,7 +314,17 @@ The model takes frames in the order in which their last words reach the
 ingress. A long frame asks for its cells at its second word, so when ports
 overlap, the model can judge that request after a later frame of another
 port. Its buffer answers are then exact only well away from the admission
-limits, and the switch tests stay there.
+limits. A test that goes to a limit therefore sends only frames of at most
+256 bytes on overlapping ports, which ask at their end, and sends its long
+frames on one port alone. Such a test also holds its queues with a DWRR
+quantum of zero instead of holding ``tready`` low. The model cannot tell
+when a held output has read, and so freed, the cells of the packets that
+wait in its FIFOs, while a queue with a zero quantum is never served. The
+model treats such a queue as one without credit and knows every cell that
+is held. The test restores the
+quanta when it is done with the limits.
+
+The tests are in ``switch_tb.py``, ``drops_tb.py`` and ``stateful_tb.py``.
 
 .. list-table::
    :header-rows: 1
@@ -359,10 +371,12 @@ limits, and the switch tests stay there.
        600-byte packets of the latency before it, and at least 97% of the
        bytes that arrive are sent within the stall. Every packet afterwards
    * - ``dwrr_per_output``
-     - quanta 1:2:4:8 on output 1 and 8:4:2:1 on output 3, both outputs
-       filled while held, then released
-     - each module's share of its output's bytes while every queue of the
-       output is backlogged, within 3 points of its weight
+     - quanta of 128 bytes times 1:2:4:8 on output 1 and 8:4:2:1 on
+       output 3, 180 frames of 60 to 128 bytes per weight unit (5,400 in
+       all) queued while the quanta are zero, then the quanta restored
+     - nothing sent while held, and each module's share of its output's
+       bytes from the restore until the first queue of the output runs
+       empty, within 3% of its weighted share
    * - ``reset_mid_traffic``
      - reset with a frame open on every receive port, a packet open on
        every output and records in flight, then the rest of a frame on
@@ -375,13 +389,56 @@ limits, and the switch tests stay there.
        match to 255, 4, 2 and 8, on every port
      - drop reason 17 counted against each module, the valid outputs
        delivered
+   * - ``drop_reasons``
+     - on every port: an untagged frame, frames of a disabled module, of a
+       module in drop mode, to the reserved port, with a MAC error (short
+       and long), runts, oversize frames, policed frames, frames over a
+       quota of zero, and frames that meet a double-bit error, a parse
+       error, a partition violation, a stateful range violation and a
+       program drop. Ports 1 and 2 have a port default
+     - every reason on every port against the model, unclassified only on
+       the ports without a default, the policer counts, the ECC flag, log
+       and interrupt, every counter of the modules used
+   * - ``buffer_full``
+     - every queue held by a zero quantum, 7,800 frames of 60 bytes on
+       four ports, then jumbo frames of new modules on one port, a frame of
+       a module with alpha 1/16 and a frame that still fits
+     - held and reserved cells against the model after the fill and at
+       the limit, the last jumbo frames refused as buffer full, the alpha
+       1/16 frame refused as buffer quota, then every packet and the cell
+       audit once the quanta are restored
+   * - ``cut_and_oversize_frames``
+     - on every port side by side: frames cut after 1, 2, 3, 4, 5, 8, 9
+       and 72 beats, frames of 9,213, 9,340 and 9,400 bytes and long frames
+       with a MAC error, each followed by a frame. Then the same cases of
+       module 5 among other modules' frames at 50 Gb/s on every port
+     - each cut and error frame dropped as a MAC error, each oversize frame
+       as oversize, every frame after them delivered, the cell audit after
+       the first part and at the end
+   * - ``same_word_across_ports``
+     - a flow counter and a tracker updating one word each from 60-byte
+       frames of all four ports, one per cycle at the ingress, then mixed
+       sizes up to 9,212 bytes at 50 Gb/s per port, then read frames
+     - every result against an independent sequential reference in the
+       order the frames reach the ingress, at least 250 updates of the
+       counter word and 500 of the tracker word on consecutive cycles from
+       two ports, saturation and the words read back
+   * - ``commit_mid_pipeline``
+     - the marker program's other bank written while its frames arrive on
+       every port, then two commits with frames of the module in flight on
+       all four ports between other modules' frames
+     - each frame on one bank as a whole, no old-bank frame after a
+       new-bank one, old-bank frames still in flight at the flip, frames
+       of every port on both sides of it, the first new-bank frame at most
+       150 cycles after the commit, ``COMMIT_DONE`` and the active bank
 
 You run them with ``pytest dv/switch_top``. The switch top is built once
 into ``build/top_switch`` and each test runs in its own simulation, as for
-the NIC build. The simulation runs at about 450 cycles per second of one
-core, and each test spends 33,000 cycles in the init sweep. The figures
-below come from ``make test``, which runs these tests and logs each figure
-as it is measured.
+the NIC build. The simulation runs at about 250 to 750 cycles per second
+of one core, depending on the load on the machine, and each test spends
+33,000 cycles in the init sweep. The figures of the latency, line rate and
+backpressure tables below come from ``make test``, which runs these tests
+and logs each figure as it is measured.
 
 .. list-table:: Latency of a 64-byte frame (60 stream bytes), ``latency``
    :header-rows: 1
@@ -468,22 +525,68 @@ at the rate of the port stage, which is above 50 Gb/s for every size.
      - 122 to 170
      - 99.6%
 
-.. list-table:: Byte shares while backlogged, ``dwrr_per_output``
+.. list-table:: Byte shares from the restore until the first queue runs empty, ``dwrr_per_output``
    :header-rows: 1
 
    * - output
      - weights
      - target shares
      - measured shares
+     - deviation from the target
    * - 1
      - 1:2:4:8
-     - 0.067, 0.133, 0.267, 0.533
-     - 0.071, 0.125, 0.264, 0.540
+     - 0.0667, 0.1333, 0.2667, 0.5333
+     - 0.0664, 0.1334, 0.2668, 0.5334
+     - -0.42%, +0.05%, +0.07%, +0.01%
    * - 3
      - 8:4:2:1
-     - 0.533, 0.267, 0.133, 0.067
-     - 0.539, 0.273, 0.125, 0.063
+     - 0.5333, 0.2667, 0.1333, 0.0667
+     - 0.5324, 0.2681, 0.1333, 0.0663
+     - -0.18%, +0.53%, -0.03%, -0.60%
 
-The DWRR run holds 20 to 160 packets per module, far fewer than the 20,000
-packets of the acceptance target, so it shows that each output keeps its
-own weights and is not a measurement of the 3% figure.
+The DWRR run sends 5,400 frames of 60 to 128 bytes, and each module of
+weight 1 delivers about 15,000 bytes in the measured part. Its quanta are
+128 bytes per weight, the longest packet, so a share can differ from its
+target by at most one quantum and one packet at either end of the part.
+The run is shorter than the 20,000 mixed packets of the acceptance
+target, which is measured on the NIC build, and its limit is the same 3%.
+
+The figures of ``drop_reasons``, ``buffer_full``,
+``cut_and_oversize_frames``, ``same_word_across_ports``,
+``commit_mid_pipeline`` and ``dwrr_per_output`` come from single runs of
+each test with ``pytest dv/switch_top``, not from a ``make test`` run.
+
+.. list-table:: Buffer limits, ``buffer_full``
+   :header-rows: 1
+
+   * - point
+     - reserved and held cells, block and model
+     - answers
+   * - after 7,800 frames of 60 bytes on four ports
+     - 0 and 7,800
+     - every frame admitted
+   * - after 12 jumbo frames of 9,212 bytes on port 0
+     - 0 and 8,161
+     - 10 admitted, the last 2 refused as buffer full
+   * - one frame of the module with alpha 1/16 and 3 cells held
+     - 0 and 8,161
+     - refused as buffer quota, and a frame of a new module admitted
+
+.. list-table:: Same word and commit, ``same_word_across_ports`` and ``commit_mid_pipeline``
+   :header-rows: 1
+
+   * - figure
+     - measured
+   * - updates of the counter word on consecutive cycles, all from two ports
+     - 318 (461 counter packets checked)
+   * - updates of the tracker words on consecutive cycles, all from two ports
+     - 599 (602 tracker packets checked)
+   * - commit record taken to the first new-bank frame at the ingress
+     - 0 and 9 cycles for the two commits, with the last old-bank frames 14
+       and 5 cycles before the commit
+   * - wall time of each new test on a machine with a load average of
+       about 37 on eight cores
+     - 111 s (``drop_reasons``), 176 s (``buffer_full``), 74 s
+       (``cut_and_oversize_frames``, on a lighter load), 215 s
+       (``dwrr_per_output``), 177 s (``same_word_across_ports``), 174 s
+       (``commit_mid_pipeline``)
