@@ -613,6 +613,213 @@ The two race tests reach the exact cycle of a race by chance, not by
 construction, because the ports of the block do not show when the
 scrubber reads a row.
 
+Formal proofs
+-------------
+
+``make formal`` runs ``dv/formal/run.py``, which proves properties of four
+blocks with SymbiYosys at reduced sizes. Each property is stated on the
+block's ports from the rules of its unit page and is checked by a small
+checker module in ``dv/formal`` that a ``bind`` statement places inside
+the block. The checker is written twice. In the proof (``FORMAL``
+defined) it uses immediate assertions, because the Yosys front end takes
+no other form, and it assumes the rules that the block's neighbours must
+keep. In simulation it uses concurrent SVA, asserts the same neighbour
+rules instead of assuming them, and is bound into the unit's own cocotb
+test build, so every property also runs in Verilator on every instance
+of the block in those tests.
+
+The sizes come from ``mns_pkg``. For each proof task the runner writes a
+copy of the package with the sizes of the table below into
+``build/formal/<proof>/src/<task>/`` and fails if a size line is missing.
+Module parameters (the FIFO depth) are set on the command line of the
+proof. A proof by k-induction holds in every reachable state at that
+size. A bounded check holds only for the stated number of cycles after
+reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 34 16 12
+
+   * - proof
+     - block and size
+     - properties
+     - method
+     - time (s)
+   * - ``fifo``
+     - ``mns_fifo``, depths 4, 5 and 16, 8-bit words
+     - the count and both flags follow the words pushed and popped, and
+       every word leaves in push order and unchanged (nothing lost,
+       duplicated or reordered)
+     - k-induction, depth 8 to 10
+     - 2 to 5 each
+   * - ``free_list``
+     - ``mns_buffer_free_list``, 4 rows, 3 prefetch slots
+     - every row is either held or on the list exactly once (in the ring,
+       in the read in flight or in a prefetch slot), a take never hands
+       out a held row, and the free count equals the rows not held
+     - k-induction, depth 2
+     - 5
+   * - ``egress_queues``
+     - ``mns_egress_queues``, 2 queues, 8 cells, 2-bit lengths
+     - a queue shows a head exactly while it holds a packet, and every
+       packet reaches the head of its queue in enqueue order and
+       unchanged, across both interleaved lists
+     - bounded, 12 cycles
+     - 76 to 176
+   * - ``egress_dwrr`` ``turns3``
+     - ``mns_egress_dwrr``, 3 queues, any length and quantum
+     - while a queue is eligible, at most ``N - 2`` turn changes go to
+       other queues before it gets the turn, so no eligible queue is
+       passed over
+     - k-induction, depth 4
+     - 2
+   * - ``egress_dwrr`` ``bound3``
+     - the same, packets of 1,024 to 2,048 bytes, quanta of 1,024 to
+       2,048 bytes
+     - an eligible queue is dequeued within 18 decision cycles
+     - k-induction, depth 24
+     - 39 to 61
+
+The times are those of single runs and of one ``make formal``, which took
+255 s in all while other builds shared the eight cores. Each task runs on
+one core.
+
+A checker follows one word or packet at a time. In the proof the choice
+of which one to follow is a free input, so the proof covers every word.
+In simulation the checker follows the next word pushed after the last one
+has left.
+
+The wait bound of ``mns_egress_dwrr_check`` is computed from four
+parameters: the shortest and longest packet and the smallest and largest
+quantum. A queue needs at most ``ceil(LENGTH_MAX / QUANTUM_MIN)`` visits,
+between two of which every other queue gets one visit of at most
+``1 + (LENGTH_MAX - 1 + QUANTUM_MAX) / LENGTH_MIN`` decision cycles. The
+checker counts only decision cycles (the issue FIFO has room) in which
+every eligible head, every quantum and every deficit lies inside that
+range, and starts again otherwise. In simulation it uses 60 to 9,276
+bytes and quanta of 1,024 to 16,384 bytes, so queues with smaller quanta
+are not counted there. The proof of the bound assumes that the issue FIFO
+always has room, because a full FIFO changes nothing in the scheduler.
+
+The proofs assume these rules of the neighbours, and the simulation
+asserts them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - proof
+     - rules
+   * - ``fifo``
+     - no push while full, no pop while empty
+   * - ``free_list``
+     - the init sweep writes rows 0 upwards once after reset, no take or
+       return before ``o_ready``, no take from an empty list, and only a
+       held row is returned
+   * - ``egress_queues``
+     - queue numbers in range, a dequeue only of a queue with a head, and
+       the first cell of a new descriptor not held by a queued packet
+   * - ``egress_dwrr``
+     - quantum writes to queues in range
+
+What the reduced sizes leave out:
+
+* ``fifo`` uses 8-bit words. The order argument does not depend on the
+  word width.
+* ``free_list`` proves one bank of 4 rows, in which the ring never holds
+  more than one row beyond the three prefetch slots. A proof with 8 rows
+  did not finish within 5 minutes with either solver tried and was left
+  out. The four banks are independent instances, so a row of one bank is
+  never on another bank's list.
+* ``egress_queues`` is a bounded check, because the k-induction proof
+  needs the whole link chain of every list as an invariant and did not
+  close in the time given to it. Twelve cycles are enough to push
+  packets past the two prefetch slots of a list into the link RAM and
+  dequeue them (the broken copy that lets an entry skip the link RAM
+  fails at cycle 11), but not to fill all 8 cells and drain them. The
+  length field is cut to 2 bits, because the first cells already tell the
+  packets apart. The descriptor RAM and the scheduler are not part of
+  it.
+* ``egress_dwrr`` uses 3 queues, so at most one turn change goes to
+  another queue while a queue waits. The bound for 33 queues follows from the same formula
+  but is not proved.
+* The cell writers, admission and release path of the buffer, the
+  stateful forwarding window of the stage and the commit sequencing of
+  the configuration decoder have no proof yet.
+
+Each property was shown to fail on a broken copy of the RTL, made in the
+build folder and never in ``rtl/``. The runner option ``--check-depth N``
+turns every task into a bounded check of ``N`` cycles without the
+induction strengthening, so that the counterexample names the property
+itself, and ``--rtl-root`` points it at the copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - block
+     - change in the copy
+     - property that failed
+   * - ``mns_fifo``
+     - data written at the read pointer
+     - word leaves in order
+   * - ``mns_fifo``
+     - count raised on a push with a pop
+     - count
+   * - ``mns_fifo``
+     - empty flag set at one word
+     - empty flag
+   * - ``mns_fifo``
+     - full flag set one word early
+     - full flag
+   * - ``mns_buffer_free_list``
+     - prefetch slots not shifted on a take
+     - no held row handed out
+   * - ``mns_buffer_free_list``
+     - returned rows not counted
+     - free count
+   * - ``mns_buffer_free_list``
+     - a returned row written to the ring as well as the prefetch
+     - on the list once or held
+   * - ``mns_egress_queues``
+     - head validity read from the enqueue list
+     - head while held
+   * - ``mns_egress_queues``
+     - head entry read from the other prefetch slot
+     - packet in order and unchanged
+   * - ``mns_egress_queues``
+     - an entry placed in a free prefetch slot while older entries wait
+       in the link RAM
+     - packet in order and unchanged
+   * - ``mns_egress_dwrr``
+     - next queue always the lowest eligible one
+     - no queue passed over
+   * - ``mns_egress_dwrr``
+     - the current queue searched first
+     - served within the bound
+
+In simulation, the copy of the free list that does not shift its prefetch
+slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound
+checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - checker
+     - unit test builds that bind it
+   * - ``mns_fifo_check``
+     - ``dv/common_units`` ``test_fifo``, ``dv/buffer``, ``dv/egress``
+   * - ``mns_buffer_free_list_check``
+     - ``dv/buffer``
+   * - ``mns_egress_queues_check``, ``mns_egress_dwrr_check``
+     - ``dv/egress``
+
+You run one proof with ``python3 dv/formal/run.py --only fifo`` or one
+task with ``--only egress_dwrr:bound3``. A task that times out (480 s),
+runs out of memory (4 GiB), ends without a status or passes without the
+expected method counts as a failure, and ``make formal`` then fails.
+
 Measured results
 ----------------
 
