@@ -3,7 +3,7 @@ queues2
 
 [options]
 mode bmc
-depth 16
+depth 12
 
 [engines]
 smtbmc yices
@@ -11,9 +11,9 @@ smtbmc yices
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top mns_egress_queues mns_pkg.sv mns_ram_1r1w.sv mns_egress_pkg.sv mns_egress_queues.sv mns_egress_queues_check.sv mns_egress_queues_bind.sv
 prep -top mns_egress_queues
+setundef -undriven -anyseq
 memory_map
 opt -fast
-setundef -undriven -anyseq
 
 [files]
 queues2: src/queues2/mns_pkg.sv

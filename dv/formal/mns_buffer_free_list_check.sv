@@ -141,7 +141,9 @@ module mns_buffer_free_list_check
         assert (row_copies[row] == (held_r[row] ? '0 : (ROW_W + 1)'(1)));
       end
 
-      // Induction strengthening
+`ifndef MNS_FORMAL_PROPERTIES_ONLY
+      // Induction strengthening, left out when a broken copy is checked so that
+      // the counterexample names a property
       assert (held_count_r == held_rows);
       assert (!i_ready || staged_rows >= staged_least);
       assert (32'(i_prefetch_count) <= PREFETCH);
@@ -149,6 +151,7 @@ module mns_buffer_free_list_check
       assert (ROW_W'(i_ring_tail - i_ring_head) == ROW_W'(i_ring_count));
       assert (!sweep_valid_r || (held_r == '0 && i_ring_head == '0 && i_ring_count == ALL_ROWS &&
           i_prefetch_count == '0 && !i_inflight && !i_ready));
+`endif
     end
   end
 `else

@@ -15,7 +15,6 @@ bind mns_egress_dwrr mns_egress_dwrr_check u_dwrr_check (
     .i_rst_n        (i_rst_n),
     .i_quantum_wr   (i_quantum_wr),
     .i_quantum_queue(i_quantum_queue),
-    .i_quantum      (i_quantum),
     .i_head_valid   (i_head_valid),
     .i_head_entry   (i_head_entry),
     .i_credit_ok    (i_credit_ok),

@@ -13,7 +13,6 @@ module mns_egress_dwrr_check
     input logic                      i_rst_n,
     input logic                      i_quantum_wr,
     input module_id_t                i_quantum_queue,
-    input quantum_t                  i_quantum,
     input logic       [N_QUEUES-1:0] i_head_valid,
     input entry_t     [N_QUEUES-1:0] i_head_entry,
     input logic       [N_QUEUES-1:0] i_credit_ok,
@@ -130,12 +129,17 @@ module mns_egress_dwrr_check
       assert (&waited_ok);
 `endif
 
-      // Induction strengthening
+`ifndef MNS_FORMAL_PROPERTIES_ONLY
+      // Induction strengthening, left out when a broken copy is checked so that
+      // the counterexample names a property
       assert (i_current < QUEUE_LIMIT);
       assert (&turns_fit);
+`endif
     end
   end
 `else
+  a_quantum_queue_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_quantum_wr |-> i_quantum_queue < QUEUE_LIMIT);
   a_no_queue_passed_over :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &turns_ok);
   a_served_within_bound :

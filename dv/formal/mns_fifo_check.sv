@@ -116,12 +116,15 @@ module mns_fifo_check #(
       // The followed word leaves in its turn and intact
       assert (!(tracked_r && ahead_r == '0) || (!i_empty && i_pop_data == tracked_data_r));
 
-      // Induction strengthening
+`ifndef MNS_FORMAL_PROPERTIES_ONLY
+      // Induction strengthening, left out when a broken copy is checked so that
+      // the counterexample names a property
       assert (held_r <= FULL_COUNT);
       assert (!tracked_r || ahead_r < held_r);
       assert (!tracked_r || i_data[tracked_slot] == tracked_data_r);
       assert (32'(i_rd_ptr) < DEPTH && 32'(i_wr_ptr) < DEPTH);
       assert (i_wr_ptr == tail_slot);
+`endif
     end
   end
 `else

@@ -51,7 +51,7 @@ PROOFS = [
             "egress/mns_egress_queues.sv",
         ],
         tasks={
-            "queues2": {"N_MODULES": 2, "ROW_W": 1, "BANK_ROWS": 2, "N_CELLS": 8},
+            "queues2": {"N_MODULES": 2, "ROW_W": 1, "BANK_ROWS": 2, "N_CELLS": 8, "LEN_W": 2},
         },
         bounded=True,
     ),
@@ -79,11 +79,27 @@ def limit_memory() -> None:
     resource.setrlimit(resource.RLIMIT_AS, (TASK_MEMORY_BYTES, TASK_MEMORY_BYTES))
 
 
-def prepare(proof: Proof, rtl_root: Path, work: Path) -> None:
+def bounded_script(text: str, depth: int) -> str:
+    """The same tasks as a bounded check without the induction strengthening."""
+    lines = []
+    for line in text.splitlines():
+        if line.startswith("mode "):
+            line = "mode bmc"
+        elif line.split(":")[-1].strip().startswith("depth "):
+            line = line.split("depth ")[0] + f"depth {depth}"
+        line = line.replace("read_slang -D FORMAL", "read_slang -D FORMAL -D MNS_FORMAL_PROPERTIES_ONLY")
+        lines.append(line)
+    return "\n".join(lines) + "\n"
+
+
+def prepare(proof: Proof, rtl_root: Path, work: Path, check_depth: int | None) -> None:
     if work.exists():
         shutil.rmtree(work)
     (work / "src").mkdir(parents=True)
-    shutil.copy(FORMAL_DIR / f"{proof.name}.sby", work)
+    script = (FORMAL_DIR / f"{proof.name}.sby").read_text()
+    if check_depth is not None:
+        script = bounded_script(script, check_depth)
+    (work / f"{proof.name}.sby").write_text(script)
     for checker in FORMAL_DIR.glob("*.sv"):
         shutil.copy(checker, work)
     for source in proof.sources:
@@ -94,7 +110,7 @@ def prepare(proof: Proof, rtl_root: Path, work: Path) -> None:
         (work / "src" / task / "mns_pkg.sv").write_text(shrink_package(package, sizes))
 
 
-def run_task(proof: Proof, task: str, work: Path) -> tuple[str, str, float]:
+def run_task(proof: Proof, task: str, work: Path, check_depth: int | None) -> tuple[str, str, float]:
     """Run one task and return its status, the way it closed and its time."""
     start = time.monotonic()
     env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "dumb"))
@@ -123,18 +139,18 @@ def run_task(proof: Proof, task: str, work: Path) -> tuple[str, str, float]:
             closed = "k-induction"
         elif "failed assertion" in line or "counterexample trace" in line:
             closed += "\n    " + line.split("summary:", 1)[-1].strip()
-    if status == "PASS" and proof.bounded:
-        closed = f"bounded, depth {sby_depth(work / f'{proof.name}.sby')}"
+    if status == "PASS" and (proof.bounded or check_depth is not None):
+        closed = f"bounded, depth {sby_depth(work / f'{proof.name}.sby', task)}"
     elif status == "PASS" and closed != "k-induction":
         status, closed = "ERROR", "passed without a k-induction proof"
     return status, closed, elapsed
 
 
-def sby_depth(sby: Path) -> str:
+def sby_depth(sby: Path, task: str) -> str:
     for line in sby.read_text().splitlines():
-        if line.startswith("depth "):
-            return line.split()[1]
-    raise RuntimeError(f"{sby}: no depth option")
+        if line.startswith("depth ") or line.startswith(f"{task}: depth "):
+            return line.split()[-1]
+    raise RuntimeError(f"{sby}: no depth option for {task}")
 
 
 def main() -> int:
@@ -142,6 +158,11 @@ def main() -> int:
     parser.add_argument("--rtl-root", type=Path, default=Path(os.environ.get("MNS_RTL_ROOT", REPO_ROOT / "rtl")))
     parser.add_argument("--build", type=Path, default=REPO_ROOT / "build" / "formal")
     parser.add_argument("--only", nargs="*", help="proofs or proof:task to run")
+    parser.add_argument(
+        "--check-depth",
+        type=int,
+        help="run a bounded check of this depth with the properties alone, to show that a broken copy fails",
+    )
     args = parser.parse_args()
 
     if shutil.which("sby") is None:
@@ -159,10 +180,10 @@ def main() -> int:
         if not selected:
             continue
         work = args.build.resolve() / proof.name
-        prepare(proof, args.rtl_root.resolve(), work)
+        prepare(proof, args.rtl_root.resolve(), work, args.check_depth)
         for task in selected:
             print(f"== formal {proof.name}:{task}", flush=True)
-            status, closed, elapsed = run_task(proof, task, work)
+            status, closed, elapsed = run_task(proof, task, work, args.check_depth)
             print(f"   {status} in {elapsed:.0f} s {closed}", flush=True)
             if status != "PASS":
                 failures.append(f"{proof.name}:{task}")
