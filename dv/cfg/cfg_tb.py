@@ -457,6 +457,30 @@ async def test_drop_mode(dut):
 
 
 @cocotb.test()
+async def test_operator_commit_done_clear(dut):
+    """COMMIT_DONE_HI bit 0 is set by a commit of module 32 and cleared only
+    by writing 1 to it, without touching COMMIT_DONE_LO."""
+    env = CfgEnv(dut, seed=12)
+    await env.start()
+
+    # Commit modules 3 and 32
+    await env.send_records([control_record(m.OP_COMMIT, 3), control_record(m.OP_COMMIT, 32)])
+    await env.drain_stream()
+    await ClockCycles(dut.clk, P + 4)
+    env.check_outputs()
+    assert await env.read(m.REG_COMMIT_DONE_HI) == 1
+    assert await env.read(m.REG_COMMIT_DONE_LO) == 1 << 3
+
+    # Write 0, then 1, to the high word
+    await env.write(m.REG_COMMIT_DONE_HI, 0)
+    assert await env.read(m.REG_COMMIT_DONE_HI) == 1, "writing 0 cleared COMMIT_DONE_HI"
+    await env.write(m.REG_COMMIT_DONE_HI, 1)
+    assert await env.read(m.REG_COMMIT_DONE_HI) == 0, "writing 1 left COMMIT_DONE_HI set"
+    assert await env.read(m.REG_COMMIT_DONE_LO) == 1 << 3, "clearing the high word changed the low word"
+    dut._log.info("module 32 commit-done flag set by its commit and cleared by a write of 1")
+
+
+@cocotb.test()
 async def test_sync(dut):
     """Sync waits for earlier commits and maintenance writes to take effect,
     then counts and raises its interrupt."""
