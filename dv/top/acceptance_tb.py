@@ -1,10 +1,15 @@
 """NIC acceptance tests"""
 
 import copy
+import hashlib
+import json
+import os
 import random
+import time
 from bisect import bisect_right
-from dataclasses import dataclass, field
+from dataclasses import asdict, dataclass, field
 from itertools import accumulate
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
@@ -30,6 +35,8 @@ from dv.top.top_tb import (
 )
 
 IMAGE_DIR = build_root() / "top_nic" / "images"
+DWRR_DIR = build_root() / "top_nic" / "dwrr"
+REPO_ROOT = Path(__file__).resolve().parents[2]
 
 # DWRR run, doc/egress.rst "Shares"
 WEIGHTS = {3: 1, 7: 2, 11: 4, 15: 8}
@@ -45,6 +52,10 @@ HOST_CREDIT_PERIOD = 64
 STEADY_SETTLE_CYCLES = 2000
 SHARE_TOLERANCE = 0.03
 MOVE_TOLERANCE = 0.01
+
+# Longest wait for dwrr_shares to finish the run without the backpressured module
+ALONE_WAIT_SECONDS = 1800
+ALONE_POLL_SECONDS = 5
 
 # Backpressured module, its quota and its share of the frames
 BLOCKED = 20
@@ -446,30 +457,115 @@ def report_shares(env: NicEnv, result: DwrrResult, label: str) -> dict:
     return deviations
 
 
+# Run without the backpressured module, shared by the two DWRR tests
+def run_key() -> str | None:
+    """Digest of the build and of every testbench source, or None without a build stamp."""
+    stamp = build_root() / "top_nic" / "build.stamp"
+    if not stamp.is_file():
+        return None
+    digest = hashlib.sha256(stamp.read_bytes())
+    for path in sorted((REPO_ROOT / "dv").rglob("*.py")):
+        digest.update(str(path.relative_to(REPO_ROOT)).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def save_alone(key: str | None, result: DwrrResult):
+    """Keep a passing run for dwrr_backpressured_tenant. The file is replaced whole."""
+    if key is None:
+        return
+    DWRR_DIR.mkdir(parents=True, exist_ok=True)
+    partial = DWRR_DIR / f"alone.{os.getpid()}.tmp"
+    partial.write_text(json.dumps({"key": key, "result": asdict(result)}))
+    os.replace(partial, DWRR_DIR / "alone.json")
+
+
+def load_alone(key: str | None) -> DwrrResult | None:
+    path = DWRR_DIR / "alone.json"
+    if key is None or not path.is_file():
+        return None
+    saved = json.loads(path.read_text())
+    if saved["key"] != key:
+        return None
+    result = saved["result"]
+    result["delivered"] = {int(module): count for module, count in result["delivered"].items()}
+    result["window"] = tuple(result["window"])
+    return DwrrResult(**result)
+
+
+def shares_running(key: str | None) -> bool:
+    """A live dwrr_shares simulation of the same build and sources has announced itself."""
+    if key is None:
+        return False
+    for marker in DWRR_DIR.glob("running.*"):
+        try:
+            pid = int(marker.suffix[1:])
+            if marker.read_text() != key:
+                continue
+            os.kill(pid, 0)
+            return True
+        except (ValueError, OSError):
+            continue
+    return False
+
+
+async def alone_run(env: AcceptanceEnv, slots: list, frames: list, key: str | None) -> DwrrResult:
+    """The run without the backpressured module, taken from dwrr_shares where it ran the same simulation.
+
+    Both tests start from the same seeds, image and stimulus, so the run is
+    the same one. Waiting for dwrr_shares lets the two long runs of this
+    test go on side by side on two workers. Without a passing result of the
+    same build and sources, the run is simulated here. The key is taken
+    when the test starts, because the sources it loaded are the ones that
+    count.
+    """
+    deadline = time.monotonic() + ALONE_WAIT_SECONDS
+    while True:
+        saved = load_alone(key)
+        if saved is not None:
+            env.log.info("run without the backpressured module taken from dwrr_shares: %s", saved.delivered)
+            return saved
+        if not shares_running(key) or time.monotonic() > deadline:
+            break
+        time.sleep(ALONE_POLL_SECONDS)
+    env.log.info("no result of dwrr_shares for this build and these sources, running without the backpressured module here")
+    return await dwrr_run(env, slots, frames, with_blocked=False)
+
+
 @cocotb.test()
 async def dwrr_shares(dut):
     """Four modules weighted 1:2:4:8 oversubscribe the host over 20,000 frames, each within 3% of its share."""
     env = await AcceptanceEnv.create(dut)
-    slots = dwrr_schedule()
-    result = await dwrr_run(env, slots, dwrr_frames(slots), with_blocked=False)
-    deviations = report_shares(env, result, "DWRR")
-    check_latency(env, result.latencies, "latency under the DWRR run")
-    env.assert_clean()
-    worst = max(deviations.values(), key=abs)
-    assert all(abs(deviation) <= SHARE_TOLERANCE for deviation in deviations.values()), (
-        f"a share deviates by {100 * worst:+.2f}%, the limit is 3%"
-    )
+    key = run_key()
+    marker = DWRR_DIR / f"running.{os.getpid()}"
+    if key is not None:
+        DWRR_DIR.mkdir(parents=True, exist_ok=True)
+        marker.write_text(key)
+    try:
+        slots = dwrr_schedule()
+        result = await dwrr_run(env, slots, dwrr_frames(slots), with_blocked=False)
+        deviations = report_shares(env, result, "DWRR")
+        check_latency(env, result.latencies, "latency under the DWRR run")
+        env.assert_clean()
+        worst = max(deviations.values(), key=abs)
+        assert all(abs(deviation) <= SHARE_TOLERANCE for deviation in deviations.values()), (
+            f"a share deviates by {100 * worst:+.2f}%, the limit is 3%"
+        )
+        save_alone(key, result)
+    finally:
+        marker.unlink(missing_ok=True)
 
 
 @cocotb.test()
 async def dwrr_backpressured_tenant(dut):
     """A fifth module without credit for the whole run moves no other module's bytes by more than 1%."""
     env = await AcceptanceEnv.create(dut)
+    key = run_key()
     slots = dwrr_schedule()
     frames = dwrr_frames(slots)
     env.pipeline_results = {}
-    alone = await dwrr_run(env, slots, frames, with_blocked=False)
     beside = await dwrr_run(env, slots, frames, with_blocked=True)
+    alone = await alone_run(env, slots, frames, key)
     report_shares(env, beside, "DWRR beside the backpressured module")
     check_latency(env, beside.latencies, "latency beside the backpressured module")
     moves = {}
