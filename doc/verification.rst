@@ -552,6 +552,17 @@ module's packets are compared with the model's packet on each bank.
        model and against the row rule of :doc:`parser` (RAM 0x11, then
        0x10 because state rows come first), ``ECC_DOUBLE`` of module 2
        alone, the interrupt, and the log kept after the flags are cleared
+   * - ``stateful_word_double_bit_error``
+     - frames of every module at line rate in three runs of 300, with the
+       flow counter of module 17 sending the four counter commands to
+       words 0, 2 and 5. Before the second run word 2 of its packet array
+       is rewritten with a double-bit error, and before the third it is
+       rewritten clean with the same value
+     - the commands that run ALU 0 on word 2 dropped as ECC, the byte-only
+       command on that word still counted, every packet and counter
+       against the model, ``ECC_LOG`` against the model and the RAM
+       numbers of :doc:`stage`, ``ECC_DOUBLE`` of module 17 alone, and the
+       interrupt
    * - ``policers_at_line_rate``
      - a packet bucket on module 3 and a byte bucket on module 20 below
        their load, one frame of each in every ten and the other modules
@@ -597,21 +608,30 @@ admitted cost over the checks from cycle ``t0`` to ``t1`` lies between
        enqueue latency of every packet at 105 cycles, the corrections
        counted
    * - ``correction_races_configuration_write``
-     - the scrubber reading one action row every 16 cycles, and 40 rounds
-       that write the row with a single-bit error, then with new data
-       after 0 to 19 cycles, then send a packet through the entry
+     - a walk of one action row, read every 256 cycles, and 56 rounds that
+       write the row with a single-bit error after a pass and then with new
+       data, the header of the new data one cycle later in each round
+       relative to the pass interrupt, then send a packet through the entry
      - every packet carries the data of the last write, so a write-back
-       never replaces a newer configuration write
+       never replaces a newer configuration write. The scrubber counts the
+       error only from one offset on, which marks the round whose write
+       lands in the cycle of the scrub read, and at least two rounds follow
+       it, so the writes in the cycle of the read and in the two cycles
+       after it are each run
    * - ``scrub_slot_races_stateful_updates``
-     - scrub slots on four words of a flow counter's arrays while its
-       packets read and add word 0 back to back, with the word written
-       again with a single-bit error in twelve rounds
-     - every returned value equal to sequential execution in the model,
-       so a scrub write-back never replaces a newer value
+     - a walk of word 0 of both arrays of a flow counter's stage, every 400
+       cycles, and twelve rounds that write word 0 with a single-bit error,
+       wait for a pass end and then offer only the counter's frames on word
+       0 at 64-byte line rate across the next slot
+     - a probe on the stage's input sideband shows each scrub slot with a
+       counter vector in the cycle before and the cycle after it, and every
+       returned value equals sequential execution in the model, so a scrub
+       write-back never replaces a newer value
 
-The two race tests reach the exact cycle of a race by chance, not by
-construction, because the ports of the block do not show when the
-scrubber reads a row.
+The two race tests place the competing write or update by the pass
+interrupt. The one-row or one-word walk makes the next scrub read follow
+the interrupt by a fixed number of cycles, so a test that waits for the
+interrupt can reach the cycle of the read exactly.
 
 Formal proofs
 -------------
@@ -687,7 +707,10 @@ one core.
 A checker follows one word or packet at a time. In the proof the choice
 of which one to follow is a free input, so the proof covers every word.
 In simulation the checker follows the next word pushed after the last one
-has left.
+has left. The rule that every row of the free list is on the list once or
+held is stated on the ring RAM and the prefetch flops, which the
+simulation build does not reach, so it runs in the proof only. The
+simulation checks the two rules that it implies at the ports.
 
 The wait bound of ``mns_egress_dwrr_check`` is computed from four
 parameters: the shortest and longest packet and the smallest and largest
@@ -800,7 +823,8 @@ itself, and ``--rtl-root`` points it at the copy.
 
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound
-checker.
+checker. With the RTL as it is, ``test_fifo``, both ``test_buffer`` builds
+and both ``test_egress`` builds pass with the checkers bound.
 
 .. list-table::
    :header-rows: 1

@@ -14,8 +14,8 @@ from dv.model.image import ExactTable, ImageBuilder
 from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
-from dv.model.programs import Ipv4Router
-from dv.model.traffic import NETWORK, Tenant, configure, frame_for, mac_text, random_size, tenant_set
+from dv.model.programs import COUNT, COUNT_BYTES_ONLY, COUNT_READ, COUNT_RETURN_OLD, Ipv4Router
+from dv.model.traffic import NETWORK, Tenant, configure, frame_for, mac_text, random_size, stats_frame, tenant_set
 from dv.top.top_env import NicEnv
 from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, pass_through_image, wire_cycles
 
@@ -562,6 +562,188 @@ async def action_entry_double_bit_error(dut):
     await ClockCycles(dut.clk, 4)
     assert await env.read(c.REG_ECC_DOUBLE_LO) == 0
     assert not dut.irq.value, "o_irq still high after the cause was cleared"
+
+
+# Double-bit errors in the parse program and a stateful word
+PARSER_ECC_MODULE = 2
+PARSER_ECC_ROWS = ((c.RES_PARSE_TRANS, 20), (c.RES_PARSE_STATE, 7))
+STATEFUL_ECC_MODULE = 17
+STATEFUL_ECC_INDEX = 2
+ECC_PHASE_FRAMES = 300
+ECC_TARGET_SHARE = 0.16
+
+
+def ecc_phase_stimulus(members, module: int, generator: random.Random, choose_target=None):
+    """Frames of every module at 200 Gb/s, about a sixth of them from one module."""
+    target = members[module]
+    frames = []
+    for _ in range(ECC_PHASE_FRAMES):
+        if generator.random() < ECC_TARGET_SHARE:
+            tenant = target
+        else:
+            tenant = generator.choice(members)
+        if tenant is target and choose_target is not None:
+            frames.append(choose_target())
+            continue
+        size = random_size(generator, 0.05)
+        frames.append((frame_for(tenant, generator, size, hit=generator.random() < 0.9), f"{tenant.module}:ecc"))
+    return frames
+
+
+async def ecc_phase(env: NicEnv, stimulus, module: int, name: str):
+    """Offer the frames and let the pipeline drain. Returns the module's frames and its ECC drops."""
+    first = len(env.rx_done)
+    await offer_list(env, stimulus)
+    await ClockCycles(env.dut.clk, QUIET_CYCLES)
+    frames = [frame for frame in env.rx_done[first:] if frame.outcome.module == module]
+    dropped = sum(frame.outcome.reason == c.DROP_ECC for frame in frames)
+    env.log.info("%s: %d frames of module %d, %d dropped as ECC", name, len(frames), module, dropped)
+    return frames, dropped
+
+
+async def inject_double(env: NicEnv, builder: ImageBuilder):
+    """Send the single write of builder with two check bits flipped."""
+    record = builder.records[-1]
+    await env.write(c.REG_ERR_INJECT, record.resource | record.stage << 8 | c.ERR_INJECT_DOUBLE | c.ERR_INJECT_ARM)
+    env.model.arm_injection(record.resource, record.stage, double=True)
+    await env.configure(builder)
+    assert not await env.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
+
+
+def ecc_log_value(log) -> int:
+    """ECC_LOG as doc/registers.rst lays it out, from the model's (RAM, row, module)."""
+    ram, row, module = log
+    value = 1 << 31 | ram << 16 | row
+    if module is not None:
+        value |= 1 << 30 | module << 24
+    return value
+
+
+async def check_ecc_log(env: NicEnv, expected, module: int):
+    """ECC_LOG against the model, the model against the row rule, and the flag of one module."""
+    log = await env.read(c.REG_ECC_LOG)
+    env.log.info("ECC_LOG %#x, model %s, expected %#x", log, env.model.ecc_log, ecc_log_value(expected))
+    assert env.model.ecc_log == expected, f"model log {env.model.ecc_log}, the specification gives {expected}"
+    assert log == ecc_log_value(env.model.ecc_log), f"ECC_LOG {log:#x}, expected {ecc_log_value(expected):#x}"
+    flags = await env.read(c.REG_ECC_DOUBLE_LO) | await env.read(c.REG_ECC_DOUBLE_HI) << 32
+    assert flags == 1 << module, f"ECC_DOUBLE {flags:#x}, expected module {module} alone"
+    assert await env.read(c.REG_IRQ_STATUS) & c.IRQ_ECC_DOUBLE and env.dut.irq.value
+
+
+async def clear_ecc_flags(env: NicEnv, module: int) -> int:
+    """Clear the module's flag and the interrupt cause, and return ECC_LOG."""
+    await env.write(c.REG_ECC_DOUBLE_LO, 1 << module)
+    await env.write(c.REG_IRQ_STATUS, c.IRQ_ECC_DOUBLE)
+    return await env.read(c.REG_ECC_LOG)
+
+
+@cocotb.test()
+async def parser_double_bit_error(dut):
+    """Double-bit errors in a transition row and then a state row of one module's parse program.
+
+    Every packet reads the whole program of its module and bank, so each
+    packet of the module is dropped, and ECC_LOG names the state row once
+    both rows are in error.
+    """
+    env = await IsolationEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    members = placed_tenants({PARSER_ECC_MODULE: "router"})
+    config = env.model.config
+    bank = config.active_bank[PARSER_ECC_MODULE]
+    generator = random.Random(16)
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_DOUBLE)
+
+    def program_row(resource: int, index: int) -> ImageBuilder:
+        table = config.parse_state if resource == c.RES_PARSE_STATE else config.parse_trans
+        builder = ImageBuilder()
+        row = table.get((PARSER_ECC_MODULE, bank, index), 0)
+        builder.write(resource, row, module=PARSER_ECC_MODULE, bank=bank, index=index)
+        return builder
+
+    # Clean run
+    stimulus = ecc_phase_stimulus(members, PARSER_ECC_MODULE, generator)
+    frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, "clean run")
+    assert frames and dropped == 0
+    assert await env.read(c.REG_ECC_LOG) == 0, "ECC_LOG valid before any error"
+    assert not await env.read(c.REG_IRQ_STATUS) & c.IRQ_ECC_DOUBLE
+
+    # Each row rewritten with two check bits flipped, then a run
+    for resource, index in PARSER_ECC_ROWS:
+        await inject_double(env, program_row(resource, index))
+        stimulus = ecc_phase_stimulus(members, PARSER_ECC_MODULE, generator)
+        frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, f"row {index} of RAM {resource:#x} in error")
+        assert dropped and not any(frame.outcome.reason is None for frame in frames)
+        expected = (resource, index * 128 + PARSER_ECC_MODULE * 2 + bank, PARSER_ECC_MODULE)
+        await check_ecc_log(env, expected, PARSER_ECC_MODULE)
+
+    # Clean rows and cleared flags, then the module's packets pass again
+    logged = await clear_ecc_flags(env, PARSER_ECC_MODULE)
+    for resource, index in PARSER_ECC_ROWS:
+        await env.configure(program_row(resource, index))
+    stimulus = ecc_phase_stimulus(members, PARSER_ECC_MODULE, generator)
+    frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, "rows rewritten")
+    assert frames and dropped == 0
+    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and not dut.irq.value
+    assert await env.read(c.REG_ECC_LOG) == logged, "ECC_LOG changed without a new error"
+    assert await env.read(c.REG_ECC_CORRECTED) == 0
+    await env.finish()
+    env.report_outcomes()
+
+
+@cocotb.test()
+async def stateful_word_double_bit_error(dut):
+    """A double-bit error in one word of a flow counter's packet array, among the other modules' traffic.
+
+    Only the packets whose command runs ALU 0 on that word are dropped. The
+    byte-only command runs ALU 1 alone and still counts.
+    """
+    env = await IsolationEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    members = placed_tenants({STATEFUL_ECC_MODULE: "counter"})
+    counter = members[STATEFUL_ECC_MODULE]
+    stage = counter.stage
+    address = counter.program.address(0, STATEFUL_ECC_INDEX)
+    memory = env.model.config.stages[stage].stateful[0]
+    generator = random.Random(17)
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_DOUBLE)
+
+    def counter_frame():
+        command = generator.choice((COUNT, COUNT_READ, COUNT_BYTES_ONLY, COUNT_RETURN_OLD))
+        index = generator.choice((STATEFUL_ECC_INDEX, STATEFUL_ECC_INDEX, 0, 5))
+        frame = stats_frame(counter.vlan, command, index, generator.getrandbits(16), generator.choice((60, 100, 300)))
+        return frame, f"{STATEFUL_ECC_MODULE}:command {command} index {index}"
+
+    def word_write() -> ImageBuilder:
+        builder = ImageBuilder()
+        builder.stateful_word(stage, 0, address, memory.get(address, 0), module=STATEFUL_ECC_MODULE)
+        return builder
+
+    def stimulus():
+        return ecc_phase_stimulus(members, STATEFUL_ECC_MODULE, generator, counter_frame)
+
+    # Clean run, then the word in error
+    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, "clean run")
+    assert frames and dropped == 0
+    await inject_double(env, word_write())
+    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, f"word {address} of array 0 in error")
+    passed = [frame for frame in frames if frame.note.endswith(f"command {COUNT_BYTES_ONLY} index {STATEFUL_ECC_INDEX}")]
+    assert dropped and passed and not any(frame.outcome.dropped for frame in passed)
+    expected = (0x40 + 8 * stage + 7, address, STATEFUL_ECC_MODULE)
+    await check_ecc_log(env, expected, STATEFUL_ECC_MODULE)
+
+    # A clean write of the same value, then every command counts again
+    logged = await clear_ecc_flags(env, STATEFUL_ECC_MODULE)
+    await env.configure(word_write())
+    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, "word rewritten")
+    assert frames and dropped == 0
+    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and not dut.irq.value
+    assert await env.read(c.REG_ECC_LOG) == logged, "ECC_LOG changed without a new error"
+    await env.finish()
+    env.report_outcomes()
 
 
 # Policers with every other module at line rate
