@@ -30,11 +30,11 @@ DESIGN ?= $(TOP)
 
 .PHONY: ci venv lint elab tops test coverage formal mutants synth stage-timing unit-timing parser-timing pnr clean
 
-# Lint and elaborate both builds while the tops build, then test
+# Lint, elaborate and prove while the tops build, then test
 ci:
 	mkdir -p build
 	$(MAKE) tops > build/tops.log 2>&1 & tops=$$!; status=0; \
-	  $(MAKE) -j4 --output-sync=target lint-nic lint-switch elab-nic elab-switch || status=1; \
+	  $(MAKE) -j5 --output-sync=target lint-nic lint-switch elab-nic elab-switch formal || status=1; \
 	  wait $$tops || status=1; cat build/tops.log; exit $$status
 	$(MAKE) test
 
