@@ -295,6 +295,14 @@ Test plan
        ``ADMIT_FULL`` with the buffer nearly full
    * - ``test_commit_switches_bank``
      - a commit moves the next packet to the other bank
+   * - ``test_parser_ecc_log``
+     - a single-bit error in a parse program row logs nothing, double-bit
+       errors in a transition row and then a state row of a higher index
+       log the state row, and the other bank stays clean until its own row
+       is hit
+   * - ``test_stateful_double_bit_error``
+     - a word in error drops only the commands that use its ALU, ALU 0 is
+       named when both words are in error, and clean writes end the drops
    * - ``test_dwrr_shares_1_2_4_8``
      - 20,000 mixed packets of four modules weighted 1:2:4:8, each
        module's bytes within 3% of its share
