@@ -346,3 +346,43 @@ the free lists that no reservation covers), ``o_reserved_cells`` (reserved
 and not yet taken) and ``o_held_cells`` (taken and not yet back on a free
 list, including cells waiting in the release path). The three always add
 up to 8,192.
+
+Timing between units
+--------------------
+
+Each unit is timed alone at full size with ``make unit-timing
+UNIT=<unit>``, which gives 600 ps of every cycle to the logic beyond each
+port. The paths between units are timed with ``make unit-timing
+UNIT=core``. It synthesizes ``mns_core`` from an interface logic model of
+every unit and times the joined netlist with the same pre-placement method
+(``syn/unit_timing.tcl``). Nothing is reduced in size. Every unit is read
+at full size with the parameters its instance has, each of the eight
+stages with its own ``STAGE_ID``, so the configuration bus fans out to the
+same units and every bus has its real width. The core's own logic, the
+scrub bus registers and the OR of the scrub answers, is kept whole.
+
+``syn/interface_synth.tcl`` reduces each unit to these parts:
+
+- the logic from its inputs to the first flops or macros they reach
+- every gate that feeds that logic, back to flops or macros
+- the logic from the last flops or macros to its outputs
+- the flops and macros at both ends
+
+The logic between two flops inside a unit is removed, because the unit's
+own run times it. Clock and reset are not followed, since they reach every
+flop. Arrays are read as flops, so an asynchronous read lies on the path
+like any other gate.
+
+Three simplifications apply. A flop or macro whose output also drives
+logic inside its unit is seen with its interface loads only, so its
+buffering can be slightly faster than in the whole design. The inputs of
+flops and macros that only launch interface paths are driven from extra
+top-level ports of the netlist, so that synthesis keeps them. These
+ports get the 600 ps input delay of the SDC and end at a flop or macro
+pin. The deparser edits the header in the cycle
+its inputs arrive, so the logic behind ``i_hv``, ``i_side``,
+``i_hc_window`` and ``i_hc_record`` is most of the unit and is left to its
+own run, which gives those inputs 600 ps. They are driven straight from
+the last stage's vector flops and from the header cache macros (218 ps
+from clock to output), each with no other load. The read request that the
+deparser passes to the header cache is kept.

@@ -16,10 +16,15 @@ export TMPDIR=/tmp
 mkdir -p "$out_dir"
 failed=0
 for top in $tops; do
-  # Synthesize with buffered fanout
+  # Synthesize with buffered fanout. The core keeps only the interface
+  # paths of its units, which are timed alone.
+  synth_script=$root/syn/synth_buffered.tcl
+  if [[ $top == mns_core ]]; then
+    synth_script=$root/syn/interface_synth.tcl
+  fi
   echo "== synthesize $top ($(date +%T))"
   TOP=$top FLIST="$flist" OUT_DIR="$out_dir" \
-    "$yosys" -q -l "$out_dir/$top.log" -c "$root/syn/synth_buffered.tcl"
+    "$yosys" -q -l "$out_dir/$top.log" -c "$synth_script"
   grep -i "chip area" "$out_dir/$top.stat.rpt" | tail -1
 
   # Buffer and time data pins before placement
