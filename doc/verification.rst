@@ -1076,3 +1076,220 @@ long run on one worker while the others were idle. The compiler cache
 outside the checkout and Verilator is given relative source names, so a
 later clone on the same machine compiles only what changed. A new
 machine starts with an empty cache.
+
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test`` on coverage builds and
+checks the result against the coverage target: 90% of the RTL's lines, 90%
+of its branches, and every cover point of the test plan hit. It fails
+when any of the three is missed. It is not part of CI.
+
+With ``MNS_COVERAGE=1`` the harness adds ``--coverage-line`` and
+``--coverage-user`` to every Verilator build, places the builds in
+``build/coverage/`` beside the ordinary ones, and has each simulation
+write its counters to a file of its own in
+``build/coverage/coverage_data/``. ``make coverage`` sets it, removes the
+counters of an earlier run, runs pytest on 4 workers
+(``COVERAGE_JOBS``) and then calls ``python -m dv.common.coverage
+report``, which you can also run by itself on the counters already there.
+The report goes to ``build/coverage/report/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - file
+     - content
+   * - ``report.txt``
+     - line and branch figures per unit and for the RTL, the files with
+       the most points not reached, and every cover point hit or missed
+   * - ``not_reached.txt``
+     - every line and branch point that no test reached, by file and line
+   * - ``annotated/``
+     - the sources annotated by ``verilator_coverage --annotate``
+   * - ``coverage.info``
+     - the merged counts in lcov form
+
+What is counted
+~~~~~~~~~~~~~~~
+
+The figures use Verilator's own two kinds of point. A line point sits on
+every block and on each arm of an ``if``, ``else`` or ``case``, and a
+branch point on each arm of a conditional operator and of an ``if`` that
+Verilator keeps as a branch. A point belongs to a module, not to an
+instance, so a line of ``mns_stage`` counts once for the eight stages and
+is reached when any of them runs it.
+
+Verilator names each point by its file relative to the build folder, its
+module with the parameter set of that build, and its instance path. The
+report renames the file to its path in the repository and drops the
+parameter suffix and the instance path before ``verilator_coverage``
+merges the files, so that a line reached in a unit test and the same line
+reached at the top level are one point. The report checks its totals
+against ``verilator_coverage --report summary`` and fails when they
+differ, when a line of a counter file cannot be read, or when an
+exclusion matches no point.
+
+Code in a generate branch that no build elaborates has no point and is
+not in the figures, and concurrent assertions carry none. The simulation
+models of the ASAP7 macros (``rtl/common/macros``) are reported on a row
+of their own and left out of the RTL total, because they stand in for the
+PDK and are not taped out.
+
+``dv/coverage_exclusions.txt`` lists the code that no test can reach by
+design, each range with its reason. It holds only the five constant
+functions of the common library (``check_mask``, ``pick_macro`` and
+``ecc_bits``), which are called only for localparams and port widths, so
+Verilator evaluates them as it elaborates and their points never run.
+No exclusion was added to reach the target.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in ``dv/cover/``,
+bound into the design only in coverage builds of the two tops, so the RTL
+carries none of them. A point is hit when its property holds in some
+cycle of some test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - bound into
+     - cover points
+     - test plan item
+   * - ``mns_core``
+     - each drop reason from 1 to 17
+     - ``drop_reasons``, ``cut_and_oversize_frames``, the isolation
+       tests, and the invalid egress port of the switch build
+   * - ``mns_core``
+     - stateful ALU 0 and 1 of each of the eight stages used by a live
+       packet (16 points)
+     - ``random_traffic``, both stateful ALUs of every stage
+   * - ``mns_core``
+     - a bank flip while a packet of the same module is in a stage, drop
+       mode on
+     - ``commit_mid_pipeline``, ``drop_mode_around_reload``
+   * - ``mns_core``
+     - each admission answer (OK, quota, full), host ``tready`` low with
+       a packet waiting, a credit taken
+     - ``drop_reasons``, ``buffer_quota_and_threshold``,
+       ``host_backpressure``, ``credits``
+   * - ``mns_core``
+     - a stateful write and a scrub in a maintenance slot, a single-bit
+       and a double-bit error on any RAM, each seen by the scrubber
+     - ``stateful_write_among_updates``, the scrubber tests,
+       ``action_entry_double_bit_error``
+   * - ``mns_core``
+     - reset with packets in the stages, an AXI4-Lite read, an AXI4-Lite
+       write, a management word and a credit taken in the first cycle
+       after reset
+     - ``reset_mid_traffic``, ``first_cycle_after_reset``
+   * - ``mns_stage_stateful``
+     - each operation (add, saturating add, min, max, conditional write
+       true and false, read codes 6 and 7), a saturated add, an update
+       not committed, forwarding from the previous and from an older
+       update, a word written, scrubbed and corrected
+     - ``same_word_line_rate``, ``segment_limit``,
+       ``scrub_slot_races_stateful_updates``
+   * - ``mns_stage``
+     - a live packet hitting the exact table, the stash alone, the
+       ternary table alone, or nothing
+     - ``shadow_swap``, ``random_traffic``
+   * - ``mns_cfg_sequencer``
+     - each record opcode, and a write to each of the 20 resources
+     - every test that loads an image, ``commit_mid_pipeline``,
+       ``drop_mode_around_reload``
+   * - ``mns_cfg_decoder``
+     - each of the 10 malformed-record causes
+     - ``drop_reasons`` (the record-error log)
+
+Results
+~~~~~~~
+
+The figures below come from the unit tests alone, run with
+``MNS_COVERAGE=1`` and ``pytest -n 2`` on a clone of the repository on a
+machine shared with other builds, followed by one more run of
+``test_cfg[flops]`` after ``test_operator_commit_done_clear`` was added.
+The unit run took 2,608 s. The top-level tests did not run under
+coverage. The coverage build of ``tb_nic_top`` is 338 MB of C++ in 242
+files (267 MB without coverage), and on the loaded machine it had
+compiled about half of it after an hour, so it was stopped. The switch
+top was not built with coverage. The cover points of ``mns_core`` were
+therefore in no build that ran, ``make coverage`` as a whole has not been
+run, and its run time is not known.
+
+.. list-table:: Unit tests under coverage
+   :header-rows: 1
+   :widths: 20 27 27 26
+
+   * - unit
+     - line points reached
+     - branch points reached
+     - points excluded
+   * - buffer
+     - 100.0% (98 of 98)
+     - 98.9% (172 of 174)
+     - 0
+   * - cfg
+     - 88.9% (200 of 225)
+     - 98.5% (203 of 206)
+     - 0
+   * - common
+     - 100.0% (34 of 34)
+     - 100.0% (52 of 52)
+     - 18
+   * - deparser
+     - 100.0% (131 of 131)
+     - 93.8% (105 of 112)
+     - 0
+   * - egress
+     - 100.0% (77 of 77)
+     - 99.1% (107 of 108)
+     - 0
+   * - ingress
+     - 100.0% (123 of 123)
+     - 99.5% (193 of 194)
+     - 0
+   * - parser
+     - 100.0% (54 of 54)
+     - 97.7% (86 of 88)
+     - 0
+   * - stage
+     - 99.4% (158 of 159)
+     - 98.5% (134 of 136)
+     - 0
+   * - RTL
+     - 97.1% (875 of 901)
+     - 98.3% (1,052 of 1,070)
+     - 18
+   * - macro models (not in the RTL total)
+     - 100.0% (10 of 10)
+     - 100.0% (28 of 28)
+     - 0
+
+The line and branch figures are above the target of 90% from the unit
+tests alone. Of the 105 cover points, the 54 bound into ``mns_stage``,
+``mns_stage_stateful``, ``mns_cfg_sequencer`` and ``mns_cfg_decoder``
+ran in the stage and configuration unit tests, and 53 of them were hit.
+The stateful read with code 7 was missed, because no packet of the
+stage tests used that code. The 51 points of ``mns_core`` did not run, so the
+cover-point part of the target is not met.
+
+The 44 points that no unit test reached are in ``not_reached.txt``.
+The largest groups are these:
+
+* the 21 arms of ``resource_depth()`` in ``mns_cfg_pkg``. The decoder
+  calls it for every record, and a write to each of the 20 resources was
+  seen by the cover points, so these arms run, but Verilator 5.052 counts
+  none of them. They are left in the figures.
+* the owner lookup of the scrubber for stash and ternary action rows, its
+  walk past the last stage, and the default arm of its state machine
+  (five points in ``mns_cfg_scrub``)
+* seven branch arms of the deparser, in the container-width and checksum
+  helpers of ``mns_deparser_pkg`` and ``mns_deparser_checksum``
+* three arms of the partition-check helpers that feed the partition
+  assertions of ``mns_stage``
+
+Whether the top-level tests reach any of them has not been measured.
