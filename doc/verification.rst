@@ -1138,11 +1138,12 @@ of their own and left out of the RTL total, because they stand in for the
 PDK and are not taped out.
 
 ``dv/coverage_exclusions.txt`` lists the code that no test can reach by
-design, each range with its reason. It holds only the five constant
-functions of the common library (``check_mask``, ``pick_macro`` and
-``ecc_bits``), which are called only for localparams and port widths, so
-Verilator evaluates them as it elaborates and their points never run.
-No exclusion was added to reach the target.
+design, each range with its reason. It holds the five constant functions
+of the common library (``check_mask``, ``pick_macro`` and ``ecc_bits``),
+which are called only for localparams and port widths, so Verilator
+evaluates them as it elaborates and their points never run, and the
+default arm of the scrubber's state machine, whose case lists every
+state of its state type. No exclusion was added to reach the target.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1233,9 +1234,9 @@ run, and its run time is not known.
      - 98.9% (172 of 174)
      - 0
    * - cfg
-     - 88.9% (200 of 225)
+     - 89.3% (200 of 224)
      - 98.5% (203 of 206)
-     - 0
+     - 1
    * - common
      - 100.0% (34 of 34)
      - 100.0% (52 of 52)
@@ -1261,9 +1262,9 @@ run, and its run time is not known.
      - 98.5% (134 of 136)
      - 0
    * - RTL
-     - 97.1% (875 of 901)
+     - 97.2% (875 of 900)
      - 98.3% (1,052 of 1,070)
-     - 18
+     - 19
    * - macro models (not in the RTL total)
      - 100.0% (10 of 10)
      - 100.0% (28 of 28)
@@ -1277,16 +1278,15 @@ The stateful read with code 7 was missed, because no packet of the
 stage tests used that code. The 51 points of ``mns_core`` did not run, so the
 cover-point part of the target is not met.
 
-The 44 points that no unit test reached are in ``not_reached.txt``.
+The 43 points that no unit test reached are in ``not_reached.txt``.
 The largest groups are these:
 
 * the 21 arms of ``resource_depth()`` in ``mns_cfg_pkg``. The decoder
   calls it for every record, and a write to each of the 20 resources was
   seen by the cover points, so these arms run, but Verilator 5.052 counts
   none of them. They are left in the figures.
-* the owner lookup of the scrubber for stash and ternary action rows, its
-  walk past the last stage, and the default arm of its state machine
-  (five points in ``mns_cfg_scrub``)
+* the owner lookup of the scrubber for stash and ternary action rows and
+  its walk past the last stage (four points in ``mns_cfg_scrub``)
 * seven branch arms of the deparser, in the container-width and checksum
   helpers of ``mns_deparser_pkg`` and ``mns_deparser_checksum``
 * three arms of the partition-check helpers that feed the partition
