@@ -411,13 +411,16 @@ two RAMs is counted once.
 Reset and init sweep
 --------------------
 
-Reset clears the control pipeline, so no vector, ahead or event leaves the
-stage in the cycles after reset. Table contents are not reset. When reset
-is released, the stage writes zero data with valid check bits to every row
-of every table and every stateful word (32,768 cycles, set by the stateful
-arrays), clears the stash and ternary valid bits, and then raises
-``o_init_done``. The stage must see no
-vector and no configuration record for its stage before ``o_init_done``.
+Reset clears the control pipeline and the stash and ternary valid bits,
+so no vector, ahead or event leaves the stage in the cycles after reset.
+The contents of the table RAMs and stateful arrays are not reset. When
+reset is released, every table RAM and both stateful arrays write zero
+data with valid check bits to each of their own rows, one row per cycle,
+all starting together. The stateful arrays take longest, at 32,768
+cycles, and ``o_init_done`` rises in the cycle after they finish, because
+the stage registers the AND of the RAMs' own init flags. The stage must
+see no vector and no configuration record for its stage before
+``o_init_done``.
 A zeroed table gives every module a segment entry with no partitions and
 default action 0, and all-zero VLIW rows, which write nothing, so an
 unconfigured module's packets pass unchanged.

@@ -64,6 +64,14 @@ module mns_stage
   logic                                                       wr_inject_single;
   logic                                                       wr_inject_double;
 
+  // Init flags of the table RAMs and stateful arrays
+  logic                                                       overlay_init_done;
+  logic                                                       exact_init_done;
+  logic                                                       action_init_done;
+  logic                                                       vliw_init_done;
+  logic            [     N_STATEFUL-1:0]                      stateful_init_done;
+  logic                                                       tables_init_done;
+
   // Scrub reads
   logic            [                2:0]                      scrub_overlay_en;
   logic                                                       scrub_vliw_en;
@@ -141,8 +149,6 @@ module mns_stage
   control_t                                                   control_stateful;
 
   // Stateful ALUs
-  logic                                                       sweep_en;
-  logic            [STATEFUL_ADDR_W-1:0]                      sweep_row;
   logic                                                       predicate;
   logic            [     N_STATEFUL-1:0][STATEFUL_ADDR_W-1:0] stateful_address;
   maint_op_t                                                  maint_read_op_r;
@@ -172,15 +178,17 @@ module mns_stage
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
+      .i_tables_init_done(tables_init_done),
       .o_wr_en           (wr_en),
       .o_wr_row          (wr_row),
       .o_wr_data         (wr_data),
       .o_wr_inject_single(wr_inject_single),
       .o_wr_inject_double(wr_inject_double),
-      .o_sweep_en        (sweep_en),
-      .o_sweep_row       (sweep_row),
       .o_init_done       (o_init_done)
   );
+
+  assign tables_init_done = overlay_init_done && exact_init_done && action_init_done &&
+      vliw_init_done && stateful_init_done == '1;
 
   // Cycles -2 and -1: overlay reads with the ID ahead
   // Scrub requests of this stage
@@ -222,7 +230,8 @@ module mns_stage
       .o_key_extract     (key_extract),
       .o_key_mask        (key_mask),
       .o_segment         (segment),
-      .o_ecc             (overlay_ecc)
+      .o_ecc             (overlay_ecc),
+      .o_init_done       (overlay_init_done)
   );
 
   // Cycle 0: key, stateful range check, packet state
@@ -288,7 +297,8 @@ module mns_stage
       .o_violation       (exact_violation),
       .o_hit             (exact_hit),
       .o_action_row      (exact_row),
-      .o_ecc             (exact_ecc)
+      .o_ecc             (exact_ecc),
+      .o_init_done       (exact_init_done)
   );
 
   mns_stage_stash u_stash (
@@ -374,7 +384,8 @@ module mns_stage
       .o_scrub_single    (scrub_single[2]),
       .o_scrub_double    (scrub_double[2]),
       .o_row             (action),
-      .o_ecc             (action_ecc)
+      .o_ecc             (action_ecc),
+      .o_init_done       (action_init_done)
   );
 
   always_comb begin
@@ -412,7 +423,8 @@ module mns_stage
       .o_scrub_single    (scrub_single[3]),
       .o_scrub_double    (scrub_double[3]),
       .o_vliw            (vliw),
-      .o_ecc             (vliw_ecc)
+      .o_ecc             (vliw_ecc),
+      .o_init_done       (vliw_init_done)
   );
 
   for (genvar alu = 0; alu < N_STATEFUL; alu++) begin : g_stateful_used
@@ -501,8 +513,6 @@ module mns_stage
     mns_stage_stateful u_stateful (
         .i_clk                (i_clk),
         .i_rst_n              (i_rst_n),
-        .i_sweep_en           (sweep_en),
-        .i_sweep_row          (sweep_row),
         .i_read_en            (stateful_read[alu]),
         .i_read_addr          (stateful_read_addr[alu]),
         .i_use                (stateful_use[alu]),
@@ -519,7 +529,8 @@ module mns_stage
         .o_new                (stateful_new[alu]),
         .o_single             (stateful_single[alu]),
         .o_double             (stateful_double[alu]),
-        .o_addr               (stateful_addr[alu])
+        .o_addr               (stateful_addr[alu]),
+        .o_init_done          (stateful_init_done[alu])
     );
 
     assign stateful_return[alu] = stateful_use[alu] && control_stateful.live &&
@@ -676,10 +687,10 @@ module mns_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ecc.module_valid |-> o_side.valid);
 
   // Partition checks against a copy of the segment table
-  segment_t                  check_segment_table      [OVERLAY_ROWS];
+  segment_t                  check_segment_table         [OVERLAY_ROWS];
   segment_t                  check_segment_ahead_r;
-  segment_t                  check_segment_r          [     0:LAST_CYCLE];
-  logic     [LAST_CYCLE:2]   check_outside_r;
+  segment_t                  check_segment_r             [0:LAST_CYCLE];
+  logic     [  LAST_CYCLE:2] check_outside_r;
   logic                      check_bucket_outside;
   logic                      check_index_outside;
   logic     [N_STATEFUL-1:0] check_stateful_write;
@@ -698,8 +709,9 @@ module mns_stage
     end else if (32'(row) < ACTION_TERNARY_FIRST) begin
       return check_inside(int'(row) - ACTION_STASH_FIRST, stash_base, stash_count);
     end
-    return check_inside(int'(row) - ACTION_TERNARY_FIRST, ternary_base, ternary_count) &&
-        32'(row) < ACTION_ROWS;
+    return check_inside(
+        int'(row) - ACTION_TERNARY_FIRST, ternary_base, ternary_count
+    ) && 32'(row) < ACTION_ROWS;
   endfunction
 
   // Copy every segment write and read the copy with the ID ahead, like the overlay
@@ -725,17 +737,21 @@ module mns_stage
   always_comb begin
     check_bucket_outside = 1'b0;
     for (int way = 0; way < EXACT_WAYS; way++) begin
-      if (u_exact.read && !check_inside(int'(u_exact.bucket[way][BUCKET_W-1:0]),
-                                        int'(check_segment_r[1].exact_base),
-                                        int'(check_segment_r[1].exact_count))) begin
+      if (u_exact.read && !check_inside(
+              int'(u_exact.bucket[way][BUCKET_W-1:0]),
+              int'(check_segment_r[1].exact_base),
+              int'(check_segment_r[1].exact_count)
+          )) begin
         check_bucket_outside = 1'b1;
       end
     end
-    check_index_outside = control_r[3].live &&
-        ((stash_hit && !check_inside(int'(stash_index), int'(check_segment_r[3].stash_base),
-                                     int'(check_segment_r[3].stash_count))) ||
-         (ternary_hit && !check_inside(int'(ternary_index), int'(check_segment_r[3].ternary_base),
-                                       int'(check_segment_r[3].ternary_count))));
+    check_index_outside = control_r[3].live && ((stash_hit && !check_inside(
+      int'(stash_index), int'(check_segment_r[3].stash_base), int'(check_segment_r[3].stash_count)
+    )) || (ternary_hit && !check_inside(
+      int'(ternary_index),
+      int'(check_segment_r[3].ternary_base),
+      int'(check_segment_r[3].ternary_count)
+    )));
   end
 
   always_ff @(posedge i_clk) begin
@@ -753,13 +769,16 @@ module mns_stage
 
   for (genvar alu = 0; alu < N_STATEFUL; alu++) begin : g_check_stateful
     assign check_stateful_read_inside[alu] = check_inside(
-        int'(stateful_read_addr[alu]), int'(check_segment_r[1].stateful[alu].offset),
-        int'(check_segment_r[1].stateful[alu].range));
+        int'(stateful_read_addr[alu]),
+        int'(check_segment_r[1].stateful[alu].offset),
+        int'(check_segment_r[1].stateful[alu].range)
+    );
     assign check_stateful_write[alu] = g_stateful[alu].u_stateful.write_valid_r;
     assign check_stateful_write_inside[alu] = check_inside(
         int'(g_stateful[alu].u_stateful.write_addr_r),
         int'(check_segment_r[LAST_CYCLE].stateful[alu].offset),
-        int'(check_segment_r[LAST_CYCLE].stateful[alu].range));
+        int'(check_segment_r[LAST_CYCLE].stateful[alu].range)
+    );
   end
 
   // A bucket row outside is read only by a packet dropped for it in the next cycle
@@ -775,8 +794,7 @@ module mns_stage
                    check_index_outside |-> !control_match.live &&
                    (control_match.reason == DROP_PARTITION || exact_ecc.double_bit));
   a_action_partition :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   action_read_r |-> check_action_inside(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) action_read_r |-> check_action_inside(
       action_row_r,
       int'(check_segment_r[4].exact_base),
       int'(check_segment_r[4].exact_count),

@@ -19,16 +19,16 @@ module mns_stage_action
     output logic                            o_scrub_single,
     output logic                            o_scrub_double,
     output action_row_t                     o_row,
-    output stage_ecc_t                      o_ecc
+    output stage_ecc_t                      o_ecc,
+    output logic                            o_init_done
 );
 
-  logic [ACTION_ADDR_W-1:0] rd_row_r;
-  logic                     single_bit;
-  logic                     double_bit;
+  logic        [ACTION_ADDR_W-1:0] rd_row_r;
+  logic                            single_bit;
+  logic                            double_bit;
   // Rows are corrected in place, their data is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  action_row_t              scrub_data;
-  logic                     init_done;
+  action_row_t                     scrub_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mns_ecc_ram #(
@@ -53,7 +53,7 @@ module mns_stage_action
       .o_scrub_single    (o_scrub_single),
       .o_scrub_double    (o_scrub_double),
       .o_scrub_data      (scrub_data),
-      .o_init_done       (init_done)
+      .o_init_done       (o_init_done)
   );
 
   always_ff @(posedge i_clk) begin

@@ -1,4 +1,4 @@
-// Stage configuration writes and init sweep
+// Stage configuration writes and init flag
 
 module mns_stage_cfg
   import mns_pkg::*;
@@ -6,34 +6,17 @@ module mns_stage_cfg
 #(
     parameter int STAGE_ID = 0
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  cfg_wr_t                       i_cfg,
-    output logic    [       N_TABLES-1:0] o_wr_en,
-    output logic    [  ACTION_ADDR_W-1:0] o_wr_row,
-    output logic    [      ROW_MAX_W-1:0] o_wr_data,
-    output logic                          o_wr_inject_single,
-    output logic                          o_wr_inject_double,
-    output logic                          o_sweep_en,
-    output logic    [STATEFUL_ADDR_W-1:0] o_sweep_row,
-    output logic                          o_init_done
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  cfg_wr_t                     i_cfg,
+    input  logic                        i_tables_init_done,
+    output logic    [     N_TABLES-1:0] o_wr_en,
+    output logic    [ACTION_ADDR_W-1:0] o_wr_row,
+    output logic    [    ROW_MAX_W-1:0] o_wr_data,
+    output logic                        o_wr_inject_single,
+    output logic                        o_wr_inject_double,
+    output logic                        o_init_done
 );
-
-  localparam int SWEEP_W = STATEFUL_ADDR_W;
-  localparam logic [SWEEP_W-1:0] SWEEP_LAST = SWEEP_W'(STATEFUL_WORDS - 1);
-
-  // Rows of each table, in table order
-  localparam int TABLE_DEPTH[N_TABLES] = '{
-      OVERLAY_ROWS,
-      OVERLAY_ROWS,
-      OVERLAY_ROWS,
-      VLIW_ROWS,
-      BUCKETS,
-      BUCKETS,
-      STASH_DEPTH,
-      TERNARY_DEPTH,
-      ACTION_ROWS
-  };
 
   typedef struct packed {
     cfg_res_t               res;
@@ -48,7 +31,6 @@ module mns_stage_cfg
   cfg_row_t                      cfg_r;
   logic                          cfg_valid_r;
   logic                          init_busy_r;
-  logic     [       SWEEP_W-1:0] sweep_row_r;
   logic     [      N_TABLES-1:0] cfg_table;
   logic     [ ACTION_ADDR_W-1:0] cfg_row;
   logic                          module_ok;
@@ -73,16 +55,12 @@ module mns_stage_cfg
     cfg_r.data          <= i_cfg.data[ROW_MAX_W-1:0];
   end
 
-  // Sweep every table once after reset
+  // Register the init flags of the table RAMs, which sweep their own rows
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_busy_r <= 1'b1;
-      sweep_row_r <= '0;
-    end else if (init_busy_r) begin
-      sweep_row_r <= sweep_row_r + SWEEP_W'(1);
-      if (sweep_row_r == SWEEP_LAST) begin
-        init_busy_r <= 1'b0;
-      end
+    end else if (i_tables_init_done) begin
+      init_busy_r <= 1'b0;
     end
   end
 
@@ -133,34 +111,19 @@ module mns_stage_cfg
     endcase
   end
 
-  // Drive one row write per cycle, the sweep first
-  always_comb begin
-    if (init_busy_r) begin
-      for (int table_id = 0; table_id < N_TABLES; table_id++) begin
-        o_wr_en[table_id] = 32'(sweep_row_r) < TABLE_DEPTH[table_id];
-      end
-      o_wr_row           = sweep_row_r[ACTION_ADDR_W-1:0];
-      o_wr_data          = '0;
-      o_wr_inject_single = 1'b0;
-      o_wr_inject_double = 1'b0;
-    end else begin
-      o_wr_en            = cfg_valid_r ? cfg_table : '0;
-      o_wr_row           = cfg_row;
-      o_wr_data          = cfg_r.data;
-      o_wr_inject_single = cfg_valid_r && cfg_r.inject_single;
-      o_wr_inject_double = cfg_valid_r && cfg_r.inject_double;
-    end
-  end
-
-  assign o_sweep_en  = init_busy_r;
-  assign o_sweep_row = sweep_row_r;
-  assign o_init_done = !init_busy_r;
+  // Drive one row write per cycle
+  assign o_wr_en            = cfg_valid_r ? cfg_table : '0;
+  assign o_wr_row           = cfg_row;
+  assign o_wr_data          = cfg_r.data;
+  assign o_wr_inject_single = cfg_valid_r && cfg_r.inject_single;
+  assign o_wr_inject_double = cfg_valid_r && cfg_r.inject_double;
+  assign o_init_done        = !init_busy_r;
 
 `ifndef SYNTHESIS
   a_no_write_during_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !cfg_valid_r);
   a_one_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_busy_r |-> $onehot0(o_wr_en));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_en));
 `endif
 
 endmodule

@@ -23,7 +23,8 @@ module mns_stage_exact
     output logic                            o_violation,
     output logic                            o_hit,
     output logic        [ACTION_ADDR_W-1:0] o_action_row,
-    output stage_ecc_t                      o_ecc
+    output stage_ecc_t                      o_ecc,
+    output logic                            o_init_done
 );
 
   localparam logic [2:0] WAY_RAM[EXACT_WAYS] = '{RAM_BUCKET_0, RAM_BUCKET_1};
@@ -53,8 +54,8 @@ module mns_stage_exact
   // Bucket rows are corrected in place, their data is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [EXACT_WAYS-1:0][BUCKET_ROW_W-1:0] scrub_data;
-  logic        [EXACT_WAYS-1:0]                   init_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        [EXACT_WAYS-1:0]                   init_done;
 
   // Hash to buckets inside the module's partition
   assign bucket_mask = i_count - (BUCKET_W + 1)'(1);
@@ -169,6 +170,7 @@ module mns_stage_exact
 
   assign o_violation = violation_r;
   assign o_ecc       = ecc;
+  assign o_init_done = init_done == '1;
 
 `ifndef SYNTHESIS
   a_flags_need_read :

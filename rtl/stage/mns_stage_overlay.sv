@@ -23,7 +23,8 @@ module mns_stage_overlay
     output key_extract_t                      o_key_extract,
     output key_t                              o_key_mask,
     output segment_t                          o_segment,
-    output stage_ecc_t                        o_ecc
+    output stage_ecc_t                        o_ecc,
+    output logic                              o_init_done
 );
 
   logic                              rd_en;
@@ -46,9 +47,9 @@ module mns_stage_overlay
   /* verilator lint_off UNUSEDSIGNAL */
   key_extract_t                      scrub_key_extract;
   key_t                              scrub_key_mask;
-  logic         [               2:0] init_done;
   /* verilator lint_on UNUSEDSIGNAL */
   segment_t                          scrub_segment;
+  logic         [               2:0] init_done;
 
   // Read the rows of the module and bank ahead of the vector
   assign rd_en  = i_ahead.valid && 32'(i_ahead.module_id) < N_MODULES;
@@ -134,9 +135,9 @@ module mns_stage_overlay
   );
 
   // One RAM answers a scrub request
-  assign o_scrub_valid  = scrub_valid != '0;
-  assign o_scrub_single = scrub_single != '0;
-  assign o_scrub_double = scrub_double != '0;
+  assign o_scrub_valid   = scrub_valid != '0;
+  assign o_scrub_single  = scrub_single != '0;
+  assign o_scrub_double  = scrub_double != '0;
   assign o_scrub_segment = scrub_valid[2] ? scrub_segment : '0;
 
   // Merge the three reads into one error record
@@ -166,6 +167,7 @@ module mns_stage_overlay
   assign o_key_mask    = key_mask_r;
   assign o_segment     = segment_r;
   assign o_ecc         = ecc_r;
+  assign o_init_done   = init_done == '1;
 
 `ifndef SYNTHESIS
   a_ahead_module :

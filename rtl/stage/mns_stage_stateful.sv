@@ -6,8 +6,6 @@ module mns_stage_stateful
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
-    input  logic                       i_sweep_en,
-    input  logic [STATEFUL_ADDR_W-1:0] i_sweep_row,
     input  logic                       i_read_en,
     input  logic [STATEFUL_ADDR_W-1:0] i_read_addr,
     input  logic                       i_use,
@@ -24,7 +22,8 @@ module mns_stage_stateful
     output logic [               31:0] o_new,
     output logic                       o_single,
     output logic                       o_double,
-    output logic [STATEFUL_ADDR_W-1:0] o_addr
+    output logic [STATEFUL_ADDR_W-1:0] o_addr,
+    output logic                       o_init_done
 );
 
   localparam int VALUE_W = 32;
@@ -58,16 +57,12 @@ module mns_stage_stateful
   logic [          VALUE_W:0] sum;
   logic [        VALUE_W-1:0] new_value;
   logic                       write;
-  logic                       wr_en;
-  logic [STATEFUL_ADDR_W-1:0] wr_addr;
-  logic [        VALUE_W-1:0] wr_data;
   // Words are scrubbed through maintenance slots, not the RAM's scrub port
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       scrub_valid;
   logic                       scrub_single;
   logic                       scrub_double;
   logic [        VALUE_W-1:0] scrub_data;
-  logic                       init_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Cycle 1: read the word
@@ -77,11 +72,11 @@ module mns_stage_stateful
   ) u_ram (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_wr_en           (wr_en),
-      .i_wr_addr         (wr_addr),
-      .i_wr_data         (wr_data),
-      .i_wr_inject_single(!i_sweep_en && write_inject_single_r),
-      .i_wr_inject_double(!i_sweep_en && write_inject_double_r),
+      .i_wr_en           (write_valid_r),
+      .i_wr_addr         (write_addr_r),
+      .i_wr_data         (write_value_r),
+      .i_wr_inject_single(write_inject_single_r),
+      .i_wr_inject_double(write_inject_double_r),
       .i_rd_en           (i_read_en),
       .i_rd_addr         (i_read_addr),
       .o_rd_data         (ram_data),
@@ -93,7 +88,7 @@ module mns_stage_stateful
       .o_scrub_single    (scrub_single),
       .o_scrub_double    (scrub_double),
       .o_scrub_data      (scrub_data),
-      .o_init_done       (init_done)
+      .o_init_done       (o_init_done)
   );
 
   // Carry the address and the corrected word to cycle 8
@@ -203,17 +198,13 @@ module mns_stage_stateful
     end
   end
 
-  assign wr_en   = i_sweep_en || write_valid_r;
-  assign wr_addr = i_sweep_en ? i_sweep_row : write_addr_r;
-  assign wr_data = i_sweep_en ? '0 : write_value_r;
-
 `ifndef SYNTHESIS
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_use, i_scrub, i_maint_write}
   ));
   a_no_write_during_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_en |-> !write_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_init_done |-> !write_valid_r);
 `endif
 
 endmodule
