@@ -84,7 +84,8 @@ test does not exist yet says so.
        a stateful write record among two modules' same-word updates at
        200 Gb/s lands between two packets, and the other module's counts
        are unchanged. Top-level ``scrub_slot_races_stateful_updates``:
-       scrubber slots among same-word updates give the sequential result.
+       scrubber slots with same-word updates in the cycles before and after
+       them give the sequential result.
    * - 6
      - On the switch build a 64-byte frame is two beats, and round-robin
        port arbitration adds zero to three cycles that depend on the other

@@ -616,7 +616,7 @@ admitted cost over the checks from cycle ``t0`` to ``t1`` lies between
        enqueue latency of every packet at 105 cycles, the corrections
        counted
    * - ``correction_races_configuration_write``
-     - a walk of one action row, read every 256 cycles, and 56 rounds that
+     - a walk of one action row, read every 256 cycles, and 24 rounds that
        write the row with a single-bit error after a pass and then with new
        data, the header of the new data one cycle later in each round
        relative to the pass interrupt, then send a packet through the entry
@@ -628,13 +628,15 @@ admitted cost over the checks from cycle ``t0`` to ``t1`` lies between
        after it are each run
    * - ``scrub_slot_races_stateful_updates``
      - a walk of word 0 of both arrays of a flow counter's stage, every 400
-       cycles, and twelve rounds that write word 0 with a single-bit error,
-       wait for a pass end and then offer only the counter's frames on word
-       0 at 64-byte line rate across the next slot
-     - a probe on the stage's input sideband shows each scrub slot with a
-       counter vector in the cycle before and the cycle after it, and every
-       returned value equals sequential execution in the model, so a scrub
-       write-back never replaces a newer value
+       cycles, and twelve rounds that write word 0 with a single-bit error
+       after a pass end and then offer only the counter's frames on word 0
+       at 64-byte line rate across the next slot, reads ahead of the slot
+       and an add right behind it
+     - a probe on the stage's input sideband shows each slot after the
+       same number of frames, with a counter vector in the cycle before and
+       the cycle after it, and the scrubber counts one correction per
+       round. Every returned value equals sequential execution in the
+       model, so a scrub write-back never replaces a newer value
 
 The two race tests place the competing write or update by the pass
 interrupt. The one-row or one-word walk makes the next scrub read follow

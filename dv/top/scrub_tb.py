@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from dv.model.image import ImageBuilder, key_bits
 from dv.model.mns_model import constants as c
@@ -12,6 +12,7 @@ from dv.model.mns_model import scrub
 from dv.model.mns_model.stage import bucket_numbers
 from dv.model.programs import COUNT, COUNT_READ
 from dv.model.traffic import frame_for, stats_frame
+from dv.stage import stage_model as sm
 from dv.top.isolation_tb import IsolationEnv, Offered, placed_tenants
 from dv.top.top_tb import (
     ENQUEUE_VALID_AFTER_FIRST_BEAT,
@@ -26,7 +27,12 @@ from dv.top.top_tb import (
 KNOWN_FAILURES = {}
 
 POLL_CYCLES = 200
-RACE_ROUNDS = 40
+RACE_INTERVAL = 256
+RACE_OFFSETS = range(-40, -16)
+RACE_SETTLE = 120
+SLOT_INTERVAL = 400
+SLOT_ROUNDS = 12
+SLOT_BURST = (150, 450)
 
 
 class ScrubEnv(IsolationEnv):
@@ -62,6 +68,18 @@ class ScrubEnv(IsolationEnv):
             await ClockCycles(self.dut.clk, POLL_CYCLES)
         raise AssertionError(f"SCRUB_PASS_COUNT did not reach {count} in {timeout} cycles")
 
+    async def pass_end(self) -> int:
+        """Clear the pass cause and return the cycle in which o_irq rises again.
+
+        Only the pass cause may be enabled, so the rise marks the end of a pass.
+        """
+        await self.write(c.REG_IRQ_STATUS, scrub.IRQ_SCRUB_PASS)
+        while self.dut.irq.value:
+            await FallingEdge(self.dut.clk)
+        while not self.dut.irq.value:
+            await FallingEdge(self.dut.clk)
+        return self.cycle
+
     async def class_counts(self):
         corrected = [await self.read(scrub.reg_corrected(ram_class)) for ram_class in range(scrub.N_CLASSES)]
         uncorrectable = [await self.read(scrub.reg_uncorrectable(ram_class)) for ram_class in range(scrub.N_CLASSES)]
@@ -77,6 +95,32 @@ class ScrubEnv(IsolationEnv):
         assert not await self.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
         ram_class, row = scrub.row_of_write(record.resource, record.module, record.bank, record.index)
         return ram_class, record.stage if ram_class in scrub.STAGE_CLASSES else 0, row
+
+
+class StageInputProbe:
+    """Vectors and maintenance slots at the input of one stage, by cycle."""
+
+    def __init__(self, env, stage: int):
+        self.env = env
+        self.entries = {}
+        scope = env.find_scope(["g_stage"])
+        assert scope is not None, "no scope with the stages"
+        self.side = scope.g_stage[stage].u_stage.i_side
+        self.stage = stage
+        env.log.info("stage input probe on %s", self.side._path)
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await FallingEdge(self.env.dut.clk)
+            if not self.env.dut.rst_n.value:
+                continue
+            side = sm.SIDE.unpack(int(self.side.value))
+            maint = sm.MAINT.unpack(side["maint"])
+            if side["valid"]:
+                self.entries[self.env.cycle] = {"module": side["module_id"], "op": None, "alu": None, "addr": None}
+            elif maint["op"] != sm.MAINT_NONE and maint["stage"] == self.stage:
+                self.entries[self.env.cycle] = {"module": None, "op": maint["op"], "alu": maint["alu"], "addr": maint["addr"]}
 
 
 def pass_timeout(select: int, row_limit: int, passes: int, interval: int = scrub.INTERVAL_MIN) -> int:
@@ -384,12 +428,17 @@ async def scrub_under_line_rate(dut):
 
 @cocotb.test()
 async def correction_races_configuration_write(dut):
-    """A configuration write of a row that the scrubber is correcting wins, at every offset the test reaches.
+    """A configuration write of a row that the scrubber is correcting wins, in each cycle around the scrub read.
 
-    The scrubber reads one action row every 16 cycles. Each round writes
-    the row with a single-bit error and then, after a varying delay, with
-    new action data, and a packet that hits the entry must carry the data
-    of the last write.
+    The walk is the one action row, read once every RACE_INTERVAL cycles,
+    so the pass interrupt marks the phase of the next read. Each round
+    writes the row with a single-bit error, then with new action data at
+    the next offset from the interrupt, and sends a packet through the
+    entry, which must carry the data of the last write. The scrubber
+    counts the error only when the new data lands in the cycle of its read
+    or later, so the first round that counts it is the write in the cycle
+    of the read, and the rounds after it are the write one and two cycles
+    later, which the write-back must also yield to.
     """
     env = await ScrubEnv.create(dut)
     await env.start()
@@ -420,41 +469,85 @@ async def correction_races_configuration_write(dut):
         builder.write(c.RES_EXACT_BUCKET, (row0 & ~((1 << 232) - 1)) | entry, stage=stage, index=base)
         await env.configure(builder)
     action_row = base * 4
+    assert action_row == 0, f"the router's first action row is {action_row}, the walk must be that row alone"
     select = scrub.select_value((scrub.ACTION,), (stage,))
-    await env.scrubber(select, action_row)
+    await env.write(c.REG_IRQ_ENABLE, scrub.IRQ_SCRUB_PASS)
+    await env.scrubber(select, action_row, RACE_INTERVAL)
     generator = random.Random(24)
     router.addresses = [destination]
 
     def action_data(mac: int, address: int) -> int:
         return (mac >> 32) | 0x0100 << 16 | (mac & 0xFFFFFFFF) << 32 | address << 64
 
-    # Rounds: error write, a delay, clean write, then a packet through the entry
-    for round_number in range(RACE_ROUNDS):
+    async def send_record(builder) -> int:
+        """Send one record and return the cycle in which its header is accepted."""
+        headers = len(env.mgmt_headers)
+        await env.configure(builder, wait=False)
+        while len(env.mgmt_headers) == headers:
+            await FallingEdge(dut.clk)
+        return env.mgmt_headers[headers][0]
+
+    # Rounds: after a pass that read the row clean, the error write, then the new data at the next offset
+    outcomes = []
+    corrected_before = 0
+    for round_number, offset in enumerate(RACE_OFFSETS):
+        await env.pass_end()
+        clean_end = await env.pass_end()
         await env.write(c.REG_ERR_INJECT, c.RES_ACTION | stage << 8 | c.ERR_INJECT_SINGLE | c.ERR_INJECT_ARM)
         env.model.arm_injection(c.RES_ACTION, stage, single=True)
         stale = ImageBuilder()
         stale.action(stage, action_row, 2, action_data(0x02_EE_00_00_00_00 | round_number, destination))
-        await env.configure(stale, wait=False)
-        await ClockCycles(dut.clk, round_number % 20)
+        await send_record(stale)
+        send_at = clean_end + RACE_INTERVAL + offset
+        assert env.cycle < send_at - 8, f"round {round_number}: the error write ended at {env.cycle}, after {send_at}"
+        await env.wait_until(send_at)
         fresh = ImageBuilder()
         fresh.action(stage, action_row, 2, action_data(0x02_CC_00_00_00_00 | round_number, destination ^ 0x100))
-        await env.configure(fresh)
+        header = await send_record(fresh)
+        await env.wait_until(clean_end + RACE_INTERVAL + RACE_SETTLE)
+        await env.sync()
         assert not await env.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
         await env.send(frame_for(router, generator, 100), note=f"2:round {round_number}")
-        await ClockCycles(dut.clk, c.PIPE_DRAIN + 20 + generator.randrange(8))
-    corrected, _ = await env.class_counts()
-    dut._log.info("%d rounds, %d corrections by the scrubber", RACE_ROUNDS, corrected[scrub.ACTION])
-    assert corrected[scrub.ACTION] <= RACE_ROUNDS
+        await ClockCycles(dut.clk, c.PIPE_DRAIN + 20)
+        corrected = await env.read(scrub.reg_corrected(scrub.ACTION))
+        outcomes.append((header - clean_end, corrected - corrected_before))
+        corrected_before = corrected
+    dut._log.info("new data header cycle after the pass interrupt, and corrections: %s", outcomes)
+
+    # The error is counted from one header cycle on, and never before it
+    offsets = [offset for offset, _ in outcomes]
+    assert offsets == list(range(offsets[0], offsets[0] + len(offsets))), f"header cycles {offsets} not consecutive"
+    counted = [offset for offset, count in outcomes if count]
+    assert all(count in (0, 1) for _, count in outcomes), f"corrections per round {outcomes}"
+    assert counted and counted[0] > offsets[0], "no round placed the new data before the scrub read"
+    assert counted == offsets[offsets.index(counted[0]):], f"corrections not monotone in the offset: {outcomes}"
+    assert len(counted) >= 3, f"only {len(counted)} rounds at or after the scrub read"
+    dut._log.info(
+        "the new data met the scrub read with its header %d cycles after the interrupt, and %d and %d cycles",
+        counted[0],
+        counted[1],
+        counted[2],
+    )
     await env.write(scrub.REG_SCRUB_CONTROL, 0)
     await env.finish()
 
 
 @cocotb.test()
 async def scrub_slot_races_stateful_updates(dut):
-    """Scrub slots on a word that packets update and read back to back, and that writes refill with errors.
+    """A scrub write-back of a word between two packets that update it in the cycles before and after the slot.
 
-    Every packet returns the word, so one lost update or one write-back of
-    an older value shows in the packet after it.
+    The walk is word 0 of both arrays of the counter's stage at a long
+    interval, so the pass interrupt marks when the next slot for word 0 is
+    offered. Each round writes the word with a single-bit error after a
+    pass end and then offers only the counter's frames on word 0 at 64-byte
+    line rate across the slot, so that the slot can only enter a gap
+    between two of them. The frames ahead of the slot read the word, which
+    leaves the error in place for the slot to correct, and the frame right
+    behind it adds. The first round, with reads only, finds how many frames
+    go ahead of the slot. A probe on the stage's input shows the slot and
+    the vectors in the cycles before and after it. Every packet returns the
+    word, so a lost update or a write-back of an older value shows in the
+    packet after it.
     """
     env = await ScrubEnv.create(dut)
     await env.start()
@@ -464,37 +557,76 @@ async def scrub_slot_races_stateful_updates(dut):
     counter = members[17]
     stage = counter.stage
     address = counter.program.address(0, 0)
-    select = scrub.select_value((scrub.STATEFUL,), (stage,))
-    await env.scrubber(select, address + 1)
+    assert address == 0, f"the counter's word 0 is word {address}, the walk must start with it"
+    probe = StageInputProbe(env, stage)
+    await env.write(c.REG_IRQ_ENABLE, scrub.IRQ_SCRUB_PASS)
+    await env.scrubber(scrub.select_value((scrub.STATEFUL,), (stage,)), address, SLOT_INTERVAL)
     generator = random.Random(25)
-    others = [tenant for tenant in members if tenant.module != 17]
-    phase = {"counter": False, "adds": 0.0}
+    ahead = None
 
-    # The counter's frames on word 0 between other modules' frames, reads first and then adds among them
+    # The counter's frames on word 0 only, reads ahead of the slot and an add right behind it
     def choose(index):
-        if phase["counter"] and index % 3 == 0:
-            command = COUNT if generator.random() < phase["adds"] else COUNT_READ
-            return stats_frame(counter.vlan, command, 0, generator.getrandbits(8), 60), "17:word"
-        tenant = generator.choice(others)
-        return frame_for(tenant, generator, 60, hit=generator.random() < 0.9), f"{tenant.module}:other"
+        if ahead is None or index < ahead:
+            command = COUNT_READ
+        elif index == ahead:
+            command = COUNT
+        else:
+            command = COUNT if generator.random() < 0.5 else COUNT_READ
+        return stats_frame(counter.vlan, command, 0, generator.getrandbits(8), 60), "17:word"
 
-    traffic = Offered(env, choose)
-    sender = cocotb.start_soon(traffic.run())
-    for round_number in range(12):
-        phase["counter"] = False
-        await ClockCycles(dut.clk, 40)
+    placements = []
+    corrected_before = 0
+    for round_number in range(SLOT_ROUNDS):
+        await env.pass_end()
+        pass_end = await env.pass_end()
+
+        # Word 0 of ALU 0 with a single-bit error, written before the next slot
+        await env.write(c.REG_ERR_INJECT, c.RES_STATEFUL | stage << 8 | c.ERR_INJECT_SINGLE | c.ERR_INJECT_ARM)
+        env.model.arm_injection(c.RES_STATEFUL, stage, single=True)
         builder = ImageBuilder()
         builder.stateful_word(stage, 0, address, 0x7000_0000 + round_number * 0x100, module=17)
-        await env.inject(builder)
-        phase["counter"], phase["adds"] = True, 0.0
-        await ClockCycles(dut.clk, 300 + generator.randrange(300))
-        phase["adds"] = 0.3
-        await ClockCycles(dut.clk, 300)
-    phase["counter"] = False
-    traffic.stopped = True
-    await sender
-    corrected, _ = await env.class_counts()
-    dut._log.info("12 rounds, %d stateful corrections by the scrubber", corrected[scrub.STATEFUL])
+        await env.configure(builder, wait=False)
+
+        # Frames from well before the slot is offered until well after it
+        await env.wait_until(pass_end + SLOT_BURST[0])
+        traffic = Offered(env, choose)
+        sender = cocotb.start_soon(traffic.run())
+        await env.wait_until(pass_end + SLOT_BURST[1])
+        traffic.stopped = True
+        await sender
+        await ClockCycles(dut.clk, c.PIPE_DRAIN)
+        assert not await env.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
+
+        # The error write, the slot for word 0 of ALU 0, the vectors around it and the frames ahead of it
+        def maintenance(op):
+            return [
+                cycle
+                for cycle, entry in probe.entries.items()
+                if cycle > pass_end and entry["op"] == op and entry["alu"] == 0 and entry["addr"] == address
+            ]
+
+        slots = maintenance(sm.MAINT_SCRUB)
+        writes = maintenance(sm.MAINT_WRITE)
+        dut._log.info("round %d: error write at %s, scrub slots at %s", round_number, writes, slots)
+        assert len(slots) == 1, f"round {round_number}: scrub slots for word {address} at {slots}"
+        slot = slots[0]
+        assert len(writes) == 1 and writes[0] < slot, f"round {round_number}: error write at {writes}, slot at {slot}"
+        around = [probe.entries.get(slot + step, {}).get("module") for step in (-1, 1)]
+        frames_ahead = sum(
+            1 for cycle, entry in probe.entries.items() if pass_end < cycle < slot and entry["module"] == 17
+        )
+
+        # The owner lookup of the corrected word ends before the pass does
+        await env.pass_end()
+        corrected = await env.read(scrub.reg_corrected(scrub.STATEFUL))
+        placements.append((slot - pass_end, frames_ahead, around, corrected - corrected_before))
+        assert around == [17, 17], f"round {round_number}: vectors around the slot in cycle {slot} are {around}"
+        assert corrected - corrected_before == 1, f"round {round_number}: the slot did not correct the word"
+        if ahead is None:
+            ahead = frames_ahead
+        assert frames_ahead == ahead, f"round {round_number}: {frames_ahead} frames ahead of the slot, not {ahead}"
+        corrected_before = corrected
+    dut._log.info("slot cycle after the pass interrupt, frames ahead, modules around, corrections: %s", placements)
     await env.write(scrub.REG_SCRUB_CONTROL, 0)
     await env.finish()
     words = [frame for frame in env.rx_done if frame.note == "17:word"]
