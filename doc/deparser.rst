@@ -278,6 +278,42 @@ may arrive before that, which ``mns_cfg`` ensures by holding the streams.
 A reset clears every packet in flight, and no header of a packet that
 arrived before the reset leaves after it.
 
+Timing
+------
+
+You time the whole deparser at the ASAP7 slow corner with ``make
+unit-timing UNIT=deparser``. It runs the same flow as the stage: Yosys
+with ``syn/synth_buffered.tcl``, then OpenROAD ``repair_design
+-pre_placement`` and OpenSTA against the 2,500 ps clock, with the program
+RAM as fakeregfile macros. The last complete run gave the following
+results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - value
+   * - cells
+     - 725,335 after synthesis (85,072 um2), plus 103,514 buffers
+   * - run time and memory
+     - synthesis 55 minutes and 2.8 GB, buffering and timing 14 minutes
+       and 3.4 GB
+   * - worst setup slack
+     - -510.3 ps before the change below, total negative slack
+       -23,366.6 ps
+   * - worst path
+     - a bit of the registered prefix read index (``low_word_c5_r``)
+       through 1,470 ps of buffers on its fanout, the read mux and the
+       multi-operand sum to ``total_c6_r``
+
+Before buffering the worst slack was -49.5 ps, so the failure comes from
+high-fanout selects. After that run the prefix read selects were
+registered one-hot, so each select bit drives one 24-bit column, and the
+unit has not been timed since. The shift amounts of the pop and push
+shifters in ``mns_deparser_editor`` each drive over 3,000 mux inputs and
+may show the same buffer chains. The run leaves out placement, wire delay,
+the clock tree, hold and the fast corner.
+
 Verification
 ------------
 

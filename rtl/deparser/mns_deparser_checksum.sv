@@ -26,6 +26,8 @@ module mns_deparser_checksum
 
   typedef logic [WORD_INDEX_W-1:0] word_index_t;
   typedef logic [HEADER_W-1:0] header_index_t;
+  typedef logic [WINDOW_WORDS:0] word_select_t;
+  typedef logic [WINDOW_WORDS:0][PREFIX_W-1:0] prefix_t;
 
   // Header geometry
   typedef struct packed {
@@ -81,8 +83,10 @@ module mns_deparser_checksum
   geometry_t     [N_PARSE_STEPS-1:0]                    geometry_c5_r;
   logic          [N_PARSE_STEPS-1:0]                    recompute_c5_r;
   logic          [N_PARSE_STEPS-1:0]                    active_c5_r;
-  word_index_t   [N_PARSE_STEPS-1:0]                    low_word_c5_r;
-  word_index_t   [N_PARSE_STEPS-1:0]                    high_word_c5_r;
+  word_select_t  [N_PARSE_STEPS-1:0]                    start_select_c5_r;
+  word_select_t  [N_PARSE_STEPS-1:0]                    end_select_c5_r;
+  word_select_t  [N_PARSE_STEPS-1:0]                    low_select_c5_r;
+  word_select_t  [N_PARSE_STEPS-1:0]                    high_select_c5_r;
   logic          [N_PARSE_STEPS-1:0][N_PARSE_STEPS-1:0] inner_ipv4_c5_r;
   logic          [N_PARSE_STEPS-1:0]                    own_pseudo_c5_r;
   logic          [N_PARSE_STEPS-1:0]                    next_pseudo_c5_r;
@@ -132,6 +136,19 @@ module mns_deparser_checksum
       return word_index_t'(WINDOW_WORDS);
     end
     return word_index_t'(position >> 1);
+  endfunction
+
+  function automatic word_select_t decode_word(word_index_t index);
+    return word_select_t'(1) << index;
+  endfunction
+
+  function automatic logic [PREFIX_W-1:0] read_prefix(prefix_t prefix, word_select_t select);
+    logic [PREFIX_W-1:0] value;
+    value = '0;
+    for (int word = 0; word <= WINDOW_WORDS; word++) begin
+      value = value | ({PREFIX_W{select[word]}} & prefix[word]);
+    end
+    return value;
   endfunction
 
   // Measure every parsed header
@@ -306,11 +323,15 @@ module mns_deparser_checksum
   end
 
   always_ff @(posedge i_clk) begin
-    geometry_c5_r      <= geometry_c4_r;
-    recompute_c5_r     <= recompute;
-    active_c5_r        <= active;
-    low_word_c5_r      <= low_word;
-    high_word_c5_r     <= high_word;
+    geometry_c5_r  <= geometry_c4_r;
+    recompute_c5_r <= recompute;
+    active_c5_r    <= active;
+    for (int header = 0; header < N_PARSE_STEPS; header++) begin
+      start_select_c5_r[header] <= decode_word(geometry_c4_r[header].start_word);
+      end_select_c5_r[header]   <= decode_word(geometry_c4_r[header].end_word);
+      low_select_c5_r[header]   <= decode_word(low_word[header]);
+      high_select_c5_r[header]  <= decode_word(high_word[header]);
+    end
     inner_ipv4_c5_r    <= inner_ipv4;
     own_pseudo_c5_r    <= own_pseudo;
     next_pseudo_c5_r   <= next_pseudo;
@@ -319,14 +340,14 @@ module mns_deparser_checksum
   end
 
   // Read the prefix arrays at the region edges. A TCP or UDP header reads
-  // the delta prefix at its own region, an IP header at its addresses.
-  always_comb begin
-    for (int header = 0; header < N_PARSE_STEPS; header++) begin
-      sum_start[header]  = sum_prefix[geometry_c5_r[header].start_word];
-      sum_end[header]    = sum_prefix[geometry_c5_r[header].end_word];
-      delta_low[header]  = delta_prefix[low_word_c5_r[header]];
-      delta_high[header] = delta_prefix[high_word_c5_r[header]];
-    end
+  // the delta prefix at its own region, an IP header at its addresses. The
+  // selects are registered one-hot, because a binary index bit would drive
+  // over a thousand mux inputs through a long buffer chain.
+  for (genvar header = 0; header < N_PARSE_STEPS; header++) begin : g_read
+    assign sum_start[header]  = read_prefix(sum_prefix, start_select_c5_r[header]);
+    assign sum_end[header]    = read_prefix(sum_prefix, end_select_c5_r[header]);
+    assign delta_low[header]  = read_prefix(delta_prefix, low_select_c5_r[header]);
+    assign delta_high[header] = read_prefix(delta_prefix, high_select_c5_r[header]);
   end
 
   // Sum each checksum's terms in ones' complement, up to a multiple of
