@@ -646,7 +646,7 @@ interrupt can reach the cycle of the read exactly.
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.py``, which proves properties of four
+``make formal`` runs ``dv/formal/run.py``, which proves properties of five
 blocks with SymbiYosys at reduced sizes. Each property is stated on the
 block's ports from the rules of its unit page and is checked by a small
 checker module in ``dv/formal`` that a ``bind`` statement places inside
@@ -709,6 +709,14 @@ reset.
      - an eligible queue is dequeued within 18 decision cycles
      - k-induction, depth 24
      - 39 to 61
+   * - ``stage_stateful``
+     - ``mns_stage_stateful``, 4 words of 32 bits, forwarding window of 8
+     - every value returned at cycle 8 (``o_old``, and ``o_new`` for an
+       update) is the old or new word of sequential execution of all
+       earlier updates and maintenance writes, also for the same word in
+       consecutive cycles
+     - bounded, 22 cycles
+     - 133
 
 The times are those of single runs and of one ``make formal``, which took
 255 s in all while other builds shared the eight cores. Each task runs on
@@ -754,6 +762,11 @@ asserts them:
        the first cell of a new descriptor not held by a queued packet
    * - ``egress_dwrr``
      - quantum writes to queues in range
+   * - ``stage_stateful``
+     - no access before the init sweep ends, at most one of packet update,
+       scrub and maintenance write per cycle, and a packet update or scrub
+       only for a word read 7 cycles earlier. The proof also injects no
+       check-bit errors
 
 What the reduced sizes leave out:
 
@@ -776,9 +789,24 @@ What the reduced sizes leave out:
 * ``egress_dwrr`` uses 3 queues, so at most one turn change goes to
   another queue while a queue waits. The bound for 33 queues follows from the same formula
   but is not proved.
-* The cell writers, admission and release path of the buffer, the
-  stateful forwarding window of the stage and the commit sequencing of
-  the configuration decoder have no proof yet.
+* ``stage_stateful`` is a bounded check. The k-induction proof at depth
+  10 did not close within the 480 s task limit, with boolector on the
+  real SECDED code or with bitwuzla on the stand-ins below. Yices,
+  bitwuzla and the ABC ``pdr`` engine, each tried for 2 to 4 minutes on
+  the real code, did not close it either. The first read after reset and the 4-cycle init
+  sweep reaches cycle 8 at step 12, so 22 cycles let every age of the
+  window, down to a write eight cycles older than the read, meet a
+  checked read. The proof replaces ``mns_secded_enc`` and
+  ``mns_secded_dec`` with the pass-through stand-ins of ``dv/formal``
+  (check bits zero), because with the real code the first checked step
+  of the bounded check alone took close to a minute. Check-bit errors, the scrub write-back of a corrected
+  word and the masking of ``o_single`` and ``o_double`` by the window are
+  therefore not part of the proof. The data width is fixed at 32 bits in
+  the block and is not reduced. With 4 words, two addresses in the window
+  collide far more often than at 32,768 words, and the window logic does
+  not depend on the address width.
+* The cell writers, admission and release path of the buffer and the
+  commit sequencing of the configuration decoder have no proof yet.
 
 Each property was shown to fail on a broken copy of the RTL, made in the
 build folder and never in ``rtl/``. The runner option ``--check-depth N``
@@ -830,11 +858,23 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_egress_dwrr``
      - the current queue searched first
      - served within the bound
+   * - ``mns_stage_stateful``
+     - the write-back in progress not forwarded to cycle 8
+     - old and new value of sequential execution
+   * - ``mns_stage_stateful``
+     - the oldest matching window entry taken instead of the youngest
+     - old and new value of sequential execution
+   * - ``mns_stage_stateful``
+     - the oldest age of the window left out of the match
+     - old and new value of sequential execution
 
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound
 checker. With the RTL as it is, ``test_fifo``, both ``test_buffer`` builds
-and both ``test_egress`` builds pass with the checkers bound.
+and both ``test_egress`` builds pass with the checkers bound, and so does
+``test_stage``. In simulation the stateful checker skips a value that
+carries ``o_double``, because the tests inject double-bit errors and such
+a word is not the one written.
 
 .. list-table::
    :header-rows: 1
@@ -848,6 +888,8 @@ and both ``test_egress`` builds pass with the checkers bound.
      - ``dv/buffer``
    * - ``mns_egress_queues_check``, ``mns_egress_dwrr_check``
      - ``dv/egress``
+   * - ``mns_stage_stateful_check``
+     - ``dv/stage`` ``test_stage``
 
 You run one proof with ``python3 dv/formal/run.py --only fifo`` or one
 task with ``--only egress_dwrr:bound3``. A task that times out (480 s),

@@ -60,6 +60,17 @@ PROOFS = [
         sources=["egress/mns_egress_pkg.sv", "egress/mns_egress_dwrr.sv"],
         tasks={"turns3": {"N_MODULES": 3}, "bound3": {"N_MODULES": 3}},
     ),
+    Proof(
+        name="stage_stateful",
+        sources=[
+            "common/mns_ram_1r1w.sv",
+            "common/mns_ecc_ram.sv",
+            "stage/mns_stage_pkg.sv",
+            "stage/mns_stage_stateful.sv",
+        ],
+        tasks={"words4": {"STATEFUL_WORDS": 4, "STATEFUL_ADDR_W": 2}},
+        bounded=True,
+    ),
 ]
 
 
