@@ -377,10 +377,9 @@ Three simplifications apply. A flop or macro whose output also drives
 logic inside its unit is seen with its interface loads only, so its
 buffering can be slightly faster than in the whole design. The inputs of
 flops and macros that only launch interface paths are driven from extra
-top-level ports of the netlist, so that synthesis keeps them. These
-ports get the 600 ps input delay of the SDC and end at a flop or macro
-pin. The deparser edits the header in the cycle
-its inputs arrive, so the logic behind ``i_hv``, ``i_side``,
+ports during synthesis, so that it keeps them, and these ports become
+undriven nets again before timing, so they start no path. The deparser
+edits the header in the cycle its inputs arrive, so the logic behind ``i_hv``, ``i_side``,
 ``i_hc_window`` and ``i_hc_record`` is most of the unit and is left to its
 own run, which gives those inputs 600 ps. They are driven straight from
 the last stage's vector flops and from the header cache macros (218 ps

@@ -169,10 +169,11 @@ dict for {cell model} $cells {
 }
 yosys hierarchy -top $top
 yosys flatten
+set core_inputs [lmap path [listed select -list $top/i:*] {lindex [split $path /] 1}]
 
 # Drive the inputs of the flops and macros that only launch interface
 # paths from new top ports, so that they are not optimized away as
-# constants. These ports are not paths of the design.
+# constants. The ports are taken away again after mapping.
 yosys setundef -undriven -expose
 yosys synth -top $top -flatten
 
@@ -202,6 +203,12 @@ yosys abc -D 2500 -constr $constr_file {*}$cell_args {*}$dont_use_args
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
 yosys check -assert
+
+# Turn the extra ports back into undriven wires for the timer, because an
+# input delay on each of them slows OpenSTA to a crawl
+yosys select -set model_inputs $top/i:* {*}[lmap port $core_inputs {string cat $top/w: $port}] \
+    {*}[lrepeat [expr {[llength $core_inputs] - 1}] %u] %d
+yosys delete -port @model_inputs
 
 # Reports and netlist
 yosys tee -q -o [file join $out_dir $top.stat.rpt] stat -top $top {*}$cell_args {*}$liberty_args
