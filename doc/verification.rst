@@ -716,7 +716,7 @@ reset.
        earlier updates and maintenance writes, also for the same word in
        consecutive cycles
      - bounded, 22 cycles
-     - 133
+     - 115 to 133
 
 The times are those of single runs and of one ``make formal``, which took
 255 s in all while other builds shared the eight cores. Each task runs on
@@ -972,7 +972,7 @@ egress scheduling does not add to the figure.
      - 200.0
      - 117
    * - 129
-     - 133
+     - 115 to 133
      - 300
      - 200.3
      - 200.3
