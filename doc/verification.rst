@@ -972,7 +972,7 @@ egress scheduling does not add to the figure.
      - 200.0
      - 117
    * - 129
-     - 115 to 133
+     - 133
      - 300
      - 200.3
      - 200.3
