@@ -3,7 +3,8 @@
 # Folders whose tests simulate a whole top
 TOP_FOLDERS = ("switch_top", "top")
 
-# Top-level runs that took longest in the last full run, longest first
+# Runs that took longest in the last full run, longest first, named by
+# top-level test or by the end of a pytest node id
 LONGEST_FIRST = (
     "acceptance_tb.dwrr_backpressured_tenant",
     "acceptance_tb.dwrr_shares",
@@ -13,6 +14,7 @@ LONGEST_FIRST = (
     "acceptance_tb.full_reload",
     "top_tb.latency",
     "switch_tb.line_rate",
+    "dv/stage/test_stage.py::test_stage",
 )
 
 # Test files that run no simulator and take a few seconds
@@ -33,7 +35,7 @@ def pytest_collection_modifyitems(session, config, items):
 
     def long_rank(item):
         for position, name in enumerate(LONGEST_FIRST):
-            if item.name.endswith(f"[{name}]"):
+            if item.name.endswith(f"[{name}]") or item.nodeid.endswith(name):
                 return position
         return None
 
