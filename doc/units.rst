@@ -385,3 +385,30 @@ own run, which gives those inputs 600 ps. They are driven straight from
 the last stage's vector flops and from the header cache macros (218 ps
 from clock to output), each with no other load. The read request that the
 deparser passes to the header cache is kept.
+
+.. list-table:: ``make unit-timing UNIT=core`` at 2,500 ps, slow corner
+   :header-rows: 1
+
+   * - result
+     - value
+   * - worst setup slack
+     - -102.9 ps, total negative slack -9,341.7 ps
+   * - worst path
+     - ingress VNI classification register (``u_classify.vni_r``) through
+       the admission request to the buffer's per-module usage register
+       (``u_admission.usage_r``). The ten worst paths all start there
+   * - cells
+     - 513,776 after synthesis (94,050 flops and 3,568 macros), plus
+       114,489 buffers
+   * - run time and memory
+     - synthesis 35 minutes and under 4 GB, buffering and timing 12
+       minutes and 3.4 GB
+
+The admission path fails because both ends have logic. Ingress forms the
+request from the classification register in the same cycle (+299 ps in
+its own run against a 600 ps output budget), and the buffer decides
+admission from the request in the cycle it arrives. No fix has been made
+yet. The figures above come from the script before its last step, which
+now removes the extra model ports, was added. In that run the ports were
+removed from the written netlist by hand with the same result, and the
+script with the new step has not been run end to end.
