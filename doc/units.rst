@@ -410,5 +410,5 @@ its own run against a 600 ps output budget), and the buffer decides
 admission from the request in the cycle it arrives. No fix has been made
 yet. The figures above come from the script before its last step, which
 now removes the extra model ports, was added. In that run the ports were
-removed from the written netlist by hand with the same result, and the
-script with the new step has not been run end to end.
+removed from the written netlist by a text edit instead, and the script
+with the new step has not been run end to end.
