@@ -102,9 +102,10 @@ synth:
 	@grep -i "chip area" build/synth/$(TOP).stat.rpt
 
 # Full-size unit with buffered fanout at the slow corner, for example
-# make unit-timing UNIT=buffer. The stage takes about an hour.
+# make unit-timing UNIT=buffer. The stage takes about an hour. UNIT=core
+# joins the interface logic of every unit to time the paths between them.
 UNIT ?= stage
-TIMING_UNITS := stage ingress buffer deparser egress cfg
+TIMING_UNITS := stage ingress buffer deparser egress cfg core
 # Source counts as mns_core sets them
 cfg_TIMING_PARAMS := N_ECC_SOURCES=11 N_INIT_SOURCES=13
 
