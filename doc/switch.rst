@@ -589,4 +589,5 @@ each test with ``pytest dv/switch_top``, not from a ``make test`` run.
      - 111 s (``drop_reasons``), 176 s (``buffer_full``), 74 s
        (``cut_and_oversize_frames``, on a lighter load), 215 s
        (``dwrr_per_output``), 177 s (``same_word_across_ports``), 174 s
-       (``commit_mid_pipeline``)
+       (``commit_mid_pipeline``). On a lightly loaded machine each took 37
+       to 91 s, with the same figures
