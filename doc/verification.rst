@@ -468,10 +468,13 @@ the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
        the probe's first beat to ``o_enq_valid`` constant at 105 cycles
        (acceptance targets 2 and 3)
    * - ``dwrr_backpressured_tenant``
-     - the run of ``dwrr_shares``, then after a reset the same run with 5%
-       more frames from module 20, which has a quota of 128 cells, alpha
-       1/16 and never a credit. Its slots are idle in the first run, so
-       both runs offer the other frames in the same cycles
+     - the run of ``dwrr_shares`` with 5% more frames from module 20,
+       which has a quota of 128 cells, alpha 1/16 and never a credit. Its
+       slots are idle in ``dwrr_shares``, so both runs offer the other
+       frames in the same cycles. The run without module 20 is taken from
+       ``dwrr_shares`` when that test passed on the same build and
+       testbench sources, and is otherwise simulated after a reset in the
+       same test
      - no other module's delivered bytes in the steady part moved by more
        than 1%, module 20 refused only with ``DROP_BUFFER_QUOTA``, each of
        its admitted packets enqueued, ``rx_tready`` never low, the probe
