@@ -7,7 +7,6 @@ from cocotb.triggers import ClockCycles
 
 from dv.model.image import ImageBuilder
 from dv.model.mns_model import constants as c
-from dv.model.mns_model.records import Record
 from dv.model.programs import (
     COUNT,
     COUNT_BYTES_ONLY,
@@ -30,19 +29,18 @@ from dv.switch_top.switch_tb import IMAGE_DIR, wire_cycles
 from dv.top.stateful_tb import (
     ALL_ONES,
     COMMIT_TO_NEW_BANK,
-    COMMIT_WINDOW_CYCLES,
     PIPELINE_CYCLES,
     BankWindow,
     background,
     checked_of,
     classify,
+    commit_amid,
     counter_step,
     marker_frame,
     marker_image,
     returned,
     tracker_step,
 )
-from dv.top.top_env import record_frame
 
 COUNTER_MODULE = 20
 TRACKER_MODULE = 21
@@ -180,41 +178,15 @@ async def same_word_across_ports(dut):
 
 async def commit_across_ports(env: SwitchEnv, module: int, others, generator):
     """Frames of the module on every port with others between them, and one commit in their midst."""
-    new_bank = env.model.config.active_bank[module] ^ 1
-    window = BankWindow(env, module, new_bank)
-    running = [True]
+    sequence_base = [0]
 
-    async def traffic():
-        sequence = 0
-        while running[0]:
-            for port in range(N_PORTS):
-                sequence += 1
-                env.send_nowait(marker_frame(module, sequence), note="committing", port=port)
-                env.send_nowait(generator.choice(others)(generator), note="other", port=port)
-            await env.wait_rx_idle()
+    def send_round(_):
+        for port in range(N_PORTS):
+            sequence_base[0] += 1
+            env.send_nowait(marker_frame(module, sequence_base[0]), note="committing", port=port)
+            env.send_nowait(generator.choice(others)(generator), note="other", port=port)
 
-    # Open the window well before the commit, so that it holds the last old-bank frames
-    sender = cocotb.start_soon(traffic())
-    await ClockCycles(env.dut.clk, 300)
-    window.open = True
-    await ClockCycles(env.dut.clk, PIPELINE_CYCLES)
-    record = Record(c.OP_COMMIT, module=module)
-    await env.mgmt.send(record_frame(record.words()))
-    await env.mgmt.wait()
-    committed = env.cycle
-    env.log.info("cycle %d: commit of module %d taken with its frames in flight on four ports", committed, module)
-    await ClockCycles(env.dut.clk, COMMIT_WINDOW_CYCLES)
-
-    # Frames that end from here on are predicted on the new bank alone
-    window.open = False
-    env.model.apply_records([record])
-    await ClockCycles(env.dut.clk, 300)
-    running[0] = False
-    await sender
-    await env.drain()
-    env.model.receive = window.receive
-    env.board.resolve = None
-    return committed, window
+    return await commit_amid(env, module, send_round, " on four ports")
 
 
 def bank_switch_report(env: SwitchEnv, committed: int, window: BankWindow, name: str):

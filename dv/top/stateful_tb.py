@@ -355,8 +355,8 @@ class BankWindow:
         return packet
 
 
-async def commit_under_traffic(env: NicEnv, module: int, frame_of, others, generator, gap: int = 3):
-    """Frames of the module every few cycles with others between them, and one commit in their midst.
+async def commit_amid(env, module: int, send_round, where: str = ""):
+    """Rounds of frames from send_round(sequence) with one commit of the module in their midst.
 
     Returns the cycle the commit record was taken and the window of frames around it.
     """
@@ -368,9 +368,7 @@ async def commit_under_traffic(env: NicEnv, module: int, frame_of, others, gener
         sequence = 0
         while running[0]:
             sequence += 1
-            env.send_nowait(frame_of(sequence), note="committing")
-            for _ in range(gap):
-                env.send_nowait(generator.choice(others)(generator), note="other")
+            send_round(sequence)
             await env.wait_rx_idle()
 
     # Open the window well before the commit, so that it holds the last old-bank frames
@@ -382,7 +380,7 @@ async def commit_under_traffic(env: NicEnv, module: int, frame_of, others, gener
     await env.mgmt.send(record_frame(record.words()))
     await env.mgmt.wait()
     committed = env.cycle
-    env.log.info("cycle %d: commit of module %d taken with its frames in flight", committed, module)
+    env.log.info("cycle %d: commit of module %d taken with its frames in flight%s", committed, module, where)
     await ClockCycles(env.dut.clk, COMMIT_WINDOW_CYCLES)
 
     # Frames that end from here on are predicted on the new bank alone
@@ -395,6 +393,17 @@ async def commit_under_traffic(env: NicEnv, module: int, frame_of, others, gener
     env.model.receive = window.receive
     env.board.resolve = None
     return committed, window
+
+
+async def commit_under_traffic(env: NicEnv, module: int, frame_of, others, generator, gap: int = 3):
+    """Frames of the module every few cycles with others between them, and one commit in their midst."""
+
+    def send_round(sequence):
+        env.send_nowait(frame_of(sequence), note="committing")
+        for _ in range(gap):
+            env.send_nowait(generator.choice(others)(generator), note="other")
+
+    return await commit_amid(env, module, send_round)
 
 
 def bank_switch_report(env: NicEnv, committed: int, window: BankWindow, name: str):
