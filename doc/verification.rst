@@ -1069,18 +1069,12 @@ What ran
 --------
 
 The last full run was ``bash .ci/run`` on a fresh clone of the
-repository, with ``CI=true`` and an empty ``HOME``, on an eight-core
-machine that ran nothing else. It was the first run with the compiler
-cache in ``/var/tmp/minas-rmt-ccache``, so every build was compiled from
-scratch. All 135 tests passed, of which 36 are top-level simulations
-(27 of the NIC top, 9 of the switch top). Two of them,
-``correction_races_configuration_write`` and
-``scrub_slot_races_stateful_updates``, were still listed as known
-failures and passed for the first time on the scrubber RTL, so they were
-taken off the list after the run. The per-test tables above were first filled
-from runs of single tests during development, and the run above repeated
-each test and printed the same figures where it was checked
-(``dwrr_shares``).
+repository with an empty ``HOME``, on an eight-core machine that ran
+nothing else. The compiler cache in ``/var/tmp/minas-rmt-ccache`` held
+objects of earlier RTL, so most of each top was compiled again. All 174
+tests passed: 43 top-level simulations (29 of the NIC top, 14 of the
+switch top), the unit and model tests, and the 29 CI mutants, each killed
+by its test.
 
 .. list-table::
    :header-rows: 1
@@ -1088,41 +1082,30 @@ each test and printed the same figures where it was checked
    * - step
      - seconds
    * - tools and Python environment
-     - 20
-   * - lint of both builds beside the two top builds (cold cache)
-     - 753
-   * - elaboration of both builds, side by side
-     - 311
-   * - tests
-     - 1,680
-   * - mutants of the CI units (29 killed of 29)
-     - 264
+     - 12
+   * - lint, elaboration and the eight formal tasks of both builds, side
+       by side with the two top builds
+     - 591
+   * - tests and mutants
+     - 694
    * - total
-     - 3,028
+     - 1,297
 
-The NIC top is 198 generated C++ files (267 MB) and took 708 seconds to
-compile on four cores, the switch top 753 seconds. Each elaboration took
-about 300 seconds and 6 GB, half of it in Yosys ``check`` on the
-flattened design. The longest top-level run is
-``dwrr_backpressured_tenant`` at 949 seconds of simulation, then
-``dwrr_shares`` at 411 seconds and ``double_bit_error_flags_owner`` at
-372 seconds. The other top-level runs took 58 to 260 seconds each. The
-test step took 28 minutes. In its last eight minutes the machine ran
-little but the NIC tests ``random_traffic``, ``host_backpressure`` and
-``credits``, which had waited in one worker's queue behind long runs. The simulation runs at about 1,100 to 1,700 cycles per
-second, and every top-level test spends its first 33,000 cycles in the
-init sweep.
+In the first step the top builds set the time: 454 seconds for the NIC top
+and 590 seconds for the switch top, with most files missing from the
+cache. Both elaborations ran side by side and ended after about 220
+seconds, and ``make formal`` took 195 seconds. The longest test runs were
+``dwrr_backpressured_tenant`` at 273 seconds, which took its run without
+the backpressured module from ``dwrr_shares`` (268 seconds) running beside
+it, and the mutant M014 at 183 seconds. The other top-level runs took
+under 150 seconds each.
 
-After that run, two changes were made to the CI steps and were not
-measured by a full run. The two elaborations now run one after the other
-beside the top builds, so that their 6 GB each never meet all of the
-compilers' memory. The long top-level runs now start first, each on its
-own worker, because in that run the last three NIC tests waited behind a
-long run on one worker while the others were idle. The compiler cache
-(``MNS_CCACHE_DIR``, by default ``/var/tmp/minas-rmt-ccache``) is kept
-outside the checkout and Verilator is given relative source names, so a
-later clone on the same machine compiles only what changed. A new
-machine starts with an empty cache.
+The compiler cache (``MNS_CCACHE_DIR``, by default
+``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
+is given relative source names, so a later clone on the same machine
+compiles only what changed. A new machine starts with an empty cache, and
+an earlier run with an empty cache spent about 12 minutes on the two top
+builds.
 
 Coverage
 --------
