@@ -136,7 +136,7 @@ listed in `doc/verification.rst`.
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
 | deparser fails timing | `make unit-timing UNIT=deparser` gave -510.3 ps (see measured results). The read selects of the checksum prefix arrays were registered one-hot after that run, and the unit has not been timed again. Each shift-amount bit of the pop and push shifters in `mns_deparser_editor` drives over 3,000 mux inputs and may form the same buffer chains |
-| paths between units fail timing by 102.9 ps | ingress builds the admission request straight from its classification register and the buffer decides in the cycle the request arrives. A register between them would move the answer past the cycle after the request, which `doc/units.rst` fixes, so the fix needs a change to that rule. The committed core script, with its step that removes the extra model ports, has not run end to end (the recorded run removed them by a text edit), and the recorded run predates this session's stage and deparser changes |
+| paths between units fail timing by 102.9 ps | ingress builds the admission request straight from its classification register and the buffer decides in the cycle the request arrives. A register between them would move the answer past the cycle after the request, which `doc/units.rst` fixes, so the fix needs a change to that rule. The committed core script, with its step that removes the extra model ports, has not run end to end (the recorded run removed them by a text edit), and the recorded run predates the latest stage and deparser changes |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. The deparser alone needs 55 minutes of synthesis, so the flat top would take many hours. The units and the paths between them are timed one by one instead |
 | parser timing figure predates the macro mapping | `make parser-timing` has not been re-run since the transition rows moved to macros |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
