@@ -1098,7 +1098,9 @@ seconds, and ``make formal`` took 195 seconds. The longest test runs were
 ``dwrr_backpressured_tenant`` at 273 seconds, which took its run without
 the backpressured module from ``dwrr_shares`` (268 seconds) running beside
 it, and the mutant M014 at 183 seconds. The other top-level runs took
-under 150 seconds each.
+under 150 seconds each. A second run of the same RTL on a fresh clone,
+with the cache now holding every object, took 838 seconds: 202 seconds
+for the first step and 617 seconds for the tests and mutants.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator

@@ -123,7 +123,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | line and branch coverage, unit tests only | 90% each | 97.2% of lines (875 of 900) and 98.3% of branches (1,052 of 1,070), 19 points excluded with reasons. 53 of the 54 cover points inside units hit | `make coverage` (run on the unit tests only) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows) and DWRR turns and wait bound (3 queues) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 189 s for all eight tasks | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
-| `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL | at most 30 minutes | 1,297 s (21.6 minutes): 12 s setup, 591 s lint, elaboration and formal beside the top builds (the top builds set it), 694 s tests and mutants. An earlier run with an empty cache took 3,028 s before the steps were overlapped | `bash .ci/run` |
+| `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL | at most 30 minutes | 1,297 s (21.6 minutes): 12 s setup, 591 s lint, elaboration and formal beside the top builds (the top builds set it), 694 s tests and mutants. A second run of the same RTL with the cache warm took 838 s (202 s, 617 s). An earlier run with an empty cache took 3,028 s before the steps were overlapped | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
