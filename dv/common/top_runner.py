@@ -33,7 +33,9 @@ from dv.common.harness import (
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 
 # A top compiles about a hundred large C++ files, so use every core for it
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
+# unless MNS_BUILD_JOBS limits the compile jobs on a shared machine
+BUILD_JOBS = int(os.environ.get("MNS_BUILD_JOBS", "0")) or os.cpu_count() or 4
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 # The test modules of the top-level testbenches, each with a build() of its top
 TOP_TEST_MODULES = ["dv.top.test_top", "dv.switch_top.test_switch_top"]
@@ -194,7 +196,7 @@ def build_all() -> int:
 
     # Share the cores between the tops. Run as a script, this file is not the
     # module the test modules import, so the setting goes on the runner itself.
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(2, (os.cpu_count() or 4) // len(modules))
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(2, BUILD_JOBS // len(modules))
 
     def build_one(module):
         module.build()
