@@ -326,7 +326,7 @@ def run(args) -> int:
         return 1
 
     WORK.mkdir(parents=True, exist_ok=True)
-    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    jobs = int(os.environ.get("MUTANT_JOBS", max(1, len(os.sched_getaffinity(0)) // 2)))
     print(f"mutants: {len(selected)} rows, {jobs} at a time", flush=True)
 
     # Run rows side by side, each with its own copy of rtl/ and build folder

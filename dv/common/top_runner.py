@@ -34,7 +34,7 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 
 # A top compiles about a hundred large C++ files, so use every core for it
 # unless MNS_BUILD_JOBS limits the compile jobs on a shared machine
-BUILD_JOBS = int(os.environ.get("MNS_BUILD_JOBS", "0")) or os.cpu_count() or 4
+BUILD_JOBS = int(os.environ.get("MNS_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 # The test modules of the top-level testbenches, each with a build() of its top
