@@ -40,14 +40,14 @@ module mns_cfg
     output logic                   o_irq,
 
     // Configuration outputs
-    output cfg_wr_t                 o_cfg,
-    output logic    [N_MODULES-1:0] o_active_bank,
-    output logic    [N_MODULES-1:0] o_drop_mode,
-    output logic                    o_maint_valid,
-    output maint_t                  o_maint,
-    input  logic                    i_maint_ready,
-    output scrub_req_t              o_scrub_req,
-    input  scrub_rsp_t              i_scrub_rsp,
+    output cfg_wr_t                    o_cfg,
+    output logic       [N_MODULES-1:0] o_active_bank,
+    output logic       [N_MODULES-1:0] o_drop_mode,
+    output logic                       o_maint_valid,
+    output maint_t                     o_maint,
+    input  logic                       i_maint_ready,
+    output scrub_req_t                 o_scrub_req,
+    input  scrub_rsp_t                 i_scrub_rsp,
 
     // Events and status from the units
     input  count_ev_t                        i_rx_event,
@@ -105,11 +105,11 @@ module mns_cfg
 
   // Scrubber
   logic                                 write_go;
-  logic           [  AXIL_ADDR_W-1:2] write_addr;
-  logic           [  AXIL_DATA_W-1:0] write_data;
-  logic           [  AXIL_STRB_W-1:0] write_strb;
-  logic           [  AXIL_ADDR_W-1:2] read_addr;
-  logic           [  AXIL_DATA_W-1:0] scrub_value;
+  logic           [    AXIL_ADDR_W-1:2] write_addr;
+  logic           [    AXIL_DATA_W-1:0] write_data;
+  logic           [    AXIL_STRB_W-1:0] write_strb;
+  logic           [    AXIL_ADDR_W-1:2] read_addr;
+  logic           [    AXIL_DATA_W-1:0] scrub_value;
   logic                                 sequencer_maint_valid;
   maint_t                               sequencer_maint;
   logic                                 slot_valid;

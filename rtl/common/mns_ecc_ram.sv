@@ -30,33 +30,33 @@ module mns_ecc_ram #(
   localparam int CODE_W = DATA_W + mns_pkg::ecc_bits(DATA_W);
   localparam logic [ADDR_W-1:0] LAST_ROW = ADDR_W'(DEPTH - 1);
 
-  logic                init_busy_r;
-  logic [  ADDR_W-1:0] sweep_row_r;
+  logic              init_busy_r;
+  logic [ADDR_W-1:0] sweep_row_r;
 
-  logic                scrub_pending_r;
-  logic [  ADDR_W-1:0] scrub_addr_r;
-  logic                scrub_read;
-  logic                scrub_read_r;
-  logic                scrub_written;
-  logic                scrub_written_r;
-  logic                writeback_pending_r;
-  logic [  ADDR_W-1:0] writeback_addr_r;
-  logic [  DATA_W-1:0] writeback_data_r;
-  logic                writeback_go;
-  logic                writeback_cancel;
+  logic              scrub_pending_r;
+  logic [ADDR_W-1:0] scrub_addr_r;
+  logic              scrub_read;
+  logic              scrub_read_r;
+  logic              scrub_written;
+  logic              scrub_written_r;
+  logic              writeback_pending_r;
+  logic [ADDR_W-1:0] writeback_addr_r;
+  logic [DATA_W-1:0] writeback_data_r;
+  logic              writeback_go;
+  logic              writeback_cancel;
 
-  logic                ram_wr_en;
-  logic [  ADDR_W-1:0] ram_wr_addr;
-  logic [  DATA_W-1:0] ram_wr_data;
-  logic [         1:0] flip;
-  logic [  CODE_W-1:0] wr_code;
-  logic                ram_rd_en;
-  logic [  ADDR_W-1:0] ram_rd_addr;
-  logic [  CODE_W-1:0] rd_code;
-  logic [  DATA_W-1:0] rd_data;
-  logic                rd_single;
-  logic                rd_double;
-  logic                rd_valid_r;
+  logic              ram_wr_en;
+  logic [ADDR_W-1:0] ram_wr_addr;
+  logic [DATA_W-1:0] ram_wr_data;
+  logic [       1:0] flip;
+  logic [CODE_W-1:0] wr_code;
+  logic              ram_rd_en;
+  logic [ADDR_W-1:0] ram_rd_addr;
+  logic [CODE_W-1:0] rd_code;
+  logic [DATA_W-1:0] rd_data;
+  logic              rd_single;
+  logic              rd_double;
+  logic              rd_valid_r;
 
   // Sweep every row with zero data after reset
   always_ff @(posedge i_clk) begin

@@ -17,7 +17,7 @@ module mns_stage_scrub
     input  logic                           i_answer_valid,
     input  logic                           i_answer_single,
     input  logic                           i_answer_double,
-    input  logic       [SCRUB_DATA_W-1:0] i_answer_data,
+    input  logic       [ SCRUB_DATA_W-1:0] i_answer_data,
     output scrub_rsp_t                     o_scrub
 );
 
