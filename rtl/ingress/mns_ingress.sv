@@ -93,6 +93,7 @@ module mns_ingress
   class_t                                      class_r           [N_PORTS];
   port_index_t                                 index1;
   class_t                                      class1;
+  class_t                                      held_class1;
   module_id_t                                  cut_module1;
   logic                                        end1;
   logic                                        long_start1;
@@ -272,7 +273,8 @@ module mns_ingress
   // Cycle 1: frame classification
   assign index1      = port_index(slot1.port);
   assign class1      = slot1.first ? class_fresh : class_r[index1];
-  assign cut_module1 = class_r[index1].module_id;
+  assign held_class1 = class_r[index1];
+  assign cut_module1 = held_class1.module_id;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,11 +291,13 @@ module mns_ingress
   assign long_start1 = slot1.valid && slot1.index == INDEX_SECOND && !slot1.last;
   assign payload1 = slot1.valid && slot1.index == INDEX_PAYLOAD;
 
-  // Cycle 1: checks known at the second word of a long frame
-  assign enable1 = module_enable[class1.module_id];
-  assign reload1 = i_drop_mode[class1.module_id];
-  assign long_request1 = long_start1 && class1.reason == DROP_NONE && enable1 && !reload1 &&
-      !class1.reserved_hit;
+  // Cycle 1: checks known at the second word of a long frame. They read the
+  // held classification, which is the same at that word, to keep the VNI match
+  // off the admission path into the buffer.
+  assign enable1 = module_enable[held_class1.module_id];
+  assign reload1 = i_drop_mode[held_class1.module_id];
+  assign long_request1 = long_start1 && held_class1.reason == DROP_NONE && enable1 && !reload1 &&
+      !held_class1.reserved_hit;
 
   // Cycle 1: send payload words under a granted reservation
   assign grant1 = answer_long_r && answer_port_r == slot1.port ? i_admit_result == ADMIT_OK :
@@ -468,7 +472,7 @@ module mns_ingress
   assign admit_long     = claim2 ? s2_deferred_r : long_request1;
 
   assign o_admit_valid  = admit_valid;
-  assign o_admit_module = claim2 ? s2_module_r : class1.module_id;
+  assign o_admit_module = claim2 ? s2_module_r : held_class1.module_id;
   assign o_admit_cells  = admit_long ? LONG_CELLS : cell_count_t'(s2_header_cells_r);
   assign o_admit_port   = claim2 ? s2_port_r : slot1.port;
 
@@ -782,6 +786,8 @@ module mns_ingress
   a_maint_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_maint_valid && !o_maint_ready |=> i_maint_valid);
+  a_long_request_held_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) long_start1 |-> !slot1.first);
   a_admit_single_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(short_request2 && s2_deferred_r));
   a_deferred_not_twice :
