@@ -123,12 +123,15 @@ parser-timing:
 	@echo "== parser timing"
 	OUT_DIR=$(CURDIR)/build/timing syn/parser_timing.sh
 
+PNR_CORES ?= $(shell nproc)
+PNR_WORK ?= $(CURDIR)/build/pnr
+
 pnr:
 	@echo "== pnr $(DESIGN) $(PARAMS)"
-	@mkdir -p build/pnr
+	@mkdir -p $(PNR_WORK)
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
-	  WORK_HOME=$(CURDIR)/build/pnr DESIGN=$(DESIGN) FLIST=$(CURDIR)/$(FLIST) PARAMS="$(PARAMS)" \
-	  NUM_CORES=$$(nproc)
+	  WORK_HOME=$(PNR_WORK) DESIGN=$(DESIGN) FLIST=$(CURDIR)/$(FLIST) PARAMS="$(PARAMS)" \
+	  NUM_CORES=$(PNR_CORES)
 
 clean:
 	rm -rf build
