@@ -591,12 +591,13 @@ model. Every test uses a fixed seed.
        around the lookups that read them, checked against the read cycles
        above
    * - ``stateful``
-     - every stateful operation returning the old and the new word, a
-       counter updated in 20 consecutive cycles, the same word updated
-       around a maintenance write and a scrub in consecutive cycles, random
-       same-word traffic with maintenance writes and scrubs, single, double
-       and superseded double errors, a read that leaves its corrected error
-       in place, and a scrub that follows a packet's add
+     - every stateful operation returning the old and the new word (both
+       read codes), a counter updated in 20 consecutive cycles, the same
+       word updated around a maintenance write and a scrub in consecutive
+       cycles, random same-word traffic with maintenance writes and
+       scrubs, single, double and superseded double errors, a read that
+       leaves its corrected error in place, and a scrub that follows a
+       packet's add
    * - ``reset_in_traffic``
      - reset with vectors in flight, no output after it, a new sweep, and
        configuration and traffic from the first cycle after the sweep

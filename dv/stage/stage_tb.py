@@ -557,12 +557,13 @@ async def stateful(dut):
         extract=extract,
         key_mask=0xF,
     )
-    # Every operation returns the old word and the new one on one ALU or the other
+    # Every operation returns the old word and the new one on one ALU or the other.
+    # The second read code (7) goes on ALU 1 of the read program.
     programs = [
         (stateful_instr(sm.SF_ADD, 0x41, dst=5, return_new=1), stateful_instr(sm.SF_NONE)),
         (stateful_instr(sm.SF_SAT_ADD, 0x20, dst=19), stateful_instr(sm.SF_MAX, 0, dst=4, return_new=1)),
         (stateful_instr(sm.SF_MIN, 0), stateful_instr(sm.SF_COND_WRITE, 2, dst=6, return_new=1)),
-        (stateful_instr(sm.SF_READ, 0, dst=7), stateful_instr(sm.SF_READ, 0, dst=8, return_new=1)),
+        (stateful_instr(sm.SF_READ, 0, dst=7), stateful_instr(sm.SF_READ + 1, 0, dst=8, return_new=1)),
         (stateful_instr(sm.SF_ADD, 0x21, dst=5), stateful_instr(sm.SF_NONE)),
         (stateful_instr(sm.SF_SAT_ADD, 0x20, dst=9, return_new=1), stateful_instr(sm.SF_MIN, 0x03, dst=10)),
         (stateful_instr(sm.SF_MIN, 0x03, dst=11, return_new=1), stateful_instr(sm.SF_MAX, 0x03, dst=12)),
