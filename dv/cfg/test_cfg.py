@@ -4,6 +4,14 @@ import pytest
 
 from dv.common.harness import run_unit
 
+SOURCES = ["rtl/common/common.f", "rtl/stage/mns_stage_pkg.sv", "rtl/cfg/cfg.f", "dv/cfg/tb_cfg.sv"]
+
+# Checker of the formal proof, run here in its concurrent form
+FORMAL_CHECKS = [
+    "dv/formal/mns_cfg_sequencer_check.sv",
+    "dv/formal/mns_cfg_sequencer_bind.sv",
+]
+
 
 @pytest.mark.parametrize("macros", [False, True], ids=["flops", "macros"])
 def test_cfg(macros):
@@ -11,7 +19,7 @@ def test_cfg(macros):
     counter RAMs as flop arrays and as PDK macro tiles."""
     run_unit(
         toplevel="tb_cfg",
-        sources=["rtl/common/common.f", "rtl/stage/mns_stage_pkg.sv", "rtl/cfg/cfg.f", "dv/cfg/tb_cfg.sv"],
+        sources=[*SOURCES, *FORMAL_CHECKS],
         test_module="dv.cfg.cfg_tb",
         build_dir="cfg/macros" if macros else "cfg/flops",
         parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},
@@ -23,7 +31,7 @@ def test_scrub():
     """The scrubber's cocotb tests in one simulation of tb_cfg with flop counters."""
     run_unit(
         toplevel="tb_cfg",
-        sources=["rtl/common/common.f", "rtl/stage/mns_stage_pkg.sv", "rtl/cfg/cfg.f", "dv/cfg/tb_cfg.sv"],
+        sources=[*SOURCES, *FORMAL_CHECKS],
         test_module="dv.cfg.scrub_tb",
         build_dir="cfg/scrub",
         parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},

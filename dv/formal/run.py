@@ -4,6 +4,7 @@ import argparse
 import os
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -71,6 +72,24 @@ PROOFS = [
         tasks={"words4": {"STATEFUL_WORDS": 4, "STATEFUL_ADDR_W": 2}},
         bounded=True,
     ),
+    Proof(
+        name="cfg_sequencer",
+        sources=["stage/mns_stage_pkg.sv", "cfg/mns_cfg_pkg.sv", "cfg/mns_cfg_sequencer.sv"],
+        tasks={
+            "modules3": {"N_MODULES": 3, "CFG_DATA_W": 64},
+            # Stage and unit latencies of one cycle give a pipeline drain of 5 cycles
+            "drain5": {
+                "N_MODULES": 3,
+                "CFG_DATA_W": 64,
+                "T_AHEAD": 1,
+                "INGRESS_LATENCY": 1,
+                "PARSER_LATENCY": 1,
+                "N_STAGES": 1,
+                "STAGE_LATENCY": 1,
+                "DEPARSER_LATENCY": 1,
+            },
+        },
+    ),
 ]
 
 
@@ -125,27 +144,32 @@ def run_task(proof: Proof, task: str, work: Path, check_depth: int | None) -> tu
     """Run one task and return its status, the way it closed and its time."""
     start = time.monotonic()
     env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "dumb"))
-    try:
-        completed = subprocess.run(
-            ["sby", "-f", f"{proof.name}.sby", task],
-            cwd=work,
-            env=env,
-            capture_output=True,
-            text=True,
-            timeout=TASK_TIMEOUT_SECONDS,
-            preexec_fn=limit_memory,
-        )
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT", f"stopped after {TASK_TIMEOUT_SECONDS} s", time.monotonic() - start
+    with subprocess.Popen(
+        ["sby", "-f", f"{proof.name}.sby", task],
+        cwd=work,
+        env=env,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.PIPE,
+        text=True,
+        preexec_fn=limit_memory,
+        start_new_session=True,
+    ) as process:
+        try:
+            stdout, stderr = process.communicate(timeout=TASK_TIMEOUT_SECONDS)
+        except subprocess.TimeoutExpired:
+            # Stop the whole group, because sby leaves its solvers running when it is killed alone
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            return "TIMEOUT", f"stopped after {TASK_TIMEOUT_SECONDS} s", time.monotonic() - start
     elapsed = time.monotonic() - start
     status_file = work / f"{proof.name}_{task}" / "status"
     if not status_file.is_file():
-        tail = "\n".join(completed.stdout.splitlines()[-5:] + completed.stderr.splitlines()[-5:])
-        return "ERROR", f"no status written (exit {completed.returncode})\n{tail}", elapsed
+        tail = "\n".join(stdout.splitlines()[-5:] + stderr.splitlines()[-5:])
+        return "ERROR", f"no status written (exit {process.returncode})\n{tail}", elapsed
     words = status_file.read_text().split()
     status = words[0] if words else "ERROR"
     closed = ""
-    for line in completed.stdout.splitlines():
+    for line in stdout.splitlines():
         if "successful proof by k-induction" in line:
             closed = "k-induction"
         elif "failed assertion" in line or "counterexample trace" in line:
