@@ -649,7 +649,7 @@ interrupt can reach the cycle of the read exactly.
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.py``, which proves properties of five
+``make formal`` runs ``dv/formal/run.py``, which proves properties of six
 blocks with SymbiYosys at reduced sizes. Each property is stated on the
 block's ports from the rules of its unit page and is checked by a small
 checker module in ``dv/formal`` that a ``bind`` statement places inside
@@ -720,6 +720,17 @@ reset.
        consecutive cycles
      - bounded, 22 cycles
      - 115 to 133
+   * - ``cfg_sequencer`` ``modules3``
+     - ``mns_cfg_sequencer``, 3 modules, 64-bit record data,
+       ``PIPE_DRAIN`` of 105
+     - the commit, drop-mode, sync and issue rules of the table below
+     - k-induction, depth 8
+     - 9 to 12
+   * - ``cfg_sequencer`` ``drain5``
+     - the same with every unit latency set to 1, so ``PIPE_DRAIN`` is 5
+     - the same
+     - k-induction, depth 8
+     - 7
 
 The times are those of single runs and of one ``make formal``, which took
 255 s in all while other builds shared the eight cores. Each task runs on
@@ -744,6 +755,81 @@ range, and starts again otherwise. In simulation it uses 60 to 9,276
 bytes and quanta of 1,024 to 16,384 bytes, so queues with smaller quanta
 are not counted there. The proof of the bound assumes that the issue FIFO
 always has room, because a full FIFO changes nothing in the scheduler.
+
+The sequencer checker (``mns_cfg_sequencer_check``) applies every record
+taken at ``o_record_take`` to its own copy of each module's bank and drop
+mode and counts the cycles since the last bus write, the last maintenance
+handshake, the last drop mode on and each module's last flip. An effect is
+dated by the cycle in which it is seen at the port, as in :doc:`cfg`
+(Timing). Its rules, with ``D`` for ``PIPE_DRAIN``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertion
+     - rule
+   * - ``a_take_needs_record``
+     - a record is taken only while it is offered
+   * - ``a_write_issued_once``
+     - ``o_cfg.valid`` is set exactly in the cycle after a write other
+       than a stateful write is taken, with the record's resource, stage,
+       module, bank, index and data
+   * - ``a_maint_issued_once``
+     - ``o_maint_valid`` rises exactly in the cycle after a stateful write
+       is taken, with ``MAINT_WRITE`` and the record's stage, ALU bit, word
+       and data, and the slot is held unchanged until ``i_maint_ready``. No
+       slot is replaced before it is accepted
+   * - ``a_sync_per_record``
+     - ``o_sync`` is set in the cycle after each sync is taken, and
+       ``o_sync_count`` equals the number of syncs taken
+   * - ``a_bank_per_commit``
+     - ``o_active_bank`` of each module is bank 0 flipped once for each
+       commit of that module, in the cycle after the commit is taken
+   * - ``a_commit_pending``, ``a_commit_done``
+     - after a flip in cycle ``F``, ``o_commit_pending`` is set from ``F``
+       to ``F + D - 1`` and ``o_commit_done`` in ``F + D - 1`` only. The
+       interrupt logic registers it, so ``COMMIT_DONE`` is set in
+       ``F + D``
+   * - ``a_commit_after_effects``
+     - a commit is taken no earlier than 2 cycles after the last bus
+       write, with no maintenance slot waiting, no earlier than ``D + 1``
+       cycles after the last maintenance handshake, and only while its
+       module has no commit pending. It therefore flips no earlier than
+       ``t + 3``, ``h + D + 2`` and ``F + D + 1``
+   * - ``a_old_bank_held``
+     - a write of any resource to the bank that its module has left is not
+       taken while that module's commit is pending
+   * - ``a_drop_mode_per_record``
+     - ``o_drop_mode`` of each module follows the last drop mode on or off
+       of that module taken, in the cycle after it
+   * - ``a_drain_holds_records``
+     - no record is taken in the ``D`` cycles that start with the one in
+       which a drop mode on is seen, so the next record is issued no
+       earlier than ``D + 1`` cycles after it
+   * - ``a_sync_after_effects``
+     - a sync is taken under the write and maintenance rule of a commit and
+       only while no commit is pending
+   * - ``a_no_needless_wait``
+     - outside a drain, a drop mode on or off, and a write that no pending
+       commit holds and (if stateful) that no waiting slot holds, is taken
+       in the cycle it is offered. So a held write and the record after a
+       drain are issued exactly at the bounds above
+   * - ``a_taken_within_bound``
+     - every record is taken within ``D + 1`` cycles (106 at full size)
+       of being offered, not counting cycles in which a maintenance slot
+       waits for ``i_maint_ready``. This bounds the sync answer and every
+       other record
+
+The checker takes these rules from :doc:`cfg` and not from the RTL. For
+the induction, the proof also asserts that each of the sequencer's timers
+(drain, write settle, maintenance settle and each module's commit timer)
+equals the value that the checker's cycle counts give, and that a waiting
+record's count plus the cycles still holding it back is at most ``D + 1``.
+The proof covers the flip as one change of ``o_active_bank``. That the
+flip falls between two packets follows from ingress, which samples the
+bit once per packet, and is checked by the top-level commit tests, not by
+this proof.
 
 The proofs assume these rules of the neighbours, and the simulation
 asserts them:
@@ -770,6 +856,10 @@ asserts them:
        scrub and maintenance write per cycle, and a packet update or scrub
        only for a word read 7 cycles earlier. The proof also injects no
        check-bit errors
+   * - ``cfg_sequencer``
+     - a record and its data are held until taken, and a record carries a
+       known opcode and a module below ``N_MODULES``. ``i_maint_ready`` and
+       the error injection inputs are free
 
 What the reduced sizes leave out:
 
@@ -808,8 +898,21 @@ What the reduced sizes leave out:
   the block and is not reduced. With 4 words, two addresses in the window
   collide far more often than at 32,768 words, and the window logic does
   not depend on the address width.
-* The cell writers, admission and release path of the buffer and the
-  commit sequencing of the configuration decoder have no proof yet.
+* ``cfg_sequencer`` uses 3 modules, so the rules are proved for
+  commits of different modules that overlap and for records of one module
+  among records of others. Every module has its own flops and its own
+  rules. The same proof took 22 s with 5 modules and 41 s with 8, and did
+  not finish within 5 minutes with 33, so 33 modules are not proved. The
+  record data is cut to 64 bits, which only pass through. ``modules3``
+  keeps the full drain of 105 cycles. ``drain5`` proves the same rules
+  with a drain of 5 cycles so that a broken copy fails within a short
+  bounded check, because a bounded check of ``modules3`` to the 112
+  cycles that a drain needs did not finish within 480 s. The decoder is
+  not part of the proof. Its framing and header checks are tested by
+  ``test_malformed_records`` and ``test_reset_mid_record`` only. Error
+  injection and ``o_busy`` have no property.
+* The cell writers, admission and release path of the buffer have no
+  proof yet.
 
 Each property was shown to fail on a broken copy of the RTL, made in the
 build folder and never in ``rtl/``. The runner option ``--check-depth N``
@@ -870,6 +973,48 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_stage_stateful``
      - the oldest age of the window left out of the match
      - old and new value of sequential execution
+   * - ``mns_cfg_sequencer``
+     - a commit flips the bank of every module
+     - ``a_bank_per_commit``
+   * - ``mns_cfg_sequencer``
+     - commit timer loaded one cycle short
+     - ``a_commit_done``
+   * - ``mns_cfg_sequencer``
+     - a commit taken before the maintenance slot has drained
+     - ``a_commit_after_effects``
+   * - ``mns_cfg_sequencer``
+     - a second commit of a module taken while the first is pending
+     - ``a_commit_after_effects``
+   * - ``mns_cfg_sequencer``
+     - writes to the old bank not held
+     - ``a_old_bank_held``
+   * - ``mns_cfg_sequencer``
+     - drop mode off sets the bit
+     - ``a_drop_mode_per_record``
+   * - ``mns_cfg_sequencer``
+     - drop-mode drain one cycle short
+     - ``a_drain_holds_records``
+   * - ``mns_cfg_sequencer``
+     - a sync taken while a commit is pending
+     - ``a_sync_after_effects``
+   * - ``mns_cfg_sequencer``
+     - stateful writes also driven on the bus
+     - ``a_write_issued_once``
+   * - ``mns_cfg_sequencer``
+     - a maintenance slot cleared without ``i_maint_ready``
+     - ``a_maint_issued_once``
+   * - ``mns_cfg_sequencer``
+     - ``SYNC_COUNT`` raised by 2
+     - ``a_sync_per_record``
+   * - ``mns_cfg_sequencer``
+     - every write waits for earlier bus writes to settle
+     - ``a_no_needless_wait``
+   * - ``mns_cfg_sequencer``
+     - maintenance settle one cycle longer
+     - ``a_taken_within_bound``
+
+The sequencer's broken copies were checked with ``--only
+cfg_sequencer:drain5 --check-depth 16`` and failed in 2 to 12 s each.
 
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound
@@ -877,7 +1022,11 @@ checker. With the RTL as it is, ``test_fifo``, both ``test_buffer`` builds
 and both ``test_egress`` builds pass with the checkers bound, and so does
 ``test_stage``. In simulation the stateful checker skips a value that
 carries ``o_double``, because the tests inject double-bit errors and such
-a word is not the one written.
+a word is not the one written. The copies of the sequencer with the short
+drain and with old-bank writes not held stopped ``test_cfg`` (flop build)
+on ``a_drain_holds_records`` and ``a_old_bank_held`` in
+``test_every_record_type``, and with the RTL as it is both ``test_cfg``
+builds and ``test_scrub`` pass with the sequencer checker bound.
 
 .. list-table::
    :header-rows: 1
@@ -893,6 +1042,8 @@ a word is not the one written.
      - ``dv/egress``
    * - ``mns_stage_stateful_check``
      - ``dv/stage`` ``test_stage``
+   * - ``mns_cfg_sequencer_check``
+     - ``dv/cfg`` ``test_cfg`` (both builds), ``test_scrub``
 
 You run one proof with ``python3 dv/formal/run.py --only fifo`` or one
 task with ``--only egress_dwrr:bound3``. A task that times out (480 s),
