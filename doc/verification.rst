@@ -720,17 +720,18 @@ reset.
        consecutive cycles
      - bounded, 22 cycles
      - 115 to 133
-   * - ``cfg_sequencer`` ``modules3``
-     - ``mns_cfg_sequencer``, 3 modules, 64-bit record data,
-       ``PIPE_DRAIN`` of 105
+   * - ``cfg_sequencer`` ``modules33``
+     - ``mns_cfg_sequencer``, 33 modules, ``PIPE_DRAIN`` of 105, 64-bit
+       record data
      - the commit, drop-mode, sync and issue rules of the table below
-     - k-induction, depth 8
-     - 9 to 12
+     - k-induction, depth 2
+     - 38 to 41
    * - ``cfg_sequencer`` ``drain5``
-     - the same with every unit latency set to 1, so ``PIPE_DRAIN`` is 5
+     - the same with 3 modules and every unit latency set to 1, so
+       ``PIPE_DRAIN`` is 5
      - the same
-     - k-induction, depth 8
-     - 7
+     - k-induction, depth 2
+     - 2
 
 The times are those of single runs and of one ``make formal``, which took
 255 s in all while other builds shared the eight cores. Each task runs on
@@ -898,16 +899,13 @@ What the reduced sizes leave out:
   the block and is not reduced. With 4 words, two addresses in the window
   collide far more often than at 32,768 words, and the window logic does
   not depend on the address width.
-* ``cfg_sequencer`` uses 3 modules, so the rules are proved for
-  commits of different modules that overlap and for records of one module
-  among records of others. Every module has its own flops and its own
-  rules. The same proof took 22 s with 5 modules and 41 s with 8, and did
-  not finish within 5 minutes with 33, so 33 modules are not proved. The
-  record data is cut to 64 bits, which only pass through. ``modules3``
-  keeps the full drain of 105 cycles. ``drain5`` proves the same rules
-  with a drain of 5 cycles so that a broken copy fails within a short
-  bounded check, because a bounded check of ``modules3`` to the 112
-  cycles that a drain needs did not finish within 480 s. The decoder is
+* ``cfg_sequencer`` keeps every size of the block but the record data,
+  which is cut from 1,024 to 64 bits because it only passes through. The
+  proof with the data at 1,024 bits also closed, in 80 s, and was left
+  out of ``make formal`` to keep the task short. ``drain5`` proves the
+  same rules with a drain of 5 cycles so that a broken copy fails within
+  a short bounded check, because a bounded check of the full drain to the
+  112 cycles that it needs did not finish within 480 s. The decoder is
   not part of the proof. Its framing and header checks are tested by
   ``test_malformed_records`` and ``test_reset_mid_record`` only. Error
   injection and ``o_busy`` have no property.
@@ -1014,7 +1012,8 @@ itself, and ``--rtl-root`` points it at the copy.
      - ``a_taken_within_bound``
 
 The sequencer's broken copies were checked with ``--only
-cfg_sequencer:drain5 --check-depth 16`` and failed in 2 to 12 s each.
+cfg_sequencer:drain5 --check-depth 16`` and failed in 1 to 5 s each. The
+RTL as it is passes the same check.
 
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound

@@ -1,13 +1,13 @@
 [tasks]
-modules3
+modules33
 drain5
 
 [options]
 mode prove
-depth 8
+depth 2
 
 [engines]
-smtbmc boolector
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top mns_cfg_sequencer mns_pkg.sv mns_stage_pkg.sv mns_cfg_pkg.sv mns_cfg_sequencer.sv mns_cfg_sequencer_check.sv mns_cfg_sequencer_bind.sv
@@ -15,7 +15,7 @@ prep -top mns_cfg_sequencer
 setundef -undriven -anyseq
 
 [files]
-modules3: src/modules3/mns_pkg.sv
+modules33: src/modules33/mns_pkg.sv
 drain5: src/drain5/mns_pkg.sv
 src/mns_stage_pkg.sv
 src/mns_cfg_pkg.sv

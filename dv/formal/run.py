@@ -76,7 +76,7 @@ PROOFS = [
         name="cfg_sequencer",
         sources=["stage/mns_stage_pkg.sv", "cfg/mns_cfg_pkg.sv", "cfg/mns_cfg_sequencer.sv"],
         tasks={
-            "modules3": {"N_MODULES": 3, "CFG_DATA_W": 64},
+            "modules33": {"CFG_DATA_W": 64},
             # Stage and unit latencies of one cycle give a pipeline drain of 5 cycles
             "drain5": {
                 "N_MODULES": 3,
