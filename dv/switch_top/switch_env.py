@@ -19,6 +19,13 @@ BEATS_PER_WORD = c.WORD_BYTES // BEAT_BYTES
 WORD_READY_DELAY = 2
 # The ingress sees a word one cycle after the NIC port would have accepted its beat
 WORD_TO_NIC_BEAT = 1
+# 200 Gb/s at 2.5 ns is 500 bits per cycle on the wire, shared by the four ports
+WIRE_BITS_PER_CYCLE = 500
+
+
+def model_beats(frame) -> list:
+    """Cycles the model takes for the words of a received frame."""
+    return [word - WORD_TO_NIC_BEAT for word in frame.words]
 
 
 def beat_tuser(length: int, start: bool = True, mac_error: bool = False) -> list:
@@ -84,6 +91,10 @@ class SwitchEnv(NicEnv):
         self.tx_queues = [deque() for _ in range(N_PORTS)]
         self.tx_port_count = [0] * N_PORTS
         self.tx_port_bytes = [0] * N_PORTS
+        self.tx_seen = []
+        self.side_modules = set()
+        self.side_frames = []
+        self.side_packets = []
         super().__init__(dut, connect_axil)
 
     def new_model(self) -> BlockModel:
@@ -214,6 +225,8 @@ class SwitchEnv(NicEnv):
                 if ready_now and self.first_accept[name] is None:
                     self.first_accept[name] = self.cycle
                 if name == "mgmt":
+                    if ready_now and dut.mgmt_tuser.value:
+                        self.mgmt_headers.append((self.cycle, int(dut.mgmt_tdata.value)))
                     continue
                 port = int(name[2:])
                 state = self.ports[port]
@@ -314,7 +327,11 @@ class SwitchEnv(NicEnv):
             self.finish_port_frame(frame)
 
     def finish_port_frame(self, frame):
-        beats = [word - WORD_TO_NIC_BEAT for word in frame.words]
+        # Keep side frames from the model, which cannot place records sent between them
+        if frame.note == "side":
+            self.side_frames.append(frame)
+            return
+        beats = model_beats(frame)
         try:
             frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, cut=frame.cut, port=frame.port)
             self.frames[frame.outcome.sequence] = frame
@@ -348,6 +365,10 @@ class SwitchEnv(NicEnv):
             tdest = min(destinations)
             if len(destinations) > 1 or tdest != timing.module:
                 self.error(f"output {port}: tdest {sorted(destinations)} in one packet, {timing.module} first")
+            self.tx_seen.append((tdest, port, data))
+            if tdest in self.side_modules:
+                self.side_packets.append((data, timing))
+                continue
             if self.check_tx:
                 self.board.check(tdest, data, timing, port)
 
@@ -375,12 +396,77 @@ class SwitchEnv(NicEnv):
         """Beats without a start bit, as the rest of a frame cut by a reset."""
         await self.rx_ports[port].send(AxiStreamFrame(bytes(data), tuser=beat_tuser(len(data), False, False)))
 
+    def outputs(self, first: int = 0, last: int | None = None) -> dict:
+        """Packets per (module, output), in order, between two marks of tx_seen."""
+        packets = {}
+        for module, port, data in self.tx_seen[first:last]:
+            packets.setdefault((module, port), []).append(data)
+        return packets
+
     def port_backlog(self, port: int) -> int:
         return len(self.ports[port].sent)
 
     async def wait_port_backlog(self, port: int, limit: int):
         while self.port_backlog(port) > limit:
             await ClockCycles(self.dut.clk, 1)
+
+
+class PortOffered:
+    """Frames from a chooser on every port at 50 Gb/s each, until the chooser gives none or the run is stopped.
+
+    choose(port, index) returns (frame, note) or None. Port p starts p
+    cycles after port 0, so that their start beats meet their phases in
+    turn.
+    """
+
+    def __init__(self, env: SwitchEnv, choose):
+        self.env = env
+        self.choose = choose
+        self.stopped = False
+
+    async def run(self, start: int | None = None):
+        first = self.env.cycle + 10 if start is None else start
+
+        # Start in slot 0, so that the same lanes reach the ingress in the same order in every run
+        first += -self.env.slot_of(first) % N_PORTS
+        cursors = [float(first + port) for port in range(N_PORTS)]
+        sent = [0] * N_PORTS
+        live = set(range(N_PORTS))
+        while live and not self.stopped:
+            port = min(live, key=lambda candidate: (cursors[candidate], candidate))
+            choice = self.choose(port, sent[port])
+            if choice is None:
+                live.discard(port)
+                continue
+            frame, note = choice
+            await self.env.wait_until(int(cursors[port]) - 1)
+            self.env.send_nowait(frame, note=note, port=port)
+            cursors[port] += wire_cycles(len(frame), N_PORTS)
+            sent[port] += 1
+        await self.env.wait_rx_idle()
+
+
+def deal(frames) -> list:
+    """A list of (frame, note) dealt to the four ports in turn."""
+    return [list(frames[port::N_PORTS]) for port in range(N_PORTS)]
+
+
+async def offer_on_ports(env: SwitchEnv, lanes, start: int | None = None):
+    """One list of (frame, note) per port, each port at 50 Gb/s."""
+    await PortOffered(env, lambda port, index: lanes[port][index] if index < len(lanes[port]) else None).run(start)
+
+
+def operator_on_every_port(builder: ImageBuilder | None = None) -> ImageBuilder:
+    """Module 32 as the default of every port, where the tenant image names port 0 only."""
+    builder = builder or ImageBuilder()
+    for port in range(N_PORTS):
+        builder.port_default(port, c.OPERATOR_MODULE)
+    return builder
+
+
+def wire_cycles(stream_bytes: int, share: int = 1) -> float:
+    """Cycles per frame at 200 Gb/s (500 bits per cycle on the wire) times share."""
+    return (stream_bytes + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 * share / WIRE_BITS_PER_CYCLE
 
 
 class HeldQueuesEnv(SwitchEnv):

@@ -14,7 +14,7 @@ from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
 from dv.model.programs import ACTION_HIT, L2Forward, PassThrough, build_image
 from dv.model.traffic import frame_for, mac_text, pad, random_size, tenant_set
-from dv.switch_top.switch_env import BEAT_BYTES, BEATS_PER_WORD, N_PORTS, HeldQueuesEnv, SwitchEnv
+from dv.switch_top.switch_env import BEAT_BYTES, BEATS_PER_WORD, N_PORTS, HeldQueuesEnv, SwitchEnv, wire_cycles
 from dv.top.top_env import record_frame
 
 CASES_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
@@ -22,8 +22,6 @@ TENANT_IMAGE = CASES_DIR / "tenants.img"
 IMAGE_DIR = build_root() / "top_switch" / "images"
 TENANT_SEED = 1
 
-# 200 Gb/s at 2.5 ns is 500 bits per cycle on the wire, shared by the four ports
-WIRE_BITS_PER_CYCLE = 500
 # NIC header path, doc/units.rst "Header path timing", behind the port stage, doc/switch.rst "Latency"
 ENQUEUE_VALID_AFTER_FIRST_BEAT = 105 + 4
 EGRESS_IDLE_LAST_BEAT = 13
@@ -35,11 +33,6 @@ START_WAIT_LIMIT = 3
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
-
-
-def wire_cycles(stream_bytes: int, share: int = 1) -> float:
-    """Cycles per frame at 200 Gb/s divided by share."""
-    return (stream_bytes + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 * share / WIRE_BITS_PER_CYCLE
 
 
 def port_cycles(stream_bytes: int) -> int:
