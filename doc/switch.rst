@@ -324,7 +324,15 @@ model treats such a queue as one without credit and knows every cell that
 is held. The test restores the
 quanta when it is done with the limits.
 
-The tests are in ``switch_tb.py``, ``drops_tb.py`` and ``stateful_tb.py``.
+The tests are in ``switch_tb.py``, ``drops_tb.py``, ``stateful_tb.py``,
+``isolation_tb.py``, ``scrub_tb.py`` and ``reload_tb.py``. The last three
+repeat NIC scenarios of :doc:`verification` on the four ports and take
+their frames, injected rows and records from the NIC tests. Their frames
+are dealt to the four ports at 50 Gb/s each, and every port starts in
+the same slot in every run, so that a test that sends the same frames
+twice meets the ingress in the same order both times. The tenant image
+names a port default on port 0 only, so these tests also make module 32
+the default of the other three ports.
 
 .. list-table::
    :header-rows: 1
@@ -431,6 +439,52 @@ The tests are in ``switch_tb.py``, ``drops_tb.py`` and ``stateful_tb.py``.
        new-bank one, old-bank frames still in flight at the flip, frames
        of every port on both sides of it, the first new-bank frame at most
        150 cycles after the commit, ``COMMIT_DONE`` and the active bank
+   * - ``reserved_port_frames``
+     - the reserved-port frames of the NIC test (modules 0, 6, 13, 20, 27
+       and 32, over IPv4, IPv6 and two tags, 60 to 1,500 bytes, each
+       carrying records that would remap, disable, commit and sync its
+       module) on each of the four ports, two frames of other modules
+       around each. The same probe frames of every stateless module before
+       and after them, then the port as UDP source and after it is disabled
+       on every port
+     - every reserved-port frame dropped as reserved port on every port and
+       counted against its module alone, no packet of those modules and
+       the other modules' packets against the model, no record decoded
+       (sync and error counts, bank, drop mode and commit registers
+       unchanged), the probes leaving with the same bytes on the same
+       outputs and the same counts
+   * - ``action_entry_double_bit_error``
+     - the 1,200 frames of the NIC test dealt to the four ports, twice, with
+       a double-bit error injected through ``ERR_INJECT`` into the action
+       row of one exact entry of module 12 between the two runs
+     - the entry's frames dropped as ECC on every port and no other frame,
+       module 12's other packets unchanged on each output, every stateless
+       module's packets the same in both runs and every module other than
+       12 the same as a model run without the error, ``ECC_DOUBLE`` of
+       module 12 alone, ``ECC_LOG`` equal to the model's and to the RAM
+       numbers of :doc:`stage`, the interrupt and its clear
+   * - ``scrub_under_line_rate``
+     - 60-byte frames of every module except the decapsulation tenants at
+       50 Gb/s on every port, single-bit errors in four idle rows, and two
+       scrub passes over rows 0 to 3 of every RAM class in stages 0 and 3
+       started under the traffic
+     - 200 Gb/s offered, start beats held for at most three cycles and
+       ``tready`` never low inside a frame, first beat to ``o_enq_valid``
+       equal to 109 for every delivered frame, every packet against the
+       model, the four errors corrected and counted in their classes
+   * - ``full_reload``
+     - the schedule of the NIC ``full_reload`` at 50 Gb/s on each port,
+       module 2 in every fourth slot of every port with 60-byte frames and
+       its queues held by a zero quantum on every output. Two runs from
+       reset, starting on the same cycle after it, the second with the
+       reload of module 2 (3,183 words) 1,000 cycles in. The quanta are
+       restored after each run
+     - the other modules' packets identical in both runs on each output,
+       in the same order, module 2's packets on every port first on its old
+       bank, then dropped as reloading, then on its new bank and never a
+       mix, the first new-bank frame launched at most 150 cycles after the
+       commit record is accepted, the 60-byte probes of module 5 at 109
+       cycles in both runs, counters and the cell audit of both runs
 
 You run them with ``pytest dv/switch_top``. The switch top is built once
 into ``build/top_switch`` and each test runs in its own simulation, as for
@@ -553,8 +607,10 @@ target, which is measured on the NIC build, and its limit is the same 3%.
 
 The figures of ``drop_reasons``, ``buffer_full``,
 ``cut_and_oversize_frames``, ``same_word_across_ports``,
-``commit_mid_pipeline`` and ``dwrr_per_output`` come from single runs of
-each test with ``pytest dv/switch_top``, not from a ``make test`` run.
+``commit_mid_pipeline``, ``dwrr_per_output``, ``reserved_port_frames``,
+``action_entry_double_bit_error``, ``scrub_under_line_rate`` and
+``full_reload`` come from single runs of each test with ``pytest
+dv/switch_top``, not from a ``make test`` run.
 
 .. list-table:: Buffer limits, ``buffer_full``
    :header-rows: 1
@@ -591,3 +647,41 @@ each test with ``pytest dv/switch_top``, not from a ``make test`` run.
        (``dwrr_per_output``), 177 s (``same_word_across_ports``), 174 s
        (``commit_mid_pipeline``). On a lightly loaded machine each took 37
        to 91 s, with the same figures
+
+.. list-table:: NIC scenarios on the four ports, ``isolation_tb.py``, ``scrub_tb.py`` and ``reload_tb.py``
+   :header-rows: 1
+
+   * - test
+     - measured
+     - CPU time of the run
+   * - ``reserved_port_frames``
+     - 29 reserved-port frames on each port (20 of each tenant and 16 of
+       module 32) among 232 frames of other modules, every one dropped and
+       counted, no register changed, 91 probe packets identical before and
+       after
+     - 76 s
+   * - ``action_entry_double_bit_error``
+     - 23, 18, 23 and 15 entry frames on ports 0 to 3, all 79 dropped as
+       ECC and no other frame, ``ECC_LOG`` 0xCC65006C (RAM 0x65, row 108,
+       module 12), 920 packets of the other modules equal to a run without
+       the error
+     - 84 s
+   * - ``scrub_under_line_rate``
+     - 4,970 frames offered at 200.0 Gb/s (50.0 on each port) through two
+       passes of 76 rows, the last one 2,986 cycles long, 109 cycles from
+       first beat to ``o_enq_valid`` for all 4,437 delivered frames, start
+       beats held for at most three cycles, the four errors corrected
+     - 93 s
+   * - ``full_reload``
+     - 1,568 frames a run. The other modules' 1,024, 36, 26 and 38 packets
+       on outputs 0 to 3 identical with and without the reload. Module 2
+       sent 354 frames on the four ports, 48 left on the old bank, 163 were
+       dropped as reloading and 143 left on the new bank. The first
+       new-bank frame was launched 11 cycles after the commit record was
+       accepted. The 39 probes of each run took 109 cycles
+     - 130 s
+
+The CPU times are the user time of each ``pytest`` run on the switch build,
+measured with ``/usr/bin/time`` on a machine with a load average of 15 to
+23 on eight cores, so a quiet machine can take less. The peak resident
+size of every run was 105 to 121 MB.
