@@ -7,50 +7,50 @@ module mns_core
     parameter int N_OUTPUTS = 1,
     parameter int OUT_BYTES = 128
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Receive words from the port stage
-    input  rx_word_t                     i_word,
-    output logic                         o_init_done,
+    input  rx_word_t                               i_word,
+    output logic                                   o_init_done,
     // Transmit streams
-    output logic     [    N_OUTPUTS-1:0] o_tx_tvalid,
-    input  logic     [    N_OUTPUTS-1:0] i_tx_tready,
-    output logic     [N_OUTPUTS*OUT_BYTES*8-1:0] o_tx_tdata,
-    output logic     [N_OUTPUTS*OUT_BYTES-1:0]   o_tx_tkeep,
-    output logic     [    N_OUTPUTS-1:0] o_tx_tlast,
-    output logic     [N_OUTPUTS*MODULE_W-1:0]    o_tx_tdest,
+    output logic       [            N_OUTPUTS-1:0] o_tx_tvalid,
+    input  logic       [            N_OUTPUTS-1:0] i_tx_tready,
+    output logic       [N_OUTPUTS*OUT_BYTES*8-1:0] o_tx_tdata,
+    output logic       [  N_OUTPUTS*OUT_BYTES-1:0] o_tx_tkeep,
+    output logic       [            N_OUTPUTS-1:0] o_tx_tlast,
+    output logic       [   N_OUTPUTS*MODULE_W-1:0] o_tx_tdest,
     // Host credits
-    input  logic                         i_credit_valid,
-    output logic                         o_credit_ready,
-    input  module_id_t                   i_credit_queue,
-    input  logic     [             15:0] i_credit_count,
+    input  logic                                   i_credit_valid,
+    output logic                                   o_credit_ready,
+    input  module_id_t                             i_credit_queue,
+    input  logic       [                     15:0] i_credit_count,
     // Management stream
-    input  logic                         i_mgmt_tvalid,
-    output logic                         o_mgmt_tready,
-    input  logic     [             63:0] i_mgmt_tdata,
-    input  logic                         i_mgmt_tlast,
-    input  logic                         i_mgmt_tuser,
+    input  logic                                   i_mgmt_tvalid,
+    output logic                                   o_mgmt_tready,
+    input  logic       [                     63:0] i_mgmt_tdata,
+    input  logic                                   i_mgmt_tlast,
+    input  logic                                   i_mgmt_tuser,
     // AXI4-Lite
-    input  logic                         i_axil_awvalid,
-    output logic                         o_axil_awready,
-    input  logic     [             15:0] i_axil_awaddr,
-    input  logic     [              2:0] i_axil_awprot,
-    input  logic                         i_axil_wvalid,
-    output logic                         o_axil_wready,
-    input  logic     [             31:0] i_axil_wdata,
-    input  logic     [              3:0] i_axil_wstrb,
-    output logic                         o_axil_bvalid,
-    input  logic                         i_axil_bready,
-    output logic     [              1:0] o_axil_bresp,
-    input  logic                         i_axil_arvalid,
-    output logic                         o_axil_arready,
-    input  logic     [             15:0] i_axil_araddr,
-    input  logic     [              2:0] i_axil_arprot,
-    output logic                         o_axil_rvalid,
-    input  logic                         i_axil_rready,
-    output logic     [             31:0] o_axil_rdata,
-    output logic     [              1:0] o_axil_rresp,
-    output logic                         o_irq
+    input  logic                                   i_axil_awvalid,
+    output logic                                   o_axil_awready,
+    input  logic       [                     15:0] i_axil_awaddr,
+    input  logic       [                      2:0] i_axil_awprot,
+    input  logic                                   i_axil_wvalid,
+    output logic                                   o_axil_wready,
+    input  logic       [                     31:0] i_axil_wdata,
+    input  logic       [                      3:0] i_axil_wstrb,
+    output logic                                   o_axil_bvalid,
+    input  logic                                   i_axil_bready,
+    output logic       [                      1:0] o_axil_bresp,
+    input  logic                                   i_axil_arvalid,
+    output logic                                   o_axil_arready,
+    input  logic       [                     15:0] i_axil_araddr,
+    input  logic       [                      2:0] i_axil_arprot,
+    output logic                                   o_axil_rvalid,
+    input  logic                                   i_axil_rready,
+    output logic       [                     31:0] o_axil_rdata,
+    output logic       [                      1:0] o_axil_rresp,
+    output logic                                   o_irq
 );
 
   localparam int N_ECC_SOURCES = N_STAGES + 3;
@@ -58,129 +58,129 @@ module mns_core
   localparam int N_SCRUB_UNITS = N_STAGES + 3;
 
   // Configuration and module state
-  cfg_wr_t                         cfg_bus;
-  logic        [    N_MODULES-1:0] active_bank;
-  logic        [    N_MODULES-1:0] drop_mode;
-  logic                            maint_valid;
-  maint_t                          maint;
-  logic                            maint_ready;
+  cfg_wr_t                                cfg_bus;
+  logic          [         N_MODULES-1:0] active_bank;
+  logic          [         N_MODULES-1:0] drop_mode;
+  logic                                   maint_valid;
+  maint_t                                 maint;
+  logic                                   maint_ready;
 
   // Scrub bus: ingress, parser, deparser, then the stages
-  scrub_req_t                      scrub_req;
-  scrub_req_t                      scrub_req_r;
-  scrub_rsp_t  [N_SCRUB_UNITS-1:0] scrub_rsp;
-  scrub_rsp_t                      scrub_rsp_any;
-  scrub_rsp_t                      scrub_rsp_r;
+  scrub_req_t                             scrub_req;
+  scrub_req_t                             scrub_req_r;
+  scrub_rsp_t    [     N_SCRUB_UNITS-1:0] scrub_rsp;
+  scrub_rsp_t                             scrub_rsp_any;
+  scrub_rsp_t                             scrub_rsp_r;
 
   // Events
-  count_ev_t                       rx_event;
-  count_ev_t                       tx_event;
-  drop_ev_t                        ingress_drop_event;
-  drop_ev_t                        pipe_drop_event;
-  ecc_ev_t     [N_ECC_SOURCES-1:0] ecc_event;
-  logic        [N_INIT_SOURCES-1:0] unit_init_done;
+  count_ev_t                              rx_event;
+  count_ev_t                              tx_event;
+  drop_ev_t                               ingress_drop_event;
+  drop_ev_t                               pipe_drop_event;
+  ecc_ev_t       [     N_ECC_SOURCES-1:0] ecc_event;
+  logic          [    N_INIT_SOURCES-1:0] unit_init_done;
 
   // Header path
-  ahead_t      [     N_STAGES:0]   stage_ahead;
-  hv_t         [     N_STAGES:0]   stage_hv;
-  hv_side_t    [     N_STAGES:0]   stage_side;
-  ahead_t                          launch_ahead;
-  logic        [     WINDOW_W-1:0] launch_window;
-  hv_side_t                        launch_side;
+  ahead_t        [            N_STAGES:0] stage_ahead;
+  hv_t           [            N_STAGES:0] stage_hv;
+  hv_side_t      [            N_STAGES:0] stage_side;
+  ahead_t                                 launch_ahead;
+  logic          [          WINDOW_W-1:0] launch_window;
+  hv_side_t                               launch_side;
 
   // Ingress to buffer
-  logic                            admit_valid;
-  module_id_t                      admit_module;
-  cell_count_t                     admit_cells;
-  port_t                           admit_port;
-  admit_result_t                   admit_result;
-  logic                            payload_valid;
-  port_t                           payload_port;
-  logic        [       WORD_W-1:0] payload_data;
-  logic        [ WORD_COUNT_W-1:0] payload_bytes;
-  logic                            payload_last;
-  logic                            end_valid;
-  port_t                           end_port;
-  module_id_t                      end_module;
-  logic                            end_keep;
-  cell_t                           end_payload_head;
-  logic        [              5:0] end_payload_cells;
+  logic                                   admit_valid;
+  module_id_t                             admit_module;
+  cell_count_t                            admit_cells;
+  port_t                                  admit_port;
+  admit_result_t                          admit_result;
+  logic                                   payload_valid;
+  port_t                                  payload_port;
+  logic          [            WORD_W-1:0] payload_data;
+  logic          [      WORD_COUNT_W-1:0] payload_bytes;
+  logic                                   payload_last;
+  logic                                   end_valid;
+  port_t                                  end_port;
+  module_id_t                             end_module;
+  logic                                   end_keep;
+  cell_t                                  end_payload_head;
+  logic          [                   5:0] end_payload_cells;
 
   // Header cache
-  logic                            hc_wr_en;
-  hc_slot_t                        hc_wr_slot;
-  logic        [     WINDOW_W-1:0] hc_wr_window;
-  parse_record_t                   hc_wr_record;
-  logic                            hc_rd_en;
-  hc_slot_t                        hc_rd_slot;
-  logic        [     WINDOW_W-1:0] hc_rd_window;
-  parse_record_t                   hc_rd_record;
+  logic                                   hc_wr_en;
+  hc_slot_t                               hc_wr_slot;
+  logic          [          WINDOW_W-1:0] hc_wr_window;
+  parse_record_t                          hc_wr_record;
+  logic                                   hc_rd_en;
+  hc_slot_t                               hc_rd_slot;
+  logic          [          WINDOW_W-1:0] hc_rd_window;
+  parse_record_t                          hc_rd_record;
 
   // Deparser to header writer
-  logic                            header_valid;
-  logic                            header_release;
-  logic        [HEADER_MAX_BYTES*8-1:0] header_data;
-  logic        [ HEADER_LEN_W-1:0] header_len;
-  hv_side_t                        header_side;
-  port_t                           header_port;
+  logic                                   header_valid;
+  logic                                   header_release;
+  logic          [HEADER_MAX_BYTES*8-1:0] header_data;
+  logic          [      HEADER_LEN_W-1:0] header_len;
+  hv_side_t                               header_side;
+  port_t                                  header_port;
 
   // Header writer to egress
-  logic                            enq_valid;
-  enq_t                            enq;
+  logic                                   enq_valid;
+  enq_t                                   enq;
 
   // Egress cell reader
-  logic                            read_valid;
-  cell_t                           read_cell;
-  logic                            read_release;
-  module_id_t                      read_module;
-  logic                            read_ready;
-  logic                            read_data_valid;
-  logic        [       CELL_W-1:0] read_data;
-  cell_t                           read_next;
+  logic                                   read_valid;
+  cell_t                                  read_cell;
+  logic                                   read_release;
+  module_id_t                             read_module;
+  logic                                   read_ready;
+  logic                                   read_data_valid;
+  logic          [            CELL_W-1:0] read_data;
+  cell_t                                  read_next;
 
   // Buffer status
-  cell_count_t                     free_cells;
-  cell_count_t                     reserved_cells;
-  cell_count_t                     held_cells;
+  cell_count_t                            free_cells;
+  cell_count_t                            reserved_cells;
+  cell_count_t                            held_cells;
 
   // Ingress front end
   mns_ingress #(
       .N_PORTS(N_PORTS)
   ) u_ingress (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_word              (i_word),
-      .i_cfg               (cfg_bus),
-      .i_scrub             (scrub_req_r),
-      .o_scrub             (scrub_rsp[0]),
-      .i_active_bank       (active_bank),
-      .i_drop_mode         (drop_mode),
-      .i_maint_valid       (maint_valid),
-      .i_maint             (maint),
-      .o_maint_ready       (maint_ready),
-      .o_ahead             (launch_ahead),
-      .o_window            (launch_window),
-      .o_side              (launch_side),
-      .o_admit_valid       (admit_valid),
-      .o_admit_module      (admit_module),
-      .o_admit_cells       (admit_cells),
-      .o_admit_port        (admit_port),
-      .i_admit_result      (admit_result),
-      .o_payload_valid     (payload_valid),
-      .o_payload_port      (payload_port),
-      .o_payload_data      (payload_data),
-      .o_payload_bytes     (payload_bytes),
-      .o_payload_last      (payload_last),
-      .o_end_valid         (end_valid),
-      .o_end_port          (end_port),
-      .o_end_module        (end_module),
-      .o_end_keep          (end_keep),
-      .i_end_payload_head  (end_payload_head),
-      .i_end_payload_cells (end_payload_cells),
-      .o_rx_event          (rx_event),
-      .o_drop_event        (ingress_drop_event),
-      .o_ecc               (ecc_event[0]),
-      .o_init_done         (unit_init_done[0])
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_word             (i_word),
+      .i_cfg              (cfg_bus),
+      .i_scrub            (scrub_req_r),
+      .o_scrub            (scrub_rsp[0]),
+      .i_active_bank      (active_bank),
+      .i_drop_mode        (drop_mode),
+      .i_maint_valid      (maint_valid),
+      .i_maint            (maint),
+      .o_maint_ready      (maint_ready),
+      .o_ahead            (launch_ahead),
+      .o_window           (launch_window),
+      .o_side             (launch_side),
+      .o_admit_valid      (admit_valid),
+      .o_admit_module     (admit_module),
+      .o_admit_cells      (admit_cells),
+      .o_admit_port       (admit_port),
+      .i_admit_result     (admit_result),
+      .o_payload_valid    (payload_valid),
+      .o_payload_port     (payload_port),
+      .o_payload_data     (payload_data),
+      .o_payload_bytes    (payload_bytes),
+      .o_payload_last     (payload_last),
+      .o_end_valid        (end_valid),
+      .o_end_port         (end_port),
+      .o_end_module       (end_module),
+      .o_end_keep         (end_keep),
+      .i_end_payload_head (end_payload_head),
+      .i_end_payload_cells(end_payload_cells),
+      .o_rx_event         (rx_event),
+      .o_drop_event       (ingress_drop_event),
+      .o_ecc              (ecc_event[0]),
+      .o_init_done        (unit_init_done[0])
   );
 
   // Parser and header cache
@@ -288,45 +288,45 @@ module mns_core
   mns_buffer #(
       .N_PORTS(N_PORTS)
   ) u_buffer (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_cfg               (cfg_bus),
-      .i_admit_valid       (admit_valid),
-      .i_admit_module      (admit_module),
-      .i_admit_cells       (admit_cells),
-      .i_admit_port        (admit_port),
-      .o_admit_result      (admit_result),
-      .i_payload_valid     (payload_valid),
-      .i_payload_port      (payload_port),
-      .i_payload_data      (payload_data),
-      .i_payload_bytes     (payload_bytes),
-      .i_payload_last      (payload_last),
-      .i_end_valid         (end_valid),
-      .i_end_port          (end_port),
-      .i_end_module        (end_module),
-      .i_end_keep          (end_keep),
-      .o_end_payload_head  (end_payload_head),
-      .o_end_payload_cells (end_payload_cells),
-      .i_header_valid      (header_valid),
-      .i_header_release    (header_release),
-      .i_header_data       (header_data),
-      .i_header_len        (header_len),
-      .i_header_side       (header_side),
-      .i_header_port       (header_port),
-      .o_enq_valid         (enq_valid),
-      .o_enq               (enq),
-      .i_read_valid        (read_valid),
-      .i_read_cell         (read_cell),
-      .i_read_release      (read_release),
-      .i_read_module       (read_module),
-      .o_read_ready        (read_ready),
-      .o_read_data_valid   (read_data_valid),
-      .o_read_data         (read_data),
-      .o_read_next         (read_next),
-      .o_free_cells        (free_cells),
-      .o_reserved_cells    (reserved_cells),
-      .o_held_cells        (held_cells),
-      .o_init_done         (unit_init_done[3])
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (cfg_bus),
+      .i_admit_valid      (admit_valid),
+      .i_admit_module     (admit_module),
+      .i_admit_cells      (admit_cells),
+      .i_admit_port       (admit_port),
+      .o_admit_result     (admit_result),
+      .i_payload_valid    (payload_valid),
+      .i_payload_port     (payload_port),
+      .i_payload_data     (payload_data),
+      .i_payload_bytes    (payload_bytes),
+      .i_payload_last     (payload_last),
+      .i_end_valid        (end_valid),
+      .i_end_port         (end_port),
+      .i_end_module       (end_module),
+      .i_end_keep         (end_keep),
+      .o_end_payload_head (end_payload_head),
+      .o_end_payload_cells(end_payload_cells),
+      .i_header_valid     (header_valid),
+      .i_header_release   (header_release),
+      .i_header_data      (header_data),
+      .i_header_len       (header_len),
+      .i_header_side      (header_side),
+      .i_header_port      (header_port),
+      .o_enq_valid        (enq_valid),
+      .o_enq              (enq),
+      .i_read_valid       (read_valid),
+      .i_read_cell        (read_cell),
+      .i_read_release     (read_release),
+      .i_read_module      (read_module),
+      .o_read_ready       (read_ready),
+      .o_read_data_valid  (read_data_valid),
+      .o_read_data        (read_data),
+      .o_read_next        (read_next),
+      .o_free_cells       (free_cells),
+      .o_reserved_cells   (reserved_cells),
+      .o_held_cells       (held_cells),
+      .o_init_done        (unit_init_done[3])
   );
 
   // Egress
@@ -413,5 +413,21 @@ module mns_core
       .i_buffer_reserved_cells(reserved_cells),
       .i_buffer_held_cells    (held_cells)
   );
+
+`ifndef SYNTHESIS
+  logic [N_SCRUB_UNITS-1:0] scrub_answered;
+
+  for (genvar unit = 0; unit < N_SCRUB_UNITS; unit++) begin : g_scrub_answered
+    assign scrub_answered[unit] = scrub_rsp[unit].valid;
+  end
+
+  // Only the addressed unit answers, so the OR of the answers is exact
+  a_one_scrub_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(scrub_answered));
+
+  a_buffer_cells_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(free_cells) + 32'(reserved_cells) + 32'(held_cells) == N_CELLS);
+`endif
 
 endmodule
