@@ -337,8 +337,9 @@ times the data pins against ``syn/orfs/constraints.sdc``. The reset port is excl
 its net is buffered only at placement. Because ABC counts a net into macro
 pins as a single load, OpenROAD ``repair_design`` then buffers the netlist
 once more, without placement, and it is timed again. The script fails when
-the slack after this repair is negative. Reports go to ``build/timing``,
-and the whole parser takes about an hour, most of it in ABC.
+the slack after this repair is negative. Reports go to ``build/timing``.
+The whole run took 37 minutes, 30 of them in the synthesis of
+``mns_parser``, and peaked at 2.9 GB resident (OpenROAD during the repair).
 
 .. list-table:: Worst setup slack at 2,500 ps
    :header-rows: 1
@@ -350,16 +351,17 @@ and the whole parser takes about an hour, most of it in ABC.
      - worst path
    * - ``mns_parser``
      - after ``repair_design``
-     - 411
-     - SECDED syndrome of a transition row to the ECC event register
+     - 209.7
+     - a transition row read from its macro, its SECDED syndrome and the
+       priority select of the ECC event into the event's row register
    * - ``mns_parser``
      - as mapped by ABC
-     - -550
-     - sweep flag to the state RAM macros' write address, which ABC drives
-       with one unbuffered inverter, and on into the transition RAM flops
+     - -496.7
+     - module ID ahead to the read address of every program RAM macro,
+       which ABC drives with one AO21 gate into 80 macro pins
    * - ``mns_parser_step_timing``
-     - as mapped by ABC
-     - 966
+     - as mapped by ABC and after ``repair_design``
+     - 965.5
      - one-hot lookahead select, compares and priority select to the next
        one-hot lookahead select
    * - ``mns_parser_step_timing``
@@ -367,6 +369,13 @@ and the whole parser takes about an hour, most of it in ABC.
      - 220
      - state register, length field and header end to the next one-hot
        lookahead select
+
+The mapped parser has 645,483 cells and 105,554 um\ :sup:`2` of cell and
+macro area. It holds 72,954 flops (``DFFHQx4``) and 80
+``fakeregfile_128x64`` macros, three for the rows of each state and one for
+the rows of each transition. Counted by the nets they drive, 19,071 of
+the flops carry the program beside the packet into the eight steps and
+3,072 carry the successor offsets.
 
 The figures include cell delays with pin loads, the liberty timing of the
 macros, flop setup and the 600 ps port delays of the SDC. They leave out
@@ -377,4 +386,6 @@ can add them with ``TOPS=mns_parser_step_timing PLACE=1
 syn/parser_timing.sh``, which runs OpenROAD global placement with random
 pins, estimates the wires, and runs ``repair_design`` and ``repair_timing``.
 The step keeps 139 ps of slack after placement before ``repair_timing``.
-The whole parser, with about 1.2 million cells, is not placed by the script.
+The placed row was measured with the same step RTL as the others, in an
+earlier run, and the placed step was not run again with the macro-mapped
+parser. The whole parser is not placed by the script.
