@@ -390,6 +390,47 @@ async def test_scrub_stateful_words(dut):
 
 
 @cocotb.test()
+async def test_scrub_stash_and_ternary_owners(dut):
+    """Errors in the action rows of stash and ternary entries of the last
+    stage find their owners by the stash and ternary ranges of the segment
+    entries."""
+    env, responder = await start_env(dut, seed=36)
+    stage = m.N_STAGES - 1
+    class_select = 1 << m.SCRUB_ACTION
+    stage_select = 1 << stage
+    limit = m.ACTION_TERNARY_FIRST + 3
+    stash_single = (m.SCRUB_ACTION, stage, m.ACTION_STASH_FIRST + 1)
+    stash_double = (m.SCRUB_ACTION, stage, m.ACTION_STASH_FIRST + 5)
+    ternary_double = (m.SCRUB_ACTION, stage, m.ACTION_TERNARY_FIRST + 2)
+    errors = {stash_single: "single", stash_double: "double", ternary_double: "double"}
+    responder.errors = dict(errors)
+
+    # Stash entries 0 to 3 in module 2, 4 to 7 in module 4 bank 1, ternary entries 0 to 7 in module 11
+    responder.segment(stage, 2, 0, stash_base=0, stash_count=4)
+    responder.segment(stage, 4, 1, stash_base=4, stash_count=4)
+    responder.segment(stage, 11, 0, ternary_base=0, ternary_count=8)
+    await env.write(m.REG_SCRUB_SELECT, class_select | stage_select << 16)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+
+    # The walk passes the 8,192 exact action rows before the stash rows
+    walk = m.scrub_walk(class_select, stage_select, limit)
+    requests, results = expected_requests(walk, errors, {}, dict(responder.segments))
+    owners = {(r[0], r[1], r[2]): r[3] for r in results}
+    assert owners == {stash_single: 2, stash_double: 4, ternary_double: 11}, owners
+    dut._log.info("walking %d action rows of stage %d, %d requests", len(walk), stage, len(requests))
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    await wait_passes(env, 1, 40 * len(requests) + 500)
+
+    # Stop before the next pass reaches the stash rows
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+    seen = [request[1:] for request in responder.requests[: len(requests)]]
+    assert seen == requests, "requests with owner lookups"
+    await check_results(env, results)
+    dut._log.info("stash and ternary owners %s", sorted(owners.values()))
+
+
+@cocotb.test()
 async def test_scrub_stop_and_restart(dut):
     """Clearing the enable stops the walk after the row in flight, and
     setting it again starts a new pass at the first row."""
