@@ -9,31 +9,31 @@ module mns_cfg_reset_tb;
   localparam integer ECC_W = 363;
   localparam integer INIT_W = 13;
 
-  reg          clk;
-  reg          rst_n;
+  reg              clk;
+  reg              rst_n;
 
-  wire         mgmt_tready;
-  wire         axil_awready;
-  wire         axil_wready;
-  wire         axil_bvalid;
-  wire [  1:0] axil_bresp;
-  wire         axil_arready;
-  wire         axil_rvalid;
-  wire [ 31:0] axil_rdata;
-  wire [  1:0] axil_rresp;
-  wire         irq;
-  wire [1060:0] cfg;
-  wire [ 32:0] active_bank;
-  wire [ 32:0] drop_mode;
-  wire         maint_valid;
-  wire [ 54:0] maint;
-  wire [ 23:0] scrub_req;
-  wire         init_done;
+  wire             mgmt_tready;
+  wire             axil_awready;
+  wire             axil_wready;
+  wire             axil_bvalid;
+  wire    [   1:0] axil_bresp;
+  wire             axil_arready;
+  wire             axil_rvalid;
+  wire    [  31:0] axil_rdata;
+  wire    [   1:0] axil_rresp;
+  wire             irq;
+  wire    [1060:0] cfg;
+  wire    [  32:0] active_bank;
+  wire    [  32:0] drop_mode;
+  wire             maint_valid;
+  wire    [  54:0] maint;
+  wire    [  23:0] scrub_req;
+  wire             init_done;
 
-  wire [ 82:0] control;
-  integer      cycle;
-  integer      unknown_cycles;
-  integer      init_cycle;
+  wire    [  82:0] control;
+  integer          cycle;
+  integer          unknown_cycles;
+  integer          init_cycle;
 
   mns_cfg u_dut (
       .i_clk                  (clk),
