@@ -463,6 +463,15 @@ the default of the other three ports.
        12 the same as a model run without the error, ``ECC_DOUBLE`` of
        module 12 alone, ``ECC_LOG`` equal to the model's and to the RAM
        numbers of :doc:`stage`, the interrupt and its clear
+   * - ``policers_at_line_rate``
+     - the policers and frames of the NIC test, a packet bucket on module 3
+       and a byte bucket on module 20 below their load, in periods of ten
+       frames with frame ``k`` of period ``p`` on port ``(k + p) mod 4``,
+       every module forwarded to output ``m mod 4``
+     - 50 Gb/s offered on every port, each policed module's frames on
+       every port, its admitted packets and bytes within the token-bucket
+       bound of :doc:`verification`, every frame of the other modules
+       delivered, every packet and counter against the model
    * - ``scrub_under_line_rate``
      - 60-byte frames of every module except the decapsulation tenants at
        50 Gb/s on every port, single-bit errors in four idle rows, and two
@@ -608,9 +617,9 @@ target, which is measured on the NIC build, and its limit is the same 3%.
 The figures of ``drop_reasons``, ``buffer_full``,
 ``cut_and_oversize_frames``, ``same_word_across_ports``,
 ``commit_mid_pipeline``, ``dwrr_per_output``, ``reserved_port_frames``,
-``action_entry_double_bit_error``, ``scrub_under_line_rate`` and
-``full_reload`` come from single runs of each test with ``pytest
-dv/switch_top``, not from a ``make test`` run.
+``action_entry_double_bit_error``, ``policers_at_line_rate``,
+``scrub_under_line_rate`` and ``full_reload`` come from single runs of
+each test with ``pytest dv/switch_top``, not from a ``make test`` run.
 
 .. list-table:: Buffer limits, ``buffer_full``
    :header-rows: 1
@@ -666,6 +675,13 @@ dv/switch_top``, not from a ``make test`` run.
        module 12), 920 packets of the other modules equal to a run without
        the error
      - 84 s
+   * - ``policers_at_line_rate``
+     - 3,000 frames at 50.0 Gb/s on each port, 75 of each policed module on
+       every port. Module 3 admitted 174 packets (bound 170.8 to 174.8),
+       module 20 admitted 138,000 bytes (bound 135,684 to 138,684), with at
+       most 114 cycles between two checks of one module. Every frame of the
+       other 31 modules delivered
+     - 133 s
    * - ``scrub_under_line_rate``
      - 4,970 frames offered at 200.0 Gb/s (50.0 on each port) through two
        passes of 76 rows, the last one 2,986 cycles long, 109 cycles from

@@ -1216,8 +1216,9 @@ The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
      - ``dwrr_shares``, ``full_reload``
 
 The switch build repeats ``full_reload``, ``reserved_port_frames``,
-``action_entry_double_bit_error`` and ``scrub_under_line_rate`` on its four
-ports. Their rows and figures are in the test plan of :doc:`switch`.
+``action_entry_double_bit_error``, ``policers_at_line_rate`` and
+``scrub_under_line_rate`` on its four ports. Their rows and figures are in
+the test plan of :doc:`switch`.
 
 What ran
 --------

@@ -12,10 +12,19 @@ from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.traffic import frame_for, mac_text, random_size
 from dv.switch_top.switch_env import N_PORTS, SwitchEnv, deal, model_beats, offer_on_ports, operator_on_every_port
-from dv.switch_top.switch_tb import TENANT_IMAGE
+from dv.switch_top.switch_tb import IMAGE_DIR, TENANT_IMAGE, forward_image, tagged_frame
 from dv.top.isolation_tb import (
     ATTACKED_MODULES,
+    BYTE_BURST,
+    BYTE_RATE,
     ECC_MODULE,
+    OTHER_SIZES,
+    PACKET_BURST,
+    PACKET_RATE,
+    POLICED_BYTES,
+    POLICED_BYTES_SIZE,
+    POLICED_PACKETS,
+    POLICER_PERIODS,
     RESERVED_PORT,
     STATEFUL_KINDS,
     check_ecc_log,
@@ -24,6 +33,7 @@ from dv.top.isolation_tb import (
     entry_location,
     placed_tenants,
     probe_frames,
+    rate_text,
     read_counters,
     reserved_frames,
 )
@@ -265,3 +275,93 @@ async def action_entry_double_bit_error(dut):
     assert not dut.irq.value, "o_irq still high after the cause was cleared"
     assert await env.read(c.REG_ECC_LOG) == logged, "ECC_LOG changed without a new error"
     await env.finish()
+
+
+@cocotb.test()
+async def policers_at_line_rate(dut):
+    """Packet and byte buckets of two modules below their load on four ports, the others at line rate and untouched.
+
+    The frames of the NIC test are offered in periods of ten, frame k of
+    period p on port (k + p) mod 4, so that each policed module sends on
+    every port. Each policed module is offered more than its rate, and the
+    longest gap between two of its checks refills well under its burst, so
+    the bucket stays below its burst once traffic runs. The admitted cost
+    over the checks from t0 to t1 then lies between R * (t1 - t0 + 1) and
+    that plus the burst.
+    """
+    env = await SwitchEnv.create(dut)
+    await env.start()
+    await env.load_image(forward_image(IMAGE_DIR / "forward_policers.img"))
+    policers = ImageBuilder()
+    policers.policer(POLICED_PACKETS, packet_rate=PACKET_RATE, packet_burst=PACKET_BURST, byte_rate=100 << 16, byte_burst=20000)
+    policers.policer(POLICED_BYTES, packet_rate=1 << 15, packet_burst=64, byte_rate=BYTE_RATE, byte_burst=BYTE_BURST)
+    await env.configure(policers)
+    generator = random.Random(15)
+    others = [module for module in range(c.N_MODULES) if module not in (POLICED_PACKETS, POLICED_BYTES)]
+
+    # Ten frames a period, one of each policed module
+    lanes = [[] for _ in range(N_PORTS)]
+    for period in range(POLICER_PERIODS):
+        for slot in range(10):
+            if slot == 0:
+                frame = (tagged_frame(POLICED_PACKETS, 60, generator), f"{POLICED_PACKETS}:policed")
+            elif slot == 5:
+                frame = (tagged_frame(POLICED_BYTES, POLICED_BYTES_SIZE, generator), f"{POLICED_BYTES}:policed")
+            else:
+                module = generator.choice(others)
+                frame = (tagged_frame(module, generator.choice(OTHER_SIZES), generator), f"{module}:other")
+            lanes[(slot + period) % N_PORTS].append(frame)
+    await offer_on_ports(env, lanes)
+    await env.finish()
+    env.report_outcomes()
+
+    # Offered rate of each port, from its first beats
+    frames = env.rx_done
+    rates = []
+    for port in range(N_PORTS):
+        mine = [frame for frame in frames if frame.port == port]
+        bits = sum((len(frame.data) + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 for frame in mine[:-1])
+        rates.append(bits / ((mine[-1].beats[0] - mine[0].beats[0]) * 2.5))
+    env.log.info("offered %.1f Gb/s (per port %s), %d frames", sum(rates), " ".join(f"{rate:.1f}" for rate in rates), len(frames))
+    assert min(rates) >= 49.5, f"ports offered {rates} Gb/s"
+
+    # Admitted cost of each policed module against the token-bucket bound
+    outputs = env.outputs()
+    for module, rate, burst, unit in (
+        (POLICED_PACKETS, PACKET_RATE, PACKET_BURST, "packets"),
+        (POLICED_BYTES, BYTE_RATE, BYTE_BURST, "bytes"),
+    ):
+        policed = [frame for frame in frames if frame.note == f"{module}:policed"]
+        checks = sorted(model_beats(frame)[-1] + c.SHORT_REQUEST_DELAY for frame in policed)
+        span = checks[-1] - checks[0] + 1
+        longest = max(later - earlier for earlier, later in zip(checks, checks[1:]))
+        packets = [data for (owner, _), sent in outputs.items() if owner == module for data in sent]
+        admitted = len(packets) if unit == "packets" else sum(len(data) for data in packets)
+        offered_cost = len(policed) if unit == "packets" else sum(len(frame.data) for frame in policed)
+        low = rate * span / 65536
+        high = low + burst
+        ports = per_port(policed, lambda note: True)
+        env.log.info(
+            "module %d: frames per port %s, longest gap %d cycles, offered %s, admitted %s, bucket rate %s, bound %.1f "
+            "to %.1f %s, admitted %d",
+            module,
+            ports,
+            longest,
+            rate_text(offered_cost, span, unit),
+            rate_text(admitted, span, unit),
+            rate_text(rate / 65536 * span, span, unit),
+            low,
+            high,
+            unit,
+            admitted,
+        )
+        assert all(ports), f"module {module}: policed frames per port {ports}"
+        assert offered_cost > high, f"module {module} was not offered more than its bucket allows"
+        assert low <= admitted <= high, f"module {module} admitted {admitted} {unit}, bound {low:.1f} to {high:.1f}"
+
+    # No other module loses a packet
+    for module in others:
+        sent = sum(frame.note == f"{module}:other" for frame in frames)
+        seen = sum(len(packets) for (owner, _), packets in outputs.items() if owner == module)
+        assert seen == sent, f"module {module}: {sent} frames sent, {seen} delivered"
+    env.log.info("frames of %d other modules all delivered", len(others))
