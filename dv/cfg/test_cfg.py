@@ -6,8 +6,10 @@ from dv.common.harness import run_unit
 
 SOURCES = ["rtl/common/common.f", "rtl/stage/mns_stage_pkg.sv", "rtl/cfg/cfg.f", "dv/cfg/tb_cfg.sv"]
 
-# Checker of the formal proof, run here in its concurrent form
+# Checkers of the formal proofs, run here in their concurrent form
 FORMAL_CHECKS = [
+    "dv/formal/mns_cfg_decoder_check.sv",
+    "dv/formal/mns_cfg_decoder_bind.sv",
     "dv/formal/mns_cfg_sequencer_check.sv",
     "dv/formal/mns_cfg_sequencer_bind.sv",
 ]

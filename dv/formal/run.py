@@ -90,6 +90,11 @@ PROOFS = [
             },
         },
     ),
+    Proof(
+        name="cfg_decoder",
+        sources=["stage/mns_stage_pkg.sv", "cfg/mns_cfg_pkg.sv", "cfg/mns_cfg_decoder.sv"],
+        tasks={"words2": {"CFG_DATA_W": 128}},
+    ),
 ]
 
 
