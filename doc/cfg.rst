@@ -602,6 +602,9 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
    * - ``test_scrub_stash_and_ternary_owners``
      - owners of stash and ternary action rows in the last stage, found
        from the stash and ternary ranges of the segment entries
+   * - ``test_scrub_pass_ends_on_last_stateful_stage``
+     - a pass that ends on a stateful word of the last stage, and the next
+       pass from its first word
    * - ``test_scrub_stop_and_restart``
      - clearing the enable stops the walk, setting it starts at row 0
 
@@ -609,6 +612,6 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
 segment entries placed by each test, and checks against
 ``scrub_walk`` and the owner rule in ``cfg_model.py``. It runs in its own
 simulation with flop counters (``test_scrub``). Both builds pass all 14
-tests of ``cfg_tb.py``, and the flop build passes the 6 scrubber tests.
+tests of ``cfg_tb.py``, and the flop build passes the 7 scrubber tests.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.

@@ -431,6 +431,29 @@ async def test_scrub_stash_and_ternary_owners(dut):
 
 
 @cocotb.test()
+async def test_scrub_pass_ends_on_last_stateful_stage(dut):
+    """A pass whose last row is a stateful word of the last stage ends
+    there, and the next pass starts again at its first word."""
+    env, responder = await start_env(dut, seed=37)
+    stage = m.N_STAGES - 1
+    class_select = 1 << m.SCRUB_STATEFUL
+    limit = 1
+    await env.write(m.REG_SCRUB_SELECT, class_select | 1 << stage << 16)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    walk = [(walk_stage, row) for _, walk_stage, row in m.scrub_walk(class_select, 1 << stage, limit)]
+    await wait_passes(env, 2, 400 * len(walk) + 2000)
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+
+    # Check the slots of both passes
+    slots = [(s["stage"], s["alu"] * m.STATEFUL_WORDS + s["addr"]) for _, _, s in env.maint_seen if s["op"] == m.MAINT_SCRUB]
+    assert slots[: 2 * len(walk)] == walk * 2, f"scrub slots {slots[: 2 * len(walk)]}"
+    assert not responder.requests, "a stateful pass sent a table request"
+    dut._log.info("two passes of %d stateful words of stage %d", len(walk), stage)
+
+
+@cocotb.test()
 async def test_scrub_stop_and_restart(dut):
     """Clearing the enable stops the walk after the row in flight, and
     setting it again starts a new pass at the first row."""
