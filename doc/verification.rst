@@ -649,7 +649,7 @@ interrupt can reach the cycle of the read exactly.
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.py``, which proves properties of six
+``make formal`` runs ``dv/formal/run.py``, which proves properties of seven
 blocks with SymbiYosys at reduced sizes. Each property is stated on the
 block's ports from the rules of its unit page and is checked by a small
 checker module in ``dv/formal`` that a ``bind`` statement places inside
@@ -732,6 +732,13 @@ reset.
      - the same
      - k-induction, depth 2
      - 2
+   * - ``cfg_decoder`` ``words2``
+     - ``mns_cfg_decoder``, records of up to 2 data words
+     - every well-formed record of the stream is offered once, in stream
+       order, with its header and data, no malformed record is offered,
+       and a complete record is offered without delay
+     - k-induction, depth 2
+     - 6
 
 The times are those of single runs and of one ``make formal``, which took
 255 s in all while other builds shared the eight cores. Each task runs on
@@ -832,6 +839,22 @@ flip falls between two packets follows from ingress, which samples the
 bit once per packet, and is checked by the top-level commit tests, not by
 this proof.
 
+The decoder checker (``mns_cfg_decoder_check``) frames the accepted
+stream words itself by the rules of :doc:`cfg` (Management records and
+Malformed records), with the resource depths of :doc:`interface`, and
+queues each well-formed record until it is taken. ``a_record_complete_and_in_order``
+requires that an offered record is the oldest one in that queue, with
+its header and its data words (zero above them), so a record that is
+lost, duplicated, reordered, changed or malformed fails it.
+``a_two_records_held`` bounds the queue at two records (one offered, one
+in the input register), so the stream stops instead of dropping one.
+``a_record_offered_in_time`` requires a record to be offered by the
+second cycle after its last word is accepted, or at once if another
+record is queued ahead of it. For the induction, the proof ties the
+decoder's input register, framing state, header, word count and buffer
+to the checker's framing before or after the word that the decoder
+holds. The error log and its count are not part of the proof.
+
 The proofs assume these rules of the neighbours, and the simulation
 asserts them:
 
@@ -861,6 +884,11 @@ asserts them:
      - a record and its data are held until taken, and a record carries a
        known opcode and a module below ``N_MODULES``. ``i_maint_ready`` and
        the error injection inputs are free
+   * - ``cfg_decoder``
+     - a record is taken only while it is offered. The stream words,
+       ``i_enable`` and the take are otherwise free, so malformed records,
+       start words inside records and a reset in any cycle are
+       included
 
 What the reduced sizes leave out:
 
@@ -905,10 +933,15 @@ What the reduced sizes leave out:
   out of ``make formal`` to keep the task short. ``drain5`` proves the
   same rules with a drain of 5 cycles so that a broken copy fails within
   a short bounded check, because a bounded check of the full drain to the
-  112 cycles that it needs did not finish within 480 s. The decoder is
-  not part of the proof. Its framing and header checks are tested by
-  ``test_malformed_records`` and ``test_reset_mid_record`` only. Error
-  injection and ``o_busy`` have no property.
+  112 cycles that it needs did not finish within 480 s. Error injection
+  and ``o_busy`` have no property.
+* ``cfg_decoder`` cuts the record data from 16 words to 2, which is
+  enough for records with and without data words and for ``tlast`` one
+  word early or late. The proof with 16 words also closed, in 326 s, and
+  was left out of ``make formal`` because of its length. The proof maps
+  the constant table of ``resource_depth()`` from a ROM to logic
+  (``memory_map`` in ``cfg_decoder.sby``), because the induction treats
+  the contents of a memory as free and found a state with a wrong depth.
 * The cell writers, admission and release path of the buffer have no
   proof yet.
 
@@ -1010,10 +1043,35 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_cfg_sequencer``
      - maintenance settle one cycle longer
      - ``a_taken_within_bound``
+   * - ``mns_cfg_decoder``
+     - a start word inside a record stored as a data word
+     - ``a_record_complete_and_in_order``
+   * - ``mns_cfg_decoder``
+     - the record not cleared when it is taken
+     - ``a_record_complete_and_in_order``
+   * - ``mns_cfg_decoder``
+     - every data word written to the first word of the buffer
+     - ``a_record_complete_and_in_order``
+   * - ``mns_cfg_decoder``
+     - only a bad opcode treated as a malformed header
+     - ``a_record_complete_and_in_order``
+   * - ``mns_cfg_decoder``
+     - a header without data words completed without ``tlast``
+     - ``a_record_complete_and_in_order``
+   * - ``mns_cfg_decoder``
+     - a data word with ``tlast`` before the last one not discarded
+     - ``a_record_complete_and_in_order``
+   * - ``mns_cfg_decoder``
+     - a held word processed while a record waits to be taken
+     - ``a_two_records_held``
+   * - ``mns_cfg_decoder``
+     - a held word processed only once the record slot is empty
+     - ``a_record_offered_in_time``
 
 The sequencer's broken copies were checked with ``--only
-cfg_sequencer:drain5 --check-depth 16`` and failed in 1 to 5 s each. The
-RTL as it is passes the same check.
+cfg_sequencer:drain5 --check-depth 16`` and failed in 1 to 5 s each, and
+the decoder's with ``--only cfg_decoder --check-depth 10`` in 2 to 4 s
+each. The RTL as it is passes both checks.
 
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound
@@ -1024,8 +1082,12 @@ carries ``o_double``, because the tests inject double-bit errors and such
 a word is not the one written. The copies of the sequencer with the short
 drain and with old-bank writes not held stopped ``test_cfg`` (flop build)
 on ``a_drain_holds_records`` and ``a_old_bank_held`` in
-``test_every_record_type``, and with the RTL as it is both ``test_cfg``
-builds and ``test_scrub`` pass with the sequencer checker bound.
+``test_every_record_type``. The decoder copy that stores a start word
+inside a record as data stopped ``test_malformed_records``, and the copy
+that waits for an empty record slot stopped ``test_every_record_type``,
+both on ``a_record_offered_in_time``. With the RTL as it is both
+``test_cfg`` builds and ``test_scrub`` pass with both configuration
+checkers bound.
 
 .. list-table::
    :header-rows: 1
@@ -1041,7 +1103,7 @@ builds and ``test_scrub`` pass with the sequencer checker bound.
      - ``dv/egress``
    * - ``mns_stage_stateful_check``
      - ``dv/stage`` ``test_stage``
-   * - ``mns_cfg_sequencer_check``
+   * - ``mns_cfg_decoder_check``, ``mns_cfg_sequencer_check``
      - ``dv/cfg`` ``test_cfg`` (both builds), ``test_scrub``
 
 You run one proof with ``python3 dv/formal/run.py --only fifo`` or one
