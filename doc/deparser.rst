@@ -347,6 +347,12 @@ appended for long frames.
    * - ``test_vxlan_encapsulation``
      - 50-byte push with lengths, IPv4 checksum and overlay fields, frames
        of 60 to 206 bytes
+   * - ``test_header_across_window_end``
+     - a Geneve header with 200 option bytes puts the inner Ethernet
+       header across the end of the 256-byte window, and the outer
+       rewrites and checksums stay right
+   * - ``test_push_length_above_template``
+     - a ``push_len`` of 100 pushes the 64 template bytes
    * - ``test_written_not_extracted``
      - written-only containers change no header byte
    * - ``test_overlap_priority``

@@ -311,6 +311,44 @@ async def test_vxlan_encapsulation(dut):
 
 
 @cocotb.test()
+async def test_header_across_window_end(dut):
+    """A parsed header that runs past the 256-byte window leaves the outer rewrites and checksums right."""
+    env = await setup(dut)
+    inner = Ether(dst=MAC_A, src=MAC_B) / IP(src="10.7.0.1", dst="10.7.0.2") / TCP(sport=10, dport=20) / Raw(b"i" * 40)
+    packet = (
+        Ether(dst=MAC_A, src=MAC_B)
+        / IP(src="1.1.1.1", dst="2.2.2.2")
+        / UDP(sport=999, dport=6081)
+        / GENEVE(vni=44, optionlen=50, options=bytes(200))
+        / inner
+    )
+    frame = frame_bytes(packet)
+
+    # Stop at the inner Ethernet header, the last one that starts inside the window
+    headers = parsed_headers(Ether(frame), limit=5)
+    last = headers[-1]
+    assert last.start < t.WINDOW_BYTES < last.start + last.length, f"inner Ethernet at {last.start}"
+    extract, actions, expected = rewrite(packet, frame, headers, new_dst="2.2.9.9")
+    await run_one(env, make_packet(frame, headers, extract, actions))
+    confirm(env, frame_bytes(without_checksums(expected)))
+    dut._log.info("header from %d to %d, outer rewrite confirmed", last.start, last.start + last.length)
+
+
+@cocotb.test()
+async def test_push_length_above_template(dut):
+    """A push_len above the 64 template bytes pushes the whole template."""
+    env = await setup(dut)
+    template = bytes(range(0x40, 0x80))
+    await env.write_program(5, 0, Program(template=template, push_len=100))
+    frame = frame_bytes(base_packets()["ipv4_tcp"])
+    headers = parsed_headers(Ether(frame))
+    await run_one(env, make_packet(frame, headers, m1=1 << M1_PUSH_EN, module_id=5, bank=0))
+    _, _, data = env.results[-1]
+    assert data == template + frame, f"pushed header of {len(data or b'')} bytes, expected {64 + len(frame)}"
+    dut._log.info("push_len 100 pushed the %d template bytes", len(template))
+
+
+@cocotb.test()
 async def test_written_not_extracted(dut):
     """A container written but never extracted changes no header byte."""
     env = await setup(dut)
