@@ -286,6 +286,9 @@ def run_one(row: dict, workers: str = "2") -> str:
     target.write_text("".join(lines))
 
     env = dict(os.environ, MNS_RTL_ROOT=str(work / "rtl"), MNS_BUILD_ROOT=str(work / "build"))
+    # Build mutants without coverage even in a coverage run, because a faulty
+    # copy of rtl/ must add no counters and builds faster without them
+    env.pop("MNS_COVERAGE", None)
     log = work / "pytest.log"
     with log.open("w") as handle:
         result = subprocess.run(

@@ -16,7 +16,7 @@ from collections import defaultdict
 from dataclasses import dataclass, field
 from pathlib import Path
 
-from dv.common.harness import COVER_FOLDER, REPO_ROOT, coverage_data_folder
+from dv.common.harness import COVER_FOLDER, REPO_ROOT, coverage_data_folder, rtl_root
 
 TARGET_PERCENT = 90.0
 EXCLUSIONS = REPO_ROOT / "dv" / "coverage_exclusions.txt"
@@ -185,10 +185,26 @@ def read_summary(text: str) -> dict[str, tuple[int, int]]:
     return totals
 
 
+def function_lines(source: str, name: str) -> tuple[int, int]:
+    """First and last line of function name() in an RTL source."""
+    lines = (rtl_root() / Path(source).relative_to("rtl")).read_text().splitlines()
+    first = None
+    for number, text in enumerate(lines, start=1):
+        if first is None and re.search(rf"\bfunction\b.*\b{name}\s*\(", text):
+            first = number
+        elif first is not None and re.match(r"^\s*endfunction\b", text):
+            return first, number
+    raise CoverageError(f"no function {name}() in {source}")
+
+
 def read_exclusions(path: Path) -> list[Exclusion]:
-    """Lines of the form 'rtl/unit/file.sv:FIRST[-LAST] reason'."""
+    """Lines of the form 'rtl/unit/file.sv:FIRST[-LAST] reason' or 'rtl/unit/file.sv@name() reason'.
+
+    The second form names a function, so that it follows the function when
+    lines above it change.
+    """
     exclusions = []
-    pattern = re.compile(r"^(rtl/\S+\.sv):(\d+)(?:-(\d+))?\s+(\S.*)$")
+    pattern = re.compile(r"^(rtl/\S+\.sv)(?::(\d+)(?:-(\d+))?|@(\w+)\(\))\s+(\S.*)$")
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         text = text.strip()
         if not text or text.startswith("#"):
@@ -196,11 +212,14 @@ def read_exclusions(path: Path) -> list[Exclusion]:
         match = pattern.match(text)
         if not match:
             raise CoverageError(f"{path}:{number}: exclusion without a file, line or reason: {text!r}")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
+        if match.group(4):
+            first, last = function_lines(match.group(1), match.group(4))
+        else:
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
         if last < first:
             raise CoverageError(f"{path}:{number}: empty line range")
-        exclusions.append(Exclusion(match.group(1), first, last, match.group(4)))
+        exclusions.append(Exclusion(match.group(1), first, last, match.group(5)))
     return exclusions
 
 
@@ -239,10 +258,27 @@ def unit_of(path: str) -> str:
     return parts[1] if len(parts) > 2 else parts[0]
 
 
+def newest_source() -> tuple[float, Path]:
+    """The last changed RTL source or cover point file, which every counter file must follow."""
+    sources = [path for path in rtl_root().rglob("*") if path.suffix in (".sv", ".svh", ".f", ".vlt")]
+    sources.extend(COVER_FOLDER.glob("*.sv"))
+    if not sources:
+        raise CoverageError(f"no RTL sources under {rtl_root()}")
+    return max((path.stat().st_mtime, path) for path in sources)
+
+
 def report(out_dir: Path) -> int:
     data_files = sorted(coverage_data_folder().glob("*.dat"))
     if not data_files:
         raise CoverageError(f"no counter files in {coverage_data_folder()}")
+
+    # Refuse counters of sources that have changed since, whose lines may have moved
+    changed, source = newest_source()
+    stale = [path.name for path in data_files if path.stat().st_mtime < changed]
+    if stale:
+        raise CoverageError(
+            f"{len(stale)} counter files are older than {source}, run their tests again: {', '.join(stale[:5])}"
+        )
     for tool in ("verilator_coverage",):
         if not shutil.which(tool):
             raise CoverageError(f"{tool} is not on PATH")

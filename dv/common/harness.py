@@ -18,8 +18,10 @@ VERILATOR_SEED = 7
 
 BUILD_FAILED_MARKER = "BUILD_FAILED"
 
-# Line, branch and cover-property counters, switched on by MNS_COVERAGE=1
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Line, branch and cover-property counters, switched on by MNS_COVERAGE=1.
+# The counted C++ is compiled at -O1, because GCC at Verilator's default -Os
+# takes over ten times longer on it.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "-CFLAGS", "-O1"]
 
 # Cover points of the test plan, bound into the top builds under coverage
 COVER_FOLDER = REPO_ROOT / "dv" / "cover"
@@ -93,15 +95,24 @@ def coverage_data_folder() -> Path:
     return build_root() / "coverage_data"
 
 
+def coverage_data_file(name: str) -> Path:
+    return coverage_data_folder() / (re.sub(r"[^A-Za-z0-9_.-]+", "_", name).strip("_") + ".dat")
+
+
 def coverage_plusargs(name: str) -> list[str]:
     """The plusarg that sends a coverage build's counters to a file of its own."""
     if not coverage_enabled():
         return []
-    folder = coverage_data_folder()
-    folder.mkdir(parents=True, exist_ok=True)
-    path = folder / (re.sub(r"[^A-Za-z0-9_.-]+", "_", name).strip("_") + ".dat")
+    path = coverage_data_file(name)
+    path.parent.mkdir(parents=True, exist_ok=True)
     path.unlink(missing_ok=True)
     return [f"+verilator+coverage+file+{path}"]
+
+
+def require_coverage_data(name: str) -> None:
+    """Fail a coverage run whose simulation wrote no counters, so that none is lost unseen."""
+    if coverage_enabled() and not coverage_data_file(name).is_file():
+        raise AssertionError(f"simulation wrote no coverage counters to {coverage_data_file(name)}")
 
 
 def resolve_source(path: str | Path) -> Path:
@@ -261,4 +272,5 @@ def run_unit(
         raise AssertionError(f"{test_module} ran no cocotb test")
     if failed:
         raise AssertionError(f"{failed} of {total} cocotb tests failed in {test_module}:\n{log[-6000:]}")
+    require_coverage_data(coverage_name)
     print(f"{total} cocotb tests passed in {test_module}", flush=True)

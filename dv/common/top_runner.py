@@ -26,6 +26,7 @@ from dv.common.harness import (
     coverage_enabled,
     coverage_plusargs,
     expand_sources,
+    require_coverage_data,
     rtl_root,
     use_ccache,
 )
@@ -114,6 +115,7 @@ def run_case(target: Path, toplevel: str, test_module: str, testcase: str) -> No
     results = run_dir / "results.xml"
     results.unlink(missing_ok=True)
     print(f"running {test_module}.{testcase} on {toplevel}", flush=True)
+    coverage_name = f"{target.name}.{testcase}"
     env = {"PYTHONPATH": os.pathsep.join(filter(None, [str(REPO_ROOT), os.environ.get("PYTHONPATH")]))}
     try:
         get_runner("verilator").test(
@@ -127,7 +129,7 @@ def run_case(target: Path, toplevel: str, test_module: str, testcase: str) -> No
             plusargs=[
                 "+verilator+rand+reset+2",
                 f"+verilator+seed+{VERILATOR_SEED}",
-                *coverage_plusargs(f"{target.name}.{testcase}"),
+                *coverage_plusargs(coverage_name),
             ],
             extra_env=env,
             results_xml=str(results),
@@ -143,6 +145,7 @@ def run_case(target: Path, toplevel: str, test_module: str, testcase: str) -> No
         raise AssertionError(f"{testcase} ran {total} cocotb tests")
     if failed:
         raise AssertionError(f"{testcase} failed:\n{log[-6000:]}")
+    require_coverage_data(coverage_name)
 
 
 def cocotb_tests(path: Path) -> tuple[list[str], dict[str, str]]:
