@@ -386,29 +386,43 @@ the last stage's vector flops and from the header cache macros (218 ps
 from clock to output), each with no other load. The read request that the
 deparser passes to the header cache is kept.
 
+The long admission request is formed from flops at both ends of the
+boundary. Ingress takes the module, the checks of the second word and the
+cell count from the classification it holds since the first word (not
+from the VNI match of the cycle), and the buffer still decides in the
+cycle the request arrives and answers in the cycle after it.
+
 .. list-table:: ``make unit-timing UNIT=core`` at 2,500 ps, slow corner
    :header-rows: 1
 
    * - result
      - value
    * - worst setup slack
-     - -102.9 ps, total negative slack -9,341.7 ps
+     - +491.1 ps, total negative slack 0 ps. Before buffering -1,542.7 ps
    * - worst path
-     - ingress VNI classification register (``u_classify.vni_r``) through
-       the admission request to the buffer's per-module usage register
-       (``u_admission.usage_r``). The ten worst paths all start there
+     - core input ``i_word`` (600 ps input delay) to the ingress UDP port
+       register (``u_classify.dst_port_r``). The ten worst endpoints all
+       start there
    * - cells
-     - 513,776 after synthesis (94,050 flops and 3,568 macros), plus
-       114,489 buffers
+     - 512,007 after synthesis (91,915 flops and 3,568 macros), plus
+       114,424 buffers
    * - run time and memory
-     - synthesis 35 minutes and under 4 GB, buffering and timing 12
-       minutes and 3.4 GB
+     - 41 minutes in all (synthesis 30 minutes, buffering and timing 10
+       minutes), 3.4 GB peak
 
-The admission path fails because both ends have logic. Ingress forms the
-request from the classification register in the same cycle (+299 ps in
-its own run against a 600 ps output budget), and the buffer decides
-admission from the request in the cycle it arrives. No fix has been made
-yet. The figures above come from the script before its last step, which
-now removes the extra model ports, was added. In that run the ports were
-removed from the written netlist by a text edit instead, and the script
-with the new step has not been run end to end.
+The figures come from the committed script, run end to end on a clean
+copy of the committed RTL. Before the admission request was moved onto
+held flops, the same method gave -102.9 ps (total -9,341.7 ps) on the path
+from ``u_classify.vni_r`` through the request to ``u_admission.usage_r``.
+
+The run leaves out the following, and you should not read it as a sign-off
+of the core:
+
+- placement, wires and the clock tree. Delays use wire load models and an
+  ideal clock
+- hold and the fast corner
+- the logic between two flops inside a unit, which each unit's own run
+  times
+- the deparser logic behind its header inputs, left to its own run
+- the paths report lists only the ten worst endpoints, so the worst path
+  that starts and ends inside two different units is not named
