@@ -698,7 +698,7 @@ reset.
        packet reaches the head of its queue in enqueue order and
        unchanged, across both interleaved lists
      - bounded, 12 cycles
-     - 76 to 176
+     - 52 to 176
    * - ``egress_dwrr`` ``turns3``
      - ``mns_egress_dwrr``, 3 queues, any length and quantum
      - while a queue is eligible, at most ``N - 2`` turn changes go to
@@ -719,13 +719,13 @@ reset.
        earlier updates and maintenance writes, also for the same word in
        consecutive cycles
      - bounded, 22 cycles
-     - 115 to 133
+     - 115 to 139
    * - ``cfg_sequencer`` ``modules33``
      - ``mns_cfg_sequencer``, 33 modules, ``PIPE_DRAIN`` of 105, 64-bit
        record data
      - the commit, drop-mode, sync and issue rules of the table below
      - k-induction, depth 2
-     - 38 to 41
+     - 38 to 50
    * - ``cfg_sequencer`` ``drain5``
      - the same with 3 modules and every unit latency set to 1, so
        ``PIPE_DRAIN`` is 5
@@ -738,10 +738,11 @@ reset.
        order, with its header and data, no malformed record is offered,
        and a complete record is offered without delay
      - k-induction, depth 2
-     - 6
+     - 6 to 8
 
 The times are those of single runs and of one ``make formal``, which took
-255 s in all while other builds shared the eight cores. Each task runs on
+277 s for all eleven tasks while other builds kept the load of the eight
+cores at about 14. Each task runs on
 one core.
 
 A checker follows one word or packet at a time. In the proof the choice
