@@ -780,15 +780,19 @@ dated by the cycle in which it is seen at the port, as in :doc:`cfg`
      - rule
    * - ``a_take_needs_record``
      - a record is taken only while it is offered
+   * - ``a_inject_once``
+     - ``o_inject_used`` is set exactly when a write is taken while
+       injection is armed for its resource and stage
    * - ``a_write_issued_once``
      - ``o_cfg.valid`` is set exactly in the cycle after a write other
        than a stateful write is taken, with the record's resource, stage,
-       module, bank, index and data
+       module, bank, index and data, and with ``inject_double`` or else
+       ``inject_single`` when the write was marked
    * - ``a_maint_issued_once``
      - ``o_maint_valid`` rises exactly in the cycle after a stateful write
-       is taken, with ``MAINT_WRITE`` and the record's stage, ALU bit, word
-       and data, and the slot is held unchanged until ``i_maint_ready``. No
-       slot is replaced before it is accepted
+       is taken, with ``MAINT_WRITE``, the record's stage, ALU bit, word
+       and data and the injection marks, and the slot is held unchanged
+       until ``i_maint_ready``. No slot is replaced before it is accepted
    * - ``a_sync_per_record``
      - ``o_sync`` is set in the cycle after each sync is taken, and
        ``o_sync_count`` equals the number of syncs taken
@@ -883,8 +887,8 @@ asserts them:
        check-bit errors
    * - ``cfg_sequencer``
      - a record and its data are held until taken, and a record carries a
-       known opcode and a module below ``N_MODULES``. ``i_maint_ready`` and
-       the error injection inputs are free
+       known opcode and a module below ``N_MODULES``. ``i_maint_ready``,
+       the error injection inputs and the reset are free
    * - ``cfg_decoder``
      - a record is taken only while it is offered. The stream words,
        ``i_enable`` and the take are otherwise free, so malformed records,
@@ -934,8 +938,9 @@ What the reduced sizes leave out:
   out of ``make formal`` to keep the task short. ``drain5`` proves the
   same rules with a drain of 5 cycles so that a broken copy fails within
   a short bounded check, because a bounded check of the full drain to the
-  112 cycles that it needs did not finish within 480 s. Error injection
-  and ``o_busy`` have no property.
+  112 cycles that it needs did not finish within 480 s. ``o_busy`` has no
+  property, and the arm bit of ``ERR_INJECT`` lives in the register block,
+  outside the proof.
 * ``cfg_decoder`` cuts the record data from 16 words to 2, which is
   enough for records with and without data words and for ``tlast`` one
   word early or late. The proof with 16 words also closed, in 326 s, and
@@ -1044,6 +1049,12 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_cfg_sequencer``
      - maintenance settle one cycle longer
      - ``a_taken_within_bound``
+   * - ``mns_cfg_sequencer``
+     - ``inject_single`` driven when both error kinds are selected
+     - ``a_write_issued_once``
+   * - ``mns_cfg_sequencer``
+     - injection used by a write that does not match
+     - ``a_inject_once``
    * - ``mns_cfg_decoder``
      - a start word inside a record stored as a data word
      - ``a_record_complete_and_in_order``

@@ -10,6 +10,12 @@ module mns_cfg_sequencer_check
     input record_header_t                  i_record_header,
     input logic           [CFG_DATA_W-1:0] i_record_data,
     input logic                            i_record_take,
+    input logic                            i_inject_armed,
+    input logic           [           7:0] i_inject_res,
+    input logic           [   STAGE_W-1:0] i_inject_stage,
+    input logic                            i_inject_single,
+    input logic                            i_inject_double,
+    input logic                            i_inject_used,
     input cfg_wr_t                         i_cfg,
     input logic                            i_maint_valid,
     input maint_t                          i_maint,
@@ -62,6 +68,9 @@ module mns_cfg_sequencer_check
   maint_t                    maint_last_r;
   record_header_t            header_r;
   logic    [CFG_DATA_W-1:0]  data_r;
+  logic                      inject_match;
+  logic                      single_r;
+  logic                      double_r;
 
   // Cycles since each event, saturating at AGE_MAX
   age_t                      write_age_r;
@@ -113,6 +122,10 @@ module mns_cfg_sequencer_check
 
   assign record_old_bank = i_record_header.bank != record_bank;
 
+  // Error injection marks the next matching write, double-bit ahead of single-bit
+  assign inject_match = i_inject_armed && is_write && i_record_header.res == i_inject_res &&
+      i_record_header.stage == i_inject_stage;
+
   assign handshake = i_maint_valid && i_maint_ready;
   assign stalled = i_maint_valid && !i_maint_ready;
   assign write_age = i_cfg.valid ? '0 : write_age_r;
@@ -138,11 +151,13 @@ module mns_cfg_sequencer_check
   // Issued bus write and maintenance slot
   assign cfg_matches = !write_expect_r || (i_cfg.res == cfg_res_t'(header_r.res) &&
       i_cfg.stage == header_r.stage && i_cfg.module_id == header_r.module_id &&
-      i_cfg.bank == header_r.bank && i_cfg.index == header_r.index && i_cfg.data == data_r);
+      i_cfg.bank == header_r.bank && i_cfg.index == header_r.index && i_cfg.data == data_r &&
+      i_cfg.inject_single == single_r && i_cfg.inject_double == double_r);
 
   assign maint_matches = !maint_expect_r || (i_maint.op == MAINT_WRITE &&
       i_maint.stage == header_r.stage && i_maint.alu == header_r.index[STATEFUL_ADDR_W] &&
-      i_maint.addr == header_r.index[STATEFUL_ADDR_W-1:0] && i_maint.data == data_r[31:0]);
+      i_maint.addr == header_r.index[STATEFUL_ADDR_W-1:0] && i_maint.data == data_r[31:0] &&
+      i_maint.inject_single == single_r && i_maint.inject_double == double_r);
 
   assign maint_rule = i_maint_valid == (maint_expect_r || maint_held_r) &&
       !(maint_expect_r && maint_held_r) && (!maint_held_r || i_maint == maint_last_r);
@@ -185,6 +200,8 @@ module mns_cfg_sequencer_check
     if (i_record_take) begin
       header_r <= i_record_header;
       data_r   <= i_record_data;
+      single_r <= inject_match && i_inject_single && !i_inject_double;
+      double_r <= inject_match && i_inject_double;
     end
   end
 
@@ -280,6 +297,7 @@ module mns_cfg_sequencer_check
     if (started_r && i_rst_n) begin
       // Records taken one at a time and applied once
       assert (!i_record_take || i_record_valid);
+      assert (i_inject_used == (i_record_take && inject_match));
       assert (i_cfg.valid == write_expect_r && cfg_matches);
       assert (maint_rule && maint_matches);
       assert (i_sync == sync_expect_r && i_sync_count == sync_count_r);
@@ -328,6 +346,8 @@ module mns_cfg_sequencer_check
       i_record_valid |-> module_known && (is_write || is_commit || is_drop_on || is_drop_off || is_sync));
   a_take_needs_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_take |-> i_record_valid);
+  a_inject_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inject_used == (i_record_take && inject_match));
   a_write_issued_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.valid == write_expect_r && cfg_matches);
   a_maint_issued_once :
