@@ -847,15 +847,15 @@ this proof.
 The decoder checker (``mns_cfg_decoder_check``) frames the accepted
 stream words itself by the rules of :doc:`cfg` (Management records and
 Malformed records), with the resource depths of :doc:`interface`, and
-queues each well-formed record until it is taken. ``a_record_complete_and_in_order``
-requires that an offered record is the oldest one in that queue, with
+queues each well-formed record until it is taken.
+``a_record_complete_and_in_order`` requires that an offered record is the oldest one in that queue, with
 its header and its data words (zero above them), so a record that is
 lost, duplicated, reordered, changed or malformed fails it.
 ``a_two_records_held`` bounds the queue at two records (one offered, one
 in the input register), so the stream stops instead of dropping one.
-``a_record_offered_in_time`` requires a record to be offered by the
-second cycle after its last word is accepted, or at once if another
-record is queued ahead of it. For the induction, the proof ties the
+``a_record_offered_in_time`` requires a record on offer whenever two
+records are queued, and whenever one is queued whose last word was
+accepted two or more cycles earlier. For the induction, the proof ties the
 decoder's input register, framing state, header, word count and buffer
 to the checker's framing before or after the word that the decoder
 holds. The error log and its count are not part of the proof.
