@@ -860,6 +860,12 @@ decoder's input register, framing state, header, word count and buffer
 to the checker's framing before or after the word that the decoder
 holds. The error log and its count are not part of the proof.
 
+The two proofs meet at the record handshake. What the sequencer proof
+assumes of its records follows from the decoder's rules: an offered
+record is the oldest well-formed one, so its opcode is known and its
+module is at most 32, and while it is not taken it stays the oldest, so
+it stays on offer unchanged.
+
 The proofs assume these rules of the neighbours, and the simulation
 asserts them:
 
