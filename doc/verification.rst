@@ -719,13 +719,13 @@ reset.
        earlier updates and maintenance writes, also for the same word in
        consecutive cycles
      - bounded, 22 cycles
-     - 115 to 139
+     - 115 to 141
    * - ``cfg_sequencer`` ``modules33``
      - ``mns_cfg_sequencer``, 33 modules, ``PIPE_DRAIN`` of 105, 64-bit
        record data
      - the commit, drop-mode, sync and issue rules of the table below
      - k-induction, depth 2
-     - 38 to 50
+     - 38 to 51
    * - ``cfg_sequencer`` ``drain5``
      - the same with 3 modules and every unit latency set to 1, so
        ``PIPE_DRAIN`` is 5
@@ -741,7 +741,7 @@ reset.
      - 6 to 8
 
 The times are those of single runs and of one ``make formal``, which took
-277 s for all eleven tasks while other builds kept the load of the eight
+280 s for all eleven tasks while other builds kept the load of the eight
 cores at about 14. Each task runs on
 one core.
 
