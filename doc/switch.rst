@@ -463,6 +463,18 @@ the default of the other three ports.
        12 the same as a model run without the error, ``ECC_DOUBLE`` of
        module 12 alone, ``ECC_LOG`` equal to the model's and to the RAM
        numbers of :doc:`stage`, the interrupt and its clear
+   * - ``drop_mode_around_reload``
+     - the phases of the NIC test at 50 Gb/s on every port: every module's
+       traffic, a burst of module 6's short frames, drop mode on with the
+       reload of module 6 from L2 forwarding to IPv4 routing right behind
+       it while its frames keep arriving, drop mode off, then its frames on
+       the new program
+     - the burst's frames still in the pipeline finishing on the old
+       program, the module's frames in drop mode on every port counted as
+       module reloading and shown by ``DROP_MODE_LO``, the new program
+       rewriting packets, and every frame of the other modules equal to a
+       model run of the same frames on the same ports without drop mode
+       and reload
    * - ``policers_at_line_rate``
      - the policers and frames of the NIC test, a packet bucket on module 3
        and a byte bucket on module 20 below their load, in periods of ten
@@ -617,9 +629,10 @@ target, which is measured on the NIC build, and its limit is the same 3%.
 The figures of ``drop_reasons``, ``buffer_full``,
 ``cut_and_oversize_frames``, ``same_word_across_ports``,
 ``commit_mid_pipeline``, ``dwrr_per_output``, ``reserved_port_frames``,
-``action_entry_double_bit_error``, ``policers_at_line_rate``,
-``scrub_under_line_rate`` and ``full_reload`` come from single runs of
-each test with ``pytest dv/switch_top``, not from a ``make test`` run.
+``action_entry_double_bit_error``, ``drop_mode_around_reload``,
+``policers_at_line_rate``, ``scrub_under_line_rate`` and ``full_reload``
+come from single runs of each test with ``pytest dv/switch_top``, not
+from a ``make test`` run.
 
 .. list-table:: Buffer limits, ``buffer_full``
    :header-rows: 1
@@ -675,6 +688,13 @@ each test with ``pytest dv/switch_top``, not from a ``make test`` run.
        module 12), 920 packets of the other modules equal to a run without
        the error
      - 84 s
+   * - ``drop_mode_around_reload``
+     - 10 frames of module 6 on the four ports still in the pipeline when
+       drop mode was sent, 56 frames dropped and counted as module
+       reloading (13, 5, 13 and 25 on ports 0 to 3), 52 of 88 frames
+       rewritten by the new program, 1,591 frames of other modules equal to
+       a run without the reload
+     - 80 s
    * - ``policers_at_line_rate``
      - 3,000 frames at 50.0 Gb/s on each port, 75 of each policed module on
        every port. Module 3 admitted 174 packets (bound 170.8 to 174.8),

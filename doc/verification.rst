@@ -1295,10 +1295,10 @@ The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
      - 105 every time, linked at 106
      - ``dwrr_shares``, ``full_reload``
 
-The switch build repeats ``full_reload``, ``reserved_port_frames``,
-``action_entry_double_bit_error``, ``policers_at_line_rate`` and
-``scrub_under_line_rate`` on its four ports. Their rows and figures are in
-the test plan of :doc:`switch`.
+The switch build repeats ``full_reload``, ``drop_mode_around_reload``,
+``reserved_port_frames``, ``action_entry_double_bit_error``,
+``policers_at_line_rate`` and ``scrub_under_line_rate`` on its four
+ports. Their rows and figures are in the test plan of :doc:`switch`.
 
 What ran
 --------
