@@ -681,13 +681,13 @@ from a ``make test`` run.
        module 32) among 232 frames of other modules, every one dropped and
        counted, no register changed, 91 probe packets identical before and
        after
-     - 76 s
+     - 76 and 87 s
    * - ``action_entry_double_bit_error``
      - 23, 18, 23 and 15 entry frames on ports 0 to 3, all 79 dropped as
        ECC and no other frame, ``ECC_LOG`` 0xCC65006C (RAM 0x65, row 108,
        module 12), 920 packets of the other modules equal to a run without
        the error
-     - 84 s
+     - 84 and 117 s
    * - ``drop_mode_around_reload``
      - 10 frames of module 6 on the four ports still in the pipeline when
        drop mode was sent, 56 frames dropped and counted as module
@@ -701,13 +701,13 @@ from a ``make test`` run.
        module 20 admitted 138,000 bytes (bound 135,684 to 138,684), with at
        most 114 cycles between two checks of one module. Every frame of the
        other 31 modules delivered
-     - 133 s
+     - 133 and 81 s
    * - ``scrub_under_line_rate``
      - 4,970 frames offered at 200.0 Gb/s (50.0 on each port) through two
        passes of 76 rows, the last one 2,986 cycles long, 109 cycles from
        first beat to ``o_enq_valid`` for all 4,437 delivered frames, start
        beats held for at most three cycles, the four errors corrected
-     - 93 s
+     - 93 and 100 s
    * - ``full_reload``
      - 1,568 frames a run. The other modules' 1,024, 36, 26 and 38 packets
        on outputs 0 to 3 identical with and without the reload. Module 2
@@ -715,9 +715,12 @@ from a ``make test`` run.
        dropped as reloading and 143 left on the new bank. The first
        new-bank frame was launched 11 cycles after the commit record was
        accepted. The 39 probes of each run took 109 cycles
-     - 130 s
+     - 130 and 169 s
 
-The CPU times are the user time of each ``pytest`` run on the switch build,
-measured with ``/usr/bin/time`` on a machine with a load average of 15 to
-23 on eight cores, so a quiet machine can take less. The peak resident
-size of every run was 105 to 121 MB.
+The CPU times are the user time of each ``pytest`` run on the switch
+build, measured with ``/usr/bin/time`` on a machine with a load average of
+10 to 23 on eight cores. Each test except ``drop_mode_around_reload`` ran
+twice, on two versions of the RTL that differ in the admission request and
+the core's scrub checks, and gave the same figures both times. A quiet
+machine can take less time. The peak resident size of every run was 105 to
+121 MB.
