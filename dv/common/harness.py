@@ -18,10 +18,13 @@ VERILATOR_SEED = 7
 
 BUILD_FAILED_MARKER = "BUILD_FAILED"
 
-# Line, branch and cover-property counters, switched on by MNS_COVERAGE=1.
-# The counted C++ is compiled at -O1, because GCC at Verilator's default -Os
-# takes over ten times longer on it.
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "-CFLAGS", "-O1"]
+# Line, branch and cover-property counters, switched on by MNS_COVERAGE=1
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+# Compile the counted model code at -O1, because GCC at Verilator's default
+# -Os takes over ten times longer on it. The constructors keep OPT_SLOW (-O0),
+# since -O1 on their counter tables takes longer still.
+COVERAGE_MAKE_ARGS = ["OPT_FAST=-O1"]
 
 # Cover points of the test plan, bound into the top builds under coverage
 COVER_FOLDER = REPO_ROOT / "dv" / "cover"
@@ -52,6 +55,8 @@ class RelativeVerilator(Verilator):
             path = Path(argument)
             if path.is_absolute() and path.suffix in (".sv", ".v", ".vlt") and path.is_file():
                 verilate[index] = os.path.relpath(path, self.build_dir)
+        if coverage_enabled():
+            commands[-1].extend(COVERAGE_MAKE_ARGS)
         return commands
 
 
