@@ -425,4 +425,5 @@ of the core:
   times
 - the deparser logic behind its header inputs, left to its own run
 - the paths report lists only the ten worst endpoints, so the worst path
-  that starts and ends inside two different units is not named
+  from one unit to another is not named. Its slack is at least the
+  +491.1 ps above
