@@ -12,6 +12,7 @@ LONGEST_FIRST = (
     "switch_tb.reset_mid_traffic",
     "top_tb.drop_reasons",
     "acceptance_tb.full_reload",
+    "reload_tb.full_reload",
     "top_tb.latency",
     "switch_tb.line_rate",
     "dv/stage/test_stage.py::test_stage",
