@@ -21,10 +21,11 @@ BUILD_FAILED_MARKER = "BUILD_FAILED"
 # Line, branch and cover-property counters, switched on by MNS_COVERAGE=1
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
-# Compile the counted model code at -O1, because GCC at Verilator's default
-# -Os takes over ten times longer on it. The constructors keep OPT_SLOW (-O0),
-# since -O1 on their counter tables takes longer still.
-COVERAGE_MAKE_ARGS = ["OPT_FAST=-O1"]
+# Compile the per-cycle model code at -O1. Verilator's default -Os runs no
+# faster and takes about twice the compile time, over ten times with coverage
+# counters. The constructors keep OPT_SLOW (-O0), since -O1 on the counter
+# tables takes longer still.
+MAKE_ARGS = ["OPT_FAST=-O1"]
 
 # Cover points of the test plan, bound into the top builds under coverage
 COVER_FOLDER = REPO_ROOT / "dv" / "cover"
@@ -55,8 +56,7 @@ class RelativeVerilator(Verilator):
             path = Path(argument)
             if path.is_absolute() and path.suffix in (".sv", ".v", ".vlt") and path.is_file():
                 verilate[index] = os.path.relpath(path, self.build_dir)
-        if coverage_enabled():
-            commands[-1].extend(COVERAGE_MAKE_ARGS)
+        commands[-1].extend(MAKE_ARGS)
         return commands
 
 

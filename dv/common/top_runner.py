@@ -18,7 +18,7 @@ from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
 from dv.common.harness import (
     COCOTB_SEED,
     COVERAGE_ARGS,
-    COVERAGE_MAKE_ARGS,
+    MAKE_ARGS,
     REPO_ROOT,
     VERILATOR_SEED,
     RelativeVerilator,
@@ -78,8 +78,7 @@ def build_top(toplevel: str, sources: Sequence[str], public_signals: Path, build
             build_args.extend(COVERAGE_ARGS)
             files.extend(cover_point_sources())
         waivers = rtl_root() / "lint_waivers.vlt"
-        make_args = COVERAGE_MAKE_ARGS if coverage_enabled() else []
-        digest = hashlib.sha256(" ".join(build_args + make_args).encode())
+        digest = hashlib.sha256(" ".join(build_args + MAKE_ARGS).encode())
         for path in [*files, waivers, public_signals]:
             if path.is_file():
                 digest.update(relative_name(path).encode())
