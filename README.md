@@ -86,13 +86,13 @@ Each line names the tests that show it. All of them run under `make test`.
 | configuration: management records with start-bit framing, malformed-record log, commit and drop mode sequencing, sync, stateful writes as maintenance slots, AXI4-Lite registers, 64-bit counters, interrupts, error injection | `dv/cfg` |
 | SECDED scrubber: one common SECDED RAM module for every table, table rows read in idle read cycles, stateful words through maintenance slots, single-bit errors written back, double-bit errors flagged to the row's owner, counters per RAM class (segment corrections made by an owner lookup included), last error, pass count and length, a scrub correction meeting a configuration write or a stateful update in the same cycle | `dv/cfg` `test_scrub`, `dv/*/test_*_scrub.py`, `dv/common_units` `test_ecc_ram`, `dv/top` `scrub_tb` |
 | common library: 1R1W and single-port RAM wrappers with ASAP7 macro tiling and a forced-macro option, SECDED RAM, TCAM, SECDED, FIFO | `dv/common_units` |
-| formal: the FIFO, the buffer free list and DWRR proved by k-induction at reduced sizes, egress queue order and the stateful forwarding window checked to a stated depth, each checker also bound into its unit's tests | `make formal`, `dv/common_units`, `dv/buffer`, `dv/egress`, `dv/stage` |
+| formal: the FIFO, the buffer free list, DWRR, the configuration sequencer (commit, drop mode, sync, 33 modules, full drain) and the management decoder's record order proved by k-induction at reduced sizes, egress queue order and the stateful forwarding window checked to a stated depth, each checker also bound into its unit's tests | `make formal`, `dv/common_units`, `dv/buffer`, `dv/egress`, `dv/stage`, `dv/cfg` |
 | both builds lint clean and elaborate without latches, loops, undriven or multiply driven nets | `make lint`, `make elab` |
 | NIC top level: random traffic from all 33 modules with stateless and stateful programs on every stage's two stateful ALUs, checked packet by packet against the reference model, host backpressure, credits, reset in mid-traffic, a transfer on every port in the first cycle after reset, free-cell audit, a scoreboard that fails on a lost, duplicated or reordered packet | `dv/top` `top_tb`, `dv/top/test_scoreboard.py` |
 | stateful operations at the top: same-word updates in consecutive cycles at line rate, the segment limit, a stateful write among updates | `dv/top` `stateful_tb` |
 | hitless reconfiguration: a commit with the module's packets mid-pipeline, a shadow partition swap of exact, stash and ternary entries, drop mode around a reload, a full reload beside 32 modules at line rate | `dv/top` `stateful_tb`, `isolation_tb`, `acceptance_tb.full_reload` |
 | isolation: reserved-port frames dropped and counted with no table change, a double-bit error in an action entry, a parse program row or a stateful word dropping only the packets of its module that read it, with `ECC_LOG` matching the model, policers of two modules at line rate | `dv/top` `isolation_tb` |
-| switch top level: line rate on four ports and on one port, latency on every port, output backpressure, DWRR per output within 3%, reset in mid-traffic, first cycle after reset, every drop reason on every port, buffer full and dynamic threshold, cut and oversize frames with the cell audit, same-word updates from four ports, commits mid-pipeline | `dv/switch_top` |
+| switch top level: line rate on four ports and on one port, latency on every port, output backpressure, DWRR per output within 3%, reset in mid-traffic, first cycle after reset, every drop reason on every port, buffer full and dynamic threshold, cut and oversize frames with the cell audit, same-word updates from four ports, commits mid-pipeline, and on all four ports reserved-port frames, an action-row double-bit error, drop mode around a reload, policers at line rate, a scrub pass under line rate and a full reload beside the other modules | `dv/switch_top` |
 
 ## Measured results
 
@@ -106,22 +106,23 @@ Each line names the tests that show it. All of them run under `make test`.
 | the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top` `acceptance_tb.dwrr_backpressured_tenant`) |
 | DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `make test` (`dv/switch_top` `dwrr_per_output`) |
 | full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top` `acceptance_tb.full_reload`) |
+| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `make test` (`dv/switch_top` `reload_tb.full_reload`) |
 | commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top` `acceptance_tb.full_reload`, `stateful_tb.commit_mid_pipeline`, `stateful_tb.shadow_swap`) |
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top` `acceptance_tb.buffer_quota_and_threshold`) |
 | policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top` `isolation_tb.policers_at_line_rate`) |
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top` `scrub_tb.scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress` `single_queue_rate`) |
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +87.8 ps worst setup slack (64-bit D ALU add into the cycle-8 vector register) | `make stage-timing` |
-| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +411 ps worst setup slack, measured before its transition rows moved to macros | `make parser-timing` |
-| ingress, full size, same method | 2,500 ps | +299.2 ps (`u_classify.vni_r` to `o_admit_cells`) | `make unit-timing UNIT=ingress` |
+| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +209.7 ps (a transition row read from its macro, its SECDED syndrome and the ECC event select), -496.7 ps as mapped by ABC before buffering. 645,483 cells, 37 minutes, 2.9 GB | `make parser-timing` |
+| ingress, full size, same method | 2,500 ps | +494.9 ps (`i_word` to `u_classify.dst_port_r`), +299.2 ps before the admission request moved onto held flops | `make unit-timing UNIT=ingress` |
 | buffer, full size, same method | 2,500 ps | -562.8 ps at first, +365.1 ps after the admission sums moved beside the decision (`i_read_cell` to `o_read_ready`) | `make unit-timing UNIT=buffer` |
 | egress, full size, same method | 2,500 ps | -126.3 ps at first, +582.6 ps after both credit counts were formed before the schedule (`u_queues.deq_list_r` to `u_credits.credit_r`) | `make unit-timing UNIT=egress` |
 | configuration controller, same method | 2,500 ps | +729.5 ps (counter base register to the counter RAM macro) | `make unit-timing UNIT=cfg` |
 | deparser, full size, same method | 2,500 ps | -510.3 ps, total -23,366.6 ps (a prefix read index through a buffer chain on its fanout to `u_checksum.total_c6_r`), -49.5 ps before buffering. 725,335 cells, 69 minutes, 3.4 GB. The one-hot read selects added after this run are not timed | `make unit-timing UNIT=deparser` |
-| paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | -102.9 ps, total -9,341.7 ps (`u_ingress.u_classify.vni_r` through the admission request to `u_buffer.u_admission.usage_r`), -1,455.8 ps before buffering. 513,776 cells, 48 minutes, 3.8 GB | `make unit-timing UNIT=core` |
-| parser flops | as few as the macros allow | 181,567 before and 67,935 after its 32 transition RAMs moved to `fakeregfile_128x64` macros (Yosys `synth -flatten -noabc` and `stat`, a lighter run than `make parser-timing`) | none, run by hand |
+| paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +491.1 ps, no negative slack (core input `i_word` to `u_ingress.u_classify.dst_port_r`), -1,542.7 ps before buffering. 512,007 cells, 41 minutes, 3.4 GB. -102.9 ps before the admission request moved onto held flops | `make unit-timing UNIT=core` |
+| parser flops | as few as the macros allow | 181,567 before its 32 transition RAMs moved to `fakeregfile_128x64` macros, 72,954 after (80 macros in all) | `make parser-timing` (the figure before, from Yosys `synth -flatten -noabc` and `stat` run by hand) |
 | line and branch coverage, unit tests only | 90% each | 97.2% of lines (875 of 900) and 98.3% of branches (1,052 of 1,070), 19 points excluded with reasons. 53 of the 54 cover points inside units hit | `make coverage` (run on the unit tests only) |
-| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows) and DWRR turns and wait bound (3 queues) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 189 s for all eight tasks | `make formal` |
+| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL | at most 30 minutes | 1,297 s (21.6 minutes): 12 s setup, 591 s lint, elaboration and formal beside the top builds (the top builds set it), 694 s tests and mutants. A second run of the same RTL with the cache warm took 838 s (202 s, 617 s). An earlier run with an empty cache took 3,028 s before the steps were overlapped | `bash .ci/run` |
 
@@ -136,17 +137,17 @@ listed in `doc/verification.rst`.
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
 | deparser fails timing | `make unit-timing UNIT=deparser` gave -510.3 ps (see measured results). The read selects of the checksum prefix arrays were registered one-hot after that run, and the unit has not been timed again. Each shift-amount bit of the pop and push shifters in `mns_deparser_editor` drives over 3,000 mux inputs and may form the same buffer chains |
-| paths between units fail timing by 102.9 ps | ingress builds the admission request straight from its classification register and the buffer decides in the cycle the request arrives. A register between them would move the answer past the cycle after the request, which `doc/units.rst` fixes, so the fix needs a change to that rule. The committed core script, with its step that removes the extra model ports, has not run end to end (the recorded run removed them by a text edit), and the recorded run predates the latest stage and deparser changes |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. The deparser alone needs 55 minutes of synthesis, so the flat top would take many hours. The units and the paths between them are timed one by one instead |
-| parser timing figure predates the macro mapping | `make parser-timing` has not been re-run since the transition rows moved to macros |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
+| NIC scenarios not repeated on the switch build | the parse-program and stateful-word double-bit errors, the single-bit, double-bit and race scrub tests, the shadow swap, a stateful write among updates and the segment limit run on the NIC build only |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model judges a long frame at its last word, while the block requests at its second word. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum |
 | model admission near the buffer limit | with cells being freed, the model bounds the smallest bank once a cell has come back, so it decides admission only below about 1,950 held cells. Tracking each bank exactly needs egress's cell reads and the walker's frees cycle by cycle, which are not ports of the block (`doc/verification.rst`, Bank counts after a release). The tests keep below that or keep any module at a limit without credit |
 | coverage measured on the unit tests only | the NIC top's coverage build (338 MB of C++) was about half compiled after an hour on a loaded machine and was stopped, and the switch top was never built with coverage. So the 51 cover points bound into `mns_core` (drop reasons, both stateful ALUs of every stage, commit mid-pipeline, resets) have not been measured, the line and branch figures leave out what only the top-level tests reach, and the run time of a whole `make coverage` is not known. Coverage is not in CI |
 | cover points missed in the unit runs | stateful read code 7 is used by no stage test. Verilator counts the 21 arms of `resource_depth()` in `mns_cfg_pkg` as never reached although every resource write was, and they are left in the figures. Four points of the scrubber's owner lookup, seven deparser branch arms and three arms of the stage's partition-check helpers are not reached |
-| formal checks that are bounded or reduced | egress queue order is checked to 12 cycles at 2 queues and 8 cells, because k-induction needs the whole link chain as an invariant and did not close. The stateful forwarding window is checked to 22 cycles at 4 words, with pass-through stand-ins for the SECDED encoder and decoder, so check-bit errors and the scrub write-back of a word are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The DWRR wait bound is proved for 3 queues with restricted lengths and quanta |
+| formal checks that are bounded or reduced | egress queue order is checked to 12 cycles at 2 queues and 8 cells, because k-induction needs the whole link chain as an invariant and did not close. The stateful forwarding window is checked to 22 cycles at 4 words, with pass-through stand-ins for the SECDED encoder and decoder, so check-bit errors and the scrub write-back of a word are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
-| no proof of the configuration sequencing | the decoder's commit and drop-mode sequencing has no formal proof, only unit and top-level tests |
+| bank flip at a packet boundary not proved | the proofs end at the sequencer's ports. That the flip falls between two packets rests on ingress sampling the bank once per packet, which only the top-level commit tests check |
+| configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
 | long top-level runs | the Verilated NIC top takes about 1.5 to 2 ms of CPU per cycle (measured with perf with only the clock running), about three quarters of each run, so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. Verilator's C++ optimization level (default `-Os`) and a multi-threaded model were not measured |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | `make pnr` not run on any unit | only the default RAM wrapper block has been through the flow |
