@@ -16,4 +16,5 @@ Minas-RMT
    egress
    cfg
    verification
+   pnr
    design_review

@@ -1,0 +1,232 @@
+Layout
+======
+
+A block is laid out with the stock OpenROAD flow (ORFS) on ASAP7, from
+synthesis to a routed and extracted database. Every block uses the same
+flow settings, ``syn/orfs/config.mk``, and the same constraints,
+``syn/orfs/constraints.sdc``. You name the block, its file list and its
+parameters:
+
+.. code-block:: sh
+
+   make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"
+
+``PNR_CORES`` sets the threads of the flow (all cores by default) and
+``PNR_WORK`` its work folder (``build/pnr`` by default). The flow writes
+its logs, reports and results below that folder, in
+``logs/asap7/<block>/base``, ``reports/asap7/<block>/base`` and
+``results/asap7/<block>/base``.
+
+Flow settings
+-------------
+
+Yosys reads the RTL through ``read_slang``, which defines ``SYNTHESIS``.
+The RAM wrapper then maps every array over 4,096 bits, and every array
+built with its forced-macro option, to the PDK's ``fakeregfile`` macros,
+because the flow refuses larger memories in flops. The flow adds the LEF
+and liberty views of every macro that has a model in
+``rtl/common/macros``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 28 40
+
+   * - setting
+     - value
+     - reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the RTL uses SystemVerilog packages and packed structs
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - the generic ABC pass of ``synth`` is skipped, and the flow maps to
+       cells with its own ABC script
+   * - ``CORNERS``
+     - ``WC BC``
+     - slow corner (SS, 0.63 V, 100 C) for setup and fast corner (FF,
+       0.77 V, 25 C) for hold. The macro libraries are read at both
+   * - ``CORE_UTILIZATION``
+     - 40
+     -
+   * - ``PLACE_DENSITY``
+     - 0.60
+     -
+   * - ``MACRO_PLACE_HALO``
+     - 2 2
+     - the ``fakeregfile`` macros are 8.36 um wide. With the platform's
+       10 um halo the 18 macros of ``mns_cfg`` would need about
+       26,000 um\ :sup:`2`, more than its whole core
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - adders take the generic mapping
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the macros have no GDS view
+
+Constraints
+-----------
+
+The SDC has one clock and times every other port against it. The input
+and output delays stand for the flops of the neighbouring blocks on the
+same clock tree. The minimum input delay is their clock latency and
+clock-to-q, so the hold repair does not pad every input path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value
+   * - clock ``core_clock`` on ``i_clk``
+     - 2,500 ps (400 MHz)
+   * - input delay, every input but the clock
+     - 600 ps maximum, 300 ps minimum
+   * - output delay, every output
+     - 600 ps maximum, 0 ps minimum
+
+The reset input is timed like any other input. No path is excepted.
+
+Blocks
+------
+
+A block of up to about 40,000 cells is laid out whole, at full size.
+Larger units must be laid out at reduced sizes through their parameters,
+or one submodule at a time. Only the configuration controller
+(``mns_cfg``) has been run, as far as global routing, at full size with the source
+counts of the core (``N_ECC_SOURCES=11``, ``N_INIT_SOURCES=13``). It has
+27,851 cells after synthesis, 18 of them ``fakeregfile`` macros. The other
+units were not laid out. Their synthesized sizes in the timing runs are
+far over the limit (the egress about 108,000 cells, the parser about
+645,000 and the deparser about 725,000) and none has been given reduced
+sizes for layout yet.
+
+Results
+-------
+
+The configuration controller was run with
+``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=3``.
+The flow went through synthesis, floorplan, macro placement, placement,
+clock tree synthesis and global routing. Detailed routing was stopped by
+hand at 20% of its first pass, when it held 10.1 GB resident and was
+still growing, over the 6 GiB that one job may use on the build machine.
+So the block has no detailed route, no router DRC count and no
+extracted timing yet, and the slack below is from global-route estimates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - figure
+     - target
+     - measured
+   * - cells after synthesis
+     - under about 40,000
+     - 27,851, of them 5,583 flops and 18 macros (10
+       ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``)
+   * - instances after global routing
+     -
+     - 37,098, with 2,542 hold buffers from clock tree synthesis and 134
+       from global routing
+   * - area after global routing
+     -
+     - 9,614 um\ :sup:`2` of cells and macros (4,682 of macros) in a
+       151.3 um square die, 43% of the core
+   * - global routing
+     - every net routed
+     - 34,554 nets, no overflow on any layer
+   * - detailed routing
+     - every net routed, no DRC violation
+     - not finished (stopped at 20% of the first pass)
+   * - worst setup slack after placement, slow corner
+     - not negative
+     - +958.9 ps (``i_rst_n`` to ``o_mgmt_tready``)
+   * - worst setup slack after clock tree synthesis
+     - not negative
+     - +598.1 ps
+   * - worst hold slack after clock tree synthesis, fast corner
+     - not negative
+     - +0.03 ps
+   * - worst setup slack after global routing, both corners
+     - not negative
+     - +640.7 ps, slow corner (decoder record header to record data)
+   * - worst hold slack after global routing, both corners
+     - not negative
+     - -23.3 ps, 25 endpoints, fast corner (counter update sum into the
+       write data of a counter RAM macro)
+   * - maximum slew after global routing
+     - 320 ps
+     - 2 violations, both 337 ps, on one net into a hold buffer
+   * - run time, 3 threads
+     -
+     - 78 minutes to the stop: 2 synthesis, 8 floorplan and macro
+       placement, 13 placement, 3 clock tree, 29 global routing
+       (16 of them pin access, 9 hold repair), 21 detailed routing
+   * - peak memory
+     - below 6 GiB
+     - 1.4 GB through global routing, 10.1 GB in detailed routing when
+       stopped
+
+The hold failure after global routing comes from the macro clock pins.
+Clock tree synthesis builds the macro clock tree apart from the flop tree,
+and one leaf buffer drives four counter RAM macros over a long wire. On
+the worst path the macro's clock arrives 155 ps after the launching
+flop's clock, with a 464 ps slew at the macro pin. The hold repair
+of the global routing stage closed hold against its own estimate (+0.02 ps)
+and the incremental reroute after it moved the figure to -23.3 ps.
+Neither a hold margin in the flow settings nor a closer macro placement
+has been tried.
+
+Checking a run
+--------------
+
+The flow reports the worst slack over both corners together. To see each
+corner alone, you run ``syn/orfs/corner_slack.tcl``. It reads the routed
+database of a finished block with its extracted parasitics and the SDC,
+and prints the worst setup and hold slack and the total negative slack at
+each corner:
+
+.. code-block:: sh
+
+   RESULTS_DIR=build/pnr/results/asap7/mns_cfg/base openroad -no_init -exit syn/orfs/corner_slack.tcl
+
+``STAGE`` names an earlier database instead (``STAGE=5_1_grt``), whose
+wires the script estimates from the placement. Because no block has been
+routed in detail, it has only been run that way, on the configuration
+controller after global routing. It took 23 seconds and 0.7 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst setup slack (ps)
+     - worst hold slack (ps)
+   * - slow (WC)
+     - +598.1
+     - -2.4 (total -5.4)
+   * - fast (BC)
+     - +1,101.2
+     - +0.1
+
+These differ from the flow's own figures after global routing because the
+wires are estimated from the placement instead of the global routes.
+
+The synthesized netlist of the configuration controller is simulated from
+power-up in Icarus Verilog with the PDK's cell models and the macro models
+of ``rtl/common/macros``, so every flop and RAM row starts unknown.
+``dv/netlist/reset_x.sh`` holds reset for 4 cycles and then checks every
+cycle for 2,000 cycles that no control output is unknown: the stream and
+AXI4-Lite valid, ready and response signals, ``o_irq``, the valid bits of
+the configuration, maintenance and scrub outputs, the maintenance opcode,
+``o_init_done``, ``o_active_bank`` and ``o_drop_mode``. It also requires
+``o_init_done`` to rise, with every unit's sweep reported done, and that
+the control outputs were unknown before the first clock edge.
+
+.. code-block:: sh
+
+   dv/netlist/reset_x.sh build/pnr/results/asap7/mns_cfg/base/1_2_yosys.v
+
+The script fails when the check fails. It passed on the synthesized
+netlist of the run above, with ``o_init_done`` set 363 cycles after reset,
+in 39 seconds and 0.3 GB. On a copy of the testbench that never asserts
+reset it reported every cycle unknown and failed. The requirement that
+the synthesized netlist also pass a top-level test has not been met, and
+no netlist has been simulated with the testbenches of ``dv/``.

@@ -1,0 +1,53 @@
+# Setup and hold slack of a routed block at each corner
+
+set results $::env(RESULTS_DIR)
+set platform [file join $::env(FLOW_HOME) platforms asap7]
+set lib_dir [file join $platform lib NLDM]
+set root [file normalize [file join [file dirname [info script]] .. ..]]
+
+suppress_message STA 1212
+
+# Slow and fast cell libraries, macros in both
+define_corners WC BC
+set groups {AO_RVT_%s_nldm_211120.lib.gz INVBUF_RVT_%s_nldm_220122.lib.gz OA_RVT_%s_nldm_211120.lib.gz SIMPLE_RVT_%s_nldm_211120.lib.gz SEQ_RVT_%s_nldm_220123.lib}
+foreach {corner process} {WC SS BC FF} {
+  foreach group $groups {
+    read_liberty -corner $corner [file join $lib_dir asap7sc7p5t_[format $group $process]]
+  }
+  foreach model [lsort [glob [file join $root rtl common macros *.sv]]] {
+    read_liberty -corner $corner [file join $lib_dir "[file rootname [file tail $model]].lib"]
+  }
+}
+
+# Routed block with extracted wires, or an earlier stage with wires
+# estimated from its placement
+set stage [expr {[info exists ::env(STAGE)] ? $::env(STAGE) : "6_final"}]
+read_db [file join $results $stage.odb]
+read_sdc [file join $results $stage.sdc]
+set spef [file join $results $stage.spef]
+if {[file exists $spef]} {
+  puts "== wires from $spef"
+  read_spef $spef
+} else {
+  puts "== wires estimated from the placement"
+  source [file join $platform setRC.tcl]
+  estimate_parasitics -placement
+}
+set_propagated_clock [all_clocks]
+
+# Worst slack and total negative slack of each check at each corner
+foreach corner {WC BC} {
+  foreach {check kind} {max setup min hold} {
+    set scene [sta::find_scene $corner]
+    set slack [sta::format_time [sta::worst_slack_scene $scene $check] 1]
+    set tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene $check] 1]
+    puts "corner $corner $kind worst slack $slack tns $tns"
+  }
+}
+
+# Worst path of each check over both corners
+set report [file join $results $stage.corner_paths.rpt]
+report_checks -path_delay max -fields {fanout net} -digits 1 > $report
+report_checks -path_delay min -fields {fanout net} -digits 1 >> $report
+puts "paths in $report"
+exit
