@@ -21,13 +21,19 @@ module mns_deparser_checksum
   localparam int HEADER_W = $clog2(N_PARSE_STEPS);
   localparam int POSITION_W = OFFSET_W + 2;
   localparam int DELTA_W = 17;
-  localparam int NEGATE_W = 32;
   localparam int L4_TERMS = 7 + 3 * N_PARSE_STEPS;
 
   typedef logic [WORD_INDEX_W-1:0] word_index_t;
   typedef logic [HEADER_W-1:0] header_index_t;
   typedef logic [WINDOW_WORDS:0] word_select_t;
   typedef logic [WINDOW_WORDS:0][PREFIX_W-1:0] prefix_t;
+  typedef logic [TOTAL_W-1:0] total_t;
+
+  // Ones' complement sum as a carry-save pair
+  typedef struct packed {
+    logic [15:0] sum;
+    logic [15:0] carry;
+  } pair_t;
 
   // Header geometry
   typedef struct packed {
@@ -97,9 +103,9 @@ module mns_deparser_checksum
   logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] sum_end;
   logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] delta_low;
   logic          [N_PARSE_STEPS-1:0][     PREFIX_W-1:0] delta_high;
-  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] total;
+  pair_t         [N_PARSE_STEPS-1:0]                    total;
 
-  logic          [N_PARSE_STEPS-1:0][      TOTAL_W-1:0] total_c6_r;
+  pair_t         [N_PARSE_STEPS-1:0]                    total_c6_r;
   logic          [N_PARSE_STEPS-1:0]                    recompute_c6_r;
   logic          [N_PARSE_STEPS-1:0]                    active_c6_r;
   logic          [N_PARSE_STEPS-1:0]                    l4_ok_c6_r;
@@ -107,28 +113,27 @@ module mns_deparser_checksum
   logic          [N_PARSE_STEPS-1:0][             15:0] old_check_c6_r;
 
   // 2^32 - 1 is a multiple of 0xFFFF, so this is minus value in ones' complement
-  function automatic logic [TOTAL_W-1:0] negate(logic [PREFIX_W-1:0] value);
-    logic [NEGATE_W-1:0] complement;
-    complement = ~NEGATE_W'(value);
-    return TOTAL_W'(complement);
+  function automatic total_t negate(logic [PREFIX_W-1:0] value);
+    return ~total_t'(value);
   endfunction
 
-  function automatic logic [TOTAL_W-1:0] widen(logic [PREFIX_W-1:0] value);
-    return TOTAL_W'(value);
+  function automatic total_t widen(logic [PREFIX_W-1:0] value);
+    return total_t'(value);
   endfunction
 
-  function automatic logic [TOTAL_W-1:0] negate_word(logic [15:0] value);
+  function automatic total_t negate_word(logic [15:0] value);
     logic [15:0] complement;
     complement = ~value;
-    return TOTAL_W'(complement);
+    return total_t'(complement);
   endfunction
 
-  function automatic logic [15:0] fold(logic [TOTAL_W-1:0] value);
-    logic [17:0] once;
-    logic [16:0] twice;
-    once  = 18'(value[15:0]) + 18'(value[31:16]) + 18'(value[TOTAL_W-1:32]);
-    twice = 17'(once[15:0]) + 17'(once[17:16]);
-    return twice[15:0] + 16'(twice[16]);
+  // Add two ones' complement words, the carry out of the top wraps to bit 0
+  function automatic logic [15:0] add_around(pair_t value);
+    logic [16:0] plain;
+    logic [15:0] plus_one;
+    plain    = 17'(value.sum) + 17'(value.carry);
+    plus_one = value.sum + value.carry + 16'd1;
+    return plain[16] ? plus_one : plain[15:0];
   endfunction
 
   function automatic word_index_t clip_word(logic [POSITION_W-1:0] position);
@@ -350,12 +355,18 @@ module mns_deparser_checksum
     assign delta_high[header] = read_prefix(delta_prefix, high_select_c5_r[header]);
   end
 
-  // Sum each checksum's terms in ones' complement, up to a multiple of
-  // 0xFFFF. Each read enters the multi-operand sum as its own term, so no
-  // adder sits ahead of the carry-save tree.
+  // Sum each checksum's terms in ones' complement. The sum stays in
+  // carry-save form, with each carry out of the top bit wrapped to bit 0, so
+  // this cycle has no carry chain and the pair stays congruent modulo
+  // 0xFFFF. The pair is zero only when every term is zero.
   always_comb begin
     for (int header = 0; header < N_PARSE_STEPS; header++) begin
-      logic [TOTAL_W-1:0] terms[L4_TERMS];
+      total_t terms[L4_TERMS];
+      total_t carry;
+      logic [15:0] halves[4];
+      logic [15:0] half_carry;
+      int count;
+      int next;
       header_index_t ip;
       header_index_t next_ip;
       ip = geometry_c5_r[header].ip_index;
@@ -386,10 +397,36 @@ module mns_deparser_checksum
         terms[0] = widen(sum_end[header]);
         terms[1] = negate(sum_start[header]);
       end
-      total[header] = '0;
-      for (int term = 0; term < L4_TERMS; term++) begin
-        total[header] = total[header] + terms[term];
+
+      // Compress three terms to two until two are left
+      count = L4_TERMS;
+      while (count > 2) begin
+        next = 0;
+        for (int group = 0; group < count / 3; group++) begin
+          carry = (terms[3*group] & terms[3*group+1]) | (terms[3*group] & terms[3*group+2]) |
+              (terms[3*group+1] & terms[3*group+2]);
+          terms[next] = terms[3*group] ^ terms[3*group+1] ^ terms[3*group+2];
+          terms[next+1] = {carry[TOTAL_W-2:0], carry[TOTAL_W-1]};
+          next = next + 2;
+        end
+        for (int rest = 3 * (count / 3); rest < count; rest++) begin
+          terms[next] = terms[rest];
+          next = next + 1;
+        end
+        count = next;
       end
+
+      // Fold the two words to 16 bits, since 2^16 is 1 modulo 0xFFFF
+      halves[0] = terms[0][15:0];
+      halves[1] = terms[0][31:16];
+      halves[2] = terms[1][15:0];
+      halves[3] = terms[1][31:16];
+      half_carry = (halves[0] & halves[1]) | (halves[0] & halves[2]) | (halves[1] & halves[2]);
+      halves[0] = halves[0] ^ halves[1] ^ halves[2];
+      halves[1] = {half_carry[14:0], half_carry[15]};
+      half_carry = (halves[0] & halves[1]) | (halves[0] & halves[3]) | (halves[1] & halves[3]);
+      total[header].sum = halves[0] ^ halves[1] ^ halves[3];
+      total[header].carry = {half_carry[14:0], half_carry[15]};
     end
   end
 
@@ -408,7 +445,7 @@ module mns_deparser_checksum
   always_comb begin
     for (int header = 0; header < N_PARSE_STEPS; header++) begin
       logic [15:0] result;
-      result = ~fold(total_c6_r[header]);
+      result = ~add_around(total_c6_r[header]);
       if (l4_ok_c6_r[header] && !active_c6_r[header]) begin
         result = old_check_c6_r[header];
       end else if (udp_c6_r[header] && result == '0) begin

@@ -64,7 +64,7 @@ package mns_deparser_pkg;
   localparam int WINDOW_WORDS = WINDOW_BYTES / 2;
   localparam int WORD_INDEX_W = $clog2(WINDOW_WORDS + 1);
   localparam int PREFIX_W = 24;
-  localparam int TOTAL_W = 40;
+  localparam int TOTAL_W = 32;
 
   // Checksum field offsets within their headers
   localparam int IPV4_CHECKSUM_OFFSET = 10;
