@@ -114,9 +114,9 @@ with ``i_ahead`` two cycles earlier and is corrected by then.
    * - 4
      - prefix sums, changed IPv4 headers, L4 regions
    * - 5
-     - region sums, push shift with the template
+     - region sums in carry-save form, push shift with the template
    * - 6
-     - fold and complement, checksum insertion, output register
+     - end-around add and complement, checksum insertion, output register
 
 Header
 ------
@@ -285,34 +285,44 @@ You time the whole deparser at the ASAP7 slow corner with ``make
 unit-timing UNIT=deparser``. It runs the same flow as the stage: Yosys
 with ``syn/synth_buffered.tcl``, then OpenROAD ``repair_design
 -pre_placement`` and OpenSTA against the 2,500 ps clock, with the program
-RAM as fakeregfile macros. The last complete run gave the following
-results.
+RAM as fakeregfile macros. Each column of the table below is one complete
+run of that target's script and arguments, named by the commit whose
+deparser RTL it timed.
 
 .. list-table::
    :header-rows: 1
 
    * - result
-     - value
+     - 3aae686, binary prefix read index
+     - 810f024, one-hot prefix read selects
+   * - worst setup slack
+     - -510.3 ps, total -23,366.6 ps
+     - -73.8 ps, total -293.4 ps
+   * - before buffering
+     - -49.5 ps
+     - +219.4 ps
+   * - worst path
+     - a bit of ``low_word_c5_r`` through 1,470 ps of buffers on its
+       fanout, the read mux and the 31-term sum to ``total_c6_r``
+     - a bit of ``start_select_c5_r`` through the read mux and the 31-term
+       sum, mapped with long carry chains, to ``total_c6_r``
    * - cells
      - 725,335 after synthesis (85,072 um2), plus 103,514 buffers
+     - 654,432 after synthesis (80,978 um2), plus 99,962 buffers
    * - run time and memory
      - synthesis 55 minutes and 2.8 GB, buffering and timing 14 minutes
        and 3.4 GB
-   * - worst setup slack
-     - -510.3 ps before the change below, total negative slack
-       -23,366.6 ps
-   * - worst path
-     - a bit of the registered prefix read index (``low_word_c5_r``)
-       through 1,470 ps of buffers on its fanout, the read mux and the
-       multi-operand sum to ``total_c6_r``
+     - 73 minutes in all (synthesis 60), 3.3 GB peak
 
-Before buffering the worst slack was -49.5 ps, so the failure comes from
-high-fanout selects. After that run the prefix read selects were
-registered one-hot, so each select bit drives one 24-bit column, and the
-unit has not been timed since. The shift amounts of the pop and push
-shifters in ``mns_deparser_editor`` each drive over 3,000 mux inputs and
-may show the same buffer chains. The run leaves out placement, wire delay,
-the clock tree, hold and the fast corner.
+In the second run every endpoint within 300 ps of failing was in the
+checksum unit, as listed by a report added to that run's OpenSTA session.
+There were 60 endpoints of the cycle 5 sums, and the paths from
+``total_c6_r`` to the output register had 299.6 ps of slack. The pop and
+push shifters of ``mns_deparser_editor`` had more than 300 ps. The sums
+were then kept in carry-save form with end-around carries, so cycle 5 has
+no carry chain and cycle 6 adds one 16-bit pair, and that RTL has not been
+timed. The runs leave out placement, wire delay, the clock tree, hold and
+the fast corner.
 
 Verification
 ------------
