@@ -1344,6 +1344,75 @@ compiles only what changed. A new machine starts with an empty cache, and
 an earlier run with an empty cache spent about 12 minutes on the two top
 builds.
 
+Model optimization level
+------------------------
+
+The harness passes ``OPT_FAST=-O1`` to the make step of every Verilator
+build, in place of Verilator's default ``-Os``. The NIC top was measured at
+both levels and at ``-O2`` from one snapshot of the RTL. Each build was
+compiled with an empty compiler cache, and the two tests of each pair
+started together so that both saw the same load on the shared eight-core
+machine. CPU is user plus system time of pytest and the simulator. The
+NIC top spends about 78% of the samples of ``random_traffic`` in the
+Verilated model and 19% in Python (perf, ``-Os``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - ``-Os``
+     - ``-O1``
+     - ``-O2``
+   * - C++ compile of the NIC top, 2 jobs each side by side, CPU seconds
+       (wall)
+     - 1,227 (991)
+     - 646 (699)
+     - not paired
+   * - whole build with 3 jobs, CPU seconds (wall, load)
+     - 1,531 (1,444, 21)
+     - 824 (622, 12)
+     - 1,805 (1,343, 16)
+   * - ``random_traffic``, CPU seconds, first pair
+     - 68.3
+     - 67.2
+     -
+   * - ``random_traffic``, CPU seconds, second pair
+     - 53.3
+     - 51.4
+     -
+   * - ``random_traffic``, CPU seconds, pairs with ``-O2``
+     - 107.4, 67.2
+     -
+     - 108.6, 76.3
+   * - ``dwrr_shares``, CPU seconds, pairs
+     - 346.4, 244.0
+     - 324.1, 254.2
+     -
+   * - ``dwrr_shares``, CPU seconds, pair with ``-O2``
+     - 390.4
+     -
+     - 415.3
+
+The whole build includes about 87 CPU seconds of Verilation and peaked at
+2.6 to 2.9 GB over all its processes. The same test varies by up to a
+factor of two between runs with the load, so only the figures of one pair
+compare. ``-O1`` simulates within about 5% of ``-Os`` either way and
+compiles in about half the CPU time. ``-O2`` compiles longer and ran up to
+14% slower, so ``-O3`` was not tried. Every simulator log matched across the levels apart from
+the wall-clock columns.
+
+A build with ``--threads 2`` stops on Verilator's ``UNOPTTHREADS``
+warning, because its scheduler finds no two-way parallelism in the NIC
+top. Built with the warning waived, the model runs under cocotb's VPI and
+``random_traffic`` passes with the same log, but it took 96.6 CPU seconds
+and 92 seconds of wall time against 51.4 and 80 seconds single-threaded in
+the same batch. Threads are therefore not used. The switch top, the unit
+builds, ``--output-split`` sizes and profile-guided builds were not timed.
+
+Note that make does not track flags and Verilator does not rewrite
+identical output, so a build folder made before a change of level keeps
+its old objects. Remove the folder to rebuild at the new level.
+
 Coverage
 --------
 
