@@ -21,10 +21,10 @@ BUILD_FAILED_MARKER = "BUILD_FAILED"
 # Line, branch and cover-property counters, switched on by MNS_COVERAGE=1
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
-# Compile the per-cycle model code at -O1. Verilator's default -Os runs no
-# faster and takes about twice the compile time, over ten times with coverage
-# counters. The constructors keep OPT_SLOW (-O0), since -O1 on the counter
-# tables takes longer still.
+# Compile the per-cycle model code at -O1. On the NIC top, Verilator's
+# default -Os ran no faster and took about twice the compile time, over ten
+# times with coverage counters. The constructors keep OPT_SLOW (-O0), since
+# -O1 on the counter tables takes longer still.
 MAKE_ARGS = ["OPT_FAST=-O1"]
 
 # Cover points of the test plan, bound into the top builds under coverage
