@@ -1416,20 +1416,36 @@ its old objects. Remove the folder to rebuild at the new level.
 Coverage
 --------
 
-``make coverage`` runs the tests of ``make test`` on coverage builds and
-checks the result against the coverage target: 90% of the RTL's lines, 90%
-of its branches, and every cover point of the test plan hit. It fails
-when any of the three is missed. It is not part of CI.
+The coverage target is 90% of the RTL's lines, 90% of its branches, and
+every cover point of the test plan hit. You measure it by running the
+tests with ``MNS_COVERAGE=1`` and then merging what they wrote with
+``python -m dv.common.coverage report``. ``make coverage`` does both in
+one go: it removes the counters of an earlier run, runs every test except
+the mutants on 4 workers (``COVERAGE_JOBS``) and reports.
 
 With ``MNS_COVERAGE=1`` the harness adds ``--coverage-line`` and
-``--coverage-user`` to every Verilator build, places the builds in
-``build/coverage/`` beside the ordinary ones, and has each simulation
-write its counters to a file of its own in
-``build/coverage/coverage_data/``. ``make coverage`` sets it, removes the
-counters of an earlier run, runs pytest on 4 workers
-(``COVERAGE_JOBS``) and then calls ``python -m dv.common.coverage
-report``, which you can also run by itself on the counters already there.
-The report goes to ``build/coverage/report/``:
+``--coverage-user`` to every Verilator build, binds the cover modules of
+``dv/cover/`` into every build that holds their target module, places the
+builds in ``build/coverage/`` beside the ordinary ones and compiles the
+model with ``OPT_FAST=-O1``. Each simulation writes its counters to a
+file of its own in ``build/coverage/coverage_data/``, and a test whose
+simulation wrote none fails. The mutant tests drop the switch, so the
+faulty copies of ``rtl/`` build without counters and write none. A run of
+``make tops`` and ``make test`` under the switch therefore builds every
+unit and top once and leaves the counters of every test for one report.
+CI does not run coverage yet.
+
+The report fails when any of these holds:
+
+* lines or branches below 90%
+* a cover point of ``dv/cover/`` missed, or in no build that ran
+* an exclusion without a reason, one that matches no point, or one that
+  names a function the source lacks
+* a counter file that cannot be parsed, or one older than the newest
+  source under ``rtl/`` or ``dv/cover/``, whose lines may have moved
+* totals that differ from ``verilator_coverage --report summary``
+
+It writes these files to ``build/coverage/report/``:
 
 .. list-table::
    :header-rows: 1
@@ -1439,13 +1455,21 @@ The report goes to ``build/coverage/report/``:
      - content
    * - ``report.txt``
      - line and branch figures per unit and for the RTL, the files with
-       the most points not reached, and every cover point hit or missed
+       the most points not reached, every cover point hit, missed or not
+       run, and the verdict with the names of the cover points missed
    * - ``not_reached.txt``
      - every line and branch point that no test reached, by file and line
    * - ``annotated/``
      - the sources annotated by ``verilator_coverage --annotate``
    * - ``coverage.info``
      - the merged counts in lcov form
+
+At Verilator's default ``-Os`` the C++ of the NIC top's coverage build
+did not finish. One 1.2 MB model file had used 173 CPU seconds and was
+still compiling, against 11.8 CPU seconds at ``-O1`` and 4.9 at ``-O0``,
+and 54 files of 101 MB were left after 35 minutes. The constructor
+files keep ``OPT_SLOW`` (``-O0``), because at ``-O1`` each of the two
+largest ran past 1,080 CPU seconds.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -1462,10 +1486,7 @@ module with the parameter set of that build, and its instance path. The
 report renames the file to its path in the repository and drops the
 parameter suffix and the instance path before ``verilator_coverage``
 merges the files, so that a line reached in a unit test and the same line
-reached at the top level are one point. The report checks its totals
-against ``verilator_coverage --report summary`` and fails when they
-differ, when a line of a counter file cannot be read, or when an
-exclusion matches no point.
+reached at the top level are one point.
 
 Code in a generate branch that no build elaborates has no point and is
 not in the figures, and concurrent assertions carry none. The simulation
@@ -1473,21 +1494,56 @@ models of the ASAP7 macros (``rtl/common/macros``) are reported on a row
 of their own and left out of the RTL total, because they stand in for the
 PDK and are not taped out.
 
-``dv/coverage_exclusions.txt`` lists the code that no test can reach by
-design, each range with its reason. It holds the five constant functions
-of the common library (``check_mask``, ``pick_macro`` and ``ecc_bits``),
-which are called only for localparams and port widths, so Verilator
-evaluates them as it elaborates and their points never run, and the
-default arm of the scrubber's state machine, whose case lists every
-state of its state type. No exclusion was added to reach the target.
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.txt`` lists code left out of the figures, each
+entry with its reason. An entry names a line range or a function, and a
+function entry follows the function when lines above it move. There are
+three kinds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - kind
+     - entries
+   * - constant functions
+     - ``check_mask`` of the SECDED encoder and decoder, ``pick_macro`` of
+       both RAM wrappers and ``ecc_bits``. They are called only for
+       localparams and port widths, so Verilator evaluates them as it
+       elaborates and their points never run
+   * - arms that return
+     - ``resource_depth`` (``mns_cfg_pkg``), ``container_width`` and
+       ``container_base`` (``mns_deparser_pkg``), ``container_bytes``
+       (``mns_parser_pkg``), ``clip_word`` (``mns_deparser_checksum``)
+       and ``check_action_inside`` (``mns_stage``). Verilator 5.052 counts
+       no ``if`` or ``case`` arm that ends in ``return`` and credits every
+       call to the last ``return`` of the function. A small module with
+       one function written with returns and once with a result variable
+       was run under that version: every arm of the second form was
+       counted and none of the first. Each entry names what shows that the
+       arms run, such as the cover points of a write to each of the 20
+       resources for ``resource_depth``
+   * - unreachable by design
+     - the default arm of the scrubber's state machine, whose case lists
+       every state of its state type, and the flag of the stage's
+       partition checker for a bucket read outside the partition, which
+       the exact unit never issues because it reads base + (hash & (count
+       - 1)) and nothing when that sum passes the table
+
+No exclusion was added to reach the target, which the figures meet
+without any of them.
 
 Cover points
 ~~~~~~~~~~~~
 
 The cover points are ``cover property`` statements in ``dv/cover/``,
-bound into the design only in coverage builds of the two tops, so the RTL
-carries none of them. A point is hit when its property holds in some
-cycle of some test.
+bound into the design only in coverage builds, so the RTL carries none of
+them. A unit build holds the points of the modules it contains, and the
+two tops hold all of them. A point is hit when its property holds in some
+cycle of some test, and the point of the same line in several builds is
+one point.
 
 .. list-table::
    :header-rows: 1
@@ -1545,19 +1601,19 @@ cycle of some test.
 Results
 ~~~~~~~
 
-The figures below come from the unit tests alone, run with
-``MNS_COVERAGE=1`` and ``pytest -n 2`` on a clone of the repository on a
-machine shared with other builds, followed by one more run of
-``test_cfg[flops]`` after ``test_operator_commit_done_clear`` was added.
-The unit run took 2,608 s. The top-level tests did not run under
-coverage. The coverage build of ``tb_nic_top`` is 338 MB of C++ in 242
-files (267 MB without coverage), and on the loaded machine it had
-compiled about half of it after an hour, so it was stopped. The switch
-top was not built with coverage. The cover points of ``mns_core`` were
-therefore in no build that ran, ``make coverage`` as a whole has not been
-run, and its run time is not known.
+The figures below come from one coverage run of RTL 49a828a (a copy of
+``rtl/`` at that commit, ``MNS_RTL_ROOT``) on a machine shared with other
+builds, with the load between 7 and 24 on its 8 cores. The unit tests ran
+first with ``pytest -n 2`` (96 tests, 2,387 s wall, 1,760 CPU seconds,
+all passed), and the scrubber and NIC deparser tests ran again after the
+tests of the stash and ternary owners, the last stateful stage, the
+``push_len`` limit and the header across the window end were added. The
+top-level tests of both builds then ran with ``pytest -n 2``, with a few
+of them started early in a second pytest to reach the cover points
+sooner. Each test of each top ran once and passed, except where the
+list of what ran says otherwise.
 
-.. list-table:: Unit tests under coverage
+.. list-table:: Unit tests alone
    :header-rows: 1
    :widths: 20 27 27 26
 
@@ -1570,17 +1626,17 @@ run, and its run time is not known.
      - 98.9% (172 of 174)
      - 0
    * - cfg
-     - 89.3% (200 of 224)
+     - 100.0% (202 of 202)
      - 98.5% (203 of 206)
-     - 1
+     - 23
    * - common
      - 100.0% (34 of 34)
      - 100.0% (52 of 52)
      - 18
    * - deparser
-     - 100.0% (131 of 131)
-     - 93.8% (105 of 112)
-     - 0
+     - 100.0% (135 of 135)
+     - 100.0% (104 of 104)
+     - 13
    * - egress
      - 100.0% (77 of 77)
      - 99.1% (107 of 108)
@@ -1590,42 +1646,137 @@ run, and its run time is not known.
      - 99.5% (193 of 194)
      - 0
    * - parser
-     - 100.0% (54 of 54)
-     - 97.7% (86 of 88)
-     - 0
+     - 100.0% (53 of 53)
+     - 100.0% (84 of 84)
+     - 5
    * - stage
-     - 99.4% (158 of 159)
-     - 98.5% (134 of 136)
-     - 0
+     - 100.0% (155 of 155)
+     - 100.0% (124 of 124)
+     - 6
    * - RTL
-     - 97.2% (875 of 900)
-     - 98.3% (1,052 of 1,070)
-     - 19
+     - 100.0% (877 of 877)
+     - 99.3% (1,039 of 1,046)
+     - 65
    * - macro models (not in the RTL total)
      - 100.0% (10 of 10)
      - 100.0% (28 of 28)
      - 0
 
-The line and branch figures are above the target of 90% from the unit
-tests alone. Of the 105 cover points, the 54 bound into ``mns_stage``,
-``mns_stage_stateful``, ``mns_cfg_sequencer`` and ``mns_cfg_decoder``
-ran in the stage and configuration unit tests, and 53 of them were hit.
-The stateful read with code 7 was missed, because no packet of the
-stage tests used that code. The 51 points of ``mns_core`` did not run, so the
-cover-point part of the target is not met.
+.. list-table:: Unit and top-level tests
+   :header-rows: 1
+   :widths: 20 27 27 26
 
-The 43 points that no unit test reached are in ``not_reached.txt``.
-The largest groups are these:
+   * - unit
+     - line points reached
+     - branch points reached
+     - points excluded
+   * - buffer
+     - 100.0% (98 of 98)
+     - 99.4% (173 of 174)
+     - 0
+   * - cfg
+     - 100.0% (202 of 202)
+     - 98.5% (203 of 206)
+     - 23
+   * - common
+     - 100.0% (34 of 34)
+     - 100.0% (52 of 52)
+     - 18
+   * - deparser
+     - 100.0% (135 of 135)
+     - 100.0% (104 of 104)
+     - 13
+   * - egress
+     - 100.0% (77 of 77)
+     - 100.0% (108 of 108)
+     - 0
+   * - ingress
+     - 100.0% (123 of 123)
+     - 99.5% (193 of 194)
+     - 0
+   * - parser
+     - 100.0% (53 of 53)
+     - 100.0% (84 of 84)
+     - 5
+   * - stage
+     - 100.0% (155 of 155)
+     - 100.0% (124 of 124)
+     - 6
+   * - top
+     - 100.0% (3 of 3)
+     - 100.0% (2 of 2)
+     - 0
+   * - RTL
+     - 100.0% (880 of 880)
+     - 99.5% (1,043 of 1,048)
+     - 65
+   * - macro models (not in the RTL total)
+     - 100.0% (10 of 10)
+     - 100.0% (28 of 28)
+     - 0
 
-* the 21 arms of ``resource_depth()`` in ``mns_cfg_pkg``. The decoder
-  calls it for every record, and a write to each of the 20 resources was
-  seen by the cover points, so these arms run, but Verilator 5.052 counts
-  none of them. They are left in the figures.
-* the owner lookup of the scrubber for stash and ternary action rows and
-  its walk past the last stage (four points in ``mns_cfg_scrub``)
-* seven branch arms of the deparser, in the container-width and checksum
-  helpers of ``mns_deparser_pkg`` and ``mns_deparser_checksum``
-* three arms of the partition-check helpers that feed the partition
-  assertions of ``mns_stage``
+Without any exclusion the unit and top-level tests reach 96.4% of the
+line points and 98.0% of the branch points. The top-level tests add the
+points of ``rtl/top`` and two branch points, one in the buffer's
+admission and one in egress credits. These five branch points are
+reached by no test:
 
-Whether the top-level tests reach any of them has not been measured.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - point
+     - condition
+   * - ``mns_buffer_bank_arbiter`` line 89
+     - a writer's bank holding fewer free cells than a bank no writer
+       took. Whether the greedy choice can ever produce it was not
+       worked out
+   * - ``mns_cfg_counters`` line 130
+     - a counter read at an index past the last counter
+   * - ``mns_cfg_regs`` line 266
+     - a write of ``ERR_INJECT`` without byte 3 in the cycle in which a
+       record uses the armed injection
+   * - ``mns_cfg_scrub`` line 473
+     - the pass timer saturating, which needs a pass of 2\ :sup:`32` - 1
+       cycles
+   * - ``mns_ingress_frame`` line 81
+     - a frame length past the width of the length field
+
+Of the 105 cover points, 103 were hit: the 54 of the units in the unit
+tests alone, stateful read code 7 included, and 49 of the 51 of
+``mns_core``. The two missed are ``c_first_cycle_management`` and
+``c_first_cycle_credit``, a management word and a credit taken in the
+first cycle after reset. The design keeps those streams closed until
+``INIT_DONE``, and ``first_cycle_after_reset`` checks that each takes its
+first transfer in its first ready cycle instead, so the two points cannot
+be hit as written. They fail the report until they are restated as a
+transfer in the first ready cycle after reset, which changes
+``dv/cover/mns_core_cover.sv`` and so needs a new coverage build of both
+tops.
+
+.. list-table:: Cost of the NIC top under coverage
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - normal build
+     - coverage build
+   * - C++ files and size
+     - 90 files, 173 MB
+     - 126 files, 222 MB
+   * - build, 3 compile jobs, load 9 to 17
+     - not measured here
+     - about 26 min wall: Verilator 2.8 min, 124 model files at ``-O1``
+       16.4 min, two constructor files at ``-O0`` about 1 min, the rest
+       and the link about 6 min. Peak 2.37 GB summed over the build's
+       processes
+   * - ``top_tb.random_traffic``, both side by side at load 9 to 11
+     - 46.1 CPU s, 53 s wall, 104 MB
+     - 60.5 CPU s (1.31 times), 70 s wall, 139 MB
+
+The switch top's coverage build took about 7.7 minutes of wall time
+inside the pytest run (its memory was not measured). The same
+``random_traffic`` run on the normal build at a load of 18 to 22 took
+80.4 CPU seconds, so CPU seconds also depend on the load. The cost of
+the whole CI under coverage has not been measured, because CI does not
+run it.

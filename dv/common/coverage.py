@@ -366,16 +366,17 @@ def report(out_dir: Path) -> int:
     for point in cover_points:
         counts[(point.path, point.line)] += point.count
     expected = declared_cover_points()
-    missed_covers = 0
-    not_run = 0
+    missed_covers = []
+    not_run = []
     for (path, line), name in sorted(expected.items()):
         if (path, line) not in counts:
             state, count = "NOT RUN", ""
-            not_run += 1
+            not_run.append(name)
         else:
             count = counts[(path, line)]
             state = "hit" if count > 0 else "MISSED"
-            missed_covers += count == 0
+            if count == 0:
+                missed_covers.append(name)
         lines.append(f"  {state:<7} {count:>10}  {name}  ({path}:{line})")
     unknown = sorted(set(counts) - set(expected))
     if unknown:
@@ -390,10 +391,11 @@ def report(out_dir: Path) -> int:
     for kind in (LINE_TYPE, BRANCH_TYPE):
         if total[kind].percent() < TARGET_PERCENT:
             failures.append(f"{kind} coverage {total[kind].percent():.1f}% is below {TARGET_PERCENT:.0f}%")
+    # Every cover point of the test plan must be hit, so a miss fails the step
     if missed_covers:
-        failures.append(f"{missed_covers} of {len(expected)} cover points missed")
+        failures.append(f"{len(missed_covers)} of {len(expected)} cover points missed ({', '.join(missed_covers)})")
     if not_run:
-        failures.append(f"{not_run} of {len(expected)} cover points in no build that ran")
+        failures.append(f"{len(not_run)} of {len(expected)} cover points in no build that ran")
     lines.append("")
     lines.append(f"{len(data_files)} counter files, {len(exclusions)} exclusions")
     lines.append("coverage target met" if not failures else "coverage target missed: " + "; ".join(failures))
