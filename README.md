@@ -148,9 +148,9 @@ listed in `doc/verification.rst`.
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | bank flip at a packet boundary not proved | the proofs end at the sequencer's ports. That the flip falls between two packets rests on ingress sampling the bank once per packet, which only the top-level commit tests check |
 | configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
-| long top-level runs | the Verilated NIC top takes about 1.5 to 2 ms of CPU per cycle (measured with perf with only the clock running), about three quarters of each run, so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. Verilator's C++ optimization level (default `-Os`) and a multi-threaded model were not measured |
+| long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | `make pnr` not run on any unit | only the default RAM wrapper block has been through the flow |
-| area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser is 67,935 flops after the macro mapping, about 32,000 of which carry its program beside the packet |
+| area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
 | CI on a new machine | a run with an empty compiler cache spends about 12 minutes building the two tops before any test starts, and has not been timed since the steps were overlapped. On a 2-core machine the run would be several times longer and has not been tried |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
