@@ -1609,10 +1609,11 @@ first with ``pytest -n 2`` (96 tests, 2,387 s wall, 1,760 CPU seconds,
 all passed), and the scrubber and NIC deparser tests ran again after the
 tests of the stash and ternary owners, the last stateful stage, the
 ``push_len`` limit and the header across the window end were added. The
-top-level tests of both builds then ran with ``pytest -n 2``, with a few
-of them started early in a second pytest to reach the cover points
-sooner. Each test of each top ran once and passed, except where the
-list of what ran says otherwise.
+49 top-level tests of both builds then ran, mostly with ``pytest -n 2``
+and some in a second, serial pytest started early to reach the cover
+points sooner, so two to four simulations ran at a time. Every one of
+them passed and wrote its counters. This took 58 minutes of wall time,
+the 7.7 minutes of the switch top's coverage build included.
 
 .. list-table:: Unit tests alone
    :header-rows: 1
