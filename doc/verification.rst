@@ -1426,8 +1426,8 @@ the mutants on 4 workers (``COVERAGE_JOBS``) and reports.
 With ``MNS_COVERAGE=1`` the harness adds ``--coverage-line`` and
 ``--coverage-user`` to every Verilator build, binds the cover modules of
 ``dv/cover/`` into every build that holds their target module, places the
-builds in ``build/coverage/`` beside the ordinary ones and compiles the
-model with ``OPT_FAST=-O1``. Each simulation writes its counters to a
+builds in ``build/coverage/`` beside the ordinary ones. The model is
+compiled with ``OPT_FAST=-O1``, as in every build. Each simulation writes its counters to a
 file of its own in ``build/coverage/coverage_data/``, and a test whose
 simulation wrote none fails. The mutant tests drop the switch, so the
 faulty copies of ``rtl/`` build without counters and write none. A run of
@@ -1439,7 +1439,7 @@ The report fails when any of these holds:
 
 * lines or branches below 90%
 * a cover point of ``dv/cover/`` in no build that ran, or missed and not
-  listed with its reason in ``KNOWN_MISSES`` of ``dv/common/coverage.py``
+  listed with its reason in ``dv/cover/known_misses.txt``
 * an exclusion without a reason, one that matches no point, or one that
   names a function the source lacks
 * a counter file that cannot be parsed, or one older than the newest
@@ -1751,7 +1751,8 @@ tests alone, stateful read code 7 included, and 49 of the 51 of
 first cycle after reset. The design keeps those streams closed until
 ``INIT_DONE``, and ``first_cycle_after_reset`` checks that each takes its
 first transfer in its first ready cycle instead, so the two points cannot
-be hit as written. They are listed in ``KNOWN_MISSES`` with that reason,
+be hit as written. They are listed in ``dv/cover/known_misses.txt``
+with that reason,
 so the report names them as missed without failing. The fix is to
 restate them as a transfer in the first ready cycle after reset, which
 changes ``dv/cover/mns_core_cover.sv`` and so needs a new coverage build

@@ -20,14 +20,8 @@ from dv.common.harness import COVER_FOLDER, REPO_ROOT, coverage_data_folder, rtl
 
 TARGET_PERCENT = 90.0
 
-# Cover points that no test hits for a listed reason. They are reported as
-# missed but do not fail the report, like a known failure of a test.
-KNOWN_MISSES = {
-    "c_first_cycle_management": "asks for a management word taken in the first cycle after reset, "
-    "but the stream stays closed until INIT_DONE and first_cycle_after_reset checks its first ready cycle instead",
-    "c_first_cycle_credit": "asks for a credit taken in the first cycle after reset, "
-    "but the stream stays closed until INIT_DONE and first_cycle_after_reset checks its first ready cycle instead",
-}
+# Cover points that no test can hit as written, each with its reason
+KNOWN_MISSES_FILE = COVER_FOLDER / "known_misses.txt"
 EXCLUSIONS = REPO_ROOT / "dv" / "coverage_exclusions.txt"
 
 # Verilator point types that count as lines and as branches
@@ -239,6 +233,20 @@ def excluded_by(point: Point, exclusions: list[Exclusion]) -> Exclusion | None:
     return None
 
 
+def read_known_misses(path: Path) -> dict[str, str]:
+    """Lines of the form 'c_name reason'. A missed point listed here does not fail the report."""
+    misses = {}
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = re.match(r"^(c_\w+)\s+(\S.*)$", text)
+        if not match:
+            raise CoverageError(f"{path}:{number}: known miss without a cover point name or reason: {text!r}")
+        misses[match.group(1)] = match.group(2)
+    return misses
+
+
 def declared_cover_points() -> dict[tuple[str, int], str]:
     """The labelled cover properties of dv/cover/, by file and line of the property."""
     declared = {}
@@ -375,6 +383,7 @@ def report(out_dir: Path) -> int:
     for point in cover_points:
         counts[(point.path, point.line)] += point.count
     expected = declared_cover_points()
+    known_misses = read_known_misses(KNOWN_MISSES_FILE)
     missed_covers = []
     not_run = []
     for (path, line), name in sorted(expected.items()):
@@ -384,11 +393,11 @@ def report(out_dir: Path) -> int:
         else:
             count = counts[(path, line)]
             state = "hit" if count > 0 else "MISSED"
-            if count == 0 and name not in KNOWN_MISSES:
+            if count == 0 and name not in known_misses:
                 missed_covers.append(name)
-        known = f", known miss: {KNOWN_MISSES[name]}" if name in KNOWN_MISSES else ""
+        known = f", known miss: {known_misses[name]}" if name in known_misses else ""
         lines.append(f"  {state:<7} {count:>10}  {name}  ({path}:{line}){known}")
-    unlisted = sorted(set(KNOWN_MISSES) - set(expected.values()))
+    unlisted = sorted(set(known_misses) - set(expected.values()))
     if unlisted:
         raise CoverageError(f"known misses without a cover point in dv/cover: {unlisted}")
     unknown = sorted(set(counts) - set(expected))
@@ -412,7 +421,7 @@ def report(out_dir: Path) -> int:
     lines.append("")
     lines.append(f"{len(data_files)} counter files, {len(exclusions)} exclusions")
     known_missed = [
-        name for (path, line), name in sorted(expected.items()) if name in KNOWN_MISSES and not counts.get((path, line))
+        name for (path, line), name in sorted(expected.items()) if name in known_misses and not counts.get((path, line))
     ]
     if failures:
         lines.append("coverage target missed: " + "; ".join(failures))
