@@ -45,6 +45,10 @@ and liberty views of every macro that has a model in
      - ``WC BC``
      - slow corner (SS, 0.63 V, 100 C) for setup and fast corner (FF,
        0.77 V, 25 C) for hold. The macro libraries are read at both
+   * - ``HOLD_SLACK_MARGIN``
+     - 50 ps
+     - hold is repaired to 50 ps, because the reroute after each repair
+       moved the hold slack into the macros' data pins by up to 23 ps
    * - ``CORE_UTILIZATION``
      - 40
      -
@@ -155,6 +159,12 @@ extracted timing yet, and the slack below is from global-route estimates.
    * - maximum slew after global routing
      - 320 ps
      - 2 violations, both 337 ps, on one net into a hold buffer
+   * - the same two figures after global routing with
+       ``HOLD_SLACK_MARGIN=50``, from clock tree synthesis on
+     - not negative
+     - setup +638.2 ps, hold +37.5 ps, no hold or slew violation, with
+       5,594 hold buffers from clock tree synthesis and 447 from global
+       routing. 36 minutes for the two stages
    * - run time, 3 threads
      -
      - 78 minutes to the stop: 2 synthesis, 8 floorplan and macro
@@ -165,15 +175,17 @@ extracted timing yet, and the slack below is from global-route estimates.
      - 1.4 GB through global routing, 10.1 GB in detailed routing when
        stopped
 
-The hold failure after global routing comes from the macro clock pins.
-Clock tree synthesis builds the macro clock tree apart from the flop tree,
-and one leaf buffer drives four counter RAM macros over a long wire. On
-the worst path the macro's clock arrives 155 ps after the launching
-flop's clock, with a 464 ps slew at the macro pin. The hold repair
-of the global routing stage closed hold against its own estimate (+0.02 ps)
-and the incremental reroute after it moved the figure to -23.3 ps.
-Neither a hold margin in the flow settings nor a closer macro placement
-has been tried.
+The hold failure of the first run comes from the macro clock pins. Clock
+tree synthesis builds the macro clock tree apart from the flop tree, and
+one leaf buffer drives four counter RAM macros over a long wire. On the
+worst path the macro's clock arrives 155 ps after the launching flop's
+clock, with a 464 ps slew at the macro pin. The hold repair of the global
+routing stage closed hold against its own estimate (+0.02 ps), and the
+incremental reroute after it moved the figure to -23.3 ps. The stages from
+clock tree synthesis on were therefore run again with a hold margin of
+50 ps, which is now the flow setting, and hold then held +37.5 ps after
+the reroute. The synthesis, floorplan and placement of that run are the
+first run's, and its detailed routing was not started.
 
 Checking a run
 --------------

@@ -36,5 +36,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # No adder map, adders take the generic mapping
 export ADDER_MAP_FILE :=
 
+# Repair hold to 50 ps, because the routes after each repair move the
+# slack into the macros' data pins by a few tens of picoseconds
+export HOLD_SLACK_MARGIN ?= 50
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
