@@ -164,7 +164,7 @@ extracted timing yet, and the slack below is from global-route estimates.
      - not negative
      - setup +638.2 ps, hold +37.5 ps, no hold or slew violation, with
        5,594 hold buffers from clock tree synthesis and 447 from global
-       routing. 36 minutes for the two stages
+       routing. 35 minutes and 1.5 GB for the two stages
    * - run time, 3 threads
      -
      - 78 minutes to the stop: 2 synthesis, 8 floorplan and macro
