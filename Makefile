@@ -28,15 +28,18 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint elab tops test coverage formal mutants synth stage-timing unit-timing parser-timing pnr clean
+.PHONY: ci venv lint elab tops test coverage coverage-report formal mutants synth stage-timing unit-timing parser-timing pnr netlist-reset clean
 
-# Lint, elaborate and prove while the tops build, then test
+# Lint, elaborate and prove while the tops build, then test on coverage
+# builds and check the coverage
+ci: export MNS_COVERAGE := 1
 ci:
 	mkdir -p build
 	$(MAKE) tops > build/tops.log 2>&1 & tops=$$!; status=0; \
 	  $(MAKE) -j5 --output-sync=target lint-nic lint-switch elab-nic elab-switch formal || status=1; \
 	  wait $$tops || status=1; cat build/tops.log; exit $$status
 	$(MAKE) test
+	$(MAKE) coverage-report
 
 venv: $(VENV)/.installed
 
@@ -82,6 +85,11 @@ COVERAGE_JOBS ?= 4
 coverage: venv
 	@echo "== coverage"
 	$(PYTHON) -m dv.common.coverage run -n $(COVERAGE_JOBS) --maxschedchunk 1 -v --durations=25 -m "not mutant" dv
+
+# Merge the counters that the tests wrote under MNS_COVERAGE=1 and check them
+coverage-report: venv
+	@echo "== coverage report"
+	MNS_COVERAGE=1 $(PYTHON) -m dv.common.coverage report
 
 # SymbiYosys proofs at reduced sizes
 formal: venv
@@ -132,6 +140,12 @@ pnr:
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
 	  WORK_HOME=$(PNR_WORK) DESIGN=$(DESIGN) FLIST=$(CURDIR)/$(FLIST) PARAMS="$(PARAMS)" \
 	  NUM_CORES=$(PNR_CORES)
+
+# Synthesized configuration controller from X through reset in Icarus
+NETLIST ?= $(PNR_WORK)/results/asap7/mns_cfg/base/1_2_yosys.v
+
+netlist-reset:
+	OUT_DIR=$(CURDIR)/build/netlist dv/netlist/reset_x.sh $(NETLIST)
 
 clean:
 	rm -rf build

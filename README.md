@@ -65,6 +65,7 @@ elapsed time of each step.
 | `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
 | `make synth TOP=... FLIST=...` | Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=...` | the OpenROAD flow on one block (outside CI) |
+| `make netlist-reset` | the synthesized `mns_cfg` netlist from `make pnr` started from X in Icarus, failing if a control output is unknown after reset (outside CI) |
 
 A top-level testbench module marks a test that fails on a listed design or
 testbench fault in its `KNOWN_FAILURES` dict. Such a test still runs and
@@ -124,6 +125,8 @@ Each line names the tests that show it. All of them run under `make test`.
 | line and branch coverage, unit tests only | 90% each | 97.2% of lines (875 of 900) and 98.3% of branches (1,052 of 1,070), 19 points excluded with reasons. 53 of the 54 cover points inside units hit | `make coverage` (run on the unit tests only) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
+| configuration controller (`mns_cfg`) layout at full size, global-route estimates | every net routed, no DRC, no negative setup or hold slack at both corners | 34,554 nets globally routed with no overflow. Setup +638.2 ps at the slow corner, hold +37.5 ps at the fast corner with `HOLD_SLACK_MARGIN=50` (-23.3 ps on 25 endpoints without it). 37,098 instances, 9,614 um2. Detailed routing not finished (see known issues) | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"` |
+| synthesized `mns_cfg` netlist started from X in Icarus | every control output known after reset | known in all 2,000 cycles after reset, `o_init_done` at cycle 363 | `make netlist-reset` after `make pnr DESIGN=mns_cfg ...` (outside CI) |
 | `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL | at most 30 minutes | 1,297 s (21.6 minutes): 12 s setup, 591 s lint, elaboration and formal beside the top builds (the top builds set it), 694 s tests and mutants. A second run of the same RTL with the cache warm took 838 s (202 s, 617 s). An earlier run with an empty cache took 3,028 s before the steps were overlapped | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
@@ -150,7 +153,7 @@ listed in `doc/verification.rst`.
 | configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
-| `make pnr` not run on any unit | only the default RAM wrapper block has been through the flow |
+| `make pnr` has not finished on any block | the configuration controller (`mns_cfg`, 27,851 cells) ran through global routing, and detailed routing was stopped at 20% of its first pass at 10.1 GB resident and still growing. So no block has a router DRC count or extracted slack, and the 50 ps hold margin is checked up to global routing only. The larger units (parser, stage, deparser, egress, buffer, ingress) have no reduced-size layout setup and were not laid out. The synthesized netlist has run in no top-level test |
 | area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
 | CI on a new machine | a run with an empty compiler cache spends about 12 minutes building the two tops before any test starts, and has not been timed since the steps were overlapped. On a 2-core machine the run would be several times longer and has not been tried |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
