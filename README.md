@@ -50,7 +50,10 @@ register header is `sw/mns_regs.h`.
 The test command is `bash .ci/run`. It installs what is missing, builds
 the Python virtual environment (`make venv`), runs `make lint`, `make
 elab` and `make formal` side by side while `make tops` builds the tops,
-and then `make test`, which also runs the CI mutants. It prints the
+then `make test`, which also runs the CI mutants, and `make
+coverage-report`. With `MNS_COVERAGE=1` set for the whole run, every unit
+and top is built once with coverage counters and every test writes its
+counter file, and the mutants build without counters. It prints the
 elapsed time of each step.
 
 | target | what it runs |
@@ -61,7 +64,8 @@ elapsed time of each step.
 | `make test` | every unit and top-level test with pytest and cocotb on Verilator, long runs first, and the CI mutants (`dv/test_mutants.py`) |
 | `make formal` | SymbiYosys proofs and bounded checks at reduced sizes (`dv/formal`) |
 | `make mutants` | every live row of `dv/mutants.tsv`, each on a copy of `rtl/` against the one test that catches it, recording rows that no longer build or whose line is gone |
-| `make coverage` | the tests on coverage builds, line, branch and cover-point figures in `build/coverage/report` (outside CI) |
+| `make coverage` | every test except the mutants on coverage builds (`MNS_COVERAGE=1`), then the report |
+| `make coverage-report` | merges the counter files of the tests, writes `build/coverage/report` and fails below 90% of lines or branches, on an exclusion without a reason, a stale or unreadable counter file, or a cover point missed that `dv/cover/known_misses.txt` does not list |
 | `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
 | `make synth TOP=... FLIST=...` | Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=...` | the OpenROAD flow on one block (outside CI) |
@@ -122,7 +126,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | deparser, full size, same method | 2,500 ps | -510.3 ps, total -23,366.6 ps (a prefix read index through a buffer chain on its fanout to `u_checksum.total_c6_r`), -49.5 ps before buffering. 725,335 cells, 69 minutes, 3.4 GB. The one-hot read selects added after this run are not timed | `make unit-timing UNIT=deparser` |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +491.1 ps, no negative slack (core input `i_word` to `u_ingress.u_classify.dst_port_r`), -1,542.7 ps before buffering. 512,007 cells, 41 minutes, 3.4 GB. -102.9 ps before the admission request moved onto held flops | `make unit-timing UNIT=core` |
 | parser flops | as few as the macros allow | 181,567 before its 32 transition RAMs moved to `fakeregfile_128x64` macros, 72,954 after (80 macros in all) | `make parser-timing` (the figure before, from Yosys `synth -flatten -noabc` and `stat` run by hand) |
-| line and branch coverage, unit tests only | 90% each | 97.2% of lines (875 of 900) and 98.3% of branches (1,052 of 1,070), 19 points excluded with reasons. 53 of the 54 cover points inside units hit | `make coverage` (run on the unit tests only) |
+| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (880 of 880) and 99.5% of branches (1,043 of 1,048) with 65 points excluded with reasons, 96.4% and 98.0% with no exclusion. 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`) | `make coverage`, and in CI `make test` under `MNS_COVERAGE=1` then `make coverage-report` |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | configuration controller (`mns_cfg`) layout at full size, global-route estimates | every net routed, no DRC, no negative setup or hold slack at both corners | 34,554 nets globally routed with no overflow. Setup +638.2 ps at the slow corner, hold +37.5 ps at the fast corner with `HOLD_SLACK_MARGIN=50` (-23.3 ps on 25 endpoints without it). 37,098 instances, 9,614 um2. Detailed routing not finished (see known issues) | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"` |
@@ -145,8 +149,9 @@ listed in `doc/verification.rst`.
 | NIC scenarios not repeated on the switch build | the parse-program and stateful-word double-bit errors, the single-bit, double-bit and race scrub tests, the shadow swap, a stateful write among updates and the segment limit run on the NIC build only |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model judges a long frame at its last word, while the block requests at its second word. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum |
 | model admission near the buffer limit | with cells being freed, the model bounds the smallest bank once a cell has come back, so it decides admission only below about 1,950 held cells. Tracking each bank exactly needs egress's cell reads and the walker's frees cycle by cycle, which are not ports of the block (`doc/verification.rst`, Bank counts after a release). The tests keep below that or keep any module at a limit without credit |
-| coverage measured on the unit tests only | the NIC top's coverage build (338 MB of C++) was about half compiled after an hour on a loaded machine and was stopped, and the switch top was never built with coverage. So the 51 cover points bound into `mns_core` (drop reasons, both stateful ALUs of every stage, commit mid-pipeline, resets) have not been measured, the line and branch figures leave out what only the top-level tests reach, and the run time of a whole `make coverage` is not known. Coverage is not in CI |
-| cover points missed in the unit runs | stateful read code 7 is used by no stage test. Verilator counts the 21 arms of `resource_depth()` in `mns_cfg_pkg` as never reached although every resource write was, and they are left in the figures. Four points of the scrubber's owner lookup, seven deparser branch arms and three arms of the stage's partition-check helpers are not reached |
+| two cover points cannot be hit as written | `c_first_cycle_management` and `c_first_cycle_credit` ask for a transfer in the first cycle after reset, but those streams stay closed until `INIT_DONE`, and `first_cycle_after_reset` checks the first cycle they are ready instead. They are listed in `dv/cover/known_misses.txt`, so the report names them and does not fail. Restating them needs both top coverage builds redone |
+| five branch points reached by no test | the bank arbiter's passed-over case, a counter read past the last index, an `ERR_INJECT` write without byte 3 while an injection is in use, the scrub pass timer's saturation and the frame length's saturation |
+| function arms that return are not counted | Verilator 5.052 never counts an `if` or `case` arm that ends in `return` (shown on a small test module), so the arms of six functions, `resource_depth()` among them, are excluded with that reason. Rewriting them with a result variable would let them count |
 | formal checks that are bounded or reduced | egress queue order is checked to 12 cycles at 2 queues and 8 cells, because k-induction needs the whole link chain as an invariant and did not close. The stateful forwarding window is checked to 22 cycles at 4 words, with pass-through stand-ins for the SECDED encoder and decoder, so check-bit errors and the scrub write-back of a word are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | bank flip at a packet boundary not proved | the proofs end at the sequencer's ports. That the flip falls between two packets rests on ingress sampling the bank once per packet, which only the top-level commit tests check |
