@@ -8,6 +8,7 @@ VENV := .venv
 PYTHON := $(VENV)/bin/python
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 YOSYS ?= yosys
 STA ?= sta
 FLOW_HOME ?= /opt/orfs/flow
@@ -28,7 +29,7 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint elab tops test coverage coverage-report formal mutants synth stage-timing unit-timing parser-timing pnr netlist-reset clean
+.PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants synth stage-timing unit-timing parser-timing pnr netlist-reset clean
 
 # Lint, elaborate and prove while the tops build, then test on coverage
 # builds and check the coverage
@@ -36,7 +37,7 @@ ci: export MNS_COVERAGE := 1
 ci:
 	mkdir -p build
 	$(MAKE) tops > build/tops.log 2>&1 & tops=$$!; status=0; \
-	  $(MAKE) -j5 --output-sync=target lint-nic lint-switch elab-nic elab-switch formal || status=1; \
+	  $(MAKE) -j5 --output-sync=target lint-format lint-nic lint-switch elab-nic elab-switch formal || status=1; \
 	  wait $$tops || status=1; cat build/tops.log; exit $$status
 	$(MAKE) test
 	$(MAKE) coverage-report
@@ -49,7 +50,14 @@ $(VENV)/.installed: requirements-dv.txt
 	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r requirements-dv.txt
 	touch $@
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# Fail on any RTL file that Verible would format differently
+lint-format:
+	@echo "== lint format with Verible"
+	@status=0; for file in $(wildcard rtl/*/*.sv rtl/common/macros/*.sv); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "   not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 lint-%:
 	$(if $($*_TOPS),,$(error no tops listed for build $*))

@@ -4,19 +4,19 @@ module mns_deparser_program
   import mns_pkg::*;
   import mns_deparser_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  ahead_t   i_read,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  ahead_t     i_read,
     // Stage field and data bits past the program row are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_wr_t  i_cfg,
+    input  cfg_wr_t    i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  scrub_req_t i_scrub,
     output scrub_rsp_t o_scrub,
-    output program_t o_program,
-    output logic     o_double,
-    output ecc_ev_t  o_ecc,
-    output logic     o_init_done
+    output program_t   o_program,
+    output logic       o_double,
+    output ecc_ev_t    o_ecc,
+    output logic       o_init_done
 );
 
   logic                            cfg_valid_r;

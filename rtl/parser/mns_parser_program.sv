@@ -20,54 +20,54 @@ module mns_parser_program
     output logic           o_init_done
 );
 
-  logic                                   cfg_valid_r;
-  cfg_res_t                               cfg_res_r;
-  module_id_t                             cfg_module_r;
-  logic                                   cfg_bank_r;
-  logic           [      CFG_INDEX_W-1:0] cfg_index_r;
-  logic                                   cfg_single_r;
-  logic                                   cfg_double_r;
-  logic           [      STATE_ROW_W-1:0] cfg_data_r;
-  logic           [         N_STATES-1:0] state_init_done;
-  logic           [    N_TRANSITIONS-1:0] transition_init_done;
-  logic                                   init_done;
+  logic                                 cfg_valid_r;
+  cfg_res_t                             cfg_res_r;
+  module_id_t                           cfg_module_r;
+  logic                                 cfg_bank_r;
+  logic            [   CFG_INDEX_W-1:0] cfg_index_r;
+  logic                                 cfg_single_r;
+  logic                                 cfg_double_r;
+  logic            [   STATE_ROW_W-1:0] cfg_data_r;
+  logic            [      N_STATES-1:0] state_init_done;
+  logic            [ N_TRANSITIONS-1:0] transition_init_done;
+  logic                                 init_done;
 
-  logic                                   state_write;
-  logic                                   transition_write;
-  logic           [   PROGRAM_ADDR_W-1:0] write_row;
+  logic                                 state_write;
+  logic                                 transition_write;
+  logic            [PROGRAM_ADDR_W-1:0] write_row;
 
   // Scrub answers carry data only for the segment entries of the stages
   /* verilator lint_off UNUSEDSIGNAL */
-  scrub_req_t                             scrub_r;
-  state_row_t     [         N_STATES-1:0] scrub_state_data;
-  transition_row_t [   N_TRANSITIONS-1:0] scrub_transition_data;
+  scrub_req_t                           scrub_r;
+  state_row_t      [      N_STATES-1:0] scrub_state_data;
+  transition_row_t [ N_TRANSITIONS-1:0] scrub_transition_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   scrub_en;
-  logic           [         N_STATES-1:0] scrub_state_valid;
-  logic           [         N_STATES-1:0] scrub_state_single;
-  logic           [         N_STATES-1:0] scrub_state_double;
-  logic           [    N_TRANSITIONS-1:0] scrub_transition_valid;
-  logic           [    N_TRANSITIONS-1:0] scrub_transition_single;
-  logic           [    N_TRANSITIONS-1:0] scrub_transition_double;
-  scrub_rsp_t                             scrub_answer_r;
+  logic                                 scrub_en;
+  logic            [      N_STATES-1:0] scrub_state_valid;
+  logic            [      N_STATES-1:0] scrub_state_single;
+  logic            [      N_STATES-1:0] scrub_state_double;
+  logic            [ N_TRANSITIONS-1:0] scrub_transition_valid;
+  logic            [ N_TRANSITIONS-1:0] scrub_transition_single;
+  logic            [ N_TRANSITIONS-1:0] scrub_transition_double;
+  scrub_rsp_t                           scrub_answer_r;
 
-  logic                                   read_en;
-  logic           [   PROGRAM_ADDR_W-1:0] read_row;
-  logic                                   read_valid_r;
-  module_id_t                             read_module_r;
-  logic                                   read_bank_r;
+  logic                                 read_en;
+  logic            [PROGRAM_ADDR_W-1:0] read_row;
+  logic                                 read_valid_r;
+  module_id_t                           read_module_r;
+  logic                                 read_bank_r;
 
-  program_t                               program_fix;
-  logic           [         N_STATES-1:0] state_single;
-  logic           [         N_STATES-1:0] state_double;
-  logic           [    N_TRANSITIONS-1:0] transition_single;
-  logic           [    N_TRANSITIONS-1:0] transition_double;
+  program_t                             program_fix;
+  logic            [      N_STATES-1:0] state_single;
+  logic            [      N_STATES-1:0] state_double;
+  logic            [ N_TRANSITIONS-1:0] transition_single;
+  logic            [ N_TRANSITIONS-1:0] transition_double;
 
-  ecc_ev_t                                ecc_nxt;
-  program_t                               program_r;
-  window_select_t                         first_select_r;
-  logic                                   double_r;
-  ecc_ev_t                                ecc_r;
+  ecc_ev_t                              ecc_nxt;
+  program_t                             program_r;
+  window_select_t                       first_select_r;
+  logic                                 double_r;
+  ecc_ev_t                              ecc_r;
 
   // Register the configuration bus
   always_ff @(posedge i_clk) begin
@@ -115,7 +115,7 @@ module mns_parser_program
   assign scrub_en = scrub_r.valid && scrub_r.ram_class == SCRUB_PARSER;
 
   // Read the row of the module ahead of its window
-  assign read_en = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
+  assign read_en  = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
   assign read_row = {i_read.module_id, i_read.bank};
 
   always_ff @(posedge i_clk) begin
@@ -169,6 +169,10 @@ module mns_parser_program
   // Transition rows, each small array on one register file to avoid about
   // 3,500 flops per transition
   for (genvar index = 0; index < N_TRANSITIONS; index++) begin : g_transition
+    logic row_write;
+
+    assign row_write = transition_write && cfg_index_r[TRANSITION_W-1:0] == TRANSITION_W'(index);
+
     mns_ecc_ram #(
         .DEPTH      (PROGRAM_ROWS),
         .DATA_W     (TRANSITION_ROW_W),
@@ -176,8 +180,7 @@ module mns_parser_program
     ) u_ram (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
-        .i_wr_en           (transition_write &&
-                            cfg_index_r[TRANSITION_W-1:0] == TRANSITION_W'(index)),
+        .i_wr_en           (row_write),
         .i_wr_addr         (write_row),
         .i_wr_data         (cfg_data_r[TRANSITION_ROW_W-1:0]),
         .i_wr_inject_single(cfg_single_r),
@@ -202,7 +205,7 @@ module mns_parser_program
     if (!i_rst_n) begin
       scrub_answer_r <= '0;
     end else begin
-      scrub_answer_r.valid      <= scrub_state_valid[0];
+      scrub_answer_r.valid <= scrub_state_valid[0];
       scrub_answer_r.single_bit <= |{scrub_state_single, scrub_transition_single} &&
           !(|{scrub_state_double, scrub_transition_double});
       scrub_answer_r.double_bit <= |{scrub_state_double, scrub_transition_double};

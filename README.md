@@ -58,7 +58,7 @@ elapsed time of each step.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build's top, waivers in `rtl/lint_waivers.vlt` |
+| `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on each build's top, waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys with `read_slang` on each build, failing on latches, loops, undriven or multiply driven nets |
 | `make tops` | one Verilator build of each top, shared by all of its tests |
 | `make test` | every unit and top-level test with pytest and cocotb on Verilator, long runs first, and the CI mutants (`dv/test_mutants.py`) |
