@@ -295,24 +295,31 @@ deparser RTL it timed.
    * - result
      - 3aae686, binary prefix read index
      - 810f024, one-hot prefix read selects
+     - c958f4a, carry-save checksum sums
    * - worst setup slack
      - -510.3 ps, total -23,366.6 ps
      - -73.8 ps, total -293.4 ps
+     - +389.2 ps
    * - before buffering
      - -49.5 ps
      - +219.4 ps
+     - +584.7 ps
    * - worst path
      - a bit of ``low_word_c5_r`` through 1,470 ps of buffers on its
        fanout, the read mux and the 31-term sum to ``total_c6_r``
      - a bit of ``start_select_c5_r`` through the read mux and the 31-term
        sum, mapped with long carry chains, to ``total_c6_r``
+     - ``u_template.ipv4_offset_c3_r`` through the shift of the pushed
+       IPv4 header to ``u_template.ipv4_sum_c4_r``
    * - cells
      - 725,335 after synthesis (85,072 um2), plus 103,514 buffers
      - 654,432 after synthesis (80,978 um2), plus 99,962 buffers
+     - 660,041 after synthesis (81,232 um2), plus 101,754 buffers
    * - run time and memory
      - synthesis 55 minutes and 2.8 GB, buffering and timing 14 minutes
        and 3.4 GB
      - 73 minutes in all (synthesis 60), 3.3 GB peak
+     - 59 minutes in all (synthesis 46), 3.3 GB peak
 
 In the second run every endpoint within 300 ps of failing was in the
 checksum unit, as listed by a report added to that run's OpenSTA session.
@@ -320,8 +327,8 @@ There were 60 endpoints of the cycle 5 sums, and the paths from
 ``total_c6_r`` to the output register had 299.6 ps of slack. The pop and
 push shifters of ``mns_deparser_editor`` had more than 300 ps. The sums
 were then kept in carry-save form with end-around carries, so cycle 5 has
-no carry chain and cycle 6 adds one 16-bit pair, and that RTL has not been
-timed. The runs leave out placement, wire delay, the clock tree, hold and
+no carry chain and cycle 6 adds one 16-bit pair, and the third run meets
+the clock. The runs leave out placement, wire delay, the clock tree, hold and
 the fast corner.
 
 Verification
