@@ -123,7 +123,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | buffer, full size, same method | 2,500 ps | -562.8 ps at first, +365.1 ps after the admission sums moved beside the decision (`i_read_cell` to `o_read_ready`) | `make unit-timing UNIT=buffer` |
 | egress, full size, same method | 2,500 ps | -126.3 ps at first, +582.6 ps after both credit counts were formed before the schedule (`u_queues.deq_list_r` to `u_credits.credit_r`) | `make unit-timing UNIT=egress` |
 | configuration controller, same method | 2,500 ps | +729.5 ps (counter base register to the counter RAM macro) | `make unit-timing UNIT=cfg` |
-| deparser, full size, same method | 2,500 ps | -510.3 ps, total -23,366.6 ps (a prefix read index through a buffer chain on its fanout to `u_checksum.total_c6_r`), -49.5 ps before buffering. 725,335 cells, 69 minutes, 3.4 GB. The one-hot read selects added after this run are not timed | `make unit-timing UNIT=deparser` |
+| deparser, full size, same method | 2,500 ps | +389.2 ps (`u_template.ipv4_offset_c3_r` to `u_template.ipv4_sum_c4_r`), +584.7 ps before buffering. -510.3 ps at first, -73.8 ps after the checksum prefix selects were registered one-hot, then the checksum sums moved to carry-save form. 660,041 cells, 59 minutes, 3.3 GB | `make unit-timing UNIT=deparser` |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +491.1 ps, no negative slack (core input `i_word` to `u_ingress.u_classify.dst_port_r`), -1,542.7 ps before buffering. 512,007 cells, 41 minutes, 3.4 GB. -102.9 ps before the admission request moved onto held flops | `make unit-timing UNIT=core` |
 | parser flops | as few as the macros allow | 181,567 before its 32 transition RAMs moved to `fakeregfile_128x64` macros, 72,954 after (80 macros in all) | `make parser-timing` (the figure before, from Yosys `synth -flatten -noabc` and `stat` run by hand) |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (880 of 880) and 99.5% of branches (1,043 of 1,048) with 65 points excluded with reasons, 96.4% and 98.0% with no exclusion. 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`) | `make coverage`, and in CI `make test` under `MNS_COVERAGE=1` then `make coverage-report` |
@@ -143,7 +143,6 @@ listed in `doc/verification.rst`.
 |---|---|
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
-| deparser fails timing | `make unit-timing UNIT=deparser` gave -510.3 ps (see measured results). The read selects of the checksum prefix arrays were registered one-hot after that run, and the unit has not been timed again. Each shift-amount bit of the pop and push shifters in `mns_deparser_editor` drives over 3,000 mux inputs and may form the same buffer chains |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. The deparser alone needs 55 minutes of synthesis, so the flat top would take many hours. The units and the paths between them are timed one by one instead |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
 | NIC scenarios not repeated on the switch build | the parse-program and stateful-word double-bit errors, the single-bit, double-bit and race scrub tests, the shadow swap, a stateful write among updates and the segment limit run on the NIC build only |
