@@ -143,7 +143,7 @@ listed in `doc/verification.rst`.
 |---|---|
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
-| whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. The deparser alone needs 55 minutes of synthesis, so the flat top would take many hours. The units and the paths between them are timed one by one instead |
+| whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. It has not been tried again alone. The deparser alone needs 46 to 60 minutes of synthesis and the parser 30, so the flat top would take many hours. Every unit and the paths between them are instead synthesized and timed one by one at full size, and each meets 2,500 ps before placement (`make unit-timing`, `make parser-timing`, measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
 | NIC scenarios not repeated on the switch build | the parse-program and stateful-word double-bit errors, the single-bit, double-bit and race scrub tests, the shadow swap, a stateful write among updates and the segment limit run on the NIC build only |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model judges a long frame at its last word, while the block requests at its second word. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum |
