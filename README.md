@@ -92,6 +92,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | SECDED scrubber: one common SECDED RAM module for every table, table rows read in idle read cycles, stateful words through maintenance slots, single-bit errors written back, double-bit errors flagged to the row's owner, counters per RAM class (segment corrections made by an owner lookup included), last error, pass count and length, a scrub correction meeting a configuration write or a stateful update in the same cycle | `dv/cfg` `test_scrub`, `dv/*/test_*_scrub.py`, `dv/common_units` `test_ecc_ram`, `dv/top` `scrub_tb` |
 | common library: 1R1W and single-port RAM wrappers with ASAP7 macro tiling and a forced-macro option, SECDED RAM, TCAM, SECDED, FIFO | `dv/common_units` |
 | formal: the FIFO, the buffer free list, DWRR, the configuration sequencer (commit, drop mode, sync, 33 modules, full drain) and the management decoder's record order proved by k-induction at reduced sizes, egress queue order and the stateful forwarding window checked to a stated depth, each checker also bound into its unit's tests | `make formal`, `dv/common_units`, `dv/buffer`, `dv/egress`, `dv/stage`, `dv/cfg` |
+| coverage: line, branch and cover-point counters in every unit and top build under `MNS_COVERAGE=1`, one counter file per test, mutants built without them, a report against 90% with exclusions by line range or function and known cover-point misses, each with its reason | `make coverage`, `make coverage-report`, `bash .ci/run` |
 | both builds lint clean and elaborate without latches, loops, undriven or multiply driven nets | `make lint`, `make elab` |
 | NIC top level: random traffic from all 33 modules with stateless and stateful programs on every stage's two stateful ALUs, checked packet by packet against the reference model, host backpressure, credits, reset in mid-traffic, a transfer on every port in the first cycle after reset, free-cell audit, a scoreboard that fails on a lost, duplicated or reordered packet | `dv/top` `top_tb`, `dv/top/test_scoreboard.py` |
 | stateful operations at the top: same-word updates in consecutive cycles at line rate, the segment limit, a stateful write among updates | `dv/top` `stateful_tb` |
@@ -126,12 +127,12 @@ Each line names the tests that show it. All of them run under `make test`.
 | deparser, full size, same method | 2,500 ps | +389.2 ps (`u_template.ipv4_offset_c3_r` to `u_template.ipv4_sum_c4_r`), +584.7 ps before buffering. -510.3 ps at first, -73.8 ps after the checksum prefix selects were registered one-hot, then the checksum sums moved to carry-save form. 660,041 cells, 59 minutes, 3.3 GB | `make unit-timing UNIT=deparser` |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +491.1 ps, no negative slack (core input `i_word` to `u_ingress.u_classify.dst_port_r`), -1,542.7 ps before buffering. 512,007 cells, 41 minutes, 3.4 GB. -102.9 ps before the admission request moved onto held flops | `make unit-timing UNIT=core` |
 | parser flops | as few as the macros allow | 181,567 before its 32 transition RAMs moved to `fakeregfile_128x64` macros, 72,954 after (80 macros in all) | `make parser-timing` (the figure before, from Yosys `synth -flatten -noabc` and `stat` run by hand) |
-| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (880 of 880) and 99.5% of branches (1,043 of 1,048) with 65 points excluded with reasons, 96.4% and 98.0% with no exclusion. 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`) | `make coverage`, and in CI `make test` under `MNS_COVERAGE=1` then `make coverage-report` |
+| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (882 of 882) and 99.5% of branches (1,045 of 1,050) with 65 points excluded with reasons (96.4% and 98.0% with no exclusion in the run that measured it). 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`) | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | configuration controller (`mns_cfg`) layout at full size, global-route estimates | every net routed, no DRC, no negative setup or hold slack at both corners | 34,554 nets globally routed with no overflow. Setup +638.2 ps at the slow corner, hold +37.5 ps at the fast corner with `HOLD_SLACK_MARGIN=50` (-23.3 ps on 25 endpoints without it). 37,098 instances, 9,614 um2. Detailed routing not finished (see known issues) | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"` |
 | synthesized `mns_cfg` netlist started from X in Icarus | every control output known after reset | known in all 2,000 cycles after reset, `o_init_done` at cycle 363 | `make netlist-reset` after `make pnr DESIGN=mns_cfg ...` (outside CI) |
-| `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL | at most 30 minutes | 1,297 s (21.6 minutes): 12 s setup, 591 s lint, elaboration and formal beside the top builds (the top builds set it), 694 s tests and mutants. A second run of the same RTL with the cache warm took 838 s (202 s, 617 s). An earlier run with an empty cache took 3,028 s before the steps were overlapped | `bash .ci/run` |
+| `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL, tests on coverage builds | at most 30 minutes | 1,462 s (24.4 minutes): 17 s setup, 456 s lint, elaboration and formal beside the top builds, 983 s tests and mutants (180 passed: 34 NIC top, 20 switch top, 29 mutants killed, the rest unit and model tests), 6 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 507 s and `acceptance_tb.dwrr_shares` 502 s. Before coverage joined CI, a run took 1,224 s | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
@@ -159,5 +160,5 @@ listed in `doc/verification.rst`.
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | `make pnr` has not finished on any block | the configuration controller (`mns_cfg`, 27,851 cells) ran through global routing, and detailed routing was stopped at 20% of its first pass at 10.1 GB resident and still growing. So no block has a router DRC count or extracted slack, and the 50 ps hold margin is checked up to global routing only. The larger units (parser, stage, deparser, egress, buffer, ingress) have no reduced-size layout setup and were not laid out. The synthesized netlist has run in no top-level test |
 | area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
-| CI on a new machine | a run with an empty compiler cache spends about 12 minutes building the two tops before any test starts, and has not been timed since the steps were overlapped. On a 2-core machine the run would be several times longer and has not been tried |
+| CI on a new machine | a run with an empty compiler cache has not been timed since the tests moved to coverage builds. The coverage build of the NIC top took about 26 minutes at 3 compile jobs on a loaded machine, and with -O1 the normal NIC top compiles in about half the CPU time of -Os (646 against 1,227 CPU s at 2 jobs). On a 2-core machine the run would be several times longer and has not been tried |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
