@@ -39,9 +39,9 @@ from dv.top.buffer_full_tb import (
     stop_on_ambiguity,
 )
 
-# Line-rate fill, frames of at most 256 bytes because the ports overlap, doc/switch.rst "Verification"
+# Line-rate fill. The ports overlap, so frames over 256 bytes are sent only where they must be refused as full
 FILL_FRAMES_PER_PORT = 2600
-FILL_SIZES = ((60, 0.70), (100, 0.10), (192, 0.10), (256, 0.10))
+FILL_SIZES = ((60, 0.65), (100, 0.10), (192, 0.09), (256, 0.09), (1496, 0.05), (9212, 0.02))
 LIGHT_PERIOD = 150
 SERVED_QUANTUM = 2048
 # Transmit tready high one cycle in TRICKLE_PERIOD on every output in the trickle form
@@ -81,7 +81,7 @@ async def line_rate_fill(env: SwitchEnv, generator: random.Random, offered: list
         if index % LIGHT_PERIOD == LIGHT_PERIOD // 2:
             module, size = light[port], 60
         else:
-            module, size = generator.choice(heavy[port]), fill_size(env, generator, FILL_SIZES)
+            module, size = generator.choice(heavy[port]), fill_size(env, generator, FILL_SIZES, c.WINDOW_BYTES)
         offered[module] += 1
         return tagged_frame(module, size, generator), "fill"
 
@@ -127,12 +127,12 @@ async def fill_to_the_limit(dut, trickle: int | None):
         for sink in env.tx_ports:
             sink.set_pause_generator(itertools.cycle([False] + [True] * (trickle - 1)))
 
-    # Line rate until the buffer refuses, then the last cells one request at a time
+    # Fill at line rate until the buffer refuses, then top off one request at a time
     await line_rate_fill(env, generator, offered)
-    after_fill = await compare_totals(env, "after the line-rate fill")
+    after_fill = await compare_totals(env, "after the line-rate fill", held_queues)
     stop_on_ambiguity(env)
     await top_off(env, generator, offered, after_fill[0])
-    free, reserved, held = await compare_totals(env, "after the top-off")
+    free, reserved, held = await compare_totals(env, "after the top-off", held_queues)
     stop_on_ambiguity(env)
     model_usage = {module: env.model.buffer.usage(module) for module in range(c.N_MODULES)}
     top_off_outcomes = outcomes_of(env, "top-off")
@@ -144,7 +144,7 @@ async def fill_to_the_limit(dut, trickle: int | None):
     )
     env.log.info("peak of reserved plus held cells in the samples: %d", max(sampler.peak(), reserved + held))
 
-    # Serve every output at full rate, then every packet, counter and cell
+    # Serve every output at full rate, then check every packet, counter and cell
     sampler.frees_allowed = True
     if held_queues:
         await env.restore_quanta({(module, port_of(module)): SERVED_QUANTUM for module in range(c.N_MODULES)})
@@ -163,7 +163,7 @@ async def fill_to_the_limit(dut, trickle: int | None):
     if probed is None:
         env.error("the buffer's o_enq_valid is not visible, so the enqueue latency cannot be measured")
 
-    # With every queue held no cell comes back, so the limit is exact
+    # Check the limit, exact because no cell comes back from a held queue
     if held_queues:
         check_usage(env, delivered, model_usage, held)
         limit = full_rule_limit()

@@ -24,6 +24,8 @@ LIGHT_PERIOD = 150
 # Frames of up to 192 stream bytes ask for one cell and return none, doc/buffer.rst "Admission"
 ONE_CELL_BYTES = 192
 CLOSE_FREE_CELLS = 400
+# Below this a long frame's 37 cells exceed F - R, so it is refused as full whatever the timing
+DEEP_FREE_CELLS = 28
 
 # Spaced frames of the light modules after the fill, each asking with nothing reserved
 TOP_OFF_EXTRA_FRAMES = 8
@@ -90,17 +92,23 @@ def unreserved_free(env: NicEnv) -> int:
     return c.N_CELLS - reserved - held
 
 
-def fill_size(env: NicEnv, generator: random.Random, sizes) -> int:
+def fill_size(env: NicEnv, generator: random.Random, sizes, far_bytes: int = c.MAX_STREAM_BYTES) -> int:
     """A size from the mix, held to one cell near the limit.
 
     Near the limit the model decides an answer only if it does not change
     with a count change one cycle either side, and a returned reservation
-    would be such a change.
+    would be such a change. Long frames come back once they can only be
+    refused as full. Far from the limit frames up to far_bytes are sent.
     """
     size = generator.choices([size for size, _ in sizes], [share for _, share in sizes])[0]
-    if size > ONE_CELL_BYTES and unreserved_free(env) < CLOSE_FREE_CELLS:
-        return 60
-    return size
+    if size <= ONE_CELL_BYTES:
+        return size
+    free = unreserved_free(env)
+    if free < DEEP_FREE_CELLS and size > c.WINDOW_BYTES:
+        return size
+    if free >= CLOSE_FREE_CELLS and size <= far_bytes:
+        return size
+    return 60
 
 
 def stop_on_ambiguity(env: NicEnv):
@@ -159,12 +167,17 @@ async def buffer_registers(env: NicEnv):
     return free, reserved, held
 
 
-async def compare_totals(env: NicEnv, label: str):
-    """Buffer registers against the model once the traffic has settled."""
+async def compare_totals(env: NicEnv, label: str, exact: bool = True):
+    """Buffer registers against the model once the traffic has settled.
+
+    While credit is given the model frees a transmitted packet's cells at
+    the latest cycle it allows, so the counts are compared only when no cell
+    is being freed.
+    """
     free, reserved, held = await buffer_registers(env)
     expected = env.model.buffer.totals()
     env.log.info("%s: free %d, reserved %d, held %d, model reserved %d, held %d", label, free, reserved, held, *expected)
-    if (reserved, held) != expected:
+    if exact and (reserved, held) != expected:
         env.error(f"{label}: reserved {reserved} and held {held}, model {expected}")
     if free + reserved + held != c.N_CELLS:
         env.error(f"{label}: free {free}, reserved {reserved} and held {held} do not add up to {c.N_CELLS}")
@@ -320,12 +333,12 @@ async def fill_to_the_limit(dut, trickle: int | None):
         env.log.info("one credit every %d cycles during the fill", trickle)
         cocotb.start_soon(trickle_credits(env, trickle, list(range(c.N_MODULES)), credit_state))
 
-    # Line rate until the buffer refuses, then the last cells one request at a time
+    # Fill at line rate until the buffer refuses, then top off one request at a time
     await line_rate_fill(env, generator, offered)
-    after_fill = await compare_totals(env, "after the line-rate fill")
+    after_fill = await compare_totals(env, "after the line-rate fill", trickle is None)
     stop_on_ambiguity(env)
     await top_off(env, generator, offered, after_fill[0])
-    free, reserved, held = await compare_totals(env, "after the top-off")
+    free, reserved, held = await compare_totals(env, "after the top-off", trickle is None)
     stop_on_ambiguity(env)
     model_usage = {module: env.model.buffer.usage(module) for module in range(c.N_MODULES)}
     top_off_outcomes = outcomes_of(env, "top-off")
@@ -337,7 +350,7 @@ async def fill_to_the_limit(dut, trickle: int | None):
     )
     env.log.info("peak of reserved plus held cells in the samples: %d", max(sampler.peak(), reserved + held))
 
-    # Credits for everyone, then every packet, counter and cell
+    # Give every module credit, then check every packet, counter and cell
     credit_state["on"] = False
     sampler.frees_allowed = True
     await env.post_all_credits()
@@ -353,13 +366,20 @@ async def fill_to_the_limit(dut, trickle: int | None):
     if probed is None:
         env.error("the buffer's o_enq_valid is not visible, so the enqueue latency cannot be measured")
 
-    # Without credit no cell comes back, so the limit is exact
+    # Check the limit, exact because no cell comes back without credit
     if trickle is None:
         check_usage(env, delivered, model_usage, held)
         if not totals["quota"] or not totals["full"]:
             env.error(f"buffer drops {totals}, both reasons expected")
         limit = full_rule_limit()
-        env.log.info("after the fill %s, at the limit free %d, reserved %d, held %d, the full rule gives %d", after_fill, free, reserved, held, limit)
+        env.log.info(
+            "after the fill %s, at the limit free %d, reserved %d, held %d, the full rule gives %d",
+            after_fill,
+            free,
+            reserved,
+            held,
+            limit,
+        )
         if (free, reserved, held) != (c.N_CELLS - limit, 0, limit):
             env.error(f"at the limit free {free}, reserved {reserved}, held {held}, the full rule gives {limit} held")
         if top_off_outcomes[-1] != c.DROP_NAMES[c.DROP_BUFFER_FULL] or "buffer quota" in top_off_outcomes:
