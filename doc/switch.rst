@@ -325,12 +325,15 @@ is held. The test restores the
 quanta when it is done with the limits.
 
 The tests are in ``switch_tb.py``, ``drops_tb.py``, ``stateful_tb.py``,
-``isolation_tb.py``, ``scrub_tb.py`` and ``reload_tb.py``. The last three
-repeat NIC scenarios of :doc:`verification` on the four ports and take
-their frames, injected rows and records from the NIC tests. Their frames
-are dealt to the four ports at 50 Gb/s each, and every port starts in
-the same slot in every run, so that a test that sends the same frames
-twice meets the ingress in the same order both times. The tenant image
+``isolation_tb.py``, ``scrub_tb.py``, ``reload_tb.py`` and
+``buffer_full_tb.py``, the last described with its NIC form in
+:doc:`verification`. ``isolation_tb.py``, ``scrub_tb.py`` and
+``reload_tb.py`` repeat NIC scenarios of :doc:`verification` on the four
+ports and take their frames, injected rows and records from the NIC
+tests. Their frames are dealt to the four ports at 50 Gb/s each, and
+every port starts in the same slot in every run, so that a test that
+sends the same frames twice meets the ingress in the same order both
+times. The tenant image
 names a port default on port 0 only, so these tests also make module 32
 the default of the other three ports.
 

@@ -514,6 +514,98 @@ The model cannot place management records between frames, so in
 ``full_reload`` the records reach only the block, and the reloaded
 module's packets are compared with the model's packet on each bank.
 
+.. list-table:: Buffer-full tests (``dv/top/buffer_full_tb.py``, ``dv/switch_top/buffer_full_tb.py``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - drives
+     - checks and covers
+   * - ``no_credit_during_fill`` (NIC)
+     - pass-through programs, a static quota of 120 cells on modules 0 to
+       3 and the reset quota on the others. 6,000 frames of all 33 modules
+       at 200 Gb/s with no host credit, 70% of 60 bytes and the rest of
+       128, 192, 256, 1,496 and 9,212 bytes, sizes held near the limit as
+       described below. Modules 29 to 32 send one frame in 150 and stay
+       light. Then one-cell frames of the light modules 120 cycles apart,
+       eight more than the free cells, a jumbo frame and a frame of a
+       heavy module, then credit for every module
+     - ``BUFFER_RESERVED`` and ``BUFFER_HELD`` every 1,000 cycles, held
+       cells never falling before the credit, both against the model
+       after the fill and at the limit. At the limit 8,189 cells held,
+       none reserved and 3 free, the last frames refused as buffer full.
+       Each module's cells at the limit within its quota, equal to the
+       model and adding up to ``BUFFER_HELD``, modules 0 to 3 at exactly
+       120. Frames offered less packets delivered equal to each module's
+       quota and full drop counters, both reasons reached. Every packet,
+       counter and the cell audit against the model, every admitted frame
+       enqueued once and each 60-byte frame at 105 cycles, ``rx_tready``
+       never low (requirements 2 and 3)
+   * - ``credit_trickle_during_fill`` (NIC)
+     - the same with one credit every 64 cycles to each module in turn
+       during the fill
+     - the same checks, without the figures that hold only while no cell
+       is freed. Known failure, see below
+   * - ``outputs_held_during_fill`` (switch)
+     - the same modules and quotas, module ``m`` on input and output
+       ``m mod 4`` and every queue held by a zero quantum. 2,600 frames
+       per port at 50 Gb/s, 65% of 60 bytes and the rest of 100, 192, 256,
+       1,496 and 9,212 bytes, the long ones only close to the limit. The
+       top-off on the light module's own port and the jumbo frame on one
+       port alone, then the quanta restored
+     - the checks of ``no_credit_during_fill``, with each 60-byte frame
+       enqueued at 109 cycles and ``tready`` low only in front of a start
+       beat, for at most three cycles (:doc:`switch`, "Line rate")
+   * - ``output_trickle_during_fill`` (switch)
+     - the same with the reset quanta and the transmit ``tready`` of every
+       output high in one cycle of 32 during the fill
+     - as ``credit_trickle_during_fill``. Known failure, see below
+
+Admission refuses before the buffer holds all 8,192 cells. With alpha 8, a
+module is refused once its usage plus the request exceeds eight times the
+unreserved free cells, so during the line-rate fill the modules that hold
+the most cells stop first, and only modules holding few cells are still
+admitted near the end. Those meet the full rule, ``R + r > 4 * min(f)``
+(:doc:`buffer`, "Admission"). While no cell is freed, the writers take the
+most-free banks, so the four free counts stay within one of each other. A
+one-cell request with nothing reserved is then granted down to one free
+cell in every bank and refused once a bank is empty, at three free cells,
+so the spaced frames of the top-off end at 8,189 held cells. A request
+that meets reservations not yet taken can come closer, up to every cell,
+because the rule adds ``R`` rather than the cells already held, but such
+an answer depends on the timing of the other requests. The top-off frames
+are spaced by 120 cycles, so every earlier reservation has been taken.
+
+The register map has no count per module, so a module's cells at the
+limit are taken from the packets it delivers once it is served. No cell is
+freed without a credit, so every delivered packet held its cells at the
+limit: one header cell and ``ceil((L - 256) / 256)`` payload cells for a
+pass-through packet of ``L`` bytes.
+
+The model decides an answer only when it stays the same with the counts
+one cycle earlier or later. A frame of 193 bytes or more returns part of
+its reservation in a later cycle, which can change a neighbour's answer at
+the limit, so once the model counts fewer than 400 unreserved free cells
+(``F - R``) the fill sends a 60-byte frame in place of a longer one. Below
+28 it sends long frames again. A long frame asks for 37 cells, and while
+no cell is freed ``F - R`` only falls, so ``R + 37 > F >= 4 * min(f)``
+holds whatever the timing and the frame is refused as full without
+reserving anything. On the switch build a long frame asks at its second
+word while the model judges it at its last (:doc:`switch`,
+"Verification"), which matters only for a frame that is admitted, so the
+switch fill sends long frames only below 28 free cells and a 60-byte frame
+in their place before.
+
+With credit during the fill, cells come back while the buffer is nearly
+full, and the model then bounds the smallest bank instead of following it
+(see "Bank counts after a release"). Unless a request is full for every
+placement of the held cells, it decides only while ``R + r`` is at most
+four times ``2,048 - H``, so it stops with ``AdmissionAmbiguous`` once
+about 2,040 cells are held. The two
+trickle forms are listed in ``KNOWN_FAILURES`` with the reason "model
+cannot decide admission after a release" and stop at the first such
+answer.
+
 .. list-table:: Isolation tests (``dv/top/isolation_tb.py``)
    :header-rows: 1
    :widths: 20 40 40

@@ -98,6 +98,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | stateful operations at the top: same-word updates in consecutive cycles at line rate, the segment limit, a stateful write among updates | `dv/top` `stateful_tb` |
 | hitless reconfiguration: a commit with the module's packets mid-pipeline, a shadow partition swap of exact, stash and ternary entries, drop mode around a reload, a full reload beside 32 modules at line rate | `dv/top` `stateful_tb`, `isolation_tb`, `acceptance_tb.full_reload` |
 | isolation: reserved-port frames dropped and counted with no table change, a double-bit error in an action entry, a parse program row or a stateful word dropping only the packets of its module that read it, with `ECC_LOG` matching the model, policers of two modules at line rate | `dv/top` `isolation_tb` |
+| buffer full at the top of both builds: all 33 modules at 200 Gb/s with the outputs withheld, refusals as buffer quota (static quota and dynamic threshold) and as buffer full, the free-cell audit, every packet, counter and drop tally against the model, enqueue latency and `rx_tready` under the fill | `dv/top` `buffer_full_tb.no_credit_during_fill`, `dv/switch_top` `buffer_full_tb.outputs_held_during_fill` |
 | switch top level: line rate on four ports and on one port, latency on every port, output backpressure, DWRR per output within 3%, reset in mid-traffic, first cycle after reset, every drop reason on every port, buffer full and dynamic threshold, cut and oversize frames with the cell audit, same-word updates from four ports, commits mid-pipeline, and on all four ports reserved-port frames, an action-row double-bit error, drop mode around a reload, policers at line rate, a scrub pass under line rate and a full reload beside the other modules | `dv/switch_top` |
 
 ## Measured results
@@ -115,6 +116,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `make test` (`dv/switch_top` `reload_tb.full_reload`) |
 | commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top` `acceptance_tb.full_reload`, `stateful_tb.commit_mid_pipeline`, `stateful_tb.shadow_swap`) |
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top` `acceptance_tb.buffer_quota_and_threshold`) |
+| buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top` `buffer_full_tb.no_credit_during_fill`, `dv/switch_top` `buffer_full_tb.outputs_held_during_fill`) |
 | policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top` `isolation_tb.policers_at_line_rate`) |
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top` `scrub_tb.scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress` `single_queue_rate`) |
@@ -149,6 +151,7 @@ listed in `doc/verification.rst`.
 | NIC scenarios not repeated on the switch build | the parse-program and stateful-word double-bit errors, the single-bit, double-bit and race scrub tests, the shadow swap, a stateful write among updates and the segment limit run on the NIC build only |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model judges a long frame at its last word, while the block requests at its second word. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum |
 | model admission near the buffer limit | with cells being freed, the model bounds the smallest bank once a cell has come back, so it decides admission only below about 1,950 held cells. Tracking each bank exactly needs egress's cell reads and the walker's frees cycle by cycle, which are not ports of the block (`doc/verification.rst`, Bank counts after a release). The tests keep below that or keep any module at a limit without credit |
+| buffer fill with credit given during the fill | `buffer_full_tb.credit_trickle_during_fill` (NIC, one credit every 64 cycles) and `buffer_full_tb.output_trickle_during_fill` (switch, transmit `tready` high in one cycle of 32) are listed in `KNOWN_FAILURES` as "model cannot decide admission after a release". Once cells come back, the model bounds the smallest bank and stops with `AdmissionAmbiguous` at about 2,050 held cells (NIC: module 12 asking one cell with 2 reserved and 2,054 held, switch: module 19 with 53 reserved and 2,035 held). The forms without credit during the fill pass |
 | two cover points cannot be hit as written | `c_first_cycle_management` and `c_first_cycle_credit` ask for a transfer in the first cycle after reset, but those streams stay closed until `INIT_DONE`, and `first_cycle_after_reset` checks the first cycle they are ready instead. They are listed in `dv/cover/known_misses.txt`, so the report names them and does not fail. Restating them needs both top coverage builds redone |
 | five branch points reached by no test | the bank arbiter's passed-over case, a counter read past the last index, an `ERR_INJECT` write without byte 3 while an injection is in use, the scrub pass timer's saturation and the frame length's saturation |
 | function arms that return are not counted | Verilator 5.052 never counts an `if` or `case` arm that ends in `return` (shown on a small test module), so the arms of six functions, `resource_depth()` among them, are excluded with that reason. Rewriting them with a result variable would let them count |
