@@ -151,7 +151,7 @@ listed in `doc/verification.rst`.
 | NIC scenarios not repeated on the switch build | the parse-program and stateful-word double-bit errors, the single-bit, double-bit and race scrub tests, the shadow swap, a stateful write among updates and the segment limit run on the NIC build only |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model judges a long frame at its last word, while the block requests at its second word. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum |
 | model admission near the buffer limit | with cells being freed, the model bounds the smallest bank once a cell has come back, so it decides admission only below about 1,950 held cells. Tracking each bank exactly needs egress's cell reads and the walker's frees cycle by cycle, which are not ports of the block (`doc/verification.rst`, Bank counts after a release). The tests keep below that or keep any module at a limit without credit |
-| buffer fill with credit given during the fill | `buffer_full_tb.credit_trickle_during_fill` (NIC, one credit every 64 cycles) and `buffer_full_tb.output_trickle_during_fill` (switch, transmit `tready` high in one cycle of 32) are listed in `KNOWN_FAILURES` as "model cannot decide admission after a release". Once cells come back, the model bounds the smallest bank and stops with `AdmissionAmbiguous` at about 2,050 held cells (NIC: module 12 asking one cell with 2 reserved and 2,054 held, switch: module 19 with 53 reserved and 2,035 held). The forms without credit during the fill pass |
+| buffer fill with credit given during the fill | `buffer_full_tb.credit_trickle_during_fill` (NIC, one credit every 64 cycles) and `buffer_full_tb.output_trickle_during_fill` (switch, transmit `tready` high in one cycle of 32) are listed in `KNOWN_FAILURES` as "model cannot decide admission after a release". Once cells come back, the model bounds the smallest bank and stops with `AdmissionAmbiguous` at about 2,050 held cells (NIC: module 12 asking one cell with 2 reserved and 2,054 held, switch: module 12 with 56 reserved and 2,034 held). The forms without credit during the fill pass |
 | two cover points cannot be hit as written | `c_first_cycle_management` and `c_first_cycle_credit` ask for a transfer in the first cycle after reset, but those streams stay closed until `INIT_DONE`, and `first_cycle_after_reset` checks the first cycle they are ready instead. They are listed in `dv/cover/known_misses.txt`, so the report names them and does not fail. Restating them needs both top coverage builds redone |
 | five branch points reached by no test | the bank arbiter's passed-over case, a counter read past the last index, an `ERR_INJECT` write without byte 3 while an injection is in use, the scrub pass timer's saturation and the frame length's saturation |
 | function arms that return are not counted | Verilator 5.052 never counts an `if` or `case` arm that ends in `return` (shown on a small test module), so the arms of six functions, `resource_depth()` among them, are excluded with that reason. Rewriting them with a result variable would let them count |
