@@ -305,6 +305,7 @@ module mns_buffer
   logic [N_CELLS-1:0] held_nxt;
   logic               take_of_held;
   logic               put_of_free;
+  logic [N_BANKS-1:0] bank_rows_kept;
 
   always_comb begin
     held_nxt = held_r;
@@ -330,6 +331,14 @@ module mns_buffer
     end
   end
 
+  // Every row of a bank is on its free list or held
+  always_comb begin
+    for (int bank = 0; bank < N_BANKS; bank++) begin
+      bank_rows_kept[bank] =
+          $countones(held_r[bank*BANK_ROWS+:BANK_ROWS]) + 32'(bank_count[bank]) == BANK_ROWS;
+    end
+  end
+
   a_take_only_free_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !take_of_held);
   a_free_only_held_cells :
@@ -347,6 +356,8 @@ module mns_buffer
       !init_done_r |-> write_want == '0 && !i_admit_valid && !i_header_valid && !i_end_valid);
   a_held_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(held_r) == 32'(o_held_cells));
+  a_bank_rows_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_rows_kept == '1);
 
   // Packet module of every reservation, taken cell and link
   localparam int RESERVE_DEPTH = 8;

@@ -212,8 +212,14 @@ module mns_buffer_admission
   int usage_sum;
   int sorted_count[N_BANKS];
   int reserved;
+  int returned;
   logic bank_invariant;
   logic usage_in_range;
+  logic booked_d;
+  logic request_d;
+  logic full_d;
+  int reserved_left_d;
+  int cells_d;
 
   // Sort the bank counts and sum the module usage
   always_comb begin
@@ -234,6 +240,8 @@ module mns_buffer_admission
       end
     end
     reserved = int'(reserved_r);
+    returned = (i_end_return.valid ? int'(i_end_return.cells) : 0) +
+        (i_header_return.valid ? int'(i_header_return.cells) : 0);
     bank_invariant =
         4 * sorted_count[0] >= reserved - 3 &&
         4 * (sorted_count[0] + sorted_count[1]) >= 2 * reserved - 4 &&
@@ -249,6 +257,24 @@ module mns_buffer_admission
     end
   end
 
+  // Expected answer and reservations of the next cycle. A request is full
+  // exactly when it does not fit four times the smallest bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      booked_d  <= 1'b0;
+      request_d <= 1'b0;
+    end else begin
+      booked_d  <= 1'b1;
+      request_d <= i_admit_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    full_d          <= reserved + int'(i_admit_cells) > 4 * sorted_count[0];
+    reserved_left_d <= reserved - int'(i_take_count) - returned;
+    cells_d         <= int'(i_admit_cells);
+  end
+
   a_cells_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(o_free_cells) + 32'(o_reserved_cells) + 32'(o_held_cells) == N_CELLS);
@@ -261,9 +287,16 @@ module mns_buffer_admission
       usage_sum == int'(reserved_r) + int'(held_r) && usage_in_range);
   a_bank_invariant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_invariant);
+  // Writers take and return only reserved cells
   a_takes_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cell_count_t'(i_take_count) <= reserved_r);
+      int'(i_take_count) + returned <= reserved);
+  a_full_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request_d |-> (o_admit_result == ADMIT_FULL) == full_d);
+  a_reservation_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      booked_d |-> reserved == reserved_left_d + (request_d && o_admit_result == ADMIT_OK ? cells_d : 0));
   a_admit_cells_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_admit_valid |-> i_admit_cells != '0 && i_admit_cells <= cell_count_t'(LONG_RESERVE_CELLS));

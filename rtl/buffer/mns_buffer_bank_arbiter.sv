@@ -79,10 +79,15 @@ module mns_buffer_bank_arbiter
 `ifndef SYNTHESIS
   logic [N_WRITERS-1:0] writer_empty;
   logic [N_WRITERS-1:0] writer_passed_over;
+  logic [  N_BANKS-1:0] named_banks;
 
   // Flag a writer on an empty bank, or on a bank with fewer cells than an unused one
   always_comb begin
+    named_banks = '0;
     for (int writer = 0; writer < N_WRITERS; writer++) begin
+      if (i_want[writer]) begin
+        named_banks[o_bank[writer]] = 1'b1;
+      end
       writer_empty[writer] = i_want[writer] && i_count[o_bank[writer]] == '0;
       writer_passed_over[writer] = 1'b0;
       for (int bank = 0; bank < N_BANKS; bank++) begin
@@ -102,6 +107,8 @@ module mns_buffer_bank_arbiter
   ) == $countones(
       i_want
   ));
+  a_takes_named_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_written == named_banks);
   a_writer_finds_cell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) writer_empty == '0);
   a_most_free_first :
