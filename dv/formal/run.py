@@ -45,6 +45,39 @@ PROOFS = [
         tasks={"rows4": {"ROW_W": 2, "BANK_ROWS": 4}},
     ),
     Proof(
+        name="buffer_admission",
+        sources=[
+            "common/mns_ram_1r1w.sv",
+            "common/mns_ram_sp.sv",
+            "common/mns_fifo.sv",
+            "common/macros/fakeram7_64x21.sv",
+            "common/macros/fakeram7_256x32.sv",
+            "common/macros/fakeram7_2048x39.sv",
+            "common/macros/fakeram7_256x256.sv",
+            "buffer/mns_buffer_pkg.sv",
+            "buffer/mns_buffer_free_list.sv",
+            "buffer/mns_buffer_bank_arbiter.sv",
+            "buffer/mns_buffer_cell_store.sv",
+            "buffer/mns_buffer_payload_writer.sv",
+            "buffer/mns_buffer_header_writer.sv",
+            "buffer/mns_buffer_reader.sv",
+            "buffer/mns_buffer_release.sv",
+            "buffer/mns_buffer_admission.sv",
+            "buffer/mns_buffer.sv",
+        ],
+        # Four banks of 4 rows, and a long packet of 3 payload cells that fits them
+        tasks={
+            "banks4": {
+                "N_MODULES": 2,
+                "N_CELLS": 16,
+                "BANK_ROWS": 4,
+                "ROW_W": 2,
+                "MAX_PAYLOAD_CELLS": 3,
+                "CELL_COUNT_W": 5,
+            },
+        },
+    ),
+    Proof(
         name="egress_queues",
         sources=[
             "common/mns_ram_1r1w.sv",
