@@ -142,7 +142,8 @@ Ports
      - the init sweep has finished
 
 The parameter ``N_PORTS`` (1 or 4) sets the number of payload ports. The
-three counts are registered and add up to 8,192 in every cycle.
+three counts are registered and add up to 8,192 in every cycle. Reserved
+cells are not part of ``o_free_cells`` (Cell accounting below).
 
 Timing
 ------
@@ -213,6 +214,48 @@ cells. When it is dropped at its end, ``37 - p`` cells are returned and its
 chain is freed. The header writer returns ``desc.header_cells - n`` cells
 after taking ``n``, and a release request returns all ``desc.header_cells``.
 
+Cell accounting
+---------------
+
+Every cell is on the free list of its bank or held. A reservation does not
+move a cell. A reserved cell stays on its free list, and in its bank's free
+count, until a writer takes it. The admission unit keeps three counts:
+``F``, the cells on the four free lists, ``R``, the cells reserved and not
+yet taken, and ``H``, the cells held. Its ports show the free cells that no
+reservation covers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - port
+     - value
+   * - ``o_free_cells``
+     - ``F - R``
+   * - ``o_reserved_cells``
+     - ``R``
+   * - ``o_held_cells``
+     - ``H``
+
+With ``f(b)`` the free count and ``h(b)`` the held cells of bank ``b``, the
+following holds in every cycle:
+
+* ``o_free_cells + o_reserved_cells + o_held_cells = 8,192``
+* ``o_free_cells + o_reserved_cells = F``, the sum of ``f(b)`` over the
+  four banks, so ``R <= F`` and every reserved cell is still on a free list
+* ``f(b) + h(b) = 2,048`` for every bank
+
+A reserved cell has no bank until it is taken, so there is no identity of
+``R`` per bank. What a bank must supply is bounded by the rule of Bank
+supply below, which keeps ``R`` within reach of the smallest banks.
+
+``R`` changes only by grants, takes and returns. A request granted in cycle
+``t`` is counted from ``t + 1``, and the cells taken and returned inside
+the buffer in cycle ``t`` leave ``R`` in ``t + 1``. The writers take and
+return only reserved cells, so what they take and return in one cycle never
+exceeds ``R``. A cell taken moves from ``R`` to ``H``, and a cell freed
+moves from ``H`` back to ``F``.
+
 Writers and bank choice
 -----------------------
 
@@ -264,7 +307,9 @@ It implies that whenever ``w <= min(3, R)`` writes are needed, at least
 invariant holds after reset and is inductive under admissions checked
 against the state at the start of the cycle, one to three greedy writes in
 the same cycle, releases and returned reservations. ``test_bank_invariant.py``
-checks this exhaustively for free counts 0 to 8. The same test shows that a
+checks this exhaustively for free counts 0 to 8, and ``make formal`` proves
+it on the RTL with four banks of 4 rows (:doc:`verification`, Formal
+proofs). The same test shows that a
 policy that avoids the reader's bank at the cost of the most-free rule
 breaks the invariant and starves a writer from an empty buffer.
 
@@ -344,13 +389,17 @@ Assertions
 ----------
 
 The RTL asserts, in every cycle: that the writers of one cycle use
-different banks and never find an empty bank, that no writer takes a bank
-with fewer free cells than an unused one, that free plus reserved plus held
-equals 8,192, that the free cells never fall below the reservations, that
-the module usages add up to reserved plus held, that the bank supply
-invariant holds, that no cell is taken twice or freed while free, and that
-no read or descriptor names a cell that was not written in an earlier
-cycle. The queues assert that they never overflow.
+different banks, take exactly the banks they are given and never find an
+empty bank, that no writer takes a bank with fewer free cells than an
+unused one, that the three identities of Cell accounting hold, that the
+free cells never fall below the reservations, that the module usages add
+up to reserved plus held, that the bank supply invariant holds, that an
+answer is ``ADMIT_FULL`` exactly when ``R + r > 4 * min(f)``, that ``R``
+follows the grants, takes and returns of the cycle before, that the cells
+taken and returned in a cycle never exceed ``R``, that no cell is taken
+twice or freed while free, and that no read or descriptor names a cell
+that was not written in an earlier cycle. The queues assert that they
+never overflow.
 
 A second group books every event to the packet's own module, kept apart
 from the admission counters. A payload cell belongs to the oldest granted

@@ -649,7 +649,7 @@ interrupt can reach the cycle of the read exactly.
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.py``, which proves properties of seven
+``make formal`` runs ``dv/formal/run.py``, which proves properties of eight
 blocks with SymbiYosys at reduced sizes. Each property is stated on the
 block's ports from the rules of its unit page and is checked by a small
 checker module in ``dv/formal`` that a ``bind`` statement places inside
@@ -659,7 +659,8 @@ no other form, and it assumes the rules that the block's neighbours must
 keep. In simulation it uses concurrent SVA, asserts the same neighbour
 rules instead of assuming them, and is bound into the unit's own cocotb
 test build, so every property also runs in Verilator on every instance
-of the block in those tests.
+of the block in those tests. The buffer admission checker, below, is the
+exception.
 
 The sizes come from ``mns_pkg``. For each proof task the runner writes a
 copy of the package with the sizes of the table below into
@@ -692,6 +693,16 @@ reset.
        out a held row, and the free count equals the rows not held
      - k-induction, depth 2
      - 5
+   * - ``buffer_admission``
+     - ``mns_buffer``, 2 modules, 4 banks of 4 rows (16 cells), long
+       packets of 5 cells, with the writers, release path, reader and cell
+       store cut out
+     - the cell accounting identities for the buffer and for each bank,
+       reservations within the free cells, the bank supply invariant, the
+       ``ADMIT_FULL`` rule and the booking of grants, and every writer of a
+       cycle served from its own non-empty bank
+     - k-induction, depth 2
+     - 23 to 26
    * - ``egress_queues``
      - ``mns_egress_queues``, 2 queues, 8 cells, 2-bit lengths
      - a queue shows a head exactly while it holds a packet, and every
@@ -740,9 +751,11 @@ reset.
      - k-induction, depth 2
      - 6 to 8
 
-The times are those of single runs and of one ``make formal``, which took
-280 s for all eleven tasks while other builds kept the load of the eight
-cores at about 14. Each task runs on
+The times are those of single runs and of ``make formal``. Before the
+buffer admission proof it took 280 s for eleven tasks while other builds
+kept the load of the eight cores at about 14. With it, one run took
+259 s for all twelve tasks at a load of about 28 (23 s of them for
+``buffer_admission``). Each task runs on
 one core.
 
 A checker follows one word or packet at a time. In the proof the choice
@@ -866,6 +879,53 @@ record is the oldest well-formed one, so its opcode is known and its
 module is at most 32, and while it is not taken it stays the oldest, so
 it stays on offer unchanged.
 
+The admission checker (``mns_buffer_admission_check``) runs in the proof
+only. It reads the counts at the ports of ``mns_buffer``, the free count of
+each bank and the writers' requests and banks, and keeps its own count of
+the rows held in each bank. The identities are those of :doc:`buffer`
+(Cell accounting), in which the reserved cells are counted inside the free
+lists. The checker states the supply invariant for every subset of ``k``
+banks instead of the ``k`` smallest, which is the same rule without a sort.
+Each property and each rule it assumes is also a concurrent assertion at
+the end of the unit that owns it, so it runs in every simulation of the
+buffer, in ``dv/buffer`` and in both top-level builds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - property of the proof
+     - assertion in simulation
+   * - cells conserved, ``o_free_cells + o_reserved_cells + o_held_cells``
+       equals ``N_CELLS``
+     - ``a_cells_conserved`` in ``mns_buffer_admission``
+   * - free count is the free lists, ``o_free_cells + o_reserved_cells``
+       equals the sum of the bank counts
+     - ``a_free_matches_banks`` in ``mns_buffer_admission``
+   * - reservations within the free cells, ``R <= F``
+     - ``a_reservations_covered`` in ``mns_buffer_admission``
+   * - rows of each bank conserved, ``f(b) + h(b) = BANK_ROWS``
+     - ``a_bank_rows_conserved`` in ``mns_buffer``
+   * - bank supply
+     - ``a_bank_invariant`` in ``mns_buffer_admission``
+   * - full rule, ``ADMIT_FULL`` exactly when ``R + r > 4 * min(f)``
+     - ``a_full_rule`` in ``mns_buffer_admission``
+   * - grant booked, ``R`` of the next cycle is ``R`` less the cells taken
+       and returned, plus a granted request
+     - ``a_reservation_booked`` in ``mns_buffer_admission``
+   * - writer finds a cell
+     - ``a_writer_finds_cell`` in ``mns_buffer_bank_arbiter``
+   * - writers in distinct banks
+     - ``a_writers_distinct_banks`` in ``mns_buffer_bank_arbiter``
+   * - banks taken are the banks named
+     - ``a_takes_named_banks`` in ``mns_buffer_bank_arbiter``
+   * - assumed: second header cell only with the first
+     - ``a_header_cells_in_order`` in ``mns_buffer_bank_arbiter``
+   * - assumed: cells taken and returned in a cycle at most ``R``
+     - ``a_takes_reserved`` in ``mns_buffer_admission``
+   * - assumed: a cell freed only while held
+     - ``a_free_only_held_cells`` in ``mns_buffer``
+
 The proofs assume these rules of the neighbours, and the simulation
 asserts them:
 
@@ -881,6 +941,11 @@ asserts them:
      - the init sweep writes rows 0 upwards once after reset, no take or
        return before ``o_ready``, no take from an empty list, and only a
        held row is returned
+   * - ``buffer_admission``
+     - the second header cell only with the first, the cells taken and
+       returned in a cycle at most ``R``, and a cell freed only in a bank
+       that holds one. Admission requests, quota writes and the reader's
+       bank are free
    * - ``egress_queues``
      - queue numbers in range, a dequeue only of a queue with a head, and
        the first cell of a new descriptor not held by a queued packet
@@ -954,8 +1019,20 @@ What the reduced sizes leave out:
   the constant table of ``resource_depth()`` from a ROM to logic
   (``memory_map`` in ``cfg_decoder.sby``), because the induction treats
   the contents of a memory as free and found a state with a wrong depth.
-* The cell writers, admission and release path of the buffer have no
-  proof yet.
+* ``buffer_admission`` proves the admission unit, the bank arbiter, the
+  four free lists and their wiring in ``mns_buffer``. The outputs of the
+  payload and header writers, the release path, the reader and the cell
+  store are cut (``cutpoint`` in ``buffer_admission.sby``), so the writers
+  may take any one to three cells and return any cells in a cycle within
+  the rules above. That includes every pattern of the real writers, but
+  not that they keep those rules, which the unit and top-level tests
+  assert. Neither the supply invariant nor the full rule depends on the
+  bank depth, and 4 rows are enough for three writers, an admission and a
+  free to meet in one cycle on nearly empty banks. No proof at the full
+  2,048 rows was run. The same proof with 8 rows per bank (32 cells)
+  closed in 161 s by hand and was left out of ``make formal`` for time.
+  The broken copies were checked to 12 cycles, two of them to 20, and
+  each failed by step 7.
 
 Each property was shown to fail on a broken copy of the RTL, made in the
 build folder and never in ``rtl/``. The runner option ``--check-depth N``
@@ -991,6 +1068,41 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_buffer_free_list``
      - a returned row written to the ring as well as the prefetch
      - on the list once or held
+   * - ``mns_buffer_admission``
+     - held count not raised by a take
+     - cells conserved
+   * - ``mns_buffer_admission``
+     - a freed cell not added to the free count
+     - cells conserved, free count is the free lists
+   * - ``mns_buffer``
+     - every freed cell put on bank 0
+     - rows of each bank conserved
+   * - ``mns_buffer_bank_arbiter``
+     - banks ranked least free first
+     - bank supply
+   * - ``mns_buffer_bank_arbiter``
+     - the second header cell given the least-free bank
+     - bank supply
+   * - ``mns_buffer_bank_arbiter``
+     - an empty bank ranked above every other bank
+     - writer finds a cell
+   * - ``mns_buffer_bank_arbiter``
+     - the payload cell given the first header cell's rank
+     - writers in distinct banks
+   * - ``mns_buffer_bank_arbiter``
+     - banks taken without a writer
+     - banks taken are the banks named
+   * - ``mns_buffer_admission``
+     - ``ADMIT_FULL`` when the request exactly fills the pool
+     - full rule
+   * - ``mns_buffer_admission``
+     - grants not added to ``R``
+     - grant booked
+   * - ``mns_buffer_admission``
+     - a pool of eight times the smallest bank
+     - full rule. With the full rule and the supply rule of one to three
+       banks left out of a copy of the checker, reservations within the
+       free cells
    * - ``mns_egress_queues``
      - head validity read from the enqueue list
      - head while held
