@@ -73,7 +73,8 @@ module mns_buffer_admission_check
       case (subset_size[subset])
         1: subset_slack[subset] = 3;
         2: subset_slack[subset] = 4;
-        default: subset_slack[subset] = 3;
+        3: subset_slack[subset] = 3;
+        default: subset_slack[subset] = 0;
       endcase
     end
   end
