@@ -2,11 +2,11 @@
 queues2
 
 [options]
-mode bmc
-depth 12
+mode prove
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top mns_egress_queues mns_pkg.sv mns_ram_1r1w.sv mns_egress_pkg.sv mns_egress_queues.sv mns_egress_queues_check.sv mns_egress_queues_bind.sv

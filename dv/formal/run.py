@@ -54,7 +54,6 @@ PROOFS = [
         tasks={
             "queues2": {"N_MODULES": 2, "ROW_W": 1, "BANK_ROWS": 2, "N_CELLS": 8, "LEN_W": 2},
         },
-        bounded=True,
     ),
     Proof(
         name="egress_dwrr",
