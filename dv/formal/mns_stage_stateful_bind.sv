@@ -16,6 +16,7 @@ bind mns_stage_stateful mns_stage_stateful_check u_stateful_check (
     .i_commit             (i_commit),
     .i_old                (o_old),
     .i_new                (o_new),
+    .i_single             (o_single),
     .i_double             (o_double),
     .i_addr               (o_addr),
     .i_init_done          (o_init_done)
@@ -23,11 +24,24 @@ bind mns_stage_stateful mns_stage_stateful_check u_stateful_check (
     .i_write_valid        (write_valid_r),
     .i_write_addr         (write_addr_r),
     .i_write_value        (write_value_r),
+    .i_write_inject_single(write_inject_single_r),
+    .i_write_inject_double(write_inject_double_r),
     .i_ram                (u_ram.u_ram.g_array.mem_r),
     .i_init_busy          (u_ram.init_busy_r),
     .i_sweep_row          (u_ram.sweep_row_r),
     .i_scrub_pending      (u_ram.scrub_pending_r),
     .i_scrub_read         (u_ram.scrub_read_r),
-    .i_writeback_pending  (u_ram.writeback_pending_r)
+    .i_writeback_pending  (u_ram.writeback_pending_r),
+    .i_read_valid         (u_ram.rd_valid_r),
+    .i_read_code          (u_ram.u_ram.g_array.rd_data_r),
+    .i_addr_pipe          (addr_r),
+    .i_read_data          (read_data_r),
+    .i_read_single        (read_single_r),
+    .i_read_double        (read_double_r),
+    .i_early_hit          (early_hit_r),
+    .i_early_value        (early_value_r),
+    .i_window_valid       (window_valid_r),
+    .i_window_addr        (window_addr_r),
+    .i_window_value       (window_value_r)
 `endif
 );

@@ -63,13 +63,14 @@ PROOFS = [
     Proof(
         name="stage_stateful",
         sources=[
+            "common/mns_secded_enc.sv",
+            "common/mns_secded_dec.sv",
             "common/mns_ram_1r1w.sv",
             "common/mns_ecc_ram.sv",
             "stage/mns_stage_pkg.sv",
             "stage/mns_stage_stateful.sv",
         ],
         tasks={"words4": {"STATEFUL_WORDS": 4, "STATEFUL_ADDR_W": 2}},
-        bounded=True,
     ),
     Proof(
         name="cfg_sequencer",
