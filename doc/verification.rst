@@ -694,11 +694,12 @@ reset.
      - 5
    * - ``egress_queues``
      - ``mns_egress_queues``, 2 queues, 8 cells, 2-bit lengths
-     - a queue shows a head exactly while it holds a packet, and every
-       packet reaches the head of its queue in enqueue order and
-       unchanged, across both interleaved lists
-     - bounded, 12 cycles
-     - 52 to 176
+     - a queue shows a head exactly while it holds a packet, the head of
+       every queue is its oldest packet, unchanged, and every packet
+       reaches the head of its queue in enqueue order, across both
+       interleaved lists (nothing lost, duplicated or reordered)
+     - k-induction, depth 1
+     - 21 to 22
    * - ``egress_dwrr`` ``turns3``
      - ``mns_egress_dwrr``, 3 queues, any length and quantum
      - while a queue is eligible, at most ``N - 2`` turn changes go to
@@ -713,13 +714,17 @@ reset.
      - k-induction, depth 24
      - 39 to 61
    * - ``stage_stateful``
-     - ``mns_stage_stateful``, 4 words of 32 bits, forwarding window of 8
-     - every value returned at cycle 8 (``o_old``, and ``o_new`` for an
-       update) is the old or new word of sequential execution of all
-       earlier updates and maintenance writes, also for the same word in
-       consecutive cycles
-     - bounded, 22 cycles
-     - 115 to 141
+     - ``mns_stage_stateful`` with the real SECDED encoder and decoder,
+       4 words of 32 bits, forwarding window of 8
+     - every value returned at cycle 8 without ``o_double`` (``o_old``,
+       and ``o_new`` for an update) is the old or new word of sequential
+       execution of all earlier updates, maintenance writes and scrubs,
+       also for the same word in consecutive cycles. ``o_single`` and
+       ``o_double`` are set exactly when the word is taken from the RAM
+       and holds an injected single-bit or double-bit error, and a scrub
+       of a single-bit error writes the corrected word back
+     - k-induction, depth 2
+     - 31 to 39
    * - ``cfg_sequencer`` ``modules33``
      - ``mns_cfg_sequencer``, 33 modules, ``PIPE_DRAIN`` of 105, 64-bit
        record data
@@ -741,8 +746,8 @@ reset.
      - 6 to 8
 
 The times are those of single runs and of one ``make formal``, which took
-280 s for all eleven tasks while other builds kept the load of the eight
-cores at about 14. Each task runs on
+146 s for all eleven tasks while other builds and tests kept the load of
+the eight cores at about 28. Each task runs on
 one core.
 
 A checker follows one word or packet at a time. In the proof the choice
@@ -752,6 +757,33 @@ has left. The rule that every row of the free list is on the list once or
 held is stated on the ring RAM and the prefetch flops, which the
 simulation build does not reach, so it runs in the proof only. The
 simulation checks the two rules that it implies at the ports.
+
+The egress queue checker also keeps its own copy of every queue, oldest
+packet first, and asserts in both forms that each head equals the
+oldest packet of the copy. For the induction, the proof ties every
+interleaved list to that copy. Packet ``2j + s`` of a queue, counted
+from its head, is entry ``j`` of the list ``s`` places after the list
+that dequeues next. The proof asserts each list's slot count and RAM
+count against the copy, the valid prefetch slots and their entries, the
+slot waiting for a fill and the link read data on its way to it, the
+fetch pointer, the tail, and the link RAM entry of every packet from the
+last prefetched one to the tail. It also asserts that no first cell is
+held twice and that the checker's held cells are exactly those of the
+copy. The copy shifts on a dequeue in the proof and is a ring in
+simulation, where 33 queues of 8,192 cells would be too slow to shift.
+
+The stateful checker keeps, beside each word's value, the error that the
+RAM copy of the word holds (none, single or double, set by the injection
+marks of a maintenance write and cleared by an update or a scrub
+write-back) and the words of the last ``FORWARD_DEPTH`` writes. A word
+read at cycle 1 is taken from the RAM exactly when none of those writes
+is to it, because a write reaches the RAM one cycle after cycle 8. For
+the induction, the proof ties the write-back register and the window to
+the checker's last writes, every word of the RAM to the code of its
+value with the injected bits flipped, and each read in flight (RAM
+output, corrected word and error flags, the cycle-7 match) to the value
+and error of its word, unless the word was written after the read. The
+code that the proof compares with is that of the product's encoder.
 
 The wait bound of ``mns_egress_dwrr_check`` is computed from four
 parameters: the shortest and longest packet and the smallest and largest
@@ -888,9 +920,10 @@ asserts them:
      - quantum writes to queues in range
    * - ``stage_stateful``
      - no access before the init sweep ends, at most one of packet update,
-       scrub and maintenance write per cycle, and a packet update or scrub
-       only for a word read 7 cycles earlier. The proof also injects no
-       check-bit errors
+       scrub and maintenance write per cycle, a packet update or scrub
+       only for a word read 7 cycles earlier, and no commit of an update
+       that carries ``o_double`` (the stage drops that packet). The error
+       injection inputs of a maintenance write are free
    * - ``cfg_sequencer``
      - a record and its data are held until taken, and a record carries a
        known opcode and a module below ``N_MODULES``. ``i_maint_ready``,
@@ -910,34 +943,24 @@ What the reduced sizes leave out:
   did not finish within 5 minutes with either solver tried and was left
   out. The four banks are independent instances, so a row of one bank is
   never on another bank's list.
-* ``egress_queues`` is a bounded check, because the k-induction proof
-  needs the whole link chain of every list as an invariant and did not
-  close in the time given to it. Twelve cycles are enough to push
-  packets past the two prefetch slots of a list into the link RAM and
-  dequeue them (the broken copy that lets an entry skip the link RAM
-  fails at cycle 11), but not to fill all 8 cells and drain them. The
+* ``egress_queues`` uses 2 queues and 8 cells, so one queue can hold
+  every cell, and each list up to two packets in its prefetch slots and
+  two in the link RAM. The
   length field is cut to 2 bits, because the first cells already tell the
   packets apart. The descriptor RAM and the scheduler are not part of
   it.
 * ``egress_dwrr`` uses 3 queues, so at most one turn change goes to
   another queue while a queue waits. The bound for 33 queues follows from the same formula
   but is not proved.
-* ``stage_stateful`` is a bounded check. The k-induction proof at depth
-  10 did not close within the 480 s task limit, with boolector on the
-  real SECDED code or with bitwuzla on the stand-ins below. Yices,
-  bitwuzla and the ABC ``pdr`` engine, each tried for 2 to 4 minutes on
-  the real code, did not close it either. The first read after reset and the 4-cycle init
-  sweep reaches cycle 8 at step 12, so 22 cycles let every age of the
-  window, down to a write eight cycles older than the read, meet a
-  checked read. The proof replaces ``mns_secded_enc`` and
-  ``mns_secded_dec`` with the pass-through stand-ins of ``dv/formal``
-  (check bits zero), because with the real code the first checked step
-  of the bounded check alone took close to a minute. Check-bit errors, the scrub write-back of a corrected
-  word and the masking of ``o_single`` and ``o_double`` by the window are
-  therefore not part of the proof. The data width is fixed at 32 bits in
-  the block and is not reduced. With 4 words, two addresses in the window
-  collide far more often than at 32,768 words, and the window logic does
-  not depend on the address width.
+* ``stage_stateful`` uses 4 words. With 4 words, two addresses in the
+  window collide far more often than at 32,768 words, and the window
+  logic does not depend on the address width. The data width is fixed at
+  32 bits in the block and is not reduced, so the proof runs the SECDED
+  code of the product (39-bit code words). Errors enter only through the
+  injection path of a maintenance write, which flips code bit 0 for a
+  single-bit error and bits 0 and 1 for a double-bit error. Errors at
+  other positions, and the RAM's own scrub port, which this block ties
+  off, are not part of the proof.
 * ``cfg_sequencer`` keeps every size of the block but the record data,
   which is cut from 1,024 to 64 bits because it only passes through. The
   proof with the data at 1,024 bits also closed, in 80 s, and was left
@@ -1016,6 +1039,28 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_stage_stateful``
      - the oldest age of the window left out of the match
      - old and new value of sequential execution
+   * - ``mns_egress_queues``
+     - a fill of a prefetch slot written to the head slot
+     - head is the oldest packet
+   * - ``mns_egress_queues``
+     - the fetch pointer not moved by a fill
+     - head is the oldest packet
+   * - ``mns_egress_queues``
+     - a new entry linked behind the last prefetched entry instead of the
+       tail
+     - head is the oldest packet
+   * - ``mns_secded_dec``
+     - the flipped data bit not corrected
+     - old and new value of sequential execution
+   * - ``mns_stage_stateful``
+     - a scrub of a single-bit error not written back
+     - ``o_single`` exactly for an erroneous word from the RAM
+   * - ``mns_stage_stateful``
+     - ``o_double`` set only together with a single-bit flag
+     - ``o_double`` exactly for an erroneous word from the RAM
+   * - ``mns_stage_stateful``
+     - ``o_single`` not cleared for a forwarded word
+     - ``o_single`` exactly for an erroneous word from the RAM
    * - ``mns_cfg_sequencer``
      - a commit flips the bank of every module
      - ``a_bank_per_commit``
@@ -1089,15 +1134,23 @@ itself, and ``--rtl-root`` points it at the copy.
 The sequencer's broken copies were checked with ``--only
 cfg_sequencer:drain5 --check-depth 16`` and failed in 1 to 5 s each, and
 the decoder's with ``--only cfg_decoder --check-depth 10`` in 2 to 4 s
-each. The RTL as it is passes both checks.
+each. The RTL as it is passes both checks. The last three egress queue
+copies were checked with ``--only egress_queues --check-depth 16`` or
+``20`` and failed at steps 8 and 11 in 6 to 16 s, and the last four
+stateful copies with ``--only stage_stateful --check-depth 20`` at steps
+14 and 15 in 59 to 118 s each.
 
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound
 checker. With the RTL as it is, ``test_fifo``, both ``test_buffer`` builds
 and both ``test_egress`` builds pass with the checkers bound, and so does
-``test_stage``. In simulation the stateful checker skips a value that
-carries ``o_double``, because the tests inject double-bit errors and such
-a word is not the one written. The copies of the sequencer with the short
+``test_stage``. In simulation the stateful checker skips the value of a
+word that carries ``o_double``, because such a word is not the one
+written, and asserts instead that the flag is set exactly when the
+checker expects it. The copy of the egress queues that links a new entry
+behind the last prefetched entry stopped the ``dv/egress`` NIC build on
+``a_head_oldest``, and the stateful copy that does not write a scrubbed
+word back stopped ``test_stage`` on ``a_single_flagged``. The copies of the sequencer with the short
 drain and with old-bank writes not held stopped ``test_cfg`` (flop build)
 on ``a_drain_holds_records`` and ``a_old_bank_held`` in
 ``test_every_record_type``. The decoder copy that stores a start word
