@@ -945,7 +945,8 @@ What the reduced sizes leave out:
   never on another bank's list.
 * ``egress_queues`` uses 2 queues and 8 cells, so one queue can hold
   every cell, and each list up to two packets in its prefetch slots and
-  two in the link RAM. The
+  two in the link RAM. The same proof with 16 cells did not close within
+  7 minutes when run by hand. The
   length field is cut to 2 bits, because the first cells already tell the
   packets apart. The descriptor RAM and the scheduler are not part of
   it.
@@ -954,7 +955,9 @@ What the reduced sizes leave out:
   but is not proved.
 * ``stage_stateful`` uses 4 words. With 4 words, two addresses in the
   window collide far more often than at 32,768 words, and the window
-  logic does not depend on the address width. The data width is fixed at
+  logic does not depend on the address width. The same proof with 8
+  words closed in 117 s when run by hand and is left out of
+  ``make formal`` for time. The data width is fixed at
   32 bits in the block and is not reduced, so the proof runs the SECDED
   code of the product (39-bit code words). Errors enter only through the
   injection path of a maintenance write, which flips code bit 0 for a
