@@ -87,7 +87,6 @@ PROOFS = [
         tasks={
             "queues2": {"N_MODULES": 2, "ROW_W": 1, "BANK_ROWS": 2, "N_CELLS": 8, "LEN_W": 2},
         },
-        bounded=True,
     ),
     Proof(
         name="egress_dwrr",
@@ -97,13 +96,14 @@ PROOFS = [
     Proof(
         name="stage_stateful",
         sources=[
+            "common/mns_secded_enc.sv",
+            "common/mns_secded_dec.sv",
             "common/mns_ram_1r1w.sv",
             "common/mns_ecc_ram.sv",
             "stage/mns_stage_pkg.sv",
             "stage/mns_stage_stateful.sv",
         ],
         tasks={"words4": {"STATEFUL_WORDS": 4, "STATEFUL_ADDR_W": 2}},
-        bounded=True,
     ),
     Proof(
         name="cfg_sequencer",
