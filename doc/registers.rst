@@ -323,10 +323,10 @@ Fields
      - stage field of the write to mark
    * - 16
      - ``SINGLE``
-     - flip one check bit (``inject_single``)
+     - flip bit 0 of the stored code word (``inject_single``)
    * - 17
      - ``DOUBLE``
-     - flip two check bits (``inject_double``), takes precedence
+     - flip bits 0 and 1 of the stored code word (``inject_double``), takes precedence
    * - 31
      - ``ARM``
      - written 1 to arm. Hardware clears it when a write record with
