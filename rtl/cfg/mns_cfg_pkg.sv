@@ -41,29 +41,31 @@ package mns_cfg_pkg;
   localparam int DEPTH_W = CFG_INDEX_W + 1;
 
   function automatic logic [DEPTH_W-1:0] resource_depth(logic [7:0] res);
+    logic [DEPTH_W-1:0] depth;
     case (res)
-      RES_VLAN_MAP:      return DEPTH_W'(4096);
-      RES_VNI_MAP:       return DEPTH_W'(64);
-      RES_PORT_DEFAULT:  return DEPTH_W'(4);
-      RES_MODULE_ENABLE: return DEPTH_W'(1);
-      RES_RESERVED_PORT: return DEPTH_W'(1);
-      RES_POLICER:       return DEPTH_W'(1);
-      RES_BUFFER_QUOTA:  return DEPTH_W'(1);
-      RES_DWRR_QUANTUM:  return DEPTH_W'(4);
-      RES_PARSE_STATE:   return DEPTH_W'(16);
-      RES_PARSE_TRANS:   return DEPTH_W'(32);
-      RES_KEY_EXTRACT:   return DEPTH_W'(1);
-      RES_KEY_MASK:      return DEPTH_W'(1);
-      RES_SEGMENT:       return DEPTH_W'(1);
-      RES_VLIW:          return DEPTH_W'(16);
-      RES_EXACT_BUCKET:  return DEPTH_W'(2048);
-      RES_STASH:         return DEPTH_W'(16);
-      RES_TERNARY:       return DEPTH_W'(256);
-      RES_ACTION:        return DEPTH_W'(8464);
-      RES_STATEFUL:      return DEPTH_W'(65536);
-      RES_DEPARSE:       return DEPTH_W'(1);
-      default:           return '0;
+      RES_VLAN_MAP:      depth = DEPTH_W'(4096);
+      RES_VNI_MAP:       depth = DEPTH_W'(64);
+      RES_PORT_DEFAULT:  depth = DEPTH_W'(4);
+      RES_MODULE_ENABLE: depth = DEPTH_W'(1);
+      RES_RESERVED_PORT: depth = DEPTH_W'(1);
+      RES_POLICER:       depth = DEPTH_W'(1);
+      RES_BUFFER_QUOTA:  depth = DEPTH_W'(1);
+      RES_DWRR_QUANTUM:  depth = DEPTH_W'(4);
+      RES_PARSE_STATE:   depth = DEPTH_W'(16);
+      RES_PARSE_TRANS:   depth = DEPTH_W'(32);
+      RES_KEY_EXTRACT:   depth = DEPTH_W'(1);
+      RES_KEY_MASK:      depth = DEPTH_W'(1);
+      RES_SEGMENT:       depth = DEPTH_W'(1);
+      RES_VLIW:          depth = DEPTH_W'(16);
+      RES_EXACT_BUCKET:  depth = DEPTH_W'(2048);
+      RES_STASH:         depth = DEPTH_W'(16);
+      RES_TERNARY:       depth = DEPTH_W'(256);
+      RES_ACTION:        depth = DEPTH_W'(8464);
+      RES_STATEFUL:      depth = DEPTH_W'(65536);
+      RES_DEPARSE:       depth = DEPTH_W'(1);
+      default:           depth = '0;
     endcase
+    return depth;
   endfunction
 
   // Sequencing delays in cycles

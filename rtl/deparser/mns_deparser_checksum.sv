@@ -137,10 +137,13 @@ module mns_deparser_checksum
   endfunction
 
   function automatic word_index_t clip_word(logic [POSITION_W-1:0] position);
+    word_index_t index;
     if (position >= POSITION_W'(WINDOW_BYTES)) begin
-      return word_index_t'(WINDOW_WORDS);
+      index = word_index_t'(WINDOW_WORDS);
+    end else begin
+      index = word_index_t'(position >> 1);
     end
-    return word_index_t'(position >> 1);
+    return index;
   endfunction
 
   function automatic word_select_t decode_word(word_index_t index);

@@ -41,23 +41,27 @@ package mns_deparser_pkg;
   localparam int MAX_CONTAINER_BYTES = 8;
 
   function automatic int container_width(int container);
+    int width;
     if (container < FIRST_W) begin
-      return 2;
+      width = 2;
+    end else if (container < FIRST_D) begin
+      width = 4;
+    end else begin
+      width = 8;
     end
-    if (container < FIRST_D) begin
-      return 4;
-    end
-    return 8;
+    return width;
   endfunction
 
   function automatic int container_base(int container);
+    int base;
     if (container < FIRST_W) begin
-      return 2 * container;
+      base = 2 * container;
+    end else if (container < FIRST_D) begin
+      base = 2 * N_H + 4 * (container - FIRST_W);
+    end else begin
+      base = 2 * N_H + 4 * N_W + 8 * (container - FIRST_D);
     end
-    if (container < FIRST_D) begin
-      return 2 * N_H + 4 * (container - FIRST_W);
-    end
-    return 2 * N_H + 4 * N_W + 8 * (container - FIRST_D);
+    return base;
   endfunction
 
   // Checksum words of the window

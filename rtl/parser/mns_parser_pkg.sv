@@ -100,13 +100,15 @@ package mns_parser_pkg;
 
   // Container byte width from its number
   function automatic int container_bytes(container_id_t container);
+    int bytes;
     if (container < container_id_t'(FIRST_W)) begin
-      return 2;
+      bytes = 2;
+    end else if (container < container_id_t'(FIRST_D)) begin
+      bytes = 4;
+    end else begin
+      bytes = 8;
     end
-    if (container < container_id_t'(FIRST_D)) begin
-      return 4;
-    end
-    return 8;
+    return bytes;
   endfunction
 
 endpackage

@@ -704,14 +704,16 @@ module mns_stage
   function automatic logic check_action_inside(logic [ACTION_ADDR_W-1:0] row, int exact_base,
                                                int exact_count, int stash_base, int stash_count,
                                                int ternary_base, int ternary_count);
+    logic row_inside;
     if (32'(row) < ACTION_STASH_FIRST) begin
-      return check_inside(int'(row[SLOT_SEL_W+:BUCKET_W]), exact_base, exact_count);
+      row_inside = check_inside(int'(row[SLOT_SEL_W+:BUCKET_W]), exact_base, exact_count);
     end else if (32'(row) < ACTION_TERNARY_FIRST) begin
-      return check_inside(int'(row) - ACTION_STASH_FIRST, stash_base, stash_count);
+      row_inside = check_inside(int'(row) - ACTION_STASH_FIRST, stash_base, stash_count);
+    end else begin
+      row_inside = check_inside(int'(row) - ACTION_TERNARY_FIRST, ternary_base, ternary_count) &&
+          32'(row) < ACTION_ROWS;
     end
-    return check_inside(
-        int'(row) - ACTION_TERNARY_FIRST, ternary_base, ternary_count
-    ) && 32'(row) < ACTION_ROWS;
+    return row_inside;
   endfunction
 
   // Copy every segment write and read the copy with the ID ahead, like the overlay
