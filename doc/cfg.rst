@@ -566,6 +566,10 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
      - maintenance slots in order under backpressure
    * - ``test_error_injection``
      - one marked write per arming, on the bus and on maintenance slots
+   * - ``test_injection_use_meets_partial_write``
+     - ``ERR_INJECT`` written without byte 3 back to back while a matching
+       record arrives, in eight rounds a cycle apart, so that a write meets
+       the use. The record is marked and the arm bit reads 0
    * - ``test_register_access``
      - RO, RW and W1C behaviour, byte strobes, SLVERR, buffer status,
        pause

@@ -374,6 +374,9 @@ receive, drop and ECC events. The whole run takes about 30 seconds.
    * - ``long_frames``
      - payload words and end requests from 257 to 9,212 bytes, and long
        frames with a MAC error on the last beat
+   * - ``length_saturation``
+     - frames of 16,383, 16,384, 16,511 and 20,000 bytes, each followed by
+       a short frame, reported as 16,383 bytes and dropped as oversize
    * - ``maintenance_slots``
      - slots between frames, module ahead, no shared launch
    * - ``vlan_map_ecc``

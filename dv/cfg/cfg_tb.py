@@ -45,6 +45,10 @@ def first_after(changes, cycle, level=1):
     return next((c for c, value in changes if c >= cycle and value == level), None)
 
 
+# Cycles a record may take from the stream to the use of an armed injection
+USE_TIMEOUT = 2000
+
+
 # Reset, first access and init
 
 
@@ -585,6 +589,51 @@ async def test_error_injection(dut):
     await env.drain_stream()
     env.check_outputs()
     dut._log.info("injection marks exactly one write per arming")
+
+
+@cocotb.test()
+async def test_injection_use_meets_partial_write(dut):
+    """A write of ERR_INJECT without byte 3 in the cycle a record uses the injection leaves it disarmed."""
+    env = CfgEnv(dut, seed=12)
+    await env.start()
+    armed = m.Injection(armed=True, res=m.RES_ACTION, stage=3, single=True).word()
+    fields = armed.to_bytes(4, "little")[:3]
+    regs = dut.u_cfg.u_regs
+    meetings = []
+
+    # Rewrite the fields back to back while a matching record arrives a few cycles later each round
+    for delay in range(8):
+        await env.write(m.REG_ERR_INJECT, armed)
+        env.seq.injection = m.Injection.from_word(armed)
+        used = []
+
+        async def partial_writes():
+            while not used:
+                await env.axil.write(m.REG_ERR_INJECT, fields)
+
+        async def watch():
+            for _ in range(USE_TIMEOUT):
+                await FallingEdge(dut.clk)
+                if int(dut.u_cfg.inject_used.value):
+                    used.append(int(regs.write_go.value))
+                    return
+            used.append(None)
+
+        writer = cocotb.start_soon(partial_writes())
+        watcher = cocotb.start_soon(watch())
+        await ClockCycles(dut.clk, delay)
+        await env.send(write_record(m.RES_ACTION, 20 + delay, [delay], stage=3))
+        await watcher
+        await writer
+        assert used[0] is not None, f"round {delay}: the record did not use the injection"
+        await env.drain_stream()
+        env.check_outputs()
+        assert env.cfg_seen[-1][1]["inject_single"] == 1, f"round {delay}: the record was not marked"
+        word = await env.read(m.REG_ERR_INJECT)
+        assert word == armed & ~(1 << 31), f"round {delay}: ERR_INJECT reads {word:#x}"
+        meetings.append(used[0])
+    dut._log.info("register write in the cycle of the use, per round: %s", meetings)
+    assert any(meetings), "no round placed a register write in the cycle of the use"
 
 
 # Registers, interrupts and ECC

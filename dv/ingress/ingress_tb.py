@@ -337,6 +337,27 @@ async def long_frames(dut):
 
 
 @cocotb.test()
+async def length_saturation(dut):
+    """Frames longer than the length field report 16,383 bytes, are dropped as oversize and leave no length behind."""
+    env = await started(dut)
+    enable(env, 1)
+    vlan(env, 11, 1)
+    await env.drain(4)
+
+    # Each oversize frame is followed by a short one, whose length starts again from zero
+    sizes = (t.LEN_MAX, t.LEN_MAX + 1, t.LEN_MAX + 128, 20000)
+    for size in sizes:
+        env.send(tagged(11, size, fill=size & 0xFF))
+        env.send(tagged(11, 100))
+    await env.drain(200)
+    prediction = env.check()
+    reasons = [reason for _, reason in prediction.verdicts]
+    assert reasons == [t.DROP_OVERSIZE, t.DROP_NONE] * len(sizes), f"verdicts {reasons}"
+    assert prediction.rx_events[(1, t.LEN_MAX)] == len(sizes), f"receive events {dict(prediction.rx_events)}"
+    dut._log.info("frames of %s bytes reported as %d bytes and dropped as oversize", sizes, t.LEN_MAX)
+
+
+@cocotb.test()
 async def maintenance_slots(dut):
     """Maintenance slots take cycles without a frame end, with the module ahead two cycles earlier."""
     env = await started(dut)
