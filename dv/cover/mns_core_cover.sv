@@ -44,6 +44,8 @@ module mns_core_cover
   logic                      reset_seen_r;
   logic                      running_r;
   logic                      first_cycle_r;
+  logic                      mgmt_ready_seen_r;
+  logic                      credit_ready_seen_r;
 
   // Decode the drop events of both sources
   always_comb begin
@@ -97,6 +99,18 @@ module mns_core_cover
     running_r     <= i_rst_n;
     live_r        <= live;
     first_cycle_r <= reset_seen_r && !i_rst_n;
+  end
+
+  // Mark each stream's first ready cycle after reset, which comes after
+  // INIT_DONE because both streams stay closed during the sweep.
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mgmt_ready_seen_r   <= 1'b0;
+      credit_ready_seen_r <= 1'b0;
+    end else begin
+      mgmt_ready_seen_r   <= mgmt_ready_seen_r || i_mgmt_tready;
+      credit_ready_seen_r <= credit_ready_seen_r || i_credit_ready;
+    end
   end
 
   // Drop reasons
@@ -186,7 +200,7 @@ module mns_core_cover
   c_scrub_double_bit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub_rsp.valid && i_scrub_rsp.double_bit);
 
-  // Reset in mid-traffic and a transfer in the first cycle after it
+  // Reset in mid-traffic and a transfer in the first cycle each port is ready
   c_reset_with_packets_in_flight :
   cover property (@(posedge i_clk) reset_seen_r && !i_rst_n && running_r && live_r);
   c_first_cycle_axil_read :
@@ -194,8 +208,10 @@ module mns_core_cover
   c_first_cycle_axil_write :
   cover property (@(posedge i_clk) i_rst_n && first_cycle_r && i_axil_awvalid && i_axil_awready);
   c_first_cycle_management :
-  cover property (@(posedge i_clk) i_rst_n && first_cycle_r && i_mgmt_tvalid && i_mgmt_tready);
+  cover property (@(posedge i_clk)
+      i_rst_n && reset_seen_r && !mgmt_ready_seen_r && i_mgmt_tvalid && i_mgmt_tready);
   c_first_cycle_credit :
-  cover property (@(posedge i_clk) i_rst_n && first_cycle_r && i_credit_valid && i_credit_ready);
+  cover property (@(posedge i_clk)
+      i_rst_n && reset_seen_r && !credit_ready_seen_r && i_credit_valid && i_credit_ready);
 
 endmodule
