@@ -13,21 +13,18 @@ from dv.model.mns_model import constants as c
 from dv.model.traffic import frame_for, mac_text, random_size
 from dv.switch_top.switch_env import (
     N_PORTS,
-    PortOffered,
     SwitchEnv,
     deal,
     model_beats,
     offer_on_ports,
     operator_on_every_port,
 )
+from dv.switch_top.switch_ports import SwitchPorts
 from dv.switch_top.switch_tb import IMAGE_DIR, TENANT_IMAGE, forward_image, tagged_frame
 from dv.top.isolation_tb import (
     ATTACKED_MODULES,
-    BURST_CYCLES,
-    BURST_SHARE,
     BYTE_BURST,
     BYTE_RATE,
-    DROP_MODE_TIMEOUT,
     ECC_MODULE,
     OTHER_SIZES,
     PACKET_BURST,
@@ -35,25 +32,21 @@ from dv.top.isolation_tb import (
     POLICED_BYTES,
     POLICED_BYTES_SIZE,
     POLICED_PACKETS,
-    PHASE_CYCLES,
     POLICER_PERIODS,
-    QUIET_BEFORE_DROP_CYCLES,
-    QUIET_CYCLES,
-    RELOAD_MODULE,
     RESERVED_PORT,
     STATEFUL_KINDS,
-    TARGET_SHARE,
     check_ecc_log,
     clear_ecc_flags,
+    drop_mode_reload_sequence,
     ecc_stimulus,
     entry_location,
+    parser_double_bit_sequence,
     placed_tenants,
     probe_frames,
     rate_text,
     read_counters,
-    reload_records,
     reserved_frames,
-    router_tenant,
+    stateful_double_bit_sequence,
 )
 
 # Tests that fail on a known design fault, each with its reason
@@ -388,119 +381,16 @@ async def policers_at_line_rate(dut):
 @cocotb.test()
 async def drop_mode_around_reload(dut):
     """Drop mode on, a full reload of one module and drop mode off, with every module at 50 Gb/s on each port."""
-    env = await SwitchEnv.create(dut)
-    await tenant_start(env)
-    members = placed_tenants({RELOAD_MODULE: "l2"})
-    target = members[RELOAD_MODULE]
-    router = router_tenant(target)
-    others = [tenant for tenant in members if tenant.module != RELOAD_MODULE]
-    generator = random.Random(11)
-    phase = {"name": "before"}
+    await drop_mode_reload_sequence(await SwitchEnv.create(dut), SwitchPorts())
 
-    # Target frames in every phase but the quiet ones, old programs' frames also after the reload
-    def choose(port, index):
-        name = phase["name"]
-        share = BURST_SHARE if name == "burst" else TARGET_SHARE
-        if name != "quiet" and generator.random() < share:
-            tenant = router if name == "after" and generator.random() < 0.7 else target
-            size = random_size(generator, 0.0 if name == "burst" else 0.05)
-            return frame_for(tenant, generator, size, hit=generator.random() < 0.85), f"{RELOAD_MODULE}:{name}"
-        tenant = generator.choice(others)
-        size = random_size(generator, 0.05)
-        return frame_for(tenant, generator, size, hit=generator.random() < 0.9), f"{tenant.module}:{name}"
 
-    offered = PortOffered(env, choose)
-    traffic = cocotb.start_soon(offered.run())
-    env.log.info("cycle %d: all modules at 50 Gb/s on every port", env.cycle)
-    await ClockCycles(dut.clk, PHASE_CYCLES)
+@cocotb.test()
+async def parser_double_bit_error(dut):
+    """Double-bit errors in a transition row and then a state row of one module's parse program, traffic on four ports."""
+    await parser_double_bit_sequence(await SwitchEnv.create(dut), SwitchPorts())
 
-    # A burst of the module's short frames, so that some are still in the pipeline when drop mode starts
-    phase["name"] = "burst"
-    await ClockCycles(dut.clk, BURST_CYCLES)
-    phase["name"] = "quiet"
-    await ClockCycles(dut.clk, QUIET_BEFORE_DROP_CYCLES)
 
-    # Drop mode on with every row of the reload behind it, which must wait until those frames have left
-    sent_at = env.cycle
-    on = ImageBuilder()
-    on.drop_mode(RELOAD_MODULE, True)
-    records = reload_records(router)
-    await env.configure_words(on.words() + records.words(), wait=False)
-    while not await env.read(c.REG_DROP_MODE_LO) & 1 << RELOAD_MODULE:
-        assert env.cycle - sent_at < DROP_MODE_TIMEOUT, "drop mode not shown in DROP_MODE_LO"
-    in_flight = [
-        frame
-        for frame in env.rx_done
-        if frame.note == f"{RELOAD_MODULE}:burst" and model_beats(frame)[-1] + c.PIPE_DRAIN > sent_at
-    ]
-    env.log.info(
-        "cycle %d: module %d in drop mode, %d of its frames on ports %s launched less than %d cycles before, "
-        "%d records behind",
-        env.cycle,
-        RELOAD_MODULE,
-        len(in_flight),
-        sorted({frame.port for frame in in_flight}),
-        c.PIPE_DRAIN,
-        len(records.records),
-    )
-    assert in_flight, "no frame of the module was in the pipeline when drop mode started"
-
-    # Frames of the module keep arriving while the reload is applied and after it
-    phase["name"] = "reloading"
-    await env.sync()
-    env.log.info("cycle %d: reload of module %d applied", env.cycle, RELOAD_MODULE)
-    await ClockCycles(dut.clk, PHASE_CYCLES // 2)
-
-    # Drop mode off, then the module's frames on the new program
-    phase["name"] = "quiet"
-    await ClockCycles(dut.clk, QUIET_CYCLES)
-    off = ImageBuilder()
-    off.drop_mode(RELOAD_MODULE, False)
-    await env.configure(off)
-    assert await env.read(c.REG_DROP_MODE_LO) == 0, "drop mode still shown after drop mode off"
-    phase["name"] = "after"
-    env.log.info("cycle %d: drop mode off, module %d runs its new program", env.cycle, RELOAD_MODULE)
-    await ClockCycles(dut.clk, PHASE_CYCLES)
-    offered.stopped = True
-    await traffic
-    await env.finish()
-    env.report_outcomes()
-
-    # Drops of the reloading phase on every port, counted by the test itself
-    reloading = [frame for frame in env.rx_done if frame.note == f"{RELOAD_MODULE}:reloading"]
-    counted = await env.read_counter(RELOAD_MODULE, 3 + c.DROP_MODULE_RELOAD)
-    ports = per_port(reloading, lambda note: True)
-    env.log.info(
-        "%d frames of module %d in drop mode (per port %s), %d counted as module reloading",
-        len(reloading),
-        RELOAD_MODULE,
-        ports,
-        counted,
-    )
-    assert all(ports) and counted == len(reloading)
-    assert all(frame.outcome.reason == c.DROP_MODULE_RELOAD for frame in reloading)
-    others_dropped = [
-        frame for frame in env.rx_done if frame.outcome.module != RELOAD_MODULE and frame.outcome.reason == c.DROP_MODULE_RELOAD
-    ]
-    assert not others_dropped, f"{len(others_dropped)} frames of other modules dropped as module reloading"
-
-    # The new program forwards and rewrites, the old one is gone
-    after = [frame for frame in env.rx_done if frame.note == f"{RELOAD_MODULE}:after"]
-    rewritten = [frame for frame in after if frame.outcome.packet is not None and frame.outcome.packet != frame.data]
-    env.log.info("%d frames of module %d after the reload, %d rewritten by the router", len(after), RELOAD_MODULE, len(rewritten))
-    assert rewritten, "no frame of the reloaded module was rewritten by its new program"
-
-    # The other modules against a model of the same frames without drop mode and reload
-    reference = BlockModel(instant_egress=True, outputs=N_PORTS)
-    reference.load_image(TENANT_IMAGE)
-    reference.load_words(operator_on_every_port().words())
-    differences = 0
-    for frame in env.rx_done:
-        expected = reference.receive(frame.data, frame.mac_error, beats=model_beats(frame), cut=frame.cut, port=frame.port)
-        if expected.module == RELOAD_MODULE:
-            continue
-        if (expected.reason, expected.packet, expected.port) != (frame.outcome.reason, frame.outcome.packet, frame.outcome.port):
-            differences += 1
-    checked = sum(frame.outcome.module != RELOAD_MODULE for frame in env.rx_done)
-    env.log.info("%d frames of other modules identical to a run without the reload", checked - differences)
-    assert differences == 0, f"{differences} frames of other modules differ from a run without the reload"
+@cocotb.test()
+async def stateful_word_double_bit_error(dut):
+    """A double-bit error in one word of a flow counter's packet array, traffic on four ports."""
+    await stateful_double_bit_sequence(await SwitchEnv.create(dut), SwitchPorts())

@@ -12,7 +12,15 @@ from dv.model.traffic import frame_for
 from dv.switch_top.switch_env import N_PORTS, PortOffered, SwitchEnv, operator_on_every_port
 from dv.switch_top.switch_tb import ENQUEUE_VALID_AFTER_FIRST_BEAT, START_WAIT_LIMIT, TENANT_IMAGE
 from dv.top.isolation_tb import placed_tenants
-from dv.top.scrub_tb import ScrubEnv, pass_timeout
+from dv.switch_top.switch_ports import SwitchPorts
+from dv.top.scrub_tb import (
+    ScrubEnv,
+    correction_race_sequence,
+    double_bit_sequence,
+    pass_timeout,
+    single_bit_sequence,
+    slot_race_sequence,
+)
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
@@ -121,3 +129,27 @@ async def scrub_under_line_rate(dut):
     for ram_class, _, _ in injected:
         expected[ram_class] += 1
     assert corrected == expected and uncorrectable == [0] * scrub.N_CLASSES, f"corrected {corrected}"
+
+
+@cocotb.test()
+async def single_bit_errors_corrected(dut):
+    """Single-bit errors in idle rows are corrected within one pass and stay corrected, with traffic on four ports."""
+    await single_bit_sequence(await SwitchScrubEnv.create(dut), SwitchPorts())
+
+
+@cocotb.test()
+async def double_bit_error_flags_owner(dut):
+    """Double-bit errors in idle rows flag only the module that owns each row, with traffic on four ports."""
+    await double_bit_sequence(await SwitchScrubEnv.create(dut), SwitchPorts())
+
+
+@cocotb.test()
+async def correction_races_configuration_write(dut):
+    """A configuration write of a row that the scrubber is correcting wins, each round's packet on the next port."""
+    await correction_race_sequence(await SwitchScrubEnv.create(dut), SwitchPorts())
+
+
+@cocotb.test()
+async def scrub_slot_races_stateful_updates(dut):
+    """A scrub write-back of a word between two updates of it, the counter's frames dealt over four ports."""
+    await slot_race_sequence(await SwitchScrubEnv.create(dut), SwitchPorts())

@@ -25,6 +25,7 @@ from dv.model.programs import (
 )
 from dv.model.traffic import stats_fields, stats_frame
 from dv.switch_top.switch_env import N_PORTS, WORD_TO_NIC_BEAT, SwitchEnv
+from dv.switch_top.switch_ports import SwitchPorts
 from dv.switch_top.switch_tb import IMAGE_DIR, wire_cycles
 from dv.top.stateful_tb import (
     ALL_ONES,
@@ -39,6 +40,9 @@ from dv.top.stateful_tb import (
     marker_frame,
     marker_image,
     returned,
+    segment_limit_sequence,
+    shadow_swap_sequence,
+    stateful_write_sequence,
     tracker_step,
 )
 
@@ -256,3 +260,21 @@ async def commit_mid_pipeline(dut):
     counts = {owner: len(checked_of(env, owner)) for owner in (module, counter_module, pass_module)}
     env.log.info("packets checked per module: %s", counts)
     assert await env.read(c.REG_ACTIVE_BANK_LO) == 0
+
+
+@cocotb.test()
+async def segment_limit(dut):
+    """Stateful indices on the segment limit and the array end, dealt over all four ports."""
+    await segment_limit_sequence(await SwitchEnv.create(dut), SwitchPorts())
+
+
+@cocotb.test()
+async def shadow_swap(dut):
+    """Exact, stash and ternary entries loaded into a shadow partition under traffic on four ports and swapped by a commit."""
+    await shadow_swap_sequence(await SwitchEnv.create(dut), SwitchPorts(), bank_switch_report)
+
+
+@cocotb.test()
+async def stateful_write_among_updates(dut):
+    """A stateful write to a word that frames of four ports update every cycle lands between two of them."""
+    await stateful_write_sequence(await SwitchEnv.create(dut), SwitchPorts())

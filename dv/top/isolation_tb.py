@@ -16,6 +16,7 @@ from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
 from dv.model.programs import COUNT, COUNT_BYTES_ONLY, COUNT_READ, COUNT_RETURN_OLD, Ipv4Router
 from dv.model.traffic import NETWORK, Tenant, configure, frame_for, mac_text, random_size, stats_frame, tenant_set
+from dv.top.port_set import PortSet
 from dv.top.top_env import NicEnv
 from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, pass_through_image, wire_cycles
 
@@ -152,10 +153,15 @@ def reload_records(tenant: Tenant) -> ImageBuilder:
 @cocotb.test()
 async def drop_mode_around_reload(dut):
     """Drop mode on, a full reload of one module and drop mode off, with every module at line rate."""
-    env = await IsolationEnv.create(dut)
+    await drop_mode_reload_sequence(await IsolationEnv.create(dut), PortSet())
+
+
+async def drop_mode_reload_sequence(env: NicEnv, ports: PortSet):
+    """Drop mode around a full reload of one module, with every module at 200 Gb/s over the ports."""
+    dut = env.dut
     await env.start()
-    await env.load_image(TENANT_IMAGE)
-    await env.post_all_credits()
+    await ports.load_image(env, TENANT_IMAGE)
+    await ports.post_credits(env)
     members = placed_tenants({RELOAD_MODULE: "l2"})
     target = members[RELOAD_MODULE]
     router = router_tenant(target)
@@ -175,9 +181,9 @@ async def drop_mode_around_reload(dut):
         size = random_size(generator, 0.05)
         return frame_for(tenant, generator, size, hit=generator.random() < 0.9), f"{tenant.module}:{name}"
 
-    offered = Offered(env, choose)
+    offered = ports.offer(env, choose)
     traffic = cocotb.start_soon(offered.run())
-    dut._log.info("cycle %d: all modules at line rate", env.cycle)
+    dut._log.info("cycle %d: all modules at 200 Gb/s on %d ports", env.cycle, ports.share)
     await ClockCycles(dut.clk, PHASE_CYCLES)
 
     # A burst of the module's short frames, so that some are still in the pipeline when drop mode starts
@@ -197,13 +203,15 @@ async def drop_mode_around_reload(dut):
     in_flight = [
         frame
         for frame in env.rx_done
-        if frame.note == f"{RELOAD_MODULE}:burst" and frame.beats[-1] + c.PIPE_DRAIN > sent_at
+        if frame.note == f"{RELOAD_MODULE}:burst" and ports.beats(frame)[-1] + c.PIPE_DRAIN > sent_at
     ]
     dut._log.info(
-        "cycle %d: module %d in drop mode, %d of its frames launched less than %d cycles before, %d records behind",
+        "cycle %d: module %d in drop mode, %d of its frames on ports %s launched less than %d cycles before, "
+        "%d records behind",
         env.cycle,
         RELOAD_MODULE,
         len(in_flight),
+        sorted({ports.port_of(frame) or 0 for frame in in_flight}),
         c.PIPE_DRAIN,
         len(records.records),
     )
@@ -230,11 +238,18 @@ async def drop_mode_around_reload(dut):
     await env.finish()
     env.report_outcomes()
 
-    # Drops of the reloading phase, counted by the test itself
+    # Drops of the reloading phase on every port, counted by the test itself
     reloading = [frame for frame in env.rx_done if frame.note == f"{RELOAD_MODULE}:reloading"]
     counted = await env.read_counter(RELOAD_MODULE, 3 + c.DROP_MODULE_RELOAD)
-    dut._log.info("%d frames of module %d in drop mode, %d counted as module reloading", len(reloading), RELOAD_MODULE, counted)
-    assert reloading and counted == len(reloading)
+    per_port = [sum(ports.port_of(frame) == port for frame in reloading) for port in ports.numbers]
+    dut._log.info(
+        "%d frames of module %d in drop mode (per port %s), %d counted as module reloading",
+        len(reloading),
+        RELOAD_MODULE,
+        per_port,
+        counted,
+    )
+    assert all(per_port) and counted == len(reloading)
     assert all(frame.outcome.reason == c.DROP_MODULE_RELOAD for frame in reloading)
     others_dropped = [
         frame for frame in env.rx_done if frame.outcome.module != RELOAD_MODULE and frame.outcome.reason == c.DROP_MODULE_RELOAD
@@ -248,14 +263,13 @@ async def drop_mode_around_reload(dut):
     assert rewritten, "no frame of the reloaded module was rewritten by its new program"
 
     # The other modules against a model of the same frames without drop mode and reload
-    reference = BlockModel(instant_egress=True)
-    reference.load_image(TENANT_IMAGE)
+    reference = ports.reference_model(TENANT_IMAGE)
     differences = 0
     for frame in env.rx_done:
-        expected = reference.receive(frame.data, frame.mac_error, beats=frame.beats, cut=frame.cut)
+        expected = ports.reference_receive(reference, frame)
         if expected.module == RELOAD_MODULE:
             continue
-        if (expected.reason, expected.packet) != (frame.outcome.reason, frame.outcome.packet):
+        if (expected.reason, expected.packet, expected.port) != (frame.outcome.reason, frame.outcome.packet, frame.outcome.port):
             differences += 1
     checked = sum(frame.outcome.module != RELOAD_MODULE for frame in env.rx_done)
     dut._log.info("%d frames of other modules identical to a run without the reload", checked - differences)
@@ -590,10 +604,10 @@ def ecc_phase_stimulus(members, module: int, generator: random.Random, choose_ta
     return frames
 
 
-async def ecc_phase(env: NicEnv, stimulus, module: int, name: str):
-    """Offer the frames and let the pipeline drain. Returns the module's frames and its ECC drops."""
+async def ecc_phase(env: NicEnv, stimulus, module: int, name: str, ports: PortSet | None = None):
+    """Offer the frames over the ports and let the pipeline drain. Returns the module's frames and its ECC drops."""
     first = len(env.rx_done)
-    await offer_list(env, stimulus)
+    await (ports or PortSet()).offer_list(env, stimulus)
     await ClockCycles(env.dut.clk, QUIET_CYCLES)
     frames = [frame for frame in env.rx_done[first:] if frame.outcome.module == module]
     dropped = sum(frame.outcome.reason == c.DROP_ECC for frame in frames)
@@ -645,10 +659,14 @@ async def parser_double_bit_error(dut):
     packet of the module is dropped, and ECC_LOG names the state row once
     both rows are in error.
     """
-    env = await IsolationEnv.create(dut)
+    await parser_double_bit_sequence(await IsolationEnv.create(dut), PortSet())
+
+
+async def parser_double_bit_sequence(env: NicEnv, ports: PortSet):
+    """Two parse program rows of one module in error in turn, then rewritten, with traffic over the ports."""
     await env.start()
-    await env.load_image(TENANT_IMAGE)
-    await env.post_all_credits()
+    await ports.load_image(env, TENANT_IMAGE)
+    await ports.post_credits(env)
     members = placed_tenants({PARSER_ECC_MODULE: "router"})
     config = env.model.config
     bank = config.active_bank[PARSER_ECC_MODULE]
@@ -664,7 +682,7 @@ async def parser_double_bit_error(dut):
 
     # Clean run
     stimulus = ecc_phase_stimulus(members, PARSER_ECC_MODULE, generator)
-    frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, "clean run")
+    frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, "clean run", ports)
     assert frames and dropped == 0
     assert await env.read(c.REG_ECC_LOG) == 0, "ECC_LOG valid before any error"
     assert not await env.read(c.REG_IRQ_STATUS) & c.IRQ_ECC_DOUBLE
@@ -673,7 +691,7 @@ async def parser_double_bit_error(dut):
     for resource, index in PARSER_ECC_ROWS:
         await inject_double(env, program_row(resource, index))
         stimulus = ecc_phase_stimulus(members, PARSER_ECC_MODULE, generator)
-        frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, f"row {index} of RAM {resource:#x} in error")
+        frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, f"row {index} of RAM {resource:#x} in error", ports)
         assert dropped and not any(frame.outcome.reason is None for frame in frames)
         expected = (resource, index * 128 + PARSER_ECC_MODULE * 2 + bank, PARSER_ECC_MODULE)
         await check_ecc_log(env, expected, PARSER_ECC_MODULE)
@@ -683,9 +701,9 @@ async def parser_double_bit_error(dut):
     for resource, index in PARSER_ECC_ROWS:
         await env.configure(program_row(resource, index))
     stimulus = ecc_phase_stimulus(members, PARSER_ECC_MODULE, generator)
-    frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, "rows rewritten")
+    frames, dropped = await ecc_phase(env, stimulus, PARSER_ECC_MODULE, "rows rewritten", ports)
     assert frames and dropped == 0
-    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and not dut.irq.value
+    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and not env.dut.irq.value
     assert await env.read(c.REG_ECC_LOG) == logged, "ECC_LOG changed without a new error"
     assert await env.read(c.REG_ECC_CORRECTED) == 0
     await env.finish()
@@ -699,10 +717,14 @@ async def stateful_word_double_bit_error(dut):
     Only the packets whose command runs ALU 0 on that word are dropped. The
     byte-only command runs ALU 1 alone and still counts.
     """
-    env = await IsolationEnv.create(dut)
+    await stateful_double_bit_sequence(await IsolationEnv.create(dut), PortSet())
+
+
+async def stateful_double_bit_sequence(env: NicEnv, ports: PortSet):
+    """One stateful word in error and then rewritten, with traffic over the ports."""
     await env.start()
-    await env.load_image(TENANT_IMAGE)
-    await env.post_all_credits()
+    await ports.load_image(env, TENANT_IMAGE)
+    await ports.post_credits(env)
     members = placed_tenants({STATEFUL_ECC_MODULE: "counter"})
     counter = members[STATEFUL_ECC_MODULE]
     stage = counter.stage
@@ -726,10 +748,10 @@ async def stateful_word_double_bit_error(dut):
         return ecc_phase_stimulus(members, STATEFUL_ECC_MODULE, generator, counter_frame)
 
     # Clean run, then the word in error
-    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, "clean run")
+    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, "clean run", ports)
     assert frames and dropped == 0
     await inject_double(env, word_write())
-    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, f"word {address} of array 0 in error")
+    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, f"word {address} of array 0 in error", ports)
     passed = [frame for frame in frames if frame.note.endswith(f"command {COUNT_BYTES_ONLY} index {STATEFUL_ECC_INDEX}")]
     assert dropped and passed and not any(frame.outcome.dropped for frame in passed)
     expected = (0x40 + 8 * stage + 7, address, STATEFUL_ECC_MODULE)
@@ -738,9 +760,9 @@ async def stateful_word_double_bit_error(dut):
     # A clean write of the same value, then every command counts again
     logged = await clear_ecc_flags(env, STATEFUL_ECC_MODULE)
     await env.configure(word_write())
-    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, "word rewritten")
+    frames, dropped = await ecc_phase(env, stimulus(), STATEFUL_ECC_MODULE, "word rewritten", ports)
     assert frames and dropped == 0
-    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and not dut.irq.value
+    assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and not env.dut.irq.value
     assert await env.read(c.REG_ECC_LOG) == logged, "ECC_LOG changed without a new error"
     await env.finish()
     env.report_outcomes()

@@ -14,13 +14,12 @@ from dv.model.programs import COUNT, COUNT_READ
 from dv.model.traffic import frame_for, stats_frame
 from dv.stage import stage_model as sm
 from dv.top.isolation_tb import IsolationEnv, Offered, placed_tenants
+from dv.top.port_set import PortSet
 from dv.top.top_tb import (
     ENQUEUE_VALID_AFTER_FIRST_BEAT,
-    IMAGE_DIR,
     TENANT_IMAGE,
     pass_through_image,
     tagged_frame,
-    wire_cycles,
 )
 
 # Tests that fail on a known design fault, each with its reason
@@ -152,24 +151,6 @@ def single_bit_rows():
     return writes
 
 
-class SparseOffered(Offered):
-    """Offered frames with idle slots of a 60-byte frame where the chooser gives none."""
-
-    async def run(self, count: int | None = None):
-        cursor = self.env.cycle + 10
-        index = 0
-        while not self.stopped and (count is None or index < count):
-            frame, note = self.choose(index)
-            await self.env.wait_until(int(cursor) - 1)
-            if frame is None:
-                cursor += wire_cycles(60)
-            else:
-                self.env.send_nowait(frame, note=note)
-                cursor += wire_cycles(len(frame))
-            index += 1
-        await self.env.wait_rx_idle()
-
-
 def background_choice(generator, load: float):
     if generator.random() >= load:
         return None, None
@@ -180,10 +161,15 @@ def background_choice(generator, load: float):
 @cocotb.test()
 async def single_bit_errors_corrected(dut):
     """Single-bit errors in rows that traffic does not read are corrected within one pass, and stay corrected."""
-    env = await ScrubEnv.create(dut)
+    await single_bit_sequence(await ScrubEnv.create(dut), PortSet())
+
+
+async def single_bit_sequence(env: ScrubEnv, ports: PortSet):
+    """Single-bit errors in idle rows, scrubbed under sparse traffic over the ports."""
+    dut = env.dut
     await env.start()
-    await env.load_image(pass_through_image(IMAGE_DIR / "pass_through.img"))
-    await env.post_all_credits()
+    await ports.load_image(env, pass_through_image(ports.image_dir / "pass_through.img"))
+    await ports.post_credits(env)
 
     # One error per class, two in the stateful arrays
     injected = []
@@ -197,7 +183,7 @@ async def single_bit_errors_corrected(dut):
 
     # Traffic of every module while the scrubber runs
     generator = random.Random(21)
-    traffic = SparseOffered(env, lambda index: background_choice(generator, 0.3))
+    traffic = ports.offer(env, lambda index: background_choice(generator, 0.3))
     sender = cocotb.start_soon(traffic.run())
     await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_CORRECTED | scrub.IRQ_SCRUB_PASS)
     started = env.cycle
@@ -249,10 +235,15 @@ async def single_bit_errors_corrected(dut):
 @cocotb.test()
 async def double_bit_error_flags_owner(dut):
     """Double-bit errors in idle rows flag only the module that owns each row, in every pass."""
-    env = await ScrubEnv.create(dut)
+    await double_bit_sequence(await ScrubEnv.create(dut), PortSet())
+
+
+async def double_bit_sequence(env: ScrubEnv, ports: PortSet):
+    """Double-bit errors in idle rows of several owners, scrubbed under sparse traffic over the ports."""
+    dut = env.dut
     await env.start()
-    await env.load_image(TENANT_IMAGE)
-    await env.post_all_credits()
+    await ports.load_image(env, TENANT_IMAGE)
+    await ports.post_credits(env)
     members = placed_tenants({0: "l2", 8: "router", 24: "tracker"})
     config = env.model.config
     tables = config.stages[0]
@@ -302,7 +293,7 @@ async def double_bit_error_flags_owner(dut):
             f"{tenant.module}:background"
         )
 
-    traffic = SparseOffered(env, choose)
+    traffic = ports.offer(env, choose)
     sender = cocotb.start_soon(traffic.run())
     await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_DOUBLE)
     await env.scrubber(select, row_limit)
@@ -440,10 +431,15 @@ async def correction_races_configuration_write(dut):
     of the read, and the rounds after it are the write one and two cycles
     later, which the write-back must also yield to.
     """
-    env = await ScrubEnv.create(dut)
+    await correction_race_sequence(await ScrubEnv.create(dut), PortSet())
+
+
+async def correction_race_sequence(env: ScrubEnv, ports: PortSet):
+    """Rounds of an error write and a new write of one action row around its scrub read, a packet on the next port each."""
+    dut = env.dut
     await env.start()
-    await env.load_image(TENANT_IMAGE)
-    await env.post_all_credits()
+    await ports.load_image(env, TENANT_IMAGE)
+    await ports.post_credits(env)
     members = placed_tenants({2: "router"})
     router = members[2]
     stage = router.stage
@@ -507,7 +503,7 @@ async def correction_races_configuration_write(dut):
         await env.wait_until(clean_end + RACE_INTERVAL + RACE_SETTLE)
         await env.sync()
         assert not await env.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
-        await env.send(frame_for(router, generator, 100), note=f"2:round {round_number}")
+        await ports.send(env, frame_for(router, generator, 100), note=f"2:round {round_number}")
         await ClockCycles(dut.clk, c.PIPE_DRAIN + 20)
         corrected = await env.read(scrub.reg_corrected(scrub.ACTION))
         outcomes.append((header - clean_end, corrected - corrected_before))
@@ -549,10 +545,15 @@ async def scrub_slot_races_stateful_updates(dut):
     word, so a lost update or a write-back of an older value shows in the
     packet after it.
     """
-    env = await ScrubEnv.create(dut)
+    await slot_race_sequence(await ScrubEnv.create(dut), PortSet())
+
+
+async def slot_race_sequence(env: ScrubEnv, ports: PortSet):
+    """Rounds of a stateful word in error and its scrub slot among the counter's frames at 200 Gb/s over the ports."""
+    dut = env.dut
     await env.start()
-    await env.load_image(TENANT_IMAGE)
-    await env.post_all_credits()
+    await ports.load_image(env, TENANT_IMAGE)
+    await ports.post_credits(env)
     members = placed_tenants({17: "counter"})
     counter = members[17]
     stage = counter.stage
@@ -589,7 +590,7 @@ async def scrub_slot_races_stateful_updates(dut):
 
         # Frames from well before the slot is offered until well after it
         await env.wait_until(pass_end + SLOT_BURST[0])
-        traffic = Offered(env, choose)
+        traffic = ports.offer(env, choose)
         sender = cocotb.start_soon(traffic.run())
         await env.wait_until(pass_end + SLOT_BURST[1])
         traffic.stopped = True

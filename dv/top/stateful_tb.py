@@ -34,6 +34,7 @@ from dv.model.programs import (
     write_parse_graph,
 )
 from dv.model.traffic import stats_fields, stats_frame
+from dv.top.port_set import PortSet
 from dv.top.top_env import NicEnv, record_frame
 
 IMAGE_DIR = build_root() / "top_nic" / "images"
@@ -195,7 +196,11 @@ async def same_word_line_rate(dut):
 @cocotb.test()
 async def segment_limit(dut):
     """Stateful indices on the segment limit and the array end, with and without a stateful ALU."""
-    env = await NicEnv.create(dut)
+    await segment_limit_sequence(await NicEnv.create(dut), PortSet())
+
+
+async def segment_limit_sequence(env: NicEnv, ports: PortSet):
+    """The segment limit cases one at a time and then back to back, dealt over the ports."""
     env.log_frames = True
     await env.start()
     counter, tracker = FlowCounter(22, 2, words=(16, 8)), Tracker(23, 5)
@@ -218,8 +223,8 @@ async def segment_limit(dut):
         sf1_range=16,
         sf1_container=tracker.stateful_container,
     )
-    await env.load_image(builder.save(IMAGE_DIR / "segment_limit.img", "stateful ranges on their limits"))
-    await env.post_all_credits(modules=(22, 23))
+    await ports.load_image(env, builder.save(ports.image_dir / "segment_limit.img", "stateful ranges on their limits"))
+    await ports.post_credits(env, modules=(22, 23))
 
     # (module, command, index, dropped) with array 0 of 16 words and array 1 of 8 words for module 22
     cases = [
@@ -246,8 +251,8 @@ async def segment_limit(dut):
     ]
     env.log.info("cycle %d: each limit case alone", env.cycle)
     for module, command, index, _ in cases:
-        await env.send(stats_frame(100 + module, command, index, 0x9000_0000 | index), note=f"index {index}")
-        await ClockCycles(dut.clk, 20)
+        await ports.send(env, stats_frame(100 + module, command, index, 0x9000_0000 | index), note=f"index {index}")
+        await ClockCycles(env.dut.clk, 20)
     await env.drain()
     for frame, (module, command, index, dropped) in zip(env.rx_done, cases):
         reason = frame.outcome.reason
@@ -261,7 +266,7 @@ async def segment_limit(dut):
     first = len(env.rx_done)
     for _ in range(600):
         module, command, index, _ = generator.choice(cases)
-        env.send_nowait(stats_frame(100 + module, command, index, generator.getrandbits(32)), note="limit")
+        ports.send_nowait(env, stats_frame(100 + module, command, index, generator.getrandbits(32)), note="limit")
     await env.finish()
     drops = sum(frame.outcome.reason == c.DROP_STATEFUL_RANGE for frame in env.rx_done[first:])
     env.log.info("%d of 600 frames dropped for their stateful range", drops)
@@ -395,15 +400,21 @@ async def commit_amid(env, module: int, send_round, where: str = ""):
     return committed, window
 
 
-async def commit_under_traffic(env: NicEnv, module: int, frame_of, others, generator, gap: int = 3):
-    """Frames of the module every few cycles with others between them, and one commit in their midst."""
+async def commit_under_traffic(env: NicEnv, module: int, frame_of, others, generator, gap: int = 3, ports=None):
+    """Frames of the module on every port with others between them, and one commit in their midst.
+
+    The gap of other frames is shared by the ports, so each port of the switch build sends one.
+    """
+    ports = ports or PortSet()
+    others_per_port = -(-gap // ports.share)
 
     def send_round(sequence):
-        env.send_nowait(frame_of(sequence), note="committing")
-        for _ in range(gap):
-            env.send_nowait(generator.choice(others)(generator), note="other")
+        for port in ports.numbers:
+            ports.send_nowait(env, frame_of(sequence), "committing", port)
+            for _ in range(others_per_port):
+                ports.send_nowait(env, generator.choice(others)(generator), "other", port)
 
-    return await commit_amid(env, module, send_round)
+    return await commit_amid(env, module, send_round, "" if ports.share == 1 else f" on {ports.share} ports")
 
 
 def bank_switch_report(env: NicEnv, committed: int, window: BankWindow, name: str):
@@ -545,7 +556,11 @@ def shadow_frame(generator: random.Random) -> bytes:
 @cocotb.test()
 async def shadow_swap(dut):
     """Exact, stash and ternary entries loaded into a shadow partition under traffic and swapped by a commit."""
-    env = await NicEnv.create(dut)
+    await shadow_swap_sequence(await NicEnv.create(dut), PortSet(), bank_switch_report)
+
+
+async def shadow_swap_sequence(env: NicEnv, ports: PortSet, report):
+    """Two shadow loads under traffic on the ports, each flipped by a commit that report checks."""
     await env.start()
     counter_module, pass_module = 27, 28
     builder = ImageBuilder()
@@ -556,8 +571,8 @@ async def shadow_swap(dut):
     low = Partition(exact_base=512, exact_count=16, stash_base=8, stash_count=3, ternary_base=64, ternary_count=6)
     high = Partition(exact_base=768, exact_count=16, stash_base=12, stash_count=4, ternary_base=96, ternary_count=8)
     shadow_load(builder, 0, low, 0, 41)
-    await env.load_image(builder.save(IMAGE_DIR / "shadow.img", "module 11 on its low partition"))
-    await env.post_all_credits(modules=(SHADOW_MODULE, counter_module, pass_module))
+    await ports.load_image(env, builder.save(ports.image_dir / "shadow.img", "module 11 on its low partition"))
+    await ports.post_credits(env, modules=(SHADOW_MODULE, counter_module, pass_module))
     generator = random.Random(34)
     others = background((counter_module, pass_module))
 
@@ -568,14 +583,14 @@ async def shadow_swap(dut):
         shadow_load(load, bank, partition, generation, 41 + generation)
         loader = cocotb.start_soon(env.configure(load))
         while not loader.done():
-            env.send_nowait(shadow_frame(generator), note="shadow")
-            env.send_nowait(generator.choice(others)(generator), note="other")
-            await ClockCycles(dut.clk, 3)
+            ports.send_nowait(env, shadow_frame(generator), note="shadow")
+            ports.send_nowait(env, generator.choice(others)(generator), note="other")
+            await ClockCycles(env.dut.clk, 3)
         await env.drain()
         committed, window = await commit_under_traffic(
-            env, SHADOW_MODULE, lambda _: shadow_frame(generator), others, generator
+            env, SHADOW_MODULE, lambda _: shadow_frame(generator), others, generator, ports=ports
         )
-        bank_switch_report(env, committed, window, name)
+        report(env, committed, window, name)
 
     # Each packet hit only the generation of its own bank, and generations follow each other
     await env.finish()
@@ -642,14 +657,18 @@ class WriteWindow:
 @cocotb.test()
 async def stateful_write_among_updates(dut):
     """A stateful write to a word that packets update every cycle lands between two of them."""
-    env = await NicEnv.create(dut)
+    await stateful_write_sequence(await NicEnv.create(dut), PortSet())
+
+
+async def stateful_write_sequence(env: NicEnv, ports: PortSet):
+    """Counter frames of two modules dealt over the ports at 200 Gb/s, and a write of one word among them."""
     await env.start()
     counter, other = FlowCounter(29, 5), FlowCounter(30, 5)
     builder = ImageBuilder()
     classify(builder, (29, 30))
     build_image([counter, other], builder)
-    await env.load_image(builder.save(IMAGE_DIR / "stateful_write.img", "two flow counters in one stage"))
-    await env.post_all_credits(modules=(29, 30))
+    await ports.load_image(env, builder.save(ports.image_dir / "stateful_write.img", "two flow counters in one stage"))
+    await ports.post_credits(env, modules=(29, 30))
 
     # Both modules count on their word 5 at 200 Gb/s, and the write comes in the middle
     value = 0x1000_0000
@@ -658,21 +677,22 @@ async def stateful_write_among_updates(dut):
     write.stateful_word(5, 0, counter.address(0, 5), value, module=29)
 
     async def counting():
-        start, period = env.cycle + 10, wire_cycles(60)
+        start, period = ports.first_cycle(env), ports.wire_cycles(60)
         for index in range(600):
-            await env.wait_until(start + int(index * period) - 1)
-            env.send_nowait(stats_frame(129 + index % 2, COUNT, 5, 0), note="count")
+            position, turn = index % ports.share, index // ports.share
+            await env.wait_until(start + position + int(turn * period) - 1)
+            ports.send_nowait(env, stats_frame(129 + index % 2, COUNT, 5, 0), "count", ports.numbers[position])
 
     env.log.info("cycle %d: 600 counter frames of two modules at 200 Gb/s, a write among them", env.cycle)
     sender = cocotb.start_soon(counting())
-    await ClockCycles(dut.clk, 300)
+    await ClockCycles(env.dut.clk, 300)
     await env.mgmt.send(record_frame(write.words()))
     await env.mgmt.wait()
     written = env.cycle
     await sender
     await env.drain()
     assert window.switch is not None, "no packet returned the written value"
-    landed = env.frames[window.switch].beats[-1]
+    landed = ports.beats(env.frames[window.switch])[-1]
     env.log.info("write taken in cycle %d, first count after it on a frame that ended in cycle %d", written, landed)
     assert landed + c.LAUNCH_DELAY > written, "a packet saw the write before the record was taken"
 
@@ -680,8 +700,8 @@ async def stateful_write_among_updates(dut):
     memory = env.model.config.stages[5].stateful[0]
     memory[counter.address(0, 5)] = (memory[counter.address(0, 5)] + window.offset) & ALL_ONES
     env.board.resolve = None
-    await env.send(stats_frame(129, COUNT_READ, 5, 0), note="read")
-    await env.send(stats_frame(130, COUNT_READ, 5, 0), note="read")
+    await ports.send(env, stats_frame(129, COUNT_READ, 5, 0), note="read")
+    await ports.send(env, stats_frame(130, COUNT_READ, 5, 0), note="read")
     await env.finish()
     counts = [returned(outcome)[0] for outcome in checked_of(env, 29)]
     assert counts[-1] == memory[counter.address(0, 5)]
