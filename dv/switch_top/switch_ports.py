@@ -12,6 +12,8 @@ class SwitchPorts(PortSet):
     """Ports of the switch build, each at 50 Gb/s when all four are in the set."""
 
     image_dir = IMAGE_DIR
+    # Ports that start a cycle apart at the same rate miss their slots in the same round, doc/switch.rst "Slots"
+    idle_run = N_PORTS
 
     def __init__(self, ports=range(N_PORTS)):
         super().__init__()

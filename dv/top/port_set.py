@@ -23,6 +23,8 @@ class PortSet:
 
     numbers = (None,)
     image_dir = build_root() / "top_nic" / "images"
+    # Idle cycles in a row at the ingress when the set sends 60-byte frames back to back
+    idle_run = 1
 
     def __init__(self):
         self.turn = 0

@@ -612,7 +612,8 @@ async def slot_race_sequence(env: ScrubEnv, ports: PortSet):
         assert len(slots) == 1, f"round {round_number}: scrub slots for word {address} at {slots}"
         slot = slots[0]
         assert len(writes) == 1 and writes[0] < slot, f"round {round_number}: error write at {writes}, slot at {slot}"
-        around = [probe.entries.get(slot + step, {}).get("module") for step in (-1, 1)]
+        behind = min(cycle for cycle, entry in probe.entries.items() if cycle > slot and entry["module"] is not None)
+        around = [probe.entries.get(slot - 1, {}).get("module"), probe.entries[behind]["module"]]
         frames_ahead = sum(
             1 for cycle, entry in probe.entries.items() if pass_end < cycle < slot and entry["module"] == 17
         )
@@ -620,14 +621,18 @@ async def slot_race_sequence(env: ScrubEnv, ports: PortSet):
         # The owner lookup of the corrected word ends before the pass does
         await env.pass_end()
         corrected = await env.read(scrub.reg_corrected(scrub.STATEFUL))
-        placements.append((slot - pass_end, frames_ahead, around, corrected - corrected_before))
+        placements.append((slot - pass_end, frames_ahead, around, behind - slot, corrected - corrected_before))
         assert around == [17, 17], f"round {round_number}: vectors around the slot in cycle {slot} are {around}"
+        assert behind - slot <= ports.idle_run, f"round {round_number}: the next vector came {behind - slot} cycles after the slot"
         assert corrected - corrected_before == 1, f"round {round_number}: the slot did not correct the word"
         if ahead is None:
             ahead = frames_ahead
         assert frames_ahead == ahead, f"round {round_number}: {frames_ahead} frames ahead of the slot, not {ahead}"
         corrected_before = corrected
-    dut._log.info("slot cycle after the pass interrupt, frames ahead, modules around, corrections: %s", placements)
+    dut._log.info(
+        "slot cycle after the pass interrupt, frames ahead, modules around, cycles to the next vector, corrections: %s",
+        placements,
+    )
     await env.write(scrub.REG_SCRUB_CONTROL, 0)
     await env.finish()
     words = [frame for frame in env.rx_done if frame.note == "17:word"]
