@@ -325,14 +325,19 @@ is held. The test restores the
 quanta when it is done with the limits.
 
 The tests are in ``switch_tb.py``, ``drops_tb.py``, ``stateful_tb.py``,
-``isolation_tb.py``, ``scrub_tb.py`` and ``reload_tb.py``. The last three
-repeat NIC scenarios of :doc:`verification` on the four ports and take
-their frames, injected rows and records from the NIC tests. Their frames
-are dealt to the four ports at 50 Gb/s each, and every port starts in
-the same slot in every run, so that a test that sends the same frames
-twice meets the ingress in the same order both times. The tenant image
-names a port default on port 0 only, so these tests also make module 32
-the default of the other three ports.
+``isolation_tb.py``, ``scrub_tb.py`` and ``reload_tb.py``. The last three,
+and ``segment_limit``, ``shadow_swap`` and
+``stateful_write_among_updates`` of ``stateful_tb.py``, repeat NIC
+scenarios of :doc:`verification` on the four ports and take their frames,
+injected rows and records from the NIC tests. Most of them run the NIC
+test's own sequence, a function of ``dv/top`` that takes the environment
+and a port set (``dv/top/port_set.py``, with the switch's set in
+``switch_ports.py``). The set deals the frames to its ports in turn at
+50 Gb/s each, skips the host credits, and gives the model the cycles of a
+frame's words. Every port starts in the same slot in every run, so that a
+test that sends the same frames twice meets the ingress in the same order
+both times. The tenant image names a port default on port 0 only, so
+these tests also make module 32 the default of the other three ports.
 
 .. list-table::
    :header-rows: 1
@@ -439,6 +444,30 @@ the default of the other three ports.
        new-bank one, old-bank frames still in flight at the flip, frames
        of every port on both sides of it, the first new-bank frame at most
        150 cycles after the commit, ``COMMIT_DONE`` and the active bank
+   * - ``segment_limit``
+     - the limit cases of the NIC test (module 22's flow counter with
+       arrays of 16 and 8 words, module 23's tracker with ranges that end
+       at the array end or run past it) one at a time on ports 0 to 3 in
+       turn, then 600 of them back to back over the four ports
+     - each case dropped as a stateful range violation exactly where the
+       NIC test expects it, every packet and counter against the model,
+       the last word of both arrays written
+   * - ``shadow_swap``
+     - module 11's exact, stash and ternary entries written into a shadow
+       partition above and then below the active one while its frames and
+       two background modules' frames arrive on the four ports, each load
+       flipped by a commit with frames of the three modules on every port
+     - every packet of module 11 hitting the generation of its own bank,
+       generations 0, 1 and 2 in order, each flip between two frames with
+       old-bank frames in flight and frames of every port on both sides,
+       the first new-bank frame at most 150 cycles after the commit
+   * - ``stateful_write_among_updates``
+     - 600 counter frames of modules 29 and 30 on word 5 of one stage,
+       dealt to the four ports at 50 Gb/s each, and a stateful write of
+       module 29's word among them
+     - module 29's counts following the model until one packet returns the
+       written value plus one, no packet seeing the write before its record
+       was taken, module 30's counts 1 to 300, both words read back
    * - ``reserved_port_frames``
      - the reserved-port frames of the NIC test (modules 0, 6, 13, 20, 27
        and 32, over IPv4, IPv6 and two tags, 60 to 1,500 bytes, each
@@ -475,6 +504,24 @@ the default of the other three ports.
        rewriting packets, and every frame of the other modules equal to a
        model run of the same frames on the same ports without drop mode
        and reload
+   * - ``parser_double_bit_error``
+     - the phases of the NIC test with every module's frames dealt to the
+       four ports: a clean run, a double-bit error in transition row 20 and
+       then in state row 7 of module 2's parse program, then both rows
+       written clean
+     - every frame of module 2 dropped as ECC while a row is in error and
+       none before or after, ``ECC_LOG`` equal to the model's and to the
+       row numbers of :doc:`parser`, ``ECC_DOUBLE`` of module 2 alone, the
+       interrupt and its clear, every other packet and counter against the
+       model
+   * - ``stateful_word_double_bit_error``
+     - the phases of the NIC test on the four ports: a clean run, a
+       double-bit error in word 2 of array 0 of module 17's flow counter,
+       then the word written clean, with the counter's commands on words
+       0, 2 and 5 among every module's frames
+     - only the frames that run ALU 0 on that word dropped as ECC, the
+       byte-only command on it still counting, ``ECC_LOG`` and
+       ``ECC_DOUBLE`` of module 17 alone, no drop after the rewrite
    * - ``policers_at_line_rate``
      - the policers and frames of the NIC test, a packet bucket on module 3
        and a byte bucket on module 20 below their load, in periods of ten
@@ -493,6 +540,42 @@ the default of the other three ports.
        ``tready`` never low inside a frame, first beat to ``o_enq_valid``
        equal to 109 for every delivered frame, every packet against the
        model, the four errors corrected and counted in their classes
+   * - ``single_bit_errors_corrected``
+     - the eleven single-bit errors of the NIC test in rows that no frame
+       reads, one in each RAM class of stages 0 and 5 and two stateful
+       words, the scrubber over rows 0 to 15 of those stages, and sparse
+       frames of every module dealt to the four ports
+     - every error corrected and counted once in its class within the
+       first pass, none found again in the second, ``ECC_CORRECTED``,
+       ``SCRUB_LAST`` and both interrupt causes, every packet against the
+       model
+   * - ``double_bit_error_flags_owner``
+     - the six double-bit errors of the NIC test in idle rows owned by
+       modules 0, 1, 3, 8, 24 and 32, and sparse frames of the modules
+       other than 8 and 24 on the four ports, through several passes
+     - ``ECC_DOUBLE`` of the rows' owners alone after the first pass and
+       again after a clear, the counts per class, ``SCRUB_LAST`` naming an
+       injected row, no frame dropped
+   * - ``correction_races_configuration_write``
+     - the 24 rounds of the NIC test on module 2's first action row, the
+       scrub walk on that row alone, a single-bit error written, then new
+       data written at an offset of -40 to -17 cycles from the next scrub
+       read, and one frame of module 2 a round on the next port in turn
+     - each packet carrying the data of the last write, the error counted
+       from one offset on and in every later round, and in at least three
+       rounds at or after the read
+   * - ``scrub_slot_races_stateful_updates``
+     - the 12 rounds of the NIC test: word 0 of module 17's counter written
+       with a single-bit error after a pass end, then the counter's 60-byte
+       frames on word 0 dealt to the four ports from before the word's
+       scrub slot until after it
+     - exactly one slot a round, a vector of module 17 in the cycle before
+       it and as the next vector, at most four cycles after it, the same
+       number of frames ahead of it every round, one correction a round,
+       every returned count against the model. The four ports start a
+       cycle apart at the same rate, so they miss their slots in the same
+       round and the ingress sees four idle cycles in a row, where the NIC
+       port leaves one
    * - ``full_reload``
      - the schedule of the NIC ``full_reload`` at 50 Gb/s on each port,
        module 2 in every fourth slot of every port with 60-byte frames and
@@ -670,12 +753,59 @@ from a ``make test`` run.
        (``commit_mid_pipeline``). On a lightly loaded machine each took 37
        to 91 s, with the same figures
 
-.. list-table:: NIC scenarios on the four ports, ``isolation_tb.py``, ``scrub_tb.py`` and ``reload_tb.py``
+.. list-table:: NIC scenarios on the four ports, ``stateful_tb.py``, ``isolation_tb.py``, ``scrub_tb.py`` and ``reload_tb.py``
    :header-rows: 1
 
    * - test
      - measured
      - CPU time of the run
+   * - ``segment_limit``
+     - every limit case dropped or passed as on the NIC build, 215 of the
+       600 back-to-back frames dropped as stateful range violations, as on
+       the NIC build
+     - 85 s
+   * - ``shadow_swap``
+     - 210, 407 and 126 hits on generations 0, 1 and 2 in order, each on
+       its own bank. The two commits were taken 11 and 5 cycles after the
+       last old-bank frame reached the ingress, and the first new-bank
+       frames followed 3 and 2 cycles after the commits, with window frames
+       on all four ports on both sides
+     - 106 s
+   * - ``stateful_write_among_updates``
+     - the write taken in cycle 33,986, the first count after it on a frame
+       that reached the ingress in cycle 34,000, module 29's counts 110,
+       111, 112, then 0x10000001 onwards, module 30's counts 1 to 300
+     - 82 s
+   * - ``parser_double_bit_error``
+     - 53 and 59 frames of module 2 dropped as ECC with the transition row
+       and then also the state row in error, none before and none of 59
+       after the rewrite, ``ECC_LOG`` 0xC2110A04 and then 0xC2100384
+     - 109 s
+   * - ``stateful_word_double_bit_error``
+     - 22 of module 17's 53 frames dropped as ECC with the word in error,
+       none of 64 before and of 53 after the rewrite, ``ECC_LOG``
+       0xD14F0002 (RAM 0x4F, word 2, module 17)
+     - 97 s
+   * - ``single_bit_errors_corrected``
+     - the eleven errors corrected within the first pass of 304 rows
+       (13,698 cycles) and counted once in their classes, the second pass
+       clean
+     - 180 s
+   * - ``double_bit_error_flags_owner``
+     - ``ECC_DOUBLE`` 0x1_0100_010B (modules 0, 1, 3, 8, 24 and 32) after
+       the first pass and again after the clear, uncorrectable counts of
+       one pass or two per class, no frame dropped
+     - 227 s
+   * - ``correction_races_configuration_write``
+     - the new data's header 217 to 240 cycles after the pass interrupt,
+       the error counted in every round from 227 on and in none before, as
+       on the NIC build, every packet carrying the last data written
+     - 87 s
+   * - ``scrub_slot_races_stateful_updates``
+     - the slot 302 or 304 cycles after the pass interrupt with 84 frames
+       of module 17 ahead of it in every round, the next frame 4 cycles
+       after the slot, one correction in each of the 12 rounds
+     - 144 s
    * - ``reserved_port_frames``
      - 29 reserved-port frames on each port (20 of each tenant and 16 of
        module 32) among 232 frames of other modules, every one dropped and
@@ -693,8 +823,9 @@ from a ``make test`` run.
        drop mode was sent, 56 frames dropped and counted as module
        reloading (13, 5, 13 and 25 on ports 0 to 3), 52 of 88 frames
        rewritten by the new program, 1,591 frames of other modules equal to
-       a run without the reload
-     - 80 s
+       a run without the reload. The run on the NIC test's own sequence
+       gave the same figures
+     - 80 and 116 s
    * - ``policers_at_line_rate``
      - 3,000 frames at 50.0 Gb/s on each port, 75 of each policed module on
        every port. Module 3 admitted 174 packets (bound 170.8 to 174.8),
@@ -719,8 +850,12 @@ from a ``make test`` run.
 
 The CPU times are the user time of each ``pytest`` run on the switch
 build, measured with ``/usr/bin/time`` on a machine with a load average of
-10 to 23 on eight cores. Each test except ``drop_mode_around_reload`` ran
-twice, on two versions of the RTL that differ in the admission request and
-the core's scrub checks, and gave the same figures both times. A quiet
-machine can take less time. The peak resident size of every run was 105 to
-121 MB.
+10 to 23 on eight cores. Each test from ``reserved_port_frames`` on, except
+``drop_mode_around_reload``, ran twice, on two versions of the RTL that
+differ in the admission request and the core's scrub checks, and gave the
+same figures both times. A quiet machine can take less time. The peak
+resident size of every run was 105 to 121 MB. The rows from
+``segment_limit`` to ``scrub_slot_races_stateful_updates`` and the second
+time of ``drop_mode_around_reload`` come from one run each on the coverage
+build (``MNS_COVERAGE=1``), at a load average of about 12 to 30, with a
+peak resident size of 144 to 174 MB.

@@ -1297,8 +1297,13 @@ The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
 
 The switch build repeats ``full_reload``, ``drop_mode_around_reload``,
 ``reserved_port_frames``, ``action_entry_double_bit_error``,
-``policers_at_line_rate`` and ``scrub_under_line_rate`` on its four
-ports. Their rows and figures are in the test plan of :doc:`switch`.
+``parser_double_bit_error``, ``stateful_word_double_bit_error``,
+``policers_at_line_rate``, the five scrubber tests, ``segment_limit``,
+``shadow_swap`` and ``stateful_write_among_updates`` on its four ports.
+Their rows and figures are in the test plan of :doc:`switch`. Most of
+these NIC tests are written as a sequence that takes the environment and
+a port set (``dv/top/port_set.py``). The NIC test runs it on its one
+port, and the switch test on the four ports, each at 50 Gb/s.
 
 What ran
 --------
@@ -1514,24 +1519,27 @@ three kinds:
        both RAM wrappers and ``ecc_bits``. They are called only for
        localparams and port widths, so Verilator evaluates them as it
        elaborates and their points never run
-   * - arms that return
-     - ``resource_depth`` (``mns_cfg_pkg``), ``container_width`` and
-       ``container_base`` (``mns_deparser_pkg``), ``container_bytes``
-       (``mns_parser_pkg``), ``clip_word`` (``mns_deparser_checksum``)
-       and ``check_action_inside`` (``mns_stage``). Verilator 5.052 counts
-       no ``if`` or ``case`` arm that ends in ``return`` and credits every
-       call to the last ``return`` of the function. A small module with
-       one function written with returns and once with a result variable
-       was run under that version: every arm of the second form was
-       counted and none of the first. Each entry names what shows that the
-       arms run, such as the cover points of a write to each of the 20
-       resources for ``resource_depth``
    * - unreachable by design
      - the default arm of the scrubber's state machine, whose case lists
-       every state of its state type, and the flag of the stage's
-       partition checker for a bucket read outside the partition, which
-       the exact unit never issues because it reads base + (hash & (count
-       - 1)) and nothing when that sum passes the table
+       every state of its state type. The flag of the stage's partition
+       checker for a bucket read outside the partition, which the exact
+       unit never issues because it reads base + (hash & (count - 1)) and
+       nothing when that sum passes the table. The flag of the bank
+       arbiter's ``a_most_free_first`` check, because the writers take
+       the first ranks and a bank ranks behind every bank with more free
+       cells. The arm of ``mns_cfg_counters`` for a read past index 20,
+       because ``mns_cfg_regs`` sends a counter read only for the 21
+       mapped indices and answers the others itself
+   * - out of reach of simulation
+     - the saturation of the scrubber's pass timer, which needs a pass of
+       more than 2\ :sup:`32` - 1 cycles
+
+Functions are written with a result variable and one ``return`` at the
+end, because Verilator 5.052 counts no ``if`` or ``case`` arm that ends in
+``return`` and credits every call to the last ``return`` of the function.
+A small module with one function written both ways was run under that
+version, and every arm of the second form was counted and none of the
+first.
 
 No exclusion was added to reach the target, which the figures meet
 without any of them.
@@ -1576,9 +1584,10 @@ one point.
      - ``stateful_write_among_updates``, the scrubber tests,
        ``action_entry_double_bit_error``
    * - ``mns_core``
-     - reset with packets in the stages, an AXI4-Lite read, an AXI4-Lite
-       write, a management word and a credit taken in the first cycle
-       after reset
+     - reset with packets in the stages, an AXI4-Lite read and an
+       AXI4-Lite write taken in the first cycle after reset, and a
+       management word and a credit taken in the first cycle that each
+       stream is ready after reset, which comes after ``INIT_DONE``
      - ``reset_mid_traffic``, ``first_cycle_after_reset``
    * - ``mns_stage_stateful``
      - each operation (add, saturating add, min, max, conditional write
@@ -1720,43 +1729,69 @@ the 7.7 minutes of the switch top's coverage build included.
 Without any exclusion the unit and top-level tests reach 96.4% of the
 line points and 98.0% of the branch points. The top-level tests add the
 points of ``rtl/top`` and two branch points, one in the buffer's
-admission and one in egress credits. These five branch points are
-reached by no test:
+admission and one in egress credits. Five branch points were reached by
+no test in that run. Two of them now have a unit test and three are
+excluded with their reasons:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 40 30
 
    * - point
      - condition
+     - now
    * - ``mns_buffer_bank_arbiter`` line 89
      - a writer's bank holding fewer free cells than a bank no writer
-       took. Whether the greedy choice can ever produce it was not
-       worked out
+       took
+     - excluded, because the ranking gives the writers the banks with the
+       most free cells
    * - ``mns_cfg_counters`` line 130
      - a counter read at an index past the last counter
+     - excluded, because ``mns_cfg_regs`` sends no such read
    * - ``mns_cfg_regs`` line 266
      - a write of ``ERR_INJECT`` without byte 3 in the cycle in which a
        record uses the armed injection
+     - reached by ``test_injection_use_meets_partial_write`` of
+       :doc:`cfg`, in two of its eight rounds
    * - ``mns_cfg_scrub`` line 473
      - the pass timer saturating, which needs a pass of 2\ :sup:`32` - 1
        cycles
+     - excluded
    * - ``mns_ingress_frame`` line 81
      - a frame length past the width of the length field
+     - reached by ``length_saturation`` of :doc:`ingress`
 
-Of the 105 cover points, 103 were hit: the 54 of the units in the unit
-tests alone, stateful read code 7 included, and 49 of the 51 of
-``mns_core``. The two missed are ``c_first_cycle_management`` and
-``c_first_cycle_credit``, a management word and a credit taken in the
-first cycle after reset. The design keeps those streams closed until
-``INIT_DONE``, and ``first_cycle_after_reset`` checks that each takes its
-first transfer in its first ready cycle instead, so the two points cannot
-be hit as written. They are listed in ``dv/cover/known_misses.txt``
-with that reason,
-so the report names them as missed without failing. The fix is to
-restate them as a transfer in the first ready cycle after reset, which
-changes ``dv/cover/mns_core_cover.sv`` and so needs a new coverage build
-of both tops. It was not made.
+Of the 105 cover points, 103 were hit in that run: the 54 of the units in
+the unit tests alone, stateful read code 7 included, and 49 of the 51 of
+``mns_core``. The two missed were ``c_first_cycle_management`` and
+``c_first_cycle_credit``, which asked for a management word and a credit
+in the first cycle after reset, while the design keeps those streams
+closed until ``INIT_DONE``. They now ask for a transfer in the first
+cycle that each stream is ready after reset, and
+``dv/cover/known_misses.txt`` lists no point.
+
+These changes were checked on coverage builds with the tests that bear on
+them, and the whole coverage run has not been repeated. The deparser,
+parser, ingress, configuration and stage unit tests (``test_deparser``,
+``test_parser``, ``test_ingress``, ``test_cfg`` and ``test_stage``)
+reach every arm of the six rewritten functions, line 266 of
+``mns_cfg_regs`` and line 81 of ``mns_ingress_frame``, and with them alone
+the configuration unit is at 100.0% of its lines and branches.
+``first_cycle_after_reset`` of the NIC build hits both restated points,
+and that of the switch build the management point, because the switch
+build holds its credit stream closed.
+
+A report over the counters of those runs alone was also made. Beside the
+eight counter files of the five unit tests it read twelve NIC runs
+(``first_cycle_after_reset`` and the eleven tests whose sequences were
+moved or changed) and eleven switch runs (``first_cycle_after_reset`` and the ten
+tests on the shared sequences), 31 counter files in all. It gave 100.0% of the lines (920 of 920)
+and 99.3% of the branches (1,037 of 1,044), with 27 points excluded by
+the 10 entries, each of which matched a point. It failed only on 16
+``mns_core`` cover points (drop reasons, admission answers, the host
+stall and the reset in mid-traffic) that the tests not run hit. The seven
+branch points it did not reach sit in the buffer and egress, whose unit
+tests were not run.
 
 .. list-table:: Cost of the NIC top under coverage
    :header-rows: 1

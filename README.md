@@ -95,10 +95,10 @@ Each line names the tests that show it. All of them run under `make test`.
 | coverage: line, branch and cover-point counters in every unit and top build under `MNS_COVERAGE=1`, one counter file per test, mutants built without them, a report against 90% with exclusions by line range or function and known cover-point misses, each with its reason | `make coverage`, `make coverage-report`, `bash .ci/run` |
 | both builds lint clean and elaborate without latches, loops, undriven or multiply driven nets | `make lint`, `make elab` |
 | NIC top level: random traffic from all 33 modules with stateless and stateful programs on every stage's two stateful ALUs, checked packet by packet against the reference model, host backpressure, credits, reset in mid-traffic, a transfer on every port in the first cycle after reset, free-cell audit, a scoreboard that fails on a lost, duplicated or reordered packet | `dv/top` `top_tb`, `dv/top/test_scoreboard.py` |
-| stateful operations at the top: same-word updates in consecutive cycles at line rate, the segment limit, a stateful write among updates | `dv/top` `stateful_tb` |
-| hitless reconfiguration: a commit with the module's packets mid-pipeline, a shadow partition swap of exact, stash and ternary entries, drop mode around a reload, a full reload beside 32 modules at line rate | `dv/top` `stateful_tb`, `isolation_tb`, `acceptance_tb.full_reload` |
-| isolation: reserved-port frames dropped and counted with no table change, a double-bit error in an action entry, a parse program row or a stateful word dropping only the packets of its module that read it, with `ECC_LOG` matching the model, policers of two modules at line rate | `dv/top` `isolation_tb` |
-| switch top level: line rate on four ports and on one port, latency on every port, output backpressure, DWRR per output within 3%, reset in mid-traffic, first cycle after reset, every drop reason on every port, buffer full and dynamic threshold, cut and oversize frames with the cell audit, same-word updates from four ports, commits mid-pipeline, and on all four ports reserved-port frames, an action-row double-bit error, drop mode around a reload, policers at line rate, a scrub pass under line rate and a full reload beside the other modules | `dv/switch_top` |
+| stateful operations at the top: same-word updates in consecutive cycles at line rate, the segment limit, a stateful write among updates, each on both builds | `dv/top` `stateful_tb`, `dv/switch_top` `stateful_tb` |
+| hitless reconfiguration: a commit with the module's packets mid-pipeline, a shadow partition swap of exact, stash and ternary entries, drop mode around a reload, a full reload beside 32 modules at line rate, each on both builds | `dv/top` `stateful_tb`, `isolation_tb`, `acceptance_tb.full_reload`, `dv/switch_top` |
+| isolation: reserved-port frames dropped and counted with no table change, a double-bit error in an action entry, a parse program row or a stateful word dropping only the packets of its module that read it, with `ECC_LOG` matching the model, policers of two modules at line rate, each on both builds | `dv/top` `isolation_tb`, `dv/switch_top` `isolation_tb` |
+| switch top level: line rate on four ports and on one port, latency on every port, output backpressure, DWRR per output within 3%, reset in mid-traffic, first cycle after reset, every drop reason on every port, buffer full and dynamic threshold, cut and oversize frames with the cell audit, same-word updates from four ports, commits mid-pipeline, and on all four ports the segment limit, a shadow swap, a stateful write among updates, reserved-port frames, double-bit errors in an action row, a parse program row and a stateful word, drop mode around a reload, policers at line rate, scrubbed single-bit and double-bit errors, a scrub correction meeting a configuration write and a stateful update, a scrub pass under line rate and a full reload beside the other modules. The NIC scenarios run the NIC tests' own sequences on a port set | `dv/switch_top` |
 
 ## Measured results
 
@@ -127,7 +127,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | deparser, full size, same method | 2,500 ps | +389.2 ps (`u_template.ipv4_offset_c3_r` to `u_template.ipv4_sum_c4_r`), +584.7 ps before buffering. -510.3 ps at first, -73.8 ps after the checksum prefix selects were registered one-hot, then the checksum sums moved to carry-save form. 660,041 cells, 59 minutes, 3.3 GB | `make unit-timing UNIT=deparser` |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +491.1 ps, no negative slack (core input `i_word` to `u_ingress.u_classify.dst_port_r`), -1,542.7 ps before buffering. 512,007 cells, 41 minutes, 3.4 GB. -102.9 ps before the admission request moved onto held flops | `make unit-timing UNIT=core` |
 | parser flops | as few as the macros allow | 181,567 before its 32 transition RAMs moved to `fakeregfile_128x64` macros, 72,954 after (80 macros in all) | `make parser-timing` (the figure before, from Yosys `synth -flatten -noabc` and `stat` run by hand) |
-| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (882 of 882) and 99.5% of branches (1,045 of 1,050) with 65 points excluded with reasons (96.4% and 98.0% with no exclusion in the run that measured it). 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`) | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
+| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (882 of 882) and 99.5% of branches (1,045 of 1,050) with 65 points excluded with reasons (96.4% and 98.0% with no exclusion in the run that measured it). 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`). This run came before the six functions that returned from their arms were rewritten, the two first-cycle cover points restated and the five unreached branch points reached or excluded, which were checked only with the tests that bear on them (`doc/verification.rst`, Results) | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | configuration controller (`mns_cfg`) layout at full size, global-route estimates | every net routed, no DRC, no negative setup or hold slack at both corners | 34,554 nets globally routed with no overflow. Setup +638.2 ps at the slow corner, hold +37.5 ps at the fast corner with `HOLD_SLACK_MARGIN=50` (-23.3 ps on 25 endpoints without it). 37,098 instances, 9,614 um2. Detailed routing not finished (see known issues) | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"` |
@@ -146,12 +146,9 @@ listed in `doc/verification.rst`.
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. It has not been tried again alone. The deparser alone needs 46 to 60 minutes of synthesis and the parser 30, so the flat top would take many hours. Every unit and the paths between them are instead synthesized and timed one by one at full size, and each meets 2,500 ps before placement (`make unit-timing`, `make parser-timing`, measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
-| NIC scenarios not repeated on the switch build | the parse-program and stateful-word double-bit errors, the single-bit, double-bit and race scrub tests, the shadow swap, a stateful write among updates and the segment limit run on the NIC build only |
+| switch build: the scrub slot race is looser than on the NIC build | the four ports start a cycle apart at 50 Gb/s each, miss their slots in the same round and leave four idle cycles in a row at the ingress, so the counter's update follows the scrub slot 4 cycles later instead of in the next cycle. The update in the cycle right after the slot is run on the NIC build only (`scrub_slot_races_stateful_updates`) |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model judges a long frame at its last word, while the block requests at its second word. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum |
 | model admission near the buffer limit | with cells being freed, the model bounds the smallest bank once a cell has come back, so it decides admission only below about 1,950 held cells. Tracking each bank exactly needs egress's cell reads and the walker's frees cycle by cycle, which are not ports of the block (`doc/verification.rst`, Bank counts after a release). The tests keep below that or keep any module at a limit without credit |
-| two cover points cannot be hit as written | `c_first_cycle_management` and `c_first_cycle_credit` ask for a transfer in the first cycle after reset, but those streams stay closed until `INIT_DONE`, and `first_cycle_after_reset` checks the first cycle they are ready instead. They are listed in `dv/cover/known_misses.txt`, so the report names them and does not fail. Restating them needs both top coverage builds redone |
-| five branch points reached by no test | the bank arbiter's passed-over case, a counter read past the last index, an `ERR_INJECT` write without byte 3 while an injection is in use, the scrub pass timer's saturation and the frame length's saturation |
-| function arms that return are not counted | Verilator 5.052 never counts an `if` or `case` arm that ends in `return` (shown on a small test module), so the arms of six functions, `resource_depth()` among them, are excluded with that reason. Rewriting them with a result variable would let them count |
 | formal checks that are bounded or reduced | egress queue order is checked to 12 cycles at 2 queues and 8 cells, because k-induction needs the whole link chain as an invariant and did not close. The stateful forwarding window is checked to 22 cycles at 4 words, with pass-through stand-ins for the SECDED encoder and decoder, so check-bit errors and the scrub write-back of a word are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | bank flip at a packet boundary not proved | the proofs end at the sequencer's ports. That the flip falls between two packets rests on ingress sampling the bank once per packet, which only the top-level commit tests check |
