@@ -1699,7 +1699,7 @@ simulation wrote none fails. The mutant tests drop the switch, so the
 faulty copies of ``rtl/`` build without counters and write none. A run of
 ``make tops`` and ``make test`` under the switch therefore builds every
 unit and top once and leaves the counters of every test for one report.
-CI does not run coverage yet.
+This is how ``bash .ci/run`` runs the tests.
 
 The report fails when any of these holds:
 
