@@ -11,7 +11,7 @@ from scapy.layers.l2 import Dot1AD, Dot1Q, Ether
 from scapy.layers.vxlan import VXLAN
 
 from dv.model.image import ImageBuilder, key_bits, vliw_row
-from dv.model.mns_model import BlockModel, EgressScheduler, RecordDecoder, h3_hash, parse_image
+from dv.model.mns_model import BlockModel, EgressScheduler, Outcome, RecordDecoder, h3_hash, parse_image
 from dv.model.mns_model import constants as c
 from dv.model.mns_model import records
 from dv.model.mns_model.stage import bucket_numbers
@@ -428,6 +428,100 @@ def test_buffer_quota_and_full():
     assert [jumbo(2), jumbo(3), jumbo(4)] == [None, None, c.DROP_BUFFER_FULL]
     assert model.receive(pad(tagged(105, IP()), 60)).reason is None
     assert model.buffer.totals() == (0, 203 * 36 + 22 * 36 + 2 * 36 + 1)
+
+
+def quota_model(quotas: dict) -> BlockModel:
+    builder = ImageBuilder()
+    for module, cells in quotas.items():
+        builder.vlan_map(100 + module, module)
+        builder.module_enable(module)
+        write_parse_graph(builder, module, 0, *parse_graph())
+        builder.buffer_quota(module, cells, 7)
+    return model_with(builder)
+
+
+def short_frames(module: int, count: int) -> list:
+    return [pad(tagged(100 + module, IP(id=number)), 60) for number in range(count)]
+
+
+def test_open_admission_follows_the_block():
+    """A request at the quota while a cell may be freed takes either answer, and the block's choice is followed."""
+    model = quota_model({0: 2})
+    frames = short_frames(0, 4)
+    first, second = (model.receive(frame, beats=[cycle]) for frame, cycle in zip(frames, (100, 110)))
+    assert (first.reason, second.reason) == (None, None)
+
+    # The first packet's cells may come back from its enqueue to 4 cycles after its last beat
+    model.credit(0, 10, 150)
+    third = model.receive(frames[2], beats=[250])
+    fourth = model.receive(frames[3], beats=[260])
+    assert third.undecided and fourth.undecided
+    assert third.choices == {c.DROP_BUFFER_QUOTA} and fourth.choices == {c.DROP_BUFFER_QUOTA}
+    assert model.pending() == 2 and model.undecided_count() == 2
+
+    # The block sends the first two and the fourth, so the third was refused
+    for frame, cycle in zip((frames[0], frames[1], frames[3]), (300, 310, 400)):
+        assert model.transmitted(0, cycle, data=frame).packet == frame
+    assert third.reason == c.DROP_BUFFER_QUOTA and not third.undecided
+    assert fourth.reason is None and not fourth.undecided
+    assert model.counters[0][3 + c.DROP_BUFFER_QUOTA] == 1
+    assert model.counters[0][c.COUNTER_TX_PACKETS] == 3
+    assert model.undecided_count() == 0 and model.pending() == 0
+
+
+def test_open_admission_taken_as_granted():
+    """The same requests with the third packet sent: the fourth leaves later or was dropped at the end."""
+    model = quota_model({0: 2})
+    frames = short_frames(0, 4)
+    for frame, cycle in zip(frames[:2], (100, 110)):
+        model.receive(frame, beats=[cycle])
+    model.credit(0, 10, 150)
+    third = model.receive(frames[2], beats=[250])
+    fourth = model.receive(frames[3], beats=[260])
+    for frame, cycle in zip(frames[:3], (300, 310, 320)):
+        model.transmitted(0, cycle, data=frame)
+    assert third.reason is None and fourth.undecided
+
+    # With the buffer empty the fourth was refused
+    model.close_undecided()
+    assert fourth.reason == c.DROP_BUFFER_QUOTA and model.undecided_count() == 0
+    model.buffer.settle(5000)
+    assert model.buffer.totals() == (0, 0) and not model.buffer.tokens
+
+
+def test_open_admission_leaves_other_modules_exact():
+    """A module without credit at its quota is refused exactly while another module's answers are open."""
+    model = quota_model({0: 2, 1: 1})
+    frames = short_frames(0, 3)
+    blocked = short_frames(1, 2)
+    for frame, cycle in zip(frames[:2], (100, 110)):
+        model.receive(frame, beats=[cycle])
+    model.credit(0, 10, 150)
+    assert model.receive(frames[2], beats=[250]).undecided
+    assert model.receive(blocked[0], beats=[260]).reason is None
+    refused = model.receive(blocked[1], beats=[270])
+    assert refused.reason == c.DROP_BUFFER_QUOTA and not refused.undecided
+
+    # Counts carry the open packet as a range until the block shows it
+    assert model.buffer.usage(0, with_pending=False) == 2 and model.buffer.usage(0) == 3
+
+
+def test_open_drop_reasons_from_counters():
+    """Drops that could be quota or buffer full take their reasons from the block's counters."""
+    model = quota_model({0: 2})
+    both = {c.DROP_BUFFER_QUOTA, c.DROP_BUFFER_FULL}
+    outcomes = [Outcome(number, 0, None, choices=set(choices)) for number, choices in enumerate((both, {c.DROP_BUFFER_FULL}, both))]
+    for outcome in outcomes:
+        model.hold_open(outcome)
+    assert model.undecided_count() == 2 and model.counters[0][3 + c.DROP_BUFFER_FULL] == 1
+    model.resolve_drops(0, {c.DROP_BUFFER_QUOTA: 2, c.DROP_BUFFER_FULL: 1})
+    assert [outcome.reason for outcome in outcomes] == [c.DROP_BUFFER_QUOTA, c.DROP_BUFFER_FULL, c.DROP_BUFFER_QUOTA]
+    assert model.counters[0][3 + c.DROP_BUFFER_FULL] == 1 and not model.unresolved[0]
+
+    # Counters that no assignment meets leave the drop open, so the counter check fails
+    extra = model.hold_open(Outcome(3, 0, None, choices=set(both)))
+    model.resolve_drops(0, {c.DROP_BUFFER_QUOTA: 2, c.DROP_BUFFER_FULL: 1})
+    assert model.unresolved[0] == [extra] and extra.reason is None
 
 
 def test_commit_switches_bank():

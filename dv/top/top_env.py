@@ -16,6 +16,9 @@ from dv.top.fast_axis import BeatAxiStreamSink, BeatAxiStreamSource
 CLOCK_PS = 2500
 INIT_TIMEOUT_CYCLES = 80000
 DRAIN_TIMEOUT_CYCLES = 40000
+UNDECIDED_POLL_CYCLES = 200
+# Last transmit beats after the final cell has been freed
+EMPTY_BUFFER_TAIL_CYCLES = 64
 CREDIT_MAX = 0xFFFF
 COUNTER_SETTLE_CYCLES = 16
 MAX_REPORTED_ERRORS = 20
@@ -80,7 +83,9 @@ class Scoreboard:
     Every packet must equal the next one the model expects for its tdest.
     A mismatch is reported as a duplicate when the packet equals one that
     already left, and as a reordering or a loss when it equals a later
-    expected one.
+    expected one. Where the buffer's answer is open, the packet may equal
+    any undecided packet ahead of the next decided one. The one it equals
+    was admitted, and the undecided packets ahead of it were dropped.
     """
 
     def __init__(self, model, error):
@@ -107,7 +112,7 @@ class Scoreboard:
             else:
                 self.error(f"module {tdest} sent {len(data)} bytes that the model does not expect")
             return None
-        outcome = self.model.transmitted(tdest, None if timing is None else timing.last, port)
+        outcome = self.model.transmitted(tdest, None if timing is None else timing.last, port, data)
         self.checked.append((outcome, timing))
         expected = outcome.packet if self.resolve is None else self.resolve(tdest, outcome, data)
         if data != expected:
@@ -126,8 +131,9 @@ class Scoreboard:
         self.delivered = [dict() for _ in range(c.N_MODULES)]
 
     def missing(self) -> dict:
-        """Packets still expected per module."""
-        return {module: len(queue) for module, queue in enumerate(self.model.expected) if queue}
+        """Packets still expected per module, undecided ones left out."""
+        counts = {module: sum(1 for outcome in queue if not outcome.undecided) for module, queue in enumerate(self.model.expected)}
+        return {module: count for module, count in counts.items() if count}
 
 
 class NicEnv:
@@ -501,11 +507,45 @@ class NicEnv:
                 waiting = self.board.missing()
                 raise AssertionError(f"no progress for {timeout} cycles, packets still expected per module: {waiting}")
             await ClockCycles(self.dut.clk, 20)
+        await self.settle_undecided(timeout)
         await ClockCycles(self.dut.clk, COUNTER_SETTLE_CYCLES)
         if self.unmatched_tx():
             self.error(f"{self.unmatched_tx()} packets left that the model does not expect")
 
+    async def settle_undecided(self, timeout: int = DRAIN_TIMEOUT_CYCLES):
+        """Wait for the buffer to empty, then take every undecided packet still expected as dropped.
+
+        Cells are freed only after their packet has left, so an empty buffer
+        means that every admitted packet has left.
+        """
+        if not self.model.undecided_count():
+            return
+        self.log.info("cycle %d: %d packets with an open buffer answer, waiting for the buffer to empty", self.cycle, self.model.undecided_count())
+        deadline = self.cycle + timeout
+        while any(outcome.undecided for queue in self.model.expected for outcome in queue):
+            held = await self.read(c.REG_BUFFER_HELD)
+            reserved = await self.read(c.REG_BUFFER_RESERVED)
+            if held == 0 and reserved == 0:
+                await ClockCycles(self.dut.clk, EMPTY_BUFFER_TAIL_CYCLES)
+                self.model.close_undecided()
+                break
+            if self.cycle > deadline:
+                self.error(f"buffer still holds {held} cells and {reserved} reserved {timeout} cycles after the drain")
+                return
+            await ClockCycles(self.dut.clk, UNDECIDED_POLL_CYCLES)
+
+    async def resolve_open_drops(self, modules=range(c.N_MODULES)):
+        """Reasons of the drops whose buffer answer was open, from the drop counters."""
+        for module in modules:
+            if not self.model.unresolved[module]:
+                continue
+            reasons = set().union(*(outcome.choices for outcome in self.model.unresolved[module]))
+            counters = {reason: await self.read_counter(module, 3 + reason) for reason in reasons}
+            self.log.info("module %d: %d drops with an open reason, counters %s", module, len(self.model.unresolved[module]), counters)
+            self.model.resolve_drops(module, counters)
+
     async def check_counters(self, modules=range(c.N_MODULES)):
+        await self.resolve_open_drops(modules)
         checked = 0
         for module in modules:
             for index in range(c.N_COUNTERS):

@@ -26,6 +26,36 @@ class AdmissionAmbiguous(Exception):
     """The answer depends on timing that the specification leaves open."""
 
 
+PENDING, ADMITTED, DROPPED = "pending", "admitted", "dropped"
+
+
+class Token:
+    """The buffer changes of one packet whose admission is open, kept apart until the block shows it.
+
+    Changes that every later request sees are summed here while the packet
+    is pending. Admitted moves the sums into the settled counts, dropped
+    discards them with the changes still to come.
+    """
+
+    def __init__(self, module: int, cells: int):
+        self.module = module
+        self.cells = cells
+        self.state = PENDING
+        self.reserved = 0
+        self.held = 0
+        self.released = False
+        self.open_changes = 0
+        self.frees = 0
+
+    @property
+    def pending(self) -> bool:
+        return self.state == PENDING
+
+    @property
+    def dropped(self) -> bool:
+        return self.state == DROPPED
+
+
 @dataclass
 class Change:
     """A change of the counts, made at a cycle in [early, late]."""
@@ -37,6 +67,7 @@ class Change:
     held: int = 0
     release: bool = False
     packet: object = None
+    token: Token | None = None
 
 
 @dataclass
@@ -54,6 +85,9 @@ class BufferPacket:
     queue_position: int | None = None
     late: float = NEVER
     credit: float | None = None
+    token: Token | None = None
+    # Undecided packets of the module queued ahead of this one
+    position_slack: int = 0
 
 
 @dataclass
@@ -89,12 +123,19 @@ class BufferModel:
         self.frees = [deque() for _ in range(c.N_MODULES)]
         self.opened = [0] * c.N_MODULES
         self.opened_cells = [0] * c.N_MODULES
+        self.opened_pending = [0] * c.N_MODULES
         self.takes = []
         self.settled_reserved = 0
         self.settled_held = 0
         self.settled_usage = [0] * c.N_MODULES
         self.settled_release = False
         self.replayed_free = [c.BANK_CELLS] * c.N_BANKS
+        self.tokens = []
+        self.pending_reserved = 0
+        self.pending_held = 0
+        self.pending_usage = [0] * c.N_MODULES
+        self.pending_release = False
+        self.banks_inexact = False
 
     # Window of a packet's cells
     def opens(self, packet: BufferPacket) -> float:
@@ -118,6 +159,13 @@ class BufferModel:
 
     # Events
     def add(self, change: Change):
+        if change.token is not None:
+            if change.token.dropped:
+                return
+            if change.token.pending and change.packet is not None:
+                change.token.frees += 1
+            elif change.token.pending:
+                change.token.open_changes += 1
         if change.packet is not None:
             packet = change.packet
             if packet.transmitted < NEVER:
@@ -128,8 +176,72 @@ class BufferModel:
         else:
             self.windows.append(change)
 
-    def take(self, cycle: int, rank: int):
+    def take(self, cycle: int, rank: int, token: Token | None = None):
+        """A cell taken by a writer. A take of an open packet leaves the banks bounded until the buffer empties."""
+        if token is not None:
+            if token.pending:
+                self.banks_inexact = True
+            if not token.state == ADMITTED:
+                return
         self.takes.append(Take(cycle, rank))
+
+    # Open packets
+    def open_token(self, module: int, cells: int) -> Token:
+        token = Token(module, cells)
+        self.tokens.append(token)
+        return token
+
+    def resolve(self, token: Token, admitted: bool):
+        """The block showed the packet admitted or dropped."""
+        if not token.pending:
+            return
+        self.pending_reserved -= token.reserved
+        self.pending_held -= token.held
+        self.pending_usage[token.module] -= token.reserved + token.held
+        if admitted:
+            token.state = ADMITTED
+            self.fold(token.module, token.reserved, token.held, token.released)
+        else:
+            token.state = DROPPED
+            frees = self.frees[token.module]
+            for position, packet in enumerate(frees):
+                if packet.token is token:
+                    if position < self.opened[token.module]:
+                        self.opened[token.module] -= 1
+                        self.opened_pending[token.module] -= packet.cells
+                    del frees[position]
+                    break
+        if admitted:
+            frees = self.frees[token.module]
+            for position in range(self.opened[token.module]):
+                if frees[position].token is token:
+                    self.opened_pending[token.module] -= frees[position].cells
+                    self.opened_cells[token.module] += frees[position].cells
+        self.tokens.remove(token)
+        self.pending_release = any(other.released for other in self.tokens)
+
+    def fold_change(self, change: Change, release: bool):
+        """A change that every later request sees, booked to its packet while that is open."""
+        token = change.token
+        if token is None or token.state == ADMITTED:
+            self.fold(change.module, change.reserved, change.held, release)
+            return
+        if token.dropped:
+            return
+        token.open_changes -= 1
+        token.reserved += change.reserved
+        token.held += change.held
+        token.released |= release
+        self.pending_reserved += change.reserved
+        self.pending_held += change.held
+        self.pending_usage[change.module] += change.reserved + change.held
+        self.pending_release |= release
+
+    def retire_tokens(self):
+        """An open packet whose changes have all cancelled out makes no difference either way."""
+        for token in [token for token in self.tokens if not token.open_changes and not token.frees]:
+            if token.reserved == 0 and token.held == 0:
+                self.resolve(token, admitted=True)
 
     def settle(self, cycle: int):
         """Fold changes and writes that every later request sees."""
@@ -141,14 +253,14 @@ class BufferModel:
         # Changes at a known cycle
         for when in [when for when in self.exact if when < horizon]:
             for change in self.exact.pop(when):
-                self.fold(change.module, change.reserved, change.held, change.release)
+                self.fold_change(change, change.release)
 
         # Chains of dropped packets
         keep = []
         for change in self.windows:
             if change.late < horizon:
-                self.fold(change.module, change.reserved, change.held, True)
-            else:
+                self.fold_change(change, True)
+            elif change.token is None or not change.token.dropped:
                 keep.append(change)
         self.windows = keep
 
@@ -156,23 +268,36 @@ class BufferModel:
         for module in range(c.N_MODULES):
             frees = self.frees[module]
             while self.opened[module] < len(frees) and self.opens(frees[self.opened[module]]) < horizon:
-                self.opened_cells[module] += frees[self.opened[module]].cells
+                packet = frees[self.opened[module]]
+                if packet.token is not None and packet.token.pending:
+                    self.opened_pending[module] += packet.cells
+                else:
+                    self.opened_cells[module] += packet.cells
                 self.opened[module] += 1
             while frees and frees[0].late < horizon:
                 packet = frees.popleft()
                 if self.opened[module]:
                     self.opened[module] -= 1
-                    self.opened_cells[module] -= packet.cells
-                self.fold(module, 0, -packet.cells, True)
+                    if packet.token is not None and packet.token.pending:
+                        self.opened_pending[module] -= packet.cells
+                    else:
+                        self.opened_cells[module] -= packet.cells
+                if packet.token is not None and packet.token.pending:
+                    packet.token.frees -= 1
+                    packet.token.open_changes += 1
+                self.fold_change(Change(NEVER, NEVER, module, held=-packet.cells, token=packet.token), True)
 
         self.replayed_free = self.replay(self.replayed_free, self.takes, horizon)
         self.takes = [take for take in self.takes if take.cycle >= horizon]
 
+        self.retire_tokens()
+
         # With every cell back and nothing in flight, each bank is whole again
-        in_flight = any(self.opened) or any(change.early < horizon for change in self.windows)
+        in_flight = any(self.opened) or any(change.early < horizon for change in self.windows) or self.tokens
         if self.settled_held == 0 and self.settled_reserved == 0 and not in_flight:
             self.replayed_free = [c.BANK_CELLS] * c.N_BANKS
             self.settled_release = False
+            self.banks_inexact = False
 
     def fold(self, module: int, reserved: int, held: int, release: bool):
         self.settled_reserved += reserved
@@ -181,19 +306,36 @@ class BufferModel:
         self.settled_release |= release
 
     # Counts seen by a request
-    def counts(self, module: int, cutoff: float, optimistic: bool) -> Counts:
-        """Reserved, held and the module's usage seen by a request in cycle cutoff."""
+    @staticmethod
+    def counted(token: Token | None, with_pending: bool) -> bool:
+        if token is None or token.state == ADMITTED:
+            return True
+        return with_pending and token.pending
+
+    def counts(self, module: int, cutoff: float, optimistic: bool, with_pending: bool = True) -> Counts:
+        """Reserved, held and the module's usage seen by a request in cycle cutoff.
+
+        with_pending counts every open packet as admitted, otherwise as dropped.
+        """
         reserved, held = self.settled_reserved, self.settled_held
         usage = self.settled_usage[module]
-        released = self.settled_release
+        released = self.settled_release or self.pending_release
+        if with_pending:
+            reserved += self.pending_reserved
+            held += self.pending_held
+            usage += self.pending_usage[module]
         for when, changes in self.exact.items():
             if when < cutoff:
                 for change in changes:
+                    if not self.counted(change.token, with_pending):
+                        continue
                     reserved += change.reserved
                     held += change.held
                     if change.module == module:
                         usage += change.reserved + change.held
         for change in self.windows:
+            if not self.counted(change.token, with_pending):
+                continue
             when = change.early if optimistic else change.late
             if when < cutoff:
                 held += change.held
@@ -207,17 +349,19 @@ class BufferModel:
                 continue
             freed = 0
             if optimistic:
-                freed = self.opened_cells[owner]
+                freed = self.opened_cells[owner] + (self.opened_pending[owner] if with_pending else 0)
                 position = self.opened[owner]
                 while position < len(frees) and self.opens(frees[position]) < cutoff:
-                    freed += frees[position].cells
+                    if self.counted(frees[position].token, with_pending):
+                        freed += frees[position].cells
                     position += 1
                 if position:
                     released = True
             else:
                 position = 0
                 while position < len(frees) and frees[position].late < cutoff:
-                    freed += frees[position].cells
+                    if self.counted(frees[position].token, with_pending):
+                        freed += frees[position].cells
                     position += 1
                 if self.opened[owner] or self.opens(frees[0]) < cutoff:
                     released = True
@@ -243,52 +387,52 @@ class BufferModel:
         """Free count of each bank from the writes alone."""
         return self.replay(list(self.replayed_free), self.takes, cutoff)
 
-    def decide(self, module: int, cells: int, cycle: int):
+    def choices(self, module: int, cells: int, cycle: int) -> list:
+        """Every answer the specification allows, over the open timing and the open packets."""
         answers = set()
         for cutoff in range(cycle - VISIBILITY_SLACK, cycle + VISIBILITY_SLACK + 1):
             for optimistic in (False, True):
-                answers.add(self.answer(module, cells, cutoff + 0.5, optimistic))
+                for with_pending in (False, True) if self.tokens else (True,):
+                    answers |= self.answer(module, cells, cutoff + 0.5, optimistic, with_pending)
+        return sorted(answers)
+
+    def decide(self, module: int, cells: int, cycle: int):
+        answers = self.choices(module, cells, cycle)
         if len(answers) != 1:
             raise AdmissionAmbiguous(
-                f"module {module} asks {cells} cells in cycle {cycle}: answer is one of {sorted(answers)}"
+                f"module {module} asks {cells} cells in cycle {cycle}: answer is one of {answers}"
             )
-        return answers.pop()
+        return answers[0]
 
-    def answer(self, module: int, cells: int, cutoff: float, optimistic: bool):
-        seen = self.counts(module, cutoff, optimistic)
+    def answer(self, module: int, cells: int, cutoff: float, optimistic: bool, with_pending: bool = True) -> set:
+        seen = self.counts(module, cutoff, optimistic, with_pending)
         reserved, held = seen.reserved, seen.held
         free_total = c.N_CELLS - held
 
         # Smallest bank: exact while no cell has come back, bounded otherwise
-        if seen.released:
+        if seen.released or self.banks_inexact:
             smallest_low = max(0, c.BANK_CELLS - held)
             smallest_high = free_total // c.N_BANKS
-            full_low = reserved + cells > 4 * smallest_high
-            full_high = reserved + cells > 4 * smallest_low
-            if full_low != full_high:
-                raise AdmissionAmbiguous(
-                    f"module {module} asks {cells} cells with {reserved} reserved and {held} held: "
-                    "the bank occupancy decides"
-                )
-            full = full_low
+            full = {reserved + cells > 4 * smallest_high, reserved + cells > 4 * smallest_low}
         else:
-            full = reserved + cells > 4 * min(self.bank_free(cutoff))
-        if full:
-            return ADMIT_FULL
+            full = {reserved + cells > 4 * min(self.bank_free(cutoff))}
+        answers = {ADMIT_FULL} if True in full else set()
+        if False not in full:
+            return answers
 
         # Static quota and dynamic threshold
         need = seen.usage + cells
         if module > c.OPERATOR_MODULE or need > self.quota_cells[module]:
-            return ADMIT_QUOTA
+            return answers | {ADMIT_QUOTA}
         if 16 * need > (1 << self.quota_alpha[module]) * (free_total - reserved):
-            return ADMIT_QUOTA
-        return ADMIT_OK
+            return answers | {ADMIT_QUOTA}
+        return answers | {ADMIT_OK}
 
-    def usage(self, module: int) -> int:
+    def usage(self, module: int, with_pending: bool = True) -> int:
         """Reserved and held cells of the module once every change with a known time has been made."""
-        return self.counts(module, NEVER, optimistic=False).usage
+        return self.counts(module, NEVER, optimistic=False, with_pending=with_pending).usage
 
-    def totals(self):
+    def totals(self, with_pending: bool = True):
         """Reserved and held cells once every change with a known time has been made."""
-        seen = self.counts(0, NEVER, optimistic=False)
+        seen = self.counts(0, NEVER, optimistic=False, with_pending=with_pending)
         return seen.reserved, seen.held

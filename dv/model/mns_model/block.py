@@ -7,8 +7,10 @@ from pathlib import Path
 
 from . import constants as c
 from .admission import (
+    ADMIT_FULL,
     ADMIT_OK,
     ADMIT_QUOTA,
+    AdmissionAmbiguous,
     NEVER,
     RANK_HEADER0,
     RANK_PAYLOAD,
@@ -27,6 +29,7 @@ from .stage import Vector, run_stage
 
 # Spacing of frames given without cycles, long enough for every count to settle
 IDLE_SPACING = 4 * RELEASE_BOUND
+BUFFER_REASONS = {ADMIT_QUOTA: c.DROP_BUFFER_QUOTA, ADMIT_FULL: c.DROP_BUFFER_FULL}
 
 
 @dataclass
@@ -43,10 +46,17 @@ class Outcome:
     trace: list = field(default_factory=list)
     buffer: BufferPacket | None = None
     stateful: list = field(default_factory=list)
+    # Drop reasons that remain possible while the buffer's answer is open, delivery included when packet is set
+    choices: set | None = None
+    token: object = None
 
     @property
     def dropped(self) -> bool:
         return self.reason is not None
+
+    @property
+    def undecided(self) -> bool:
+        return self.choices is not None
 
 
 class BlockModel:
@@ -74,6 +84,7 @@ class BlockModel:
         self.credit_totals = [[] for _ in range(c.N_MODULES)]
         self.buffer = BufferModel(self.config.quota_cells, self.config.quota_alpha, self.credit_cycle)
         self.outcomes = []
+        self.unresolved = [[] for _ in range(c.N_MODULES)]
         self.clock = 0
         self.ecc_double_modules = set()
         self.ecc_log = None
@@ -121,7 +132,7 @@ class BlockModel:
     def credit_cycle(self, packet: BufferPacket):
         if self.credits_unlimited:
             return 0
-        entry = bisect_left(self.credit_totals[packet.module], packet.queue_position + 1)
+        entry = bisect_left(self.credit_totals[packet.module], packet.queue_position - packet.position_slack + 1)
         if entry < len(self.credit_log[packet.module]):
             return self.credit_log[packet.module][entry][0] + 1
         return NEVER
@@ -174,9 +185,10 @@ class BlockModel:
         # Long frames ask at their second word when checks 1 to 4 pass
         long_frame = len(frame) > c.WINDOW_BYTES
         long_answer = None
+        answers = []
         if long_frame and (reason is None or reason in (c.DROP_MAC_ERROR, c.DROP_RUNT, c.DROP_OVERSIZE)):
             self.buffer.settle(beats[1] + c.LONG_REQUEST_DELAY)
-            long_answer = self.buffer.decide(module, c.LONG_RESERVE_CELLS, beats[1] + c.LONG_REQUEST_DELAY)
+            answers = self.buffer.choices(module, c.LONG_RESERVE_CELLS, beats[1] + c.LONG_REQUEST_DELAY)
 
         # Policers, doc/ingress.rst "Policers"
         check_cycle = last + c.SHORT_REQUEST_DELAY
@@ -184,50 +196,80 @@ class BlockModel:
             reason = self.policers.check(module, check_cycle, len(frame))
 
         # Buffer admission of a short frame at its end
-        answer = long_answer
         if not long_frame and reason is None:
             self.buffer.settle(check_cycle)
-            answer = self.buffer.decide(module, short_request_cells(len(frame)), check_cycle)
+            answers = self.buffer.choices(module, short_request_cells(len(frame)), check_cycle)
+
+        # An open answer is followed as a grant, with its changes kept apart until the block shows it
+        token = None
+        if len(answers) > 1 and ADMIT_OK in answers:
+            token = self.buffer.open_token(module, c.LONG_RESERVE_CELLS if long_frame else short_request_cells(len(frame)))
+            outcome.token = token
+            if reason is None:
+                outcome.choices = {BUFFER_REASONS[answer] for answer in answers if answer != ADMIT_OK}
+            answers = [ADMIT_OK]
+        elif len(answers) > 1:
+            if reason is None:
+                outcome.choices = {BUFFER_REASONS[answer] for answer in answers}
+                return self.hold_open(outcome)
+            answers = [ADMIT_QUOTA]
+        answer = answers[0] if answers else None
+        if long_frame:
+            long_answer = answer
         if reason is None and answer != ADMIT_OK:
-            reason = c.DROP_BUFFER_QUOTA if answer == ADMIT_QUOTA else c.DROP_BUFFER_FULL
-        packet = BufferPacket(module)
+            reason = BUFFER_REASONS[answer]
+        packet = BufferPacket(module, token=token)
+        if token is not None:
+            packet.position_slack = sum(1 for other in self.expected[module] if other.undecided)
 
         # Reservations and payload writes of a granted long frame
         if long_answer == ADMIT_OK:
             request = beats[1] + c.LONG_REQUEST_DELAY
-            self.buffer.add(Change(request, request, module, reserved=c.LONG_RESERVE_CELLS))
-            cells = self.payload_takes(len(frame), beats, module)
+            self.buffer.add(Change(request, request, module, reserved=c.LONG_RESERVE_CELLS, token=token))
+            cells = self.payload_takes(len(frame), beats, module, token)
             end = last + c.END_REQUEST_DELAY
             if reason is None:
                 self.buffer.add(
-                    Change(end + 1, end + 1, module, reserved=-(c.MAX_PAYLOAD_CELLS - cells))
+                    Change(end + 1, end + 1, module, reserved=-(c.MAX_PAYLOAD_CELLS - cells), token=token)
                 )
             else:
-                self.buffer.add(Change(end + 1, end + 1, module, reserved=-(c.LONG_RESERVE_CELLS - cells)))
-                self.release_chain(module, cells, end + 5)
+                self.buffer.add(
+                    Change(end + 1, end + 1, module, reserved=-(c.LONG_RESERVE_CELLS - cells), token=token)
+                )
+                self.release_chain(module, cells, end + 5, token)
             header_cells, payload = c.MAX_HEADER_CELLS, cells
         elif answer == ADMIT_OK and reason is None:
             header_cells, payload = short_request_cells(len(frame)), 0
-            self.buffer.add(Change(check_cycle, check_cycle, module, reserved=header_cells))
+            self.buffer.add(Change(check_cycle, check_cycle, module, reserved=header_cells, token=token))
         if reason is not None:
+            outcome.choices = None
             return self.drop(outcome, module, reason)
 
         # Pipeline on the bank sampled at launch
         bank = self.config.active_bank[module]
         outcome.bank = bank
+        ecc_log = self.ecc_log
         reason, packet_bytes = self.pipeline(frame, module, bank, outcome)
+        if outcome.undecided and (outcome.stateful or self.ecc_log is not ecc_log):
+            raise AdmissionAmbiguous(
+                f"module {module}: frame {outcome.sequence} may be dropped by the buffer, and its pipeline "
+                "changes stateful words or the ECC log that later packets see"
+            )
         header_cycle = last + c.HEADER_OUT_DELAY + 1
         if reason is not None:
-            self.buffer.add(Change(header_cycle, header_cycle, module, reserved=-header_cells))
-            self.release_chain(module, payload, header_cycle + 4)
+            self.buffer.add(Change(header_cycle, header_cycle, module, reserved=-header_cells, token=token))
+            self.release_chain(module, payload, header_cycle + 4, token)
+            if outcome.undecided:
+                outcome.choices.add(reason)
+                return self.hold_open(outcome)
             return self.drop(outcome, module, reason)
 
         # Header cells taken, spare returned, cells freed by egress reads
         header_length = len(packet_bytes) - max(0, len(frame) - c.WINDOW_BYTES)
         taken = 1 if header_length <= c.CELL_BYTES else 2
         for rank in range(taken):
-            self.buffer.take(header_cycle, RANK_HEADER0 + rank)
-        self.buffer.add(Change(header_cycle, header_cycle, module, reserved=-header_cells, held=taken))
+            self.buffer.take(header_cycle, RANK_HEADER0 + rank, token)
+        self.buffer.add(Change(header_cycle, header_cycle, module, reserved=-header_cells, held=taken, token=token))
         packet.cells = taken + payload
         packet.enqueue = header_cycle + 1
         if self.instant_egress:
@@ -235,14 +277,14 @@ class BlockModel:
         packet.queue_position = self.queued[module]
         self.queued[module] += 1
         self.buffer.add(
-            Change(NEVER, NEVER, module, held=-packet.cells, release=True, packet=packet)
+            Change(NEVER, NEVER, module, held=-packet.cells, release=True, packet=packet, token=token)
         )
         outcome.packet = packet_bytes
         outcome.buffer = packet
         self.expected[module].append(outcome)
         return outcome
 
-    def payload_takes(self, length: int, beats, module: int) -> int:
+    def payload_takes(self, length: int, beats, module: int, token=None) -> int:
         """Payload cells of a long frame, written as their words complete."""
         sent = [
             word
@@ -253,16 +295,82 @@ class BlockModel:
         for position, word in enumerate(sent):
             if position % 2 == 1 or word == sent[-1]:
                 cycle = beats[word] + c.SHORT_REQUEST_DELAY + 1
-                self.buffer.take(cycle, RANK_PAYLOAD)
-                self.buffer.add(Change(cycle, cycle, module, reserved=-1, held=1))
+                self.buffer.take(cycle, RANK_PAYLOAD, token)
+                self.buffer.add(Change(cycle, cycle, module, reserved=-1, held=1, token=token))
                 cells += 1
         return min(cells, c.MAX_PAYLOAD_CELLS)
 
-    def release_chain(self, module: int, cells: int, first: int):
+    def release_chain(self, module: int, cells: int, first: int, token=None):
         for position in range(cells):
             self.buffer.add(
-                Change(first + position, first + position + RELEASE_BOUND, module, held=-1, release=True)
+                Change(first + position, first + position + RELEASE_BOUND, module, held=-1, release=True, token=token)
             )
+
+    # Packets whose admission the block has not shown yet
+    def hold_open(self, outcome: Outcome) -> Outcome:
+        """A drop whose reason is one of outcome.choices, known from the counters at the end."""
+        if len(outcome.choices) == 1:
+            reason = outcome.choices.pop()
+            outcome.choices = None
+            return self.drop(outcome, outcome.module, reason)
+        self.unresolved[outcome.module].append(outcome)
+        return outcome
+
+    def settle_outcome(self, outcome: Outcome, delivered: bool):
+        """The block showed whether an undecided packet left."""
+        choices = outcome.choices
+        outcome.choices = None
+        if outcome.token is not None:
+            self.buffer.resolve(outcome.token, delivered)
+        if delivered:
+            return
+        queue = self.expected[outcome.module]
+        position = queue.index(outcome)
+        del queue[position]
+        self.queued[outcome.module] -= 1
+        for later in list(queue)[position:]:
+            if later.buffer is not None:
+                later.buffer.queue_position -= 1
+                later.buffer.credit = None
+        outcome.packet = None
+        outcome.choices = choices
+        self.hold_open(outcome)
+
+    def open_after(self, outcome: Outcome):
+        """Later packets of the module no longer wait on this one."""
+        for later in self.expected[outcome.module]:
+            if later.buffer is not None and later.sequence > outcome.sequence and later.buffer.position_slack:
+                later.buffer.position_slack -= 1
+                later.buffer.credit = None
+
+    def undecided_count(self) -> int:
+        return sum(1 for queue in self.expected for outcome in queue if outcome.undecided) + sum(
+            len(queue) for queue in self.unresolved
+        )
+
+    def close_undecided(self):
+        """Every undecided packet still expected was dropped, as when the buffer has emptied."""
+        for queue in self.expected:
+            for outcome in [outcome for outcome in queue if outcome.undecided]:
+                self.open_after(outcome)
+                self.settle_outcome(outcome, delivered=False)
+
+    def resolve_drops(self, module: int, counters: dict):
+        """Give each open drop of the module a reason from the drop counters read from the block.
+
+        counters maps a drop reason to its counter value. Packets with the
+        fewest choices are placed first. Those that find no room keep their
+        choices, so the counter check reports the difference.
+        """
+        room = {reason: counters.get(reason, 0) - self.counters[module][3 + reason] for reason in counters}
+        for outcome in sorted(self.unresolved[module], key=lambda outcome: len(outcome.choices)):
+            reason = next((reason for reason in sorted(outcome.choices) if room.get(reason, 0) > 0), None)
+            if reason is None:
+                continue
+            room[reason] -= 1
+            self.unresolved[module].remove(outcome)
+            outcome.choices = None
+            self.drop(outcome, module, reason)
 
     def ecc_report(self, ram: int, row: int, module: int | None):
         if module is not None:
@@ -314,14 +422,34 @@ class BlockModel:
         return None, result.header + frame[c.WINDOW_BYTES :]
 
     # Egress side
-    def transmitted(self, module: int, cycle: int | None = None, port: int | None = None) -> Outcome:
-        """The next packet of the module, or of the module on one output, has left."""
+    def transmitted(
+        self, module: int, cycle: int | None = None, port: int | None = None, data: bytes | None = None
+    ) -> Outcome:
+        """The next packet of the module, or of the module on one output, has left.
+
+        Undecided packets ahead of the first decided one are candidates. The
+        one whose bytes equal data left, and those ahead of it were dropped.
+        """
         queue = self.expected[module]
-        position = 0 if port is None else next((i for i, o in enumerate(queue) if o.port == port), None)
-        if position is None or not queue:
+        candidates = []
+        for outcome in queue:
+            if port is None or outcome.port == port:
+                candidates.append(outcome)
+                if not outcome.undecided:
+                    break
+        if not candidates:
             where = "" if port is None else f" on output {port}"
             raise AssertionError(f"module {module} sent a packet{where} that the model does not expect")
-        outcome = queue[position]
+        outcome = next((other for other in candidates if other.packet == data), None) if data is not None else None
+        if outcome is None:
+            outcome = candidates[0] if data is None or candidates[-1].undecided else candidates[-1]
+        for skipped in candidates[: candidates.index(outcome)]:
+            self.open_after(skipped)
+            self.settle_outcome(skipped, delivered=False)
+        if outcome.undecided:
+            self.open_after(outcome)
+            self.settle_outcome(outcome, delivered=True)
+        position = queue.index(outcome)
         del queue[position]
         self.count(module, c.COUNTER_TX_PACKETS)
         self.count(module, c.COUNTER_TX_BYTES, len(outcome.packet))
@@ -336,4 +464,5 @@ class BlockModel:
                 self.transmitted(module)
 
     def pending(self) -> int:
-        return sum(len(queue) for queue in self.expected)
+        """Packets expected to leave. Undecided packets are left out, because they may have been dropped."""
+        return sum(1 for queue in self.expected for outcome in queue if not outcome.undecided)
