@@ -8,7 +8,6 @@ import random
 import time
 from bisect import bisect_right
 from dataclasses import asdict, dataclass, field
-from itertools import accumulate
 from pathlib import Path
 
 import cocotb
@@ -43,13 +42,18 @@ WEIGHTS = {3: 1, 7: 2, 11: 4, 15: 8}
 QUANTUM_UNIT = 256
 DWRR_PACKETS = 20000
 DWRR_SIZES = ((60, 0.55), (128, 0.10), (256, 0.10), (576, 0.10), (1496, 0.13), (4000, 0.01), (9212, 0.01))
-PREFILL_BYTES = 80000
-EXTRA_SHARE = 0.005
-HOST_SHORTFALL = 0.008
+# Each weighted module offers this multiple of its share of what the host takes
+OVERSUBSCRIPTION = 1.6
+OVERSUBSCRIPTION_FLOOR = 1.5
+WEIGHTED_QUOTA_CELLS = 384
+PROBE_QUOTA_CELLS = 32
 HOST_BURST_BEATS = 2
 HOST_INITIAL_CREDITS = 1024
 HOST_CREDIT_PERIOD = 64
-STEADY_SETTLE_CYCLES = 2000
+# Every weighted module reaches its quota well before the measured window opens
+WINDOW_LEAD_CYCLES = 30000
+DEPTH_SAMPLE_CYCLES = 1000
+REGISTER_SAMPLE_CYCLES = 2000
 SHARE_TOLERANCE = 0.03
 MOVE_TOLERANCE = 0.01
 
@@ -136,13 +140,7 @@ class AcceptanceEnv(NicEnv):
             if module in self.side_modules:
                 self.side_packets.append((data, timing))
                 continue
-            if module >= c.N_MODULES or not self.model.expected[module]:
-                self.error(f"module {module} sent {len(data)} bytes that the model does not expect")
-                continue
-            outcome = self.model.transmitted(module, timing.last)
-            self.tx_checked.append((outcome, timing))
-            if data != outcome.packet:
-                self.error(self.describe_mismatch(module, outcome, data))
+            self.board.check(module, data, timing)
 
     def clear_run(self):
         self.side_frames.clear()
@@ -188,25 +186,19 @@ class Slot:
 def dwrr_schedule(seed: int = 11) -> list:
     """Frames of the DWRR run at 200 Gb/s, with the modules chosen to follow their offered shares.
 
-    Each frame goes to the module furthest behind its share of the bytes
-    offered so far, so every module gets a mix of sizes and stays within one
-    frame of its share. The first PREFILL_BYTES are split evenly to build a
-    backlog in every queue. After that the shares follow the weights, with
-    EXTRA_SHARE moved to the module of weight 1, so that a scheduler that
-    serves bytes in arrival order misses its share.
+    Each weighted frame goes to the module furthest behind its weight's
+    share of the weighted bytes offered so far, so every module gets a mix
+    of sizes and each offers the same multiple of its share.
     """
     generator = random.Random(seed)
     sizes = [size for size, _ in DWRR_SIZES]
     chances = [chance for _, chance in DWRR_SIZES]
     total = sum(WEIGHTS.values())
-    share = {module: weight / total * (1 - EXTRA_SHARE) for module, weight in WEIGHTS.items()}
-    share[min(WEIGHTS, key=WEIGHTS.get)] += EXTRA_SHARE
     offered = dict.fromkeys(WEIGHTS, 0)
     slots = []
     offset = 0.0
     next_probe = 0.0
-    prefill = 0
-    weighted_total = 0
+    weighted_bytes = 0
     weighted = 0
     while weighted < DWRR_PACKETS:
         if offset >= next_probe:
@@ -219,14 +211,8 @@ def dwrr_schedule(seed: int = 11) -> list:
             slots.append(Slot(offset, BLOCKED, size))
             offset += wire_cycles(size)
             continue
-        if prefill < PREFILL_BYTES:
-            module = min(WEIGHTS, key=lambda owner: offered[owner])
-            prefill += size
-        else:
-            weighted_total += size
-            module = max(
-                WEIGHTS, key=lambda owner: share[owner] * weighted_total - (offered[owner] - PREFILL_BYTES / len(WEIGHTS))
-            )
+        weighted_bytes += size
+        module = max(WEIGHTS, key=lambda owner: WEIGHTS[owner] / total * weighted_bytes - offered[owner])
         offered[module] += size
         weighted += 1
         slots.append(Slot(offset, module, size))
@@ -236,6 +222,15 @@ def dwrr_schedule(seed: int = 11) -> list:
 
 def beats_of(size: int) -> int:
     return -(-size // c.WORD_BYTES)
+
+
+def host_rate(slots: list) -> float:
+    """Beats per cycle the host takes: the weighted bytes over OVERSUBSCRIPTION, and the probes."""
+    span = slots[-1].offset
+    weighted = [slot.size for slot in slots if slot.module in WEIGHTS]
+    bytes_per_beat = sum(weighted) / sum(beats_of(size) for size in weighted)
+    probes = sum(beats_of(slot.size) for slot in slots if slot.module == PROBE)
+    return (sum(weighted) / OVERSUBSCRIPTION / bytes_per_beat + probes) / span
 
 
 def dwrr_image(path):
@@ -251,8 +246,10 @@ def dwrr_image(path):
     build_image(programs, builder)
     for module, weight in WEIGHTS.items():
         builder.dwrr_quantum(module, QUANTUM_UNIT * weight)
+        builder.buffer_quota(module, WEIGHTED_QUOTA_CELLS, c.QUOTA_RESET_ALPHA_SHIFT)
+    builder.buffer_quota(PROBE, PROBE_QUOTA_CELLS, c.QUOTA_RESET_ALPHA_SHIFT)
     builder.buffer_quota(BLOCKED, BLOCKED_QUOTA_CELLS, BLOCKED_ALPHA_SHIFT)
-    return builder.save(path, "pass-through modules, DWRR weights 1:2:4:8 and a quota for the backpressured module")
+    return builder.save(path, "pass-through modules, DWRR weights 1:2:4:8, weighted and probe quotas, a quota for the backpressured module")
 
 
 class HostModel:
@@ -305,6 +302,20 @@ class DwrrResult:
     start: int
     latencies: list
     blocked: dict = field(default_factory=dict)
+    offered: dict = field(default_factory=dict)
+    depths: dict = field(default_factory=dict)
+    held: list = field(default_factory=list)
+
+
+def queue_spans(env: NicEnv, module: int):
+    """Enqueue cycles of the module's admitted packets and the cycles their last beats left, both sorted."""
+    enqueued = sorted(
+        outcome.buffer.enqueue
+        for outcome in env.model.outcomes
+        if outcome.module == module and outcome.buffer and outcome.reason is None and not outcome.undecided
+    )
+    left = sorted(timing.last for outcome, timing in env.tx_checked if outcome.module == module)
+    return enqueued, left
 
 
 def backlog_gaps(env: NicEnv, module: int, first: int, last: int) -> list:
@@ -313,15 +324,28 @@ def backlog_gaps(env: NicEnv, module: int, first: int, last: int) -> list:
     A packet is in the queue from the cycle it is enqueued, which the model
     gives, until its last transmit beat.
     """
-    enqueued = sorted(
-        outcome.buffer.enqueue for outcome in env.model.outcomes if outcome.module == module and outcome.buffer
-    )
-    left = sorted(timing.last for outcome, timing in env.tx_checked if outcome.module == module)
+    enqueued, left = queue_spans(env, module)
     gaps = []
     for cycle in [first, *[cycle for cycle in left if first <= cycle < last]]:
         if bisect_right(enqueued, cycle) - bisect_right(left, cycle) < 1:
             gaps.append(cycle)
     return gaps
+
+
+def queue_depths(env: NicEnv, module: int, first: int, last: int) -> list:
+    """Packets in the module's queue sampled through the window."""
+    enqueued, left = queue_spans(env, module)
+    return [bisect_right(enqueued, cycle) - bisect_right(left, cycle) for cycle in range(first, last, DEPTH_SAMPLE_CYCLES)]
+
+
+async def sample_buffer(env: NicEnv, samples: list):
+    """BUFFER_RESERVED and BUFFER_HELD through the run."""
+    while True:
+        await ClockCycles(env.dut.clk, REGISTER_SAMPLE_CYCLES)
+        cycle = env.cycle
+        reserved = await env.read(c.REG_BUFFER_RESERVED)
+        held = await env.read(c.REG_BUFFER_HELD)
+        samples.append((cycle, reserved, held))
 
 
 async def dwrr_run(env: AcceptanceEnv, slots: list, frames: list, with_blocked: bool) -> DwrrResult:
@@ -334,46 +358,41 @@ async def dwrr_run(env: AcceptanceEnv, slots: list, frames: list, with_blocked: 
     env.enqueues.clear()
     await env.post_credits(PROBE, CREDIT_MAX)
 
-    # Host rate just below the weighted modules' beats offered after the prefill
-    weighted_bytes = accumulate(slot.size if slot.module in WEIGHTS else 0 for slot in slots)
-    prefill_end = next(index for index, total in enumerate(weighted_bytes) if total >= PREFILL_BYTES)
-    span = slots[-1].offset - slots[prefill_end].offset
-    offered = sum(beats_of(slot.size) for slot in slots[prefill_end:] if slot.module in WEIGHTS) / span
-    host = HostModel(env, offered * (1 - HOST_SHORTFALL), WEIGHTS)
+    # Host well below the weighted modules' offered load from the first frame on
+    host = HostModel(env, host_rate(slots), WEIGHTS)
     env.log.info(
-        "DWRR run %s: %d frames over %.0f cycles, %.4f beats per cycle offered after the prefill, host takes %.4f",
+        "DWRR run %s: %d frames over %.0f cycles, host takes %.4f beats per cycle, weighted modules offer %.1f times their shares",
         label,
         len(slots),
-        span,
-        offered,
+        slots[-1].offset,
         host.rate,
+        OVERSUBSCRIPTION,
     )
 
     # Frames at 200 Gb/s, the backpressured module's slots left idle without it
     start = env.cycle + 16
-    host_task = None
+    host_task = cocotb.start_soon(host.run())
+    held_samples = []
+    sampler = cocotb.start_soon(sample_buffer(env, held_samples))
     for index, (slot, frame) in enumerate(zip(slots, frames)):
-        if index == prefill_end:
-            host_task = cocotb.start_soon(host.run())
         await env.wait_until(start + int(slot.offset) - 1)
         if slot.module == BLOCKED and not with_blocked:
             continue
         env.send_nowait(frame, note=f"module {slot.module}")
         if index % 2000 == 0:
-            env.log.info("cycle %d: frame %d of %d sent", env.cycle, index, len(slots))
+            env.log.info("cycle %d: frame %d of %d sent, %d packets with an open buffer answer", env.cycle, index, len(slots), env.model.undecided_count())
     await env.wait_rx_idle()
     input_end = start + int(max(slot.offset for slot in slots if slot.module in WEIGHTS))
+    window = (start + WINDOW_LEAD_CYCLES, input_end)
+    sampler.cancel()
 
     # Weighted queues drain, the backpressured module is still held
-    weighted_left = lambda: sum(len(env.model.expected[module]) for module in [*WEIGHTS, PROBE])  # noqa: E731
+    weighted_left = lambda: sum(  # noqa: E731
+        1 for module in [*WEIGHTS, PROBE] for outcome in env.model.expected[module] if not outcome.undecided
+    )
     while weighted_left():
         await ClockCycles(env.dut.clk, 200)
-    window = (host.start + STEADY_SETTLE_CYCLES, input_end)
     delivered = {module: host.delivered(module, *window) for module in WEIGHTS}
-    for module in WEIGHTS:
-        gaps = backlog_gaps(env, module, *window)
-        if gaps:
-            env.error(f"{label}: queue of module {module} empty in the steady part at cycles {gaps[:5]}")
     latencies = probe_latencies(env, PROBE)
 
     # Blocked module: refused by its quota, every admitted packet enqueued
@@ -405,7 +424,48 @@ async def dwrr_run(env: AcceptanceEnv, slots: list, frames: list, with_blocked: 
     await env.finish()
     if env.rx_ready_low:
         env.error(f"{label}: rx tready fell in {env.rx_ready_low} cycles")
-    return DwrrResult(delivered, window, start, latencies, blocked)
+
+    # Every weighted queue backlogged through the window, each at its quota before it opens
+    offered, depths = {}, {}
+    for module in WEIGHTS:
+        gaps = backlog_gaps(env, module, *window)
+        if gaps:
+            env.error(f"{label}: queue of module {module} empty in the window at cycles {gaps[:5]}")
+        depths[module] = queue_depths(env, module, *window)
+        refused = [
+            frame.beats[-1] for frame in env.rx_done
+            if frame.outcome is not None and frame.outcome.module == module and frame.outcome.reason == c.DROP_BUFFER_QUOTA
+        ]
+        if not refused or refused[0] >= window[0]:
+            env.error(f"{label}: module {module} reached its quota at {refused[:1]}, after the window opens at {window[0]}")
+        offered[module] = sum(
+            len(frame.data) for frame in env.rx_done if frame.outcome is not None and frame.outcome.module == module and window[0] <= frame.beats[-1] < window[1]
+        )
+        env.log.info(
+            "%s: module %d queue depth in the window %d to %d packets (mean %.1f), %d frames refused by its quota",
+            label,
+            module,
+            min(depths[module]),
+            max(depths[module]),
+            sum(depths[module]) / len(depths[module]),
+            len(refused),
+        )
+
+    # Held cells never past the quotas of the modules that hold them
+    limit = len(WEIGHTS) * WEIGHTED_QUOTA_CELLS + PROBE_QUOTA_CELLS + (BLOCKED_QUOTA_CELLS if with_blocked else 0)
+    steady = [reserved + held for cycle, reserved, held in held_samples if window[0] <= cycle < window[1]]
+    env.log.info(
+        "%s: reserved and held cells in the window %d to %d over %d samples, quotas add up to %d",
+        label,
+        min(steady, default=0),
+        max(steady, default=0),
+        len(steady),
+        limit,
+    )
+    over = [sample for sample in held_samples if sample[1] + sample[2] > limit]
+    if over or not steady:
+        env.error(f"{label}: {len(steady)} register samples in the window, above the quotas {over[:3]}")
+    return DwrrResult(delivered, window, start, latencies, blocked, offered, {m: (min(d), max(d)) for m, d in depths.items()}, [min(steady, default=0), max(steady, default=0)])
 
 
 # UDP source port of a VLAN-tagged IPv4 frame
@@ -443,6 +503,10 @@ def report_shares(env: NicEnv, result: DwrrResult, label: str) -> dict:
         target = weight / sum(WEIGHTS.values())
         share = result.delivered[module] / total if total else 0.0
         deviations[module] = share / target - 1
+        excess = result.offered.get(module, 0) / (target * total) if total else 0.0
+        env.log.info("%s: module %d offered %.2f times its share in the window", label, module, excess)
+        if excess < OVERSUBSCRIPTION_FLOOR:
+            env.error(f"{label}: module {module} offered {excess:.2f} times its share, below {OVERSUBSCRIPTION_FLOOR}")
         env.log.info(
             "%s: module %d weight %d delivered %d bytes in cycles %d to %d, share %.4f, target %.4f, deviation %+.2f%%",
             label,
@@ -488,7 +552,8 @@ def load_alone(key: str | None) -> DwrrResult | None:
     if saved["key"] != key:
         return None
     result = saved["result"]
-    result["delivered"] = {int(module): count for module, count in result["delivered"].items()}
+    for name in ("delivered", "offered", "depths"):
+        result[name] = {int(module): value for module, value in result[name].items()}
     result["window"] = tuple(result["window"])
     return DwrrResult(**result)
 
