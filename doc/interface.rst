@@ -507,6 +507,10 @@ Where requests meet
      - the writers take different banks in the same cycle and write in
        that cycle. A read of a bank taken by a writer is retried in the
        next cycle
+   * - an admission request and a change of the buffer counts in the same
+       cycle
+     - the request sees the counts of the start of the cycle, and the
+       change counts from the next (see `Buffer admission`_)
    * - a credit return and a scheduling decision on the same queue
      - the decision uses the credit count of the start of the cycle, and
        the return is added in the same cycle. A queue with zero credits is
@@ -576,6 +580,95 @@ Drop reasons
 The ingress checks run at the end of a frame in the order of the table,
 and the first failure names the reason. A frame is counted as received by
 the module it is classified to, or by module 32 when it is unclassified.
+
+Buffer admission
+----------------
+
+The buffer holds 8,192 cells of 256 bytes in four banks of 2,048 cells.
+Every packet reserves at admission all the cells it can need, so a packet
+that is admitted is never dropped for lack of space later. The quota row
+of a module (resource 7) sets its static quota in cells and its alpha
+shift ``k``. After reset every module has a quota of 8,192 cells and
+``k = 7``.
+
+A frame of at most 256 stream bytes asks for ``r = ceil((L + 64) / 256)``
+cells after checks 1 to 9 have passed. A longer frame asks for ``r = 37``
+at its second beat when checks 1 to 4 pass, and the policers are checked
+at its end. With ``A`` the cycle in which a beat is accepted on the
+receive stream, a short request is made in cycle ``A + 3`` of the last
+beat and a long request in cycle ``A + 2`` of the second beat. On the
+switch build ``A`` is the cycle in which the NIC port would have accepted
+the word, one cycle before the port stage hands it to ingress.
+
+The request is answered from the counts of its own cycle, which reflect
+the events of earlier cycles only. ``R`` is the number of cells reserved
+and not yet taken, ``H`` the cells taken and not yet freed, ``F = 8,192 -
+H`` the free cells, ``f`` the free count of each bank and ``usage`` the
+module's reserved plus held cells. The answer is the first that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - answer
+     - condition
+     - drop reason
+   * - buffer full
+     - ``R + r > 4 * min(f)``
+     - 11
+   * - quota
+     - the module is above 32, ``usage + r`` exceeds the static quota, or
+       ``16 * (usage + r) > 2^k * (F - R)`` (the dynamic threshold, alpha
+       ``2^(k - 4)`` from 1/16 to 8)
+     - 10
+   * - admitted
+     - otherwise. The ``r`` cells are reserved and charged to the module
+     -
+
+A refused request reserves nothing, and the frame is counted as dropped
+with its reason by the module it was classified to. A module's usage never
+exceeds its static quota. ``BUFFER_FREE``, ``BUFFER_RESERVED`` and
+``BUFFER_HELD`` show ``F - R``, ``R`` and ``H``.
+
+A granted reservation counts from the cycle after the request. When a long
+frame ends, its reservation is cut to its payload cells plus two. Header
+cells are taken 99 cycles after the launch of a frame (104 cycles after
+``A`` of its last beat) and the rest of its reservation is returned in the
+same cycle. A long frame dropped at its end returns its reservation at
+once, and a packet dropped in the pipeline returns its header reservation
+when its header would have been written. These changes come at fixed
+cycles after port events. Two things do not.
+
+* The cells of a packet are freed after egress has read them, and the
+  reads are not visible at the ports. A packet that leaves has its cells
+  freed no earlier than the cycle in which its descriptor is enqueued
+  (one cycle after its header cells are taken) and it holds a credit, and
+  no later than 4 cycles after its last transmit beat. The cells of a
+  dropped long packet are freed one per cycle from 5 cycles after its end
+  request. Both kinds of free can wait behind the release of other dropped
+  packets, up to 1,200 cycles.
+* The free count of each bank depends on the bank that each write took,
+  and a tie between banks is broken against the bank egress reads in that
+  cycle. While no cell has been freed since the buffer was last empty, the
+  banks follow from the writes alone (:doc:`buffer`, "Writers and bank
+  choice"). After that the smallest bank is only known to lie between
+  ``max(0, 2,048 - H)`` and ``floor(F / 4)``.
+
+The answer to one request is therefore fixed by the ports except where a
+condition of the table changes its value inside these ranges: when the
+request meets a free whose cycle lies in its window, or when ``R + r``
+lies between ``4 * max(0, 2,048 - H)`` and ``4 * floor(F / 4)`` after a
+release. There the frame can be admitted or dropped with the reason of the
+condition that may hold, and the specification leaves the choice to the
+block. The buffer is never full while ``R + r <= 4 * (2,048 - H)``, which
+with a few hundred cells reserved holds below about 1,950 held cells.
+
+The choice made for one frame changes the counts seen by the requests
+after it. You learn it when the frame leaves, when a later frame of the
+same module leaves without it (each module's packets leave in arrival
+order), or at the end from the drop counters. Until then the frame's
+module has a usage between the value without the frame and that with it,
+capped at the module's static quota.
 
 ECC and scrubbing
 -----------------

@@ -61,22 +61,15 @@ only be freed once the host has given it a credit.
 Two points of the model need care when you write a test.
 
 * The buffer answer depends on the free count of each bank and on when the
-  host frees cells. The model follows the bank of every write from the last
-  point at which every cell was back on its free list, as long as no cell
-  has come back since, and otherwise bounds the smallest bank, which
-  decides only while fewer than about 1,950 cells are held (see "Bank
-  counts after a release" below). A packet's cells are freed at the
-  earliest when it has been enqueued and has a credit, and at the latest a fixed bound after
-  it has been seen on the transmit stream. The model evaluates each
-  admission at the earliest and latest times, and one cycle either side of
-  the request, and stops with ``AdmissionAmbiguous`` if the answers differ.
-  A test that runs close to the admission limit must therefore be built so
-  that its answers do not depend on those margins: a module at its limit
-  either frees no cells at the time (it has no credit) or is far from the
-  limit, and the buffer holds fewer cells than the bound of the smallest
-  bank allows. The model keeps the cells of each module's packets in queue
-  order and folds every change that no later request can miss, so a run of
-  20,000 frames costs it about a minute and a half.
+  host frees cells (:doc:`interface`, "Buffer admission"). The model
+  evaluates each admission with every free at the earliest and at the
+  latest cycle that the ports allow, and one cycle either side of the
+  request. When the answers differ, the frame is undecided: the model
+  follows it as admitted, keeps its buffer changes apart and lists the drop
+  reasons it may have instead (see "Bank counts after a release" below).
+  The model keeps the cells of each module's packets in queue order and
+  folds every change that no later request can miss, so a run of 20,000
+  frames costs it about a minute and a half.
 * The model runs the stateful operations of :doc:`interface` one packet
   after the other in the order the frames end, which is the sequential
   execution that the hardware must match. Each outcome lists its updates
@@ -106,41 +99,54 @@ Bank counts after a release
 
 ``ADMIT_FULL`` compares the reservations with four times the free count of
 the smallest bank (:doc:`buffer`, "Admission"). No port or register shows a
-bank's count, because ``BUFFER_FREE`` is the sum of the four. The model
-therefore has to follow every bank from the writes and frees it can
-predict, and after the first cell comes back it cannot do so exactly, for
-these reasons:
+bank's count, because ``BUFFER_FREE`` is the sum of the four, and a tie
+between banks is broken against the bank that egress reads, which is not
+visible either. Egress reads up to 8 cells ahead, a read that meets a write
+to its bank is made again, and a freed cell may wait behind the walker of a
+dropped chain, so whether a free lands before or after a write is open, and
+that decides the bank the write takes. With two banks at 10 free cells, a
+write to the first followed by the free of an older cell of the first
+leaves 10 and 10, while a write to the second leaves 11 and 9.
 
-* A writer takes the most-free bank, and a tie is broken against the bank
-  that egress reads in that cycle (:doc:`buffer`, "Writers and bank
-  choice"). Egress reads are not visible at the ports.
-* The transmit stream gives only a window for each read. Egress reads up
-  to 8 cells ahead into its return buffer, and a read that meets a write
-  to its bank is refused and made again (:doc:`egress`, "Cell reader").
-  The cell is freed three cycles after the read, or later behind the
-  walker of a dropped chain (:doc:`buffer`, "Reader and release path").
-  Whether a free lands before or after a write decides which bank that
-  write takes.
-* The greedy choice keeps the banks level, so ties and frees within a
-  write's window are the usual case. A tie broken the other way places
-  the cell in another bank, and the counts differ once an older cell is
-  freed. With two banks at 10 free cells, a write to the first followed by
-  the free of an older cell of the first leaves 10 and 10, while a write to
-  the second leaves 11 and 9. The difference lasts until greedy writes
-  level the banks again or the buffer empties.
+The model therefore follows every bank from the writes only while no cell
+has been freed since the buffer was last empty, and while no undecided
+frame has taken a cell. Otherwise it uses ``max(0, 2,048 - H) <= min(f) <=
+floor((8,192 - H) / 4)`` for ``H`` held cells, as :doc:`interface` states.
+A request is full for certain when ``R + r`` is above four times the upper
+bound and never full when it is at most four times the lower bound. In
+between, both answers are possible, which a request meeting about 400
+reserved cells reaches above about 1,950 held cells.
 
-Once a cell has come back, the model uses ``max(0, 2,048 - H) <= min(f)
-<= floor((8,192 - H) / 4)`` for ``H`` held cells. The lower bound is
-reached when every held cell sits in one bank, which frees in a suitable
-order can produce. The answer is decided when ``R + r`` is at most four times the
-lower bound or above four times the upper one, and the model raises
-``AdmissionAmbiguous`` in between. A request that meets about 400 cells
-already reserved is therefore decided only below about 1,950 held cells.
-An exact model would need the reads between egress and the buffer
-(``i_read_valid``, ``i_read_cell``, ``o_read_ready``) and the walker's
-frees, cycle by cycle, which are signals between units and not ports of
-the block. The top-level tests therefore run near the buffer limit only with the
-modules at their limit holding no credit, or with fewer cells held.
+An undecided frame is handled as follows.
+
+* Its buffer changes are booked to a token of the frame and counted apart.
+  A later request is evaluated once without them and once with them, the
+  latter capped at the module's static quota because the block never lets
+  a module's usage pass it. A later answer that is the same both ways is
+  exact, so a module without credit at its limit, or a module far from it,
+  is still decided beside a module whose answers are open.
+* The frame is expected on the transmit stream like any other, marked as
+  undecided. When a packet of its module leaves, the scoreboard matches it
+  against the undecided packets ahead of the module's next decided packet
+  and that packet itself. The one it equals was admitted, and the
+  undecided packets ahead of it were dropped. Its token then joins the
+  exact counts or is discarded, and the queue positions that the credits
+  are matched with move up.
+* The drain ends when every decided packet has left. If undecided packets
+  are still expected, the testbench waits until ``BUFFER_HELD`` and
+  ``BUFFER_RESERVED`` read 0, because cells are freed only after their
+  packet has left, and takes the rest as dropped.
+* A dropped frame whose reason is still open (buffer quota or buffer full,
+  or a pipeline drop when the frame was undecided at admission) takes its
+  reason from the module's drop counters before they are compared. A
+  counter that no assignment meets is reported as a mismatch.
+
+The model still stops with ``AdmissionAmbiguous`` when an undecided frame
+updates a stateful word or the ECC log, because later packets would see
+the update or not. An exact model would need the reads between egress and
+the buffer (``i_read_valid``, ``i_read_cell``, ``o_read_ready``) and the
+walker's frees, cycle by cycle, which are signals between units and not
+ports of the block.
 
 Configuration images and tenant programs
 ----------------------------------------
