@@ -461,30 +461,37 @@ the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
    * - ``dwrr_shares``
      - 20,000 frames of 60 to 9,212 stream bytes (55% of 60 bytes, 1% of
        9,212) at 200 Gb/s from four pass-through modules with quanta of
-       256, 512, 1,024 and 2,048 bytes. The first 80,000 bytes are split
-       evenly to fill every queue, then each module is offered its weighted
-       share with 0.5% of the bytes moved to the module of weight 1. The
-       host model takes beats at 0.8% below the rate offered after that
-       fill, posts 1,024 receive descriptors per queue when the fill ends
-       and one more for every packet it takes, every 64 cycles. A 60-byte
-       probe of a fifth module every 150 cycles
-     - each module's delivered bytes over the steady part within 3% of its
-       weighted share, every queue holding a packet throughout the steady
-       part, every packet, counter and the cell audit against the model,
-       the probe's first beat to ``o_enq_valid`` constant at 105 cycles
-       (acceptance targets 2 and 3)
+       256, 512, 1,024 and 2,048 bytes and static quotas of 384 cells. Each
+       frame goes to the module furthest behind its weighted share of the
+       bytes offered so far. The host model takes beats at a fixed rate,
+       set so that each module offers 1.6 times its share of what the host
+       takes, posts 1,024 receive descriptors per queue when the traffic
+       starts and one more for every packet it takes, every 64 cycles, so
+       credits never limit a weighted queue. A 60-byte probe of a fifth
+       module every 150 cycles
+     - each module's delivered bytes over the window within 3% of its
+       weighted share, each module offering at least 1.5 times its share
+       in the window and refused by its quota before the window opens,
+       every queue holding a packet throughout the window, the queue depths
+       sampled every 1,000 cycles, ``BUFFER_RESERVED`` plus
+       ``BUFFER_HELD`` sampled every 2,000 cycles and never above the sum of
+       the quotas, every packet, counter and the cell audit against the
+       model with the buffer's open answers followed, the probe's first
+       beat to ``o_enq_valid`` constant at 105 cycles (acceptance targets 2
+       and 3)
    * - ``dwrr_backpressured_tenant``
      - the run of ``dwrr_shares`` with 5% more frames from module 20,
        which has a quota of 128 cells, alpha 1/16 and never a credit. Its
        slots are idle in ``dwrr_shares``, so both runs offer the other
-       frames in the same cycles. The run without module 20 is taken from
+       frames in the same cycles, and the run without module 20 offers
+       95% of 200 Gb/s. The run without module 20 is taken from
        ``dwrr_shares`` when that test passed on the same build and
        testbench sources, and is otherwise simulated after a reset in the
        same test
-     - no other module's delivered bytes in the steady part moved by more
+     - no other module's delivered bytes in the window moved by more
        than 1%, module 20 refused only with ``DROP_BUFFER_QUOTA``, each of
-       its admitted packets enqueued, ``rx_tready`` never low, the probe
-       latency constant (acceptance targets 2 and 3)
+       its admitted packets enqueued, ``rx_tready`` never low, the checks
+       of ``dwrr_shares`` on both runs (acceptance targets 2 and 3)
    * - ``buffer_quota_and_threshold``
      - quota rows from the image: module 9 a static quota of 300 cells,
        modules 10 and 13 alpha 1/16. Frames of each module without credit,
@@ -511,11 +518,13 @@ the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
        audit of both runs, the probe latency constant (acceptance targets 2
        and 4)
 
-The steady part of the DWRR runs starts 2,000 cycles after the host posts
-its first receive descriptors and ends when the last frame of the run has
-been accepted. A queue holds a packet from the cycle in which the model
-puts its descriptor on ``o_enq_valid`` (first beat plus 105 for a 60-byte
-frame) until its last transmit beat.
+The window of the DWRR runs starts 30,000 cycles after the first frame
+and ends when the last weighted frame of the run has been accepted. A
+queue holds a packet from the cycle in which the model puts its
+descriptor on ``o_enq_valid`` (first beat plus 105 for a 60-byte frame)
+until its last transmit beat. Because every weighted module is held at
+its quota while its queue is served, most of its refusals meet a free of
+one of its own cells and are open answers that the scoreboard follows.
 The model cannot place management records between frames, so in
 ``full_reload`` the records reach only the block, and the reloaded
 module's packets are compared with the model's packet on each bank.

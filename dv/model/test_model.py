@@ -502,8 +502,9 @@ def test_open_admission_leaves_other_modules_exact():
     refused = model.receive(blocked[1], beats=[270])
     assert refused.reason == c.DROP_BUFFER_QUOTA and not refused.undecided
 
-    # Counts carry the open packet as a range until the block shows it
-    assert model.buffer.usage(0, with_pending=False) == 2 and model.buffer.usage(0) == 3
+    # The open packet is carried apart, and as admitted it adds nothing past the quota
+    assert len(model.buffer.tokens) == 1
+    assert model.buffer.usage(0, with_pending=False) == 2 and model.buffer.usage(0) == 2
 
 
 def test_open_drop_reasons_from_counters():

@@ -131,9 +131,8 @@ class BufferModel:
         self.settled_release = False
         self.replayed_free = [c.BANK_CELLS] * c.N_BANKS
         self.tokens = []
-        self.pending_reserved = 0
-        self.pending_held = 0
-        self.pending_usage = [0] * c.N_MODULES
+        self.pending_reserved = [0] * c.N_MODULES
+        self.pending_held = [0] * c.N_MODULES
         self.pending_release = False
         self.banks_inexact = False
 
@@ -195,9 +194,8 @@ class BufferModel:
         """The block showed the packet admitted or dropped."""
         if not token.pending:
             return
-        self.pending_reserved -= token.reserved
-        self.pending_held -= token.held
-        self.pending_usage[token.module] -= token.reserved + token.held
+        self.pending_reserved[token.module] -= token.reserved
+        self.pending_held[token.module] -= token.held
         if admitted:
             token.state = ADMITTED
             self.fold(token.module, token.reserved, token.held, token.released)
@@ -232,9 +230,8 @@ class BufferModel:
         token.reserved += change.reserved
         token.held += change.held
         token.released |= release
-        self.pending_reserved += change.reserved
-        self.pending_held += change.held
-        self.pending_usage[change.module] += change.reserved + change.held
+        self.pending_reserved[change.module] += change.reserved
+        self.pending_held[change.module] += change.held
         self.pending_release |= release
 
     def retire_tokens(self):
@@ -306,53 +303,55 @@ class BufferModel:
         self.settled_release |= release
 
     # Counts seen by a request
-    @staticmethod
-    def counted(token: Token | None, with_pending: bool) -> bool:
-        if token is None or token.state == ADMITTED:
-            return True
-        return with_pending and token.pending
-
     def counts(self, module: int, cutoff: float, optimistic: bool, with_pending: bool = True) -> Counts:
         """Reserved, held and the module's usage seen by a request in cycle cutoff.
 
-        with_pending counts every open packet as admitted, otherwise as dropped.
+        with_pending counts every open packet as admitted, otherwise as
+        dropped. Open packets add to their module's usage at most up to its
+        static quota, which no module's usage ever passes.
         """
         reserved, held = self.settled_reserved, self.settled_held
-        usage = self.settled_usage[module]
+        usage = list(self.settled_usage)
         released = self.settled_release or self.pending_release
-        if with_pending:
-            reserved += self.pending_reserved
-            held += self.pending_held
-            usage += self.pending_usage[module]
+        open_reserved = list(self.pending_reserved)
+        open_held = list(self.pending_held)
         for when, changes in self.exact.items():
             if when < cutoff:
                 for change in changes:
-                    if not self.counted(change.token, with_pending):
-                        continue
-                    reserved += change.reserved
-                    held += change.held
-                    if change.module == module:
-                        usage += change.reserved + change.held
+                    token = change.token
+                    if token is None or token.state == ADMITTED:
+                        reserved += change.reserved
+                        held += change.held
+                        usage[change.module] += change.reserved + change.held
+                    elif token.pending:
+                        open_reserved[change.module] += change.reserved
+                        open_held[change.module] += change.held
         for change in self.windows:
-            if not self.counted(change.token, with_pending):
+            token = change.token
+            if token is not None and token.dropped:
                 continue
             when = change.early if optimistic else change.late
             if when < cutoff:
-                held += change.held
-                if change.module == module:
-                    usage += change.held
+                if token is None or token.state == ADMITTED:
+                    held += change.held
+                    usage[change.module] += change.held
+                else:
+                    open_held[change.module] += change.held
             if change.early < cutoff:
                 released = True
         for owner in range(c.N_MODULES):
             frees = self.frees[owner]
             if not frees:
                 continue
-            freed = 0
+            freed, open_freed = 0, 0
             if optimistic:
-                freed = self.opened_cells[owner] + (self.opened_pending[owner] if with_pending else 0)
+                freed, open_freed = self.opened_cells[owner], self.opened_pending[owner]
                 position = self.opened[owner]
                 while position < len(frees) and self.opens(frees[position]) < cutoff:
-                    if self.counted(frees[position].token, with_pending):
+                    token = frees[position].token
+                    if token is not None and token.pending:
+                        open_freed += frees[position].cells
+                    else:
                         freed += frees[position].cells
                     position += 1
                 if position:
@@ -360,15 +359,28 @@ class BufferModel:
             else:
                 position = 0
                 while position < len(frees) and frees[position].late < cutoff:
-                    if self.counted(frees[position].token, with_pending):
+                    token = frees[position].token
+                    if token is not None and token.pending:
+                        open_freed += frees[position].cells
+                    else:
                         freed += frees[position].cells
                     position += 1
                 if self.opened[owner] or self.opens(frees[0]) < cutoff:
                     released = True
             held -= freed
-            if owner == module:
-                usage -= freed
-        return Counts(reserved, held, usage, released)
+            usage[owner] -= freed
+            open_held[owner] -= open_freed
+
+        # Open packets as admitted, each module up to its quota
+        own = usage[module]
+        if with_pending and self.tokens:
+            for owner in {token.module for token in self.tokens}:
+                room = max(0, self.quota_cells[owner] - usage[owner]) if owner <= c.OPERATOR_MODULE else 0
+                reserved += min(max(0, open_reserved[owner]), room)
+                held += min(max(0, open_held[owner]), room)
+                if owner == module:
+                    own += min(max(0, open_reserved[owner] + open_held[owner]), room)
+        return Counts(reserved, held, own, released)
 
     @staticmethod
     def replay(free, takes, cutoff: float):
