@@ -518,7 +518,7 @@ the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
        audit of both runs, the probe latency constant (acceptance targets 2
        and 4)
 
-The window of the DWRR runs starts 30,000 cycles after the first frame
+The window of the DWRR runs starts 40,000 cycles after the first frame
 and ends when the last weighted frame of the run has been accepted. A
 queue holds a packet from the cycle in which the model puts its
 descriptor on ``o_enq_valid`` (first beat plus 105 for a 60-byte frame)
