@@ -611,11 +611,13 @@ async def dwrr_shares(dut):
         result = await dwrr_run(env, slots, dwrr_frames(slots), with_blocked=False)
         deviations = report_shares(env, result, "DWRR")
         check_latency(env, result.latencies, "latency under the DWRR run")
-        env.assert_clean()
+
+        # Shares first, so that a scheduler fault is named as such
         worst = max(deviations.values(), key=abs)
         assert all(abs(deviation) <= SHARE_TOLERANCE for deviation in deviations.values()), (
-            f"a share deviates by {100 * worst:+.2f}%, the limit is 3%"
+            f"a share deviates by {100 * worst:+.2f}%, the limit is 3%, beside {len(env.errors)} other errors"
         )
+        env.assert_clean()
         save_alone(key, result)
     finally:
         marker.unlink(missing_ok=True)

@@ -147,8 +147,8 @@ listed in `doc/verification.rst`.
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. It has not been tried again alone. The deparser alone needs 46 to 60 minutes of synthesis and the parser 30, so the flat top would take many hours. Every unit and the paths between them are instead synthesized and timed one by one at full size, and each meets 2,500 ps before placement (`make unit-timing`, `make parser-timing`, measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
 | NIC scenarios not repeated on the switch build | the parse-program and stateful-word double-bit errors, the single-bit, double-bit and race scrub tests, the shadow swap, a stateful write among updates and the segment limit run on the NIC build only |
-| switch build: model exact near the buffer limits only for short frames on overlapping ports | the model judges a long frame at its last word, while the block requests at its second word. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum |
-| model admission near the buffer limit | with cells being freed, the model bounds the smallest bank once a cell has come back, so it decides admission only below about 1,950 held cells. Tracking each bank exactly needs egress's cell reads and the walker's frees cycle by cycle, which are not ports of the block (`doc/verification.rst`, Bank counts after a release). The tests keep below that or keep any module at a limit without credit |
+| switch build: model exact near the buffer limits only for short frames on overlapping ports | the model takes frames in the order their last words reach the ingress, while a long frame asks at its second word, so with ports overlapping the model can judge that request after a later one of another port and fold counts that the request could not see. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum. Open answers from cell frees are followed as on the NIC build |
+| buffer answers left open near the limits | where a frame's admission depends on a cell free or a bank choice that the ports do not show (at a module's quota while its cells may be freed, or above about 1,950 held cells after a release), the model allows both outcomes and the scoreboard follows the one the block shows (`doc/interface.rst`, Buffer admission). Until a packet's outcome is shown its module's count is carried as a range capped at its static quota, so a later answer of that module can be open where an exact model would decide it. The model still stops when such a frame updates a stateful word or the ECC log |
 | two cover points cannot be hit as written | `c_first_cycle_management` and `c_first_cycle_credit` ask for a transfer in the first cycle after reset, but those streams stay closed until `INIT_DONE`, and `first_cycle_after_reset` checks the first cycle they are ready instead. They are listed in `dv/cover/known_misses.txt`, so the report names them and does not fail. Restating them needs both top coverage builds redone |
 | five branch points reached by no test | the bank arbiter's passed-over case, a counter read past the last index, an `ERR_INJECT` write without byte 3 while an injection is in use, the scrub pass timer's saturation and the frame length's saturation |
 | function arms that return are not counted | Verilator 5.052 never counts an `if` or `case` arm that ends in `return` (shown on a small test module), so the arms of six functions, `resource_depth()` among them, are excluded with that reason. Rewriting them with a result variable would let them count |
