@@ -299,6 +299,19 @@ Test plan
    * - ``test_buffer_quota_and_full``
      - jumbo frames without credit up to the dynamic threshold, then
        ``ADMIT_FULL`` with the buffer nearly full
+   * - ``test_open_admission_follows_the_block``
+     - two requests at a quota of 2 cells while a packet's cells may be
+       freed are both open, the block sends the later one, so the earlier
+       one is counted as a quota drop
+   * - ``test_open_admission_taken_as_granted``
+     - the same requests with the earlier one sent, the later one taken as
+       dropped when the buffer has emptied, and no count left behind
+   * - ``test_open_admission_leaves_other_modules_exact``
+     - a module without credit at its quota is refused exactly beside an
+       open answer of another module, whose count stays within its quota
+   * - ``test_open_drop_reasons_from_counters``
+     - drops that may be quota or buffer full take their reasons from the
+       counters, and counters that no assignment meets leave a drop open
    * - ``test_commit_switches_bank``
      - a commit moves the next packet to the other bank
    * - ``test_parser_ecc_log``
@@ -1273,17 +1286,23 @@ The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
      - measured
      - test
    * - delivered bytes against the weighted share, modules of weight 1, 2,
-       4 and 8, over the steady part (cycles 3,358 to 163,677 after the
-       first frame)
+       4 and 8, each offering 1.67 times its share, over the window
+       (cycles 40,000 to 163,677 after the first frame)
      - within 3%
-     - +1.09%, +0.03%, -0.17%, -0.06%
+     - +0.50%, +0.03%, +0.14%, -0.14%. The queues held at least 283, 175,
+       137 and 46 packets at every sample of the window, the modules were
+       refused 328, 498, 705 and 948 frames by their quotas, and
+       ``BUFFER_RESERVED`` plus ``BUFFER_HELD`` read 1,354 to 1,471 cells
+       (the quotas add up to 1,568). 1,137 frames still had an open buffer
+       answer at the end of the traffic and were settled from the buffer's
+       emptying and the counters
      - ``dwrr_shares``
    * - delivered bytes of the weighted modules moved by a module without
        credit
      - at most 1%
      - 0.000% for all four, the same bytes to the byte. Module 20 sent
-       1,025 frames, 956 were refused with ``DROP_BUFFER_QUOTA`` and the
-       69 admitted (128 cells) were all enqueued
+       1,025 frames, 956 were refused with ``DROP_BUFFER_QUOTA`` and the 69
+       admitted (128 cells) were all enqueued
      - ``dwrr_backpressured_tenant``
    * - cells held by a module with a static quota of 300 cells
      - 300

@@ -108,8 +108,8 @@ Each line names the tests that show it. All of them run under `make test`.
 | the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded | `make test` (`dv/switch_top` `latency`) |
 | line rate at 200 Gb/s, NIC build, all 33 modules active, frame sizes 64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes | no drop, all delivered | 200.0 to 200.4 Gb/s offered and delivered at every size, no drop | `make test` (`dv/top` `top_tb.line_rate`) |
 | line rate at 200 Gb/s, switch build, four ports at 50 Gb/s each, all 33 modules, 60 to 9,212 stream bytes | no drop, all delivered | 199.4 to 200.4 Gb/s offered and delivered at every size, each port 49.7 to 50.3 Gb/s, no drop | `make test` (`dv/switch_top` `line_rate`) |
-| DWRR shares, weights 1:2:4:8, 20,000 mixed packets over the host output | each within 3% of its share | +1.09%, +0.03%, -0.17%, -0.06% | `make test` (`dv/top` `acceptance_tb.dwrr_shares`) |
-| the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top` `acceptance_tb.dwrr_backpressured_tenant`) |
+| DWRR shares, weights 1:2:4:8, 20,000 mixed packets at 200 Gb/s, each module offering 1.67 times its share of the host output and held at its quota | each within 3% of its share | +0.50%, +0.03%, +0.14%, -0.14% over cycles 40,000 to 163,677 of the traffic, every queue holding at least 283, 175, 137 and 46 packets at each sample of that window | `make test` (`dv/top` `acceptance_tb.dwrr_shares`) |
+| the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top` `acceptance_tb.dwrr_backpressured_tenant`) |
 | DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `make test` (`dv/switch_top` `dwrr_per_output`) |
 | full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top` `acceptance_tb.full_reload`) |
 | the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `make test` (`dv/switch_top` `reload_tb.full_reload`) |
