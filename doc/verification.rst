@@ -538,6 +538,20 @@ descriptor on ``o_enq_valid`` (first beat plus 105 for a 60-byte frame)
 until its last transmit beat. Because every weighted module is held at
 its quota while its queue is served, most of its refusals meet a free of
 one of its own cells and are open answers that the scoreboard follows.
+The share check was run once against a deliberate fault in a copy of
+``rtl/``, never in ``rtl/`` itself. In the copy, the quantum write of
+``mns_egress`` swaps modules 11 and 15 (weights 4 and 8): the line
+``.i_quantum_queue(cfg_module_r),`` of ``rtl/egress/mns_egress.sv``
+became ``.i_quantum_queue(cfg_module_r == 11 ? module_id_t'(15) :
+cfg_module_r == 15 ? module_id_t'(11) : cfg_module_r),``. The NIC top was
+built from the copy with ``MNS_RTL_ROOT`` and its own ``MNS_BUILD_ROOT``,
+and ``dwrr_shares`` failed with "a share deviates by +67.94%, the limit
+is 3%". The deviations were +19.02%, +18.20%, +67.94% and -40.90%.
+Module 11 then offers less than the share it is served, so its queue ran
+empty in the window, which the test also reported. Every packet and
+counter still matched the model, which does not predict the order between
+modules.
+
 The model cannot place management records between frames, so in
 ``full_reload`` the records reach only the block, and the reloaded
 module's packets are compared with the model's packet on each bank.
