@@ -592,11 +592,12 @@ shift ``k``. After reset every module has a quota of 8,192 cells and
 ``k = 7``.
 
 A frame of at most 256 stream bytes asks for ``r = ceil((L + 64) / 256)``
-cells after checks 1 to 9 have passed. A longer frame asks for ``r = 37``
-at its second beat when checks 1 to 4 pass, and the policers are checked
-at its end. With ``A`` the cycle in which a beat is accepted on the
-receive stream, a short request is made in cycle ``A + 3`` of the last
-beat and a long request in cycle ``A + 2`` of the second beat. On the
+cells when none of drop reasons 1 to 9 applies. A longer frame asks for
+``r = 37`` at its second beat when none of drop reasons 1 to 4 applies,
+and the rest are checked at its end. With ``A`` the cycle in which a beat
+is accepted on the receive stream, a short request is made in cycle ``A +
+3`` of the last beat and a long request in cycle ``A + 2`` of the second
+beat. On the
 switch build ``A`` is the cycle in which the NIC port would have accepted
 the word, one cycle before the port stage hands it to ingress.
 
@@ -642,10 +643,11 @@ cycles after port events. Two things do not.
 * The cells of a packet are freed after egress has read them, and the
   reads are not visible at the ports. A packet that leaves has its cells
   freed no earlier than the cycle in which its descriptor is enqueued
-  (one cycle after its header cells are taken) and it holds a credit, and
+  (one cycle after its header cells are taken) or, on the NIC build, the
+  cycle after the credit return that covers it, whichever is later, and
   no later than 4 cycles after its last transmit beat. The cells of a
-  dropped long packet are freed one per cycle from 5 cycles after its end
-  request. Both kinds of free can wait behind the release of other dropped
+  packet dropped after admission are freed one per cycle from 5 cycles
+  after its end or release request. Both kinds of free can wait behind the release of other dropped
   packets, up to 1,200 cycles.
 * The free count of each bank depends on the bank that each write took,
   and a tie between banks is broken against the bank egress reads in that
@@ -665,8 +667,9 @@ with a few hundred cells reserved holds below about 1,950 held cells.
 
 The choice made for one frame changes the counts seen by the requests
 after it. You learn it when the frame leaves, when a later frame of the
-same module leaves without it (each module's packets leave in arrival
-order), or at the end from the drop counters. Until then the frame's
+same module leaves without it on the same output (each module's packets
+leave each output in arrival order), or at the end from the drop
+counters. Until then the frame's
 module has a usage between the value without the frame and that with it,
 capped at the module's static quota.
 
