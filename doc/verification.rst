@@ -1385,6 +1385,16 @@ under 150 seconds each. A second run of the same RTL on a fresh clone,
 with the cache now holding every object, took 838 seconds: 202 seconds
 for the first step and 617 seconds for the tests and mutants.
 
+That run predates the oversubscribed DWRR runs and the open buffer
+answers of the model. Those were run by hand with pytest on a shared,
+loaded machine: ``dwrr_shares`` in 608 seconds, and
+``dwrr_backpressured_tenant`` in 524 seconds with its run without the
+backpressured module taken from that ``dwrr_shares``. Beside them, the
+NIC tests ``drop_reasons`` and ``buffer_quota_and_threshold`` and the
+switch tests ``drop_reasons``, ``buffer_full`` and ``dwrr_per_output``
+passed on the new model and scoreboard. The whole ``make test`` has not
+been run on them.
+
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
 is given relative source names, so a later clone on the same machine
