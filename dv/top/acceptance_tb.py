@@ -380,7 +380,8 @@ async def dwrr_run(env: AcceptanceEnv, slots: list, frames: list, with_blocked: 
             continue
         env.send_nowait(frame, note=f"module {slot.module}")
         if index % 2000 == 0:
-            env.log.info("cycle %d: frame %d of %d sent, %d packets with an open buffer answer", env.cycle, index, len(slots), env.model.undecided_count())
+            open_answers = env.model.undecided_count()
+            env.log.info("cycle %d: frame %d of %d sent, %d with an open buffer answer", env.cycle, index, len(slots), open_answers)
     await env.wait_rx_idle()
     input_end = start + int(max(slot.offset for slot in slots if slot.module in WEIGHTS))
     window = (start + WINDOW_LEAD_CYCLES, input_end)
@@ -432,15 +433,11 @@ async def dwrr_run(env: AcceptanceEnv, slots: list, frames: list, with_blocked: 
         if gaps:
             env.error(f"{label}: queue of module {module} empty in the window at cycles {gaps[:5]}")
         depths[module] = queue_depths(env, module, *window)
-        refused = [
-            frame.beats[-1] for frame in env.rx_done
-            if frame.outcome is not None and frame.outcome.module == module and frame.outcome.reason == c.DROP_BUFFER_QUOTA
-        ]
+        frames = [frame for frame in env.rx_done if frame.outcome is not None and frame.outcome.module == module]
+        refused = [frame.beats[-1] for frame in frames if frame.outcome.reason == c.DROP_BUFFER_QUOTA]
         if not refused or refused[0] >= window[0]:
             env.error(f"{label}: module {module} reached its quota at {refused[:1]}, after the window opens at {window[0]}")
-        offered[module] = sum(
-            len(frame.data) for frame in env.rx_done if frame.outcome is not None and frame.outcome.module == module and window[0] <= frame.beats[-1] < window[1]
-        )
+        offered[module] = sum(len(frame.data) for frame in frames if window[0] <= frame.beats[-1] < window[1])
         env.log.info(
             "%s: module %d queue depth in the window %d to %d packets (mean %.1f), %d frames refused by its quota",
             label,
@@ -465,7 +462,9 @@ async def dwrr_run(env: AcceptanceEnv, slots: list, frames: list, with_blocked: 
     over = [sample for sample in held_samples if sample[1] + sample[2] > limit]
     if over or not steady:
         env.error(f"{label}: {len(steady)} register samples in the window, above the quotas {over[:3]}")
-    return DwrrResult(delivered, window, start, latencies, blocked, offered, {m: (min(d), max(d)) for m, d in depths.items()}, [min(steady, default=0), max(steady, default=0)])
+    depth_ranges = {module: (min(samples), max(samples)) for module, samples in depths.items()}
+    held_range = [min(steady, default=0), max(steady, default=0)]
+    return DwrrResult(delivered, window, start, latencies, blocked, offered, depth_ranges, held_range)
 
 
 # UDP source port of a VLAN-tagged IPv4 frame

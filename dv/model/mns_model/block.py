@@ -46,7 +46,7 @@ class Outcome:
     trace: list = field(default_factory=list)
     buffer: BufferPacket | None = None
     stateful: list = field(default_factory=list)
-    # Drop reasons that remain possible while the buffer's answer is open, delivery included when packet is set
+    # Drop reasons still possible while the buffer's answer is open
     choices: set | None = None
     token: object = None
 
