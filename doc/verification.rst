@@ -1387,13 +1387,21 @@ for the first step and 617 seconds for the tests and mutants.
 
 That run predates the oversubscribed DWRR runs and the open buffer
 answers of the model. Those were run by hand with pytest on a shared,
-loaded machine: ``dwrr_shares`` in 608 seconds, and
-``dwrr_backpressured_tenant`` in 524 seconds with its run without the
-backpressured module taken from that ``dwrr_shares``. Beside them, the
-NIC tests ``drop_reasons`` and ``buffer_quota_and_threshold`` and the
-switch tests ``drop_reasons``, ``buffer_full`` and ``dwrr_per_output``
-passed on the new model and scoreboard. The whole ``make test`` has not
-been run on them.
+loaded machine: ``dwrr_shares`` in 398 seconds, and
+``dwrr_backpressured_tenant`` in 356 seconds with its run without the
+backpressured module taken from that ``dwrr_shares``. On the same model
+and scoreboard these top-level tests passed as well: on the NIC build
+``drop_reasons``, ``random_traffic``, ``host_backpressure``, ``credits``,
+``cut_and_oversize_frames``, ``reset_mid_traffic``, ``line_rate``,
+``buffer_quota_and_threshold``, ``full_reload``,
+``commit_mid_pipeline``, ``shadow_swap``, ``policers_at_line_rate`` and
+``action_entry_double_bit_error``, and on the switch build
+``drop_reasons``, ``buffer_full``, ``cut_and_oversize_frames``,
+``dwrr_per_output``, ``random_traffic``, ``output_backpressure``,
+``same_word_across_ports``, ``commit_mid_pipeline``,
+``reset_mid_traffic``, ``first_cycle_after_reset`` and ``full_reload``.
+The other top-level tests and the whole ``make test`` have not been run
+on them.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
