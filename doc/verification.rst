@@ -1387,8 +1387,8 @@ for the first step and 617 seconds for the tests and mutants.
 
 That run predates the oversubscribed DWRR runs and the open buffer
 answers of the model. Those were run by hand with pytest on a shared,
-loaded machine: ``dwrr_shares`` in 398 seconds, and
-``dwrr_backpressured_tenant`` in 356 seconds with its run without the
+loaded machine: ``dwrr_shares`` in 338 seconds, and
+``dwrr_backpressured_tenant`` in 328 seconds with its run without the
 backpressured module taken from that ``dwrr_shares``. On the same model
 and scoreboard these top-level tests passed as well: on the NIC build
 ``drop_reasons``, ``random_traffic``, ``host_backpressure``, ``credits``,
