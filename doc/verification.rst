@@ -61,22 +61,15 @@ only be freed once the host has given it a credit.
 Two points of the model need care when you write a test.
 
 * The buffer answer depends on the free count of each bank and on when the
-  host frees cells. The model follows the bank of every write from the last
-  point at which every cell was back on its free list, as long as no cell
-  has come back since, and otherwise bounds the smallest bank, which
-  decides only while fewer than about 1,950 cells are held (see "Bank
-  counts after a release" below). A packet's cells are freed at the
-  earliest when it has been enqueued and has a credit, and at the latest a fixed bound after
-  it has been seen on the transmit stream. The model evaluates each
-  admission at the earliest and latest times, and one cycle either side of
-  the request, and stops with ``AdmissionAmbiguous`` if the answers differ.
-  A test that runs close to the admission limit must therefore be built so
-  that its answers do not depend on those margins: a module at its limit
-  either frees no cells at the time (it has no credit) or is far from the
-  limit, and the buffer holds fewer cells than the bound of the smallest
-  bank allows. The model keeps the cells of each module's packets in queue
-  order and folds every change that no later request can miss, so a run of
-  20,000 frames costs it about a minute and a half.
+  host frees cells (:doc:`interface`, "Buffer admission"). The model
+  evaluates each admission with every free at the earliest and at the
+  latest cycle that the ports allow, and one cycle either side of the
+  request. When the answers differ, the frame is undecided: the model
+  follows it as admitted, keeps its buffer changes apart and lists the drop
+  reasons it may have instead (see "Bank counts after a release" below).
+  The model keeps the cells of each module's packets in queue order and
+  folds every change that no later request can miss, so a run of 20,000
+  frames costs it about a minute and a half.
 * The model runs the stateful operations of :doc:`interface` one packet
   after the other in the order the frames end, which is the sequential
   execution that the hardware must match. Each outcome lists its updates
@@ -106,41 +99,54 @@ Bank counts after a release
 
 ``ADMIT_FULL`` compares the reservations with four times the free count of
 the smallest bank (:doc:`buffer`, "Admission"). No port or register shows a
-bank's count, because ``BUFFER_FREE`` is the sum of the four. The model
-therefore has to follow every bank from the writes and frees it can
-predict, and after the first cell comes back it cannot do so exactly, for
-these reasons:
+bank's count, because ``BUFFER_FREE`` is the sum of the four, and a tie
+between banks is broken against the bank that egress reads, which is not
+visible either. Egress reads up to 8 cells ahead, a read that meets a write
+to its bank is made again, and a freed cell may wait behind the walker of a
+dropped chain, so whether a free lands before or after a write is open, and
+that decides the bank the write takes. With two banks at 10 free cells, a
+write to the first followed by the free of an older cell of the first
+leaves 10 and 10, while a write to the second leaves 11 and 9.
 
-* A writer takes the most-free bank, and a tie is broken against the bank
-  that egress reads in that cycle (:doc:`buffer`, "Writers and bank
-  choice"). Egress reads are not visible at the ports.
-* The transmit stream gives only a window for each read. Egress reads up
-  to 8 cells ahead into its return buffer, and a read that meets a write
-  to its bank is refused and made again (:doc:`egress`, "Cell reader").
-  The cell is freed three cycles after the read, or later behind the
-  walker of a dropped chain (:doc:`buffer`, "Reader and release path").
-  Whether a free lands before or after a write decides which bank that
-  write takes.
-* The greedy choice keeps the banks level, so ties and frees within a
-  write's window are the usual case. A tie broken the other way places
-  the cell in another bank, and the counts differ once an older cell is
-  freed. With two banks at 10 free cells, a write to the first followed by
-  the free of an older cell of the first leaves 10 and 10, while a write to
-  the second leaves 11 and 9. The difference lasts until greedy writes
-  level the banks again or the buffer empties.
+The model therefore follows every bank from the writes only while no cell
+has been freed since the buffer was last empty, and while no undecided
+frame has taken a cell. Otherwise it uses ``max(0, 2,048 - H) <= min(f) <=
+floor((8,192 - H) / 4)`` for ``H`` held cells, as :doc:`interface` states.
+A request is full for certain when ``R + r`` is above four times the upper
+bound and never full when it is at most four times the lower bound. In
+between, both answers are possible, which a request meeting about 400
+reserved cells reaches above about 1,950 held cells.
 
-Once a cell has come back, the model uses ``max(0, 2,048 - H) <= min(f)
-<= floor((8,192 - H) / 4)`` for ``H`` held cells. The lower bound is
-reached when every held cell sits in one bank, which frees in a suitable
-order can produce. The answer is decided when ``R + r`` is at most four times the
-lower bound or above four times the upper one, and the model raises
-``AdmissionAmbiguous`` in between. A request that meets about 400 cells
-already reserved is therefore decided only below about 1,950 held cells.
-An exact model would need the reads between egress and the buffer
-(``i_read_valid``, ``i_read_cell``, ``o_read_ready``) and the walker's
-frees, cycle by cycle, which are signals between units and not ports of
-the block. The top-level tests therefore run near the buffer limit only with the
-modules at their limit holding no credit, or with fewer cells held.
+An undecided frame is handled as follows.
+
+* Its buffer changes are booked to a token of the frame and counted apart.
+  A later request is evaluated once without them and once with them, the
+  latter capped at the module's static quota because the block never lets
+  a module's usage pass it. A later answer that is the same both ways is
+  exact, so a module without credit at its limit, or a module far from it,
+  is still decided beside a module whose answers are open.
+* The frame is expected on the transmit stream like any other, marked as
+  undecided. When a packet of its module leaves, the scoreboard matches it
+  against the undecided packets ahead of the module's next decided packet
+  and that packet itself. The one it equals was admitted, and the
+  undecided packets ahead of it were dropped. Its token then joins the
+  exact counts or is discarded, and the queue positions that the credits
+  are matched with move up.
+* The drain ends when every decided packet has left. If undecided packets
+  are still expected, the testbench waits until ``BUFFER_HELD`` and
+  ``BUFFER_RESERVED`` read 0, because cells are freed only after their
+  packet has left, and takes the rest as dropped.
+* A dropped frame whose reason is still open (buffer quota or buffer full,
+  or a pipeline drop when the frame was undecided at admission) takes its
+  reason from the module's drop counters before they are compared. A
+  counter that no assignment meets is reported as a mismatch.
+
+The model still stops with ``AdmissionAmbiguous`` when an undecided frame
+updates a stateful word or the ECC log, because later packets would see
+the update or not. An exact model would need the reads between egress and
+the buffer (``i_read_valid``, ``i_read_cell``, ``o_read_ready``) and the
+walker's frees, cycle by cycle, which are signals between units and not
+ports of the block.
 
 Configuration images and tenant programs
 ----------------------------------------
@@ -293,6 +299,19 @@ Test plan
    * - ``test_buffer_quota_and_full``
      - jumbo frames without credit up to the dynamic threshold, then
        ``ADMIT_FULL`` with the buffer nearly full
+   * - ``test_open_admission_follows_the_block``
+     - two requests at a quota of 2 cells while a packet's cells may be
+       freed are both open, the block sends the later one, so the earlier
+       one is counted as a quota drop
+   * - ``test_open_admission_taken_as_granted``
+     - the same requests with the earlier one sent, the later one taken as
+       dropped when the buffer has emptied, and no count left behind
+   * - ``test_open_admission_leaves_other_modules_exact``
+     - a module without credit at its quota is refused exactly beside an
+       open answer of another module, whose count stays within its quota
+   * - ``test_open_drop_reasons_from_counters``
+     - drops that may be quota or buffer full take their reasons from the
+       counters, and counters that no assignment meets leave a drop open
    * - ``test_commit_switches_bank``
      - a commit moves the next packet to the other bank
    * - ``test_parser_ecc_log``
@@ -455,30 +474,37 @@ the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
    * - ``dwrr_shares``
      - 20,000 frames of 60 to 9,212 stream bytes (55% of 60 bytes, 1% of
        9,212) at 200 Gb/s from four pass-through modules with quanta of
-       256, 512, 1,024 and 2,048 bytes. The first 80,000 bytes are split
-       evenly to fill every queue, then each module is offered its weighted
-       share with 0.5% of the bytes moved to the module of weight 1. The
-       host model takes beats at 0.8% below the rate offered after that
-       fill, posts 1,024 receive descriptors per queue when the fill ends
-       and one more for every packet it takes, every 64 cycles. A 60-byte
-       probe of a fifth module every 150 cycles
-     - each module's delivered bytes over the steady part within 3% of its
-       weighted share, every queue holding a packet throughout the steady
-       part, every packet, counter and the cell audit against the model,
-       the probe's first beat to ``o_enq_valid`` constant at 105 cycles
-       (acceptance targets 2 and 3)
+       256, 512, 1,024 and 2,048 bytes and static quotas of 384 cells. Each
+       frame goes to the module furthest behind its weighted share of the
+       bytes offered so far. The host model takes beats at a fixed rate,
+       set so that each module offers 1.6 times its share of what the host
+       takes, posts 1,024 receive descriptors per queue when the traffic
+       starts and one more for every packet it takes, every 64 cycles, so
+       credits never limit a weighted queue. A 60-byte probe of a fifth
+       module every 150 cycles
+     - each module's delivered bytes over the window within 3% of its
+       weighted share, each module offering at least 1.5 times its share
+       in the window and refused by its quota before the window opens,
+       every queue holding a packet throughout the window, the queue depths
+       sampled every 1,000 cycles, ``BUFFER_RESERVED`` plus
+       ``BUFFER_HELD`` sampled every 2,000 cycles and never above the sum of
+       the quotas, every packet, counter and the cell audit against the
+       model with the buffer's open answers followed, the probe's first
+       beat to ``o_enq_valid`` constant at 105 cycles (acceptance targets 2
+       and 3)
    * - ``dwrr_backpressured_tenant``
      - the run of ``dwrr_shares`` with 5% more frames from module 20,
        which has a quota of 128 cells, alpha 1/16 and never a credit. Its
        slots are idle in ``dwrr_shares``, so both runs offer the other
-       frames in the same cycles. The run without module 20 is taken from
+       frames in the same cycles, and the run without module 20 offers
+       95% of 200 Gb/s. The run without module 20 is taken from
        ``dwrr_shares`` when that test passed on the same build and
        testbench sources, and is otherwise simulated after a reset in the
        same test
-     - no other module's delivered bytes in the steady part moved by more
+     - no other module's delivered bytes in the window moved by more
        than 1%, module 20 refused only with ``DROP_BUFFER_QUOTA``, each of
-       its admitted packets enqueued, ``rx_tready`` never low, the probe
-       latency constant (acceptance targets 2 and 3)
+       its admitted packets enqueued, ``rx_tready`` never low, the checks
+       of ``dwrr_shares`` on both runs (acceptance targets 2 and 3)
    * - ``buffer_quota_and_threshold``
      - quota rows from the image: module 9 a static quota of 300 cells,
        modules 10 and 13 alpha 1/16. Frames of each module without credit,
@@ -505,11 +531,27 @@ the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
        audit of both runs, the probe latency constant (acceptance targets 2
        and 4)
 
-The steady part of the DWRR runs starts 2,000 cycles after the host posts
-its first receive descriptors and ends when the last frame of the run has
-been accepted. A queue holds a packet from the cycle in which the model
-puts its descriptor on ``o_enq_valid`` (first beat plus 105 for a 60-byte
-frame) until its last transmit beat.
+The window of the DWRR runs starts 40,000 cycles after the first frame
+and ends when the last weighted frame of the run has been accepted. A
+queue holds a packet from the cycle in which the model puts its
+descriptor on ``o_enq_valid`` (first beat plus 105 for a 60-byte frame)
+until its last transmit beat. Because every weighted module is held at
+its quota while its queue is served, most of its refusals meet a free of
+one of its own cells and are open answers that the scoreboard follows.
+The share check was run once against a deliberate fault in a copy of
+``rtl/``, never in ``rtl/`` itself. In the copy, the quantum write of
+``mns_egress`` swaps modules 11 and 15 (weights 4 and 8): the line
+``.i_quantum_queue(cfg_module_r),`` of ``rtl/egress/mns_egress.sv``
+became ``.i_quantum_queue(cfg_module_r == 11 ? module_id_t'(15) :
+cfg_module_r == 15 ? module_id_t'(11) : cfg_module_r),``. The NIC top was
+built from the copy with ``MNS_RTL_ROOT`` and its own ``MNS_BUILD_ROOT``,
+and ``dwrr_shares`` failed with "a share deviates by +67.94%, the limit
+is 3%". The deviations were +19.02%, +18.20%, +67.94% and -40.90%.
+Module 11 then offers less than the share it is served, so its queue ran
+empty in the window, which the test also reported. Every packet and
+counter still matched the model, which does not predict the order between
+modules.
+
 The model cannot place management records between frames, so in
 ``full_reload`` the records reach only the block, and the reloaded
 module's packets are compared with the model's packet on each bank.
@@ -1519,17 +1561,23 @@ The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
      - measured
      - test
    * - delivered bytes against the weighted share, modules of weight 1, 2,
-       4 and 8, over the steady part (cycles 3,358 to 163,677 after the
-       first frame)
+       4 and 8, each offering 1.67 times its share, over the window
+       (cycles 40,000 to 163,677 after the first frame)
      - within 3%
-     - +1.09%, +0.03%, -0.17%, -0.06%
+     - +0.50%, +0.03%, +0.14%, -0.14%. The queues held at least 283, 175,
+       137 and 46 packets at every sample of the window, the modules were
+       refused 328, 498, 705 and 948 frames by their quotas, and
+       ``BUFFER_RESERVED`` plus ``BUFFER_HELD`` read 1,354 to 1,471 cells
+       (the quotas add up to 1,568). 1,137 frames still had an open buffer
+       answer at the end of the traffic and were settled from the buffer's
+       emptying and the counters
      - ``dwrr_shares``
    * - delivered bytes of the weighted modules moved by a module without
        credit
      - at most 1%
      - 0.000% for all four, the same bytes to the byte. Module 20 sent
-       1,025 frames, 956 were refused with ``DROP_BUFFER_QUOTA`` and the
-       69 admitted (128 cells) were all enqueued
+       1,025 frames, 956 were refused with ``DROP_BUFFER_QUOTA`` and the 69
+       admitted (128 cells) were all enqueued
      - ``dwrr_backpressured_tenant``
    * - cells held by a module with a static quota of 300 cells
      - 300
@@ -1602,6 +1650,24 @@ it, and the mutant M014 at 183 seconds. The other top-level runs took
 under 150 seconds each. A second run of the same RTL on a fresh clone,
 with the cache now holding every object, took 838 seconds: 202 seconds
 for the first step and 617 seconds for the tests and mutants.
+
+That run predates the oversubscribed DWRR runs and the open buffer
+answers of the model. Those were run by hand with pytest on a shared,
+loaded machine: ``dwrr_shares`` in 338 seconds, and
+``dwrr_backpressured_tenant`` in 328 seconds with its run without the
+backpressured module taken from that ``dwrr_shares``. On the same model
+and scoreboard these top-level tests passed as well: on the NIC build
+``drop_reasons``, ``random_traffic``, ``host_backpressure``, ``credits``,
+``cut_and_oversize_frames``, ``reset_mid_traffic``, ``line_rate``,
+``buffer_quota_and_threshold``, ``full_reload``,
+``commit_mid_pipeline``, ``shadow_swap``, ``policers_at_line_rate`` and
+``action_entry_double_bit_error``, and on the switch build
+``drop_reasons``, ``buffer_full``, ``cut_and_oversize_frames``,
+``dwrr_per_output``, ``random_traffic``, ``output_backpressure``,
+``same_word_across_ports``, ``commit_mid_pipeline``,
+``reset_mid_traffic``, ``first_cycle_after_reset`` and ``full_reload``.
+The other top-level tests and the whole ``make test`` have not been run
+on them.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator

@@ -109,8 +109,8 @@ Each line names the tests that show it. All of them run under `make test`.
 | the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded | `make test` (`dv/switch_top` `latency`) |
 | line rate at 200 Gb/s, NIC build, all 33 modules active, frame sizes 64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes | no drop, all delivered | 200.0 to 200.4 Gb/s offered and delivered at every size, no drop | `make test` (`dv/top` `top_tb.line_rate`) |
 | line rate at 200 Gb/s, switch build, four ports at 50 Gb/s each, all 33 modules, 60 to 9,212 stream bytes | no drop, all delivered | 199.4 to 200.4 Gb/s offered and delivered at every size, each port 49.7 to 50.3 Gb/s, no drop | `make test` (`dv/switch_top` `line_rate`) |
-| DWRR shares, weights 1:2:4:8, 20,000 mixed packets over the host output | each within 3% of its share | +1.09%, +0.03%, -0.17%, -0.06% | `make test` (`dv/top` `acceptance_tb.dwrr_shares`) |
-| the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top` `acceptance_tb.dwrr_backpressured_tenant`) |
+| DWRR shares, weights 1:2:4:8, 20,000 mixed packets at 200 Gb/s, each module offering 1.67 times its share of the host output and held at its quota | each within 3% of its share | +0.50%, +0.03%, +0.14%, -0.14% over cycles 40,000 to 163,677 of the traffic, every queue holding at least 283, 175, 137 and 46 packets at each sample of that window | `make test` (`dv/top` `acceptance_tb.dwrr_shares`) |
+| the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top` `acceptance_tb.dwrr_backpressured_tenant`) |
 | DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `make test` (`dv/switch_top` `dwrr_per_output`) |
 | full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top` `acceptance_tb.full_reload`) |
 | the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `make test` (`dv/switch_top` `reload_tb.full_reload`) |
@@ -149,8 +149,8 @@ listed in `doc/verification.rst`.
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. It has not been tried again alone. The deparser alone needs 46 to 60 minutes of synthesis and the parser 30, so the flat top would take many hours. Every unit and the paths between them are instead synthesized and timed one by one at full size, and each meets 2,500 ps before placement (`make unit-timing`, `make parser-timing`, measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
 | switch build: the scrub slot race is looser than on the NIC build | the four ports start a cycle apart at 50 Gb/s each, miss their slots in the same round and leave four idle cycles in a row at the ingress, so the counter's update follows the scrub slot 4 cycles later instead of in the next cycle. The update in the cycle right after the slot is run on the NIC build only (`scrub_slot_races_stateful_updates`) |
-| switch build: model exact near the buffer limits only for short frames on overlapping ports | the model judges a long frame at its last word, while the block requests at its second word. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum |
-| model admission near the buffer limit | with cells being freed, the model bounds the smallest bank once a cell has come back, so it decides admission only below about 1,950 held cells. Tracking each bank exactly needs egress's cell reads and the walker's frees cycle by cycle, which are not ports of the block (`doc/verification.rst`, Bank counts after a release). The tests keep below that or keep any module at a limit without credit |
+| switch build: model exact near the buffer limits only for short frames on overlapping ports | the model takes frames in the order their last words reach the ingress, while a long frame asks at its second word, so with ports overlapping the model can judge that request after a later one of another port and fold counts that the request could not see. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum. Open answers from cell frees are followed as on the NIC build |
+| buffer answers left open near the limits | where a frame's admission depends on a cell free or a bank choice that the ports do not show (at a module's quota while its cells may be freed, or above about 1,950 held cells after a release), the model allows both outcomes and the scoreboard follows the one the block shows (`doc/interface.rst`, Buffer admission). Until a packet's outcome is shown its module's count is carried as a range capped at its static quota, so a later answer of that module can be open where an exact model would decide it. The model still stops when such a frame updates a stateful word or the ECC log |
 | buffer fill with credit given during the fill | `buffer_full_tb.credit_trickle_during_fill` (NIC, one credit every 64 cycles) and `buffer_full_tb.output_trickle_during_fill` (switch, transmit `tready` high in one cycle of 32) are listed in `KNOWN_FAILURES` as "model cannot decide admission after a release". Once cells come back, the model bounds the smallest bank and stops with `AdmissionAmbiguous` at about 2,050 held cells (NIC: module 12 asking one cell with 2 reserved and 2,054 held, switch: module 12 with 56 reserved and 2,034 held). The forms without credit during the fill pass |
 | formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
