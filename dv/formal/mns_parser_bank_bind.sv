@@ -1,0 +1,22 @@
+// Parser overlay bank checker binding
+
+// The program row is read one cycle after the module arrives, and the vector
+// leaves PARSER_LATENCY cycles after it came in
+bind mns_parser mns_bank_check #(
+    .N_READS        (1),
+    .READ_CYCLE     (8'(1)),
+    .AHEAD_OUT      (1'b1),
+    .AHEAD_OUT_CYCLE(mns_pkg::PARSER_LATENCY),
+    .SIDE_OUT_CYCLE (mns_pkg::PARSER_LATENCY + mns_pkg::T_AHEAD)
+) u_bank_check (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_ahead      (i_ahead),
+    .i_side       (i_side),
+    .i_read_en    (u_program.read_en),
+    .i_read_module(u_program.read_row[mns_pkg::MODULE_W:1]),
+    .i_read_bank  (u_program.read_row[0]),
+    .i_out_ahead  (o_ahead),
+    .i_out_valid  (o_side.valid),
+    .i_out_side   (o_side)
+);

@@ -1,0 +1,27 @@
+// Stage overlay bank checker binding
+
+// Key extractor, key mask and segment rows are read as the module arrives,
+// the instruction row when the vector is in cycle 6. The instruction read
+// enable is left out because it follows the match result, which would pull
+// the match tables into the proof, so its row is checked in every cycle that
+// holds a packet.
+bind mns_stage mns_bank_check #(
+    .N_READS        (2),
+    .READ_CYCLE     ({8'(mns_pkg::T_AHEAD + 6), 8'(0)}),
+    .AHEAD_OUT      (1'b1),
+    .AHEAD_OUT_CYCLE(mns_pkg::STAGE_LATENCY),
+    .SIDE_OUT_CYCLE (mns_pkg::STAGE_LATENCY + mns_pkg::T_AHEAD)
+) u_bank_check (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_ahead      (i_ahead),
+    .i_side       (i_side),
+    .i_read_en    ({1'b0, u_overlay.rd_en}),
+    .i_read_module({
+      u_vliw.i_rd_row[mns_stage_pkg::ACTION_INDEX_W+1+:mns_pkg::MODULE_W], u_overlay.rd_row[mns_pkg::MODULE_W:1]
+    }),
+    .i_read_bank  ({u_vliw.i_rd_row[mns_stage_pkg::ACTION_INDEX_W], u_overlay.rd_row[0]}),
+    .i_out_ahead  (o_ahead),
+    .i_out_valid  (o_side.valid),
+    .i_out_side   (o_side)
+);
