@@ -39,6 +39,16 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 BUILD_JOBS = int(os.environ.get("MNS_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
+# Overlay bank checkers of the formal proof, bound into the units of every top
+BANK_CHECKS = [
+    "dv/formal/mns_ingress_bank_check.sv",
+    "dv/formal/mns_bank_check.sv",
+    "dv/formal/mns_ingress_bank_bind.sv",
+    "dv/formal/mns_parser_bank_bind.sv",
+    "dv/formal/mns_stage_bank_bind.sv",
+    "dv/formal/mns_deparser_bank_bind.sv",
+]
+
 # The test modules of the top-level testbenches, each with a build() of its top
 TOP_TEST_MODULES = ["dv.top.test_top", "dv.switch_top.test_switch_top"]
 

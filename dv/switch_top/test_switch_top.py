@@ -9,10 +9,10 @@ from pathlib import Path
 
 import pytest
 
-from dv.common.top_runner import build_top, run_case, cocotb_params
+from dv.common.top_runner import BANK_CHECKS, build_top, run_case, cocotb_params
 
 TOPLEVEL = "tb_switch_top"
-SOURCES = ["rtl/switch.f", "dv/switch_top/tb_switch_top.sv"]
+SOURCES = ["rtl/switch.f", "dv/switch_top/tb_switch_top.sv", *BANK_CHECKS]
 PUBLIC_SIGNALS = Path(__file__).with_name("tb_switch_top.vlt")
 BUILD_DIR = "top_switch"
 

@@ -9,10 +9,10 @@ from pathlib import Path
 
 import pytest
 
-from dv.common.top_runner import build_top, run_case, cocotb_params
+from dv.common.top_runner import BANK_CHECKS, build_top, run_case, cocotb_params
 
 TOPLEVEL = "tb_nic_top"
-SOURCES = ["rtl/nic.f", "dv/top/tb_nic_top.sv"]
+SOURCES = ["rtl/nic.f", "dv/top/tb_nic_top.sv", *BANK_CHECKS]
 PUBLIC_SIGNALS = Path(__file__).with_name("tb_nic_top.vlt")
 BUILD_DIR = "top_nic"
 
