@@ -649,7 +649,7 @@ interrupt can reach the cycle of the read exactly.
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.py``, which proves properties of seven
+``make formal`` runs ``dv/formal/run.py``, which proves properties of eleven
 blocks with SymbiYosys at reduced sizes. Each property is stated on the
 block's ports from the rules of its unit page and is checked by a small
 checker module in ``dv/formal`` that a ``bind`` statement places inside
@@ -739,13 +739,30 @@ reset.
        and a complete record is offered without delay
      - k-induction, depth 2
      - 6 to 8
+   * - ``overlay_bank`` ``ingress``
+     - ``mns_ingress``, NIC form (one port), every size of the package
+     - every module sent ahead carries the bank that ``i_active_bank``
+       shows for it in that cycle, and every launched packet carries the
+       module and bank sent ahead ``T_AHEAD`` cycles earlier, whatever the
+       bank vector does in between
+     - k-induction, depth 4
+     - 78
+   * - ``overlay_bank`` ``parser``, ``stage``, ``deparser``
+     - ``mns_parser``, ``mns_stage`` and ``mns_deparser``, every size of
+       the package, table RAMs free
+     - every overlay read of a packet is addressed with the module and
+       bank that came ahead of it, the module goes on ahead of the next
+       unit, and the packet leaves with that module and bank
+     - k-induction, depth 15, 14 and 11
+     - 35, 32 and 38
 
 The times are those of single runs and of one ``make formal``, which took
 280 s for all eleven tasks while other builds kept the load of the eight
 cores at about 14. Each task runs on
 one core.
 
-A checker follows one word or packet at a time. In the proof the choice
+A checker follows one word or packet at a time, except the overlay bank
+checkers, which follow every packet in the proof and in simulation. In the proof the choice
 of which one to follow is a free input, so the proof covers every word.
 In simulation the checker follows the next word pushed after the last one
 has left. The rule that every row of the free list is on the list once or
@@ -840,9 +857,8 @@ the induction, the proof also asserts that each of the sequencer's timers
 equals the value that the checker's cycle counts give, and that a waiting
 record's count plus the cycles still holding it back is at most ``D + 1``.
 The proof covers the flip as one change of ``o_active_bank``. That the
-flip falls between two packets follows from ingress, which samples the
-bit once per packet, and is checked by the top-level commit tests, not by
-this proof.
+flip falls between two packets is proved by ``overlay_bank`` (Overlay bank
+of a packet, below).
 
 The decoder checker (``mns_cfg_decoder_check``) frames the accepted
 stream words itself by the rules of :doc:`cfg` (Management records and
@@ -865,6 +881,114 @@ assumes of its records follows from the decoder's rules: an offered
 record is the oldest well-formed one, so its opcode is known and its
 module is at most 32, and while it is not taken it stays the oldest, so
 it stays on offer unchanged.
+
+Overlay bank of a packet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A packet takes its bank once, in ingress. In the cycle in which a frame
+end (or a maintenance slot, as the operator module) goes ahead on
+``o_ahead``, the bank is read from the sequencer's ``i_active_bank`` at
+the module's bit (``ahead_bank``). Nothing else in ingress reads the
+vector. The bit is registered (``s3_bank_r``) and launched with the
+packet on ``o_side.bank`` ``T_AHEAD`` cycles later. From there the bank
+travels twice: on the ahead path, which every unit delays by its own
+latency, and with the packet's sideband. Every overlay RAM is addressed
+with ``{module, bank}``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - unit
+     - overlay read
+     - cycle after the module arrives, and the address
+   * - ``mns_parser``
+     - state and transition rows of the parse program
+     - 1, ``ahead_q[0]`` (``u_program.read_row``), used by the first
+       parse step as the vector comes in
+   * - ``mns_stage``
+     - key extractor, key mask and segment rows
+     - 0, ``i_ahead`` (``u_overlay.rd_row``)
+   * - ``mns_stage``
+     - VLIW instruction row, ``{module, bank, action index}``
+     - 8, the packet state of cycle 6 (``control_r[6]``), whose bank came
+       with ``i_side``
+   * - ``mns_deparser``
+     - deparse program row
+     - 0, ``i_ahead`` (``u_program.read_row``)
+
+The proof goes unit by unit, because the units joined are far beyond the
+solver, and the units meet at the ahead and sideband ports. The ingress
+proof shows that every module sent ahead carries the bank of
+``i_active_bank`` in that cycle and that every launched packet carries
+the module and bank sent ahead ``T_AHEAD`` cycles before it. Each of the
+parser, stage and deparser proofs assumes that rule at its input and
+shows that each overlay read in the cycle of a packet (table above) uses
+the module and bank that came ahead of it, that its ``o_ahead`` is its
+``i_ahead`` delayed by the unit latency, and that a packet leaves (on
+``o_side``, or ``o_header_side`` of the deparser) with the module and
+bank that came ahead of it. That is the rule that the next unit assumes,
+so along ingress, parser, the stages and the deparser every overlay read
+of a packet uses the one bank sampled for it in ingress. A read is
+checked only for a packet whose vector came in, because a module also
+goes ahead of a frame that ingress drops after it, and the stage and
+deparser read its rows without effect.
+
+The bank vector is a free input of the ingress proof, so it may change
+in any cycle. A packet keeps the bank it took, and the first module of a
+module ID to go ahead after a change takes the new bank. With
+``a_bank_per_commit`` of the sequencer proof, a commit therefore changes
+the bank of the module's packets that go ahead after the flip only, and
+every overlay read of an earlier packet uses the old bank.
+
+The rules, by assertion of the simulation form:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - assertion
+     - rule
+   * - ``a_bank_sampled``
+     - ingress: a module sent ahead carries bit ``i_active_bank[module]``
+       of the same cycle (a module ID of ``N_MODULES`` or more reads no
+       overlay and is not checked)
+   * - ``a_launch_keeps_bank``
+     - ingress: a launched packet carries the module and bank sent ahead
+       ``T_AHEAD`` cycles earlier
+   * - ``a_entry_follows_ahead``
+     - parser, stage, deparser: a packet coming in carries the module and
+       bank that came ahead ``T_AHEAD`` cycles earlier. The proof assumes
+       it
+   * - ``a_read_own_bank``
+     - each overlay read of the table above, in its cycle, is addressed
+       with the module and bank of the packet, and a read enabled on the
+       ahead path is made only for a module that came ahead
+   * - ``a_ahead_carried``
+     - parser and stage: ``o_ahead`` is ``i_ahead`` delayed by the unit
+       latency
+   * - ``a_side_keeps_bank``
+     - a packet leaving carries the module and bank that came ahead of it
+
+The checkers (``mns_ingress_bank_check`` and ``mns_bank_check``) follow
+every packet through a shift register of the ahead path, so the proof
+covers every packet and not one chosen packet. In simulation they are
+bound into the ingress, the parser, all eight stages and the deparser of
+both top builds (``BANK_CHECKS`` in ``dv/common/top_runner.py``), so every
+top-level test checks every packet. The unit test builds do not include
+them. The proofs keep every size
+of the package. Every ``mns_ecc_ram`` of the unit is replaced by
+``dv/formal/mns_ecc_ram_free.sv``, whose outputs (row data, check-bit
+flags, scrub answers and init done) are free in every cycle, so a rule
+holds for any table contents and any check-bit event. The stage's vector
+delay RAM is the real ``mns_ram_1r1w`` with its ``fakeregfile_32x46``
+model, because the sideband passes through it. The number of modules
+does not enter the proof once the rows are free, and the number of
+stages does not either, because the stage proof covers any stage between
+two others. Before the proof, ``overlay_bank.sby`` removes the unit's
+output ports and splits registers and small arrays to bits, so that only
+the logic behind the rules remains. Without that step the parser task
+did not finish within 480 s.
 
 The proofs assume these rules of the neighbours, and the simulation
 asserts them:
@@ -900,6 +1024,11 @@ asserts them:
        ``i_enable`` and the take are otherwise free, so malformed records,
        start words inside records and a reset in any cycle are
        included
+   * - ``overlay_bank``
+     - a packet coming in carries the module and bank that came ahead
+       ``T_AHEAD`` cycles earlier (parser, stage and deparser), and reset
+       is held for two cycles at least. Every other input is free, also
+       the bank vector of ingress
 
 What the reduced sizes leave out:
 
@@ -954,6 +1083,15 @@ What the reduced sizes leave out:
   the constant table of ``resource_depth()`` from a ROM to logic
   (``memory_map`` in ``cfg_decoder.sby``), because the induction treats
   the contents of a memory as free and found a state with a wrong depth.
+* ``overlay_bank`` proves the ingress of the NIC build (one port). The
+  four-port ingress of the switch build runs the same checker in the
+  switch top-level tests only. The instruction read of a stage is checked
+  for the row address of every packet in cycle 6, read or not, because
+  its read enable follows the match result and would bring the match
+  tables into the proof. The reset assumption covers a finding of the
+  proof: ``mns_stage`` registers ``o_side`` without reset, so after a
+  reset of one cycle the packet state of cycle 9 leaves as a valid vector
+  in the first cycle after reset (README, Known issues).
 * The cell writers, admission and release path of the buffer have no
   proof yet.
 
@@ -1085,11 +1223,51 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_cfg_decoder``
      - a held word processed only once the record slot is empty
      - ``a_record_offered_in_time``
+   * - ``mns_ingress``
+     - the bank sent ahead taken from the packet launched before (``s3_bank_r``)
+     - ``a_bank_sampled``
+   * - ``mns_ingress``
+     - the bank read again from the vector at launch, one cycle after the module went ahead
+     - ``a_launch_keeps_bank``
+   * - ``mns_parser``
+     - the program row read with the bank of the previous read
+     - ``a_read_own_bank``
+   * - ``mns_parser``
+     - the module sent on one cycle early
+     - ``a_ahead_carried``
+   * - ``mns_parser``
+     - the packet given the bank of the module ahead at its entry
+     - ``a_side_keeps_bank``
+   * - ``mns_stage``
+     - the key extractor, key mask and segment rows read one cycle late
+     - ``a_read_own_bank``
+   * - ``mns_stage``
+     - the instruction row read with the bank of the vector coming in
+     - ``a_read_own_bank``
+   * - ``mns_stage``
+     - the module sent on one cycle early
+     - ``a_ahead_carried``
+   * - ``mns_stage``
+     - the vector delay RAM read one cycle late
+     - ``a_side_keeps_bank``
+   * - ``mns_deparser``
+     - the program row read with the bank of the previous read
+     - ``a_read_own_bank``
+   * - ``mns_deparser``
+     - the header sideband taken one cycle early
+     - ``a_side_keeps_bank``
 
 The sequencer's broken copies were checked with ``--only
 cfg_sequencer:drain5 --check-depth 16`` and failed in 1 to 5 s each, and
 the decoder's with ``--only cfg_decoder --check-depth 10`` in 2 to 4 s
 each. The RTL as it is passes both checks.
+
+The overlay bank copies were checked with ``--only overlay_bank:<unit>
+--check-depth 16`` and failed in 26 to 79 s each, at steps 2 to 15. A
+copy whose overlay row kept its own bank bit in a flop without reset
+(``rd_row = {i_ahead.module_id, rd_row_r[0]}``) passed, because Yosys
+treats a flop that never changes and has no initial value as undefined
+and may choose its value. The late read above replaced it.
 
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound

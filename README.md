@@ -91,7 +91,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | configuration: management records with start-bit framing, malformed-record log, commit and drop mode sequencing, sync, stateful writes as maintenance slots, AXI4-Lite registers, 64-bit counters, interrupts, error injection | `dv/cfg` |
 | SECDED scrubber: one common SECDED RAM module for every table, table rows read in idle read cycles, stateful words through maintenance slots, single-bit errors written back, double-bit errors flagged to the row's owner, counters per RAM class (segment corrections made by an owner lookup included), last error, pass count and length, a scrub correction meeting a configuration write or a stateful update in the same cycle | `dv/cfg` `test_scrub`, `dv/*/test_*_scrub.py`, `dv/common_units` `test_ecc_ram`, `dv/top` `scrub_tb` |
 | common library: 1R1W and single-port RAM wrappers with ASAP7 macro tiling and a forced-macro option, SECDED RAM, TCAM, SECDED, FIFO | `dv/common_units` |
-| formal: the FIFO, the buffer free list, DWRR, the configuration sequencer (commit, drop mode, sync, 33 modules, full drain) and the management decoder's record order proved by k-induction at reduced sizes, egress queue order and the stateful forwarding window checked to a stated depth, each checker also bound into its unit's tests | `make formal`, `dv/common_units`, `dv/buffer`, `dv/egress`, `dv/stage`, `dv/cfg` |
+| formal: the FIFO, the buffer free list, DWRR, the configuration sequencer (commit, drop mode, sync, 33 modules, full drain) and the management decoder's record order proved by k-induction at reduced sizes, egress queue order and the stateful forwarding window checked to a stated depth, each checker also bound into its unit's tests. The overlay bank of a packet proved unit by unit by k-induction: ingress samples it once from the active-bank vector, every overlay read in the parser, the stages and the deparser uses it, and a commit changes it for the module's later packets only. Its checkers are bound into both top builds | `make formal`, `dv/common_units`, `dv/buffer`, `dv/egress`, `dv/stage`, `dv/cfg`, `dv/top`, `dv/switch_top` |
 | coverage: line, branch and cover-point counters in every unit and top build under `MNS_COVERAGE=1`, one counter file per test, mutants built without them, a report against 90% with exclusions by line range or function and known cover-point misses, each with its reason | `make coverage`, `make coverage-report`, `bash .ci/run` |
 | both builds lint clean and elaborate without latches, loops, undriven or multiply driven nets | `make lint`, `make elab` |
 | NIC top level: random traffic from all 33 modules with stateless and stateful programs on every stage's two stateful ALUs, checked packet by packet against the reference model, host backpressure, credits, reset in mid-traffic, a transfer on every port in the first cycle after reset, free-cell audit, a scoreboard that fails on a lost, duplicated or reordered packet | `dv/top` `top_tb`, `dv/top/test_scoreboard.py` |
@@ -128,7 +128,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +491.1 ps, no negative slack (core input `i_word` to `u_ingress.u_classify.dst_port_r`), -1,542.7 ps before buffering. 512,007 cells, 41 minutes, 3.4 GB. -102.9 ps before the admission request moved onto held flops | `make unit-timing UNIT=core` |
 | parser flops | as few as the macros allow | 181,567 before its 32 transition RAMs moved to `fakeregfile_128x64` macros, 72,954 after (80 macros in all) | `make parser-timing` (the figure before, from Yosys `synth -flatten -noabc` and `stat` run by hand) |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (882 of 882) and 99.5% of branches (1,045 of 1,050) with 65 points excluded with reasons (96.4% and 98.0% with no exclusion in the run that measured it). 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`) | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
-| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
+| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction in 183 s for its four tasks (78, 35, 32 and 38 s) at a load of about 20, run as `dv/formal/run.py --only overlay_bank` | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | configuration controller (`mns_cfg`) layout at full size, global-route estimates | every net routed, no DRC, no negative setup or hold slack at both corners | 34,554 nets globally routed with no overflow. Setup +638.2 ps at the slow corner, hold +37.5 ps at the fast corner with `HOLD_SLACK_MARGIN=50` (-23.3 ps on 25 endpoints without it). 37,098 instances, 9,614 um2. Detailed routing not finished (see known issues) | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"` |
 | synthesized `mns_cfg` netlist started from X in Icarus | every control output known after reset | known in all 2,000 cycles after reset, `o_init_done` at cycle 363 | `make netlist-reset` after `make pnr DESIGN=mns_cfg ...` (outside CI) |
@@ -152,9 +152,9 @@ listed in `doc/verification.rst`.
 | two cover points cannot be hit as written | `c_first_cycle_management` and `c_first_cycle_credit` ask for a transfer in the first cycle after reset, but those streams stay closed until `INIT_DONE`, and `first_cycle_after_reset` checks the first cycle they are ready instead. They are listed in `dv/cover/known_misses.txt`, so the report names them and does not fail. Restating them needs both top coverage builds redone |
 | five branch points reached by no test | the bank arbiter's passed-over case, a counter read past the last index, an `ERR_INJECT` write without byte 3 while an injection is in use, the scrub pass timer's saturation and the frame length's saturation |
 | function arms that return are not counted | Verilator 5.052 never counts an `if` or `case` arm that ends in `return` (shown on a small test module), so the arms of six functions, `resource_depth()` among them, are excluded with that reason. Rewriting them with a result variable would let them count |
-| formal checks that are bounded or reduced | egress queue order is checked to 12 cycles at 2 queues and 8 cells, because k-induction needs the whole link chain as an invariant and did not close. The stateful forwarding window is checked to 22 cycles at 4 words, with pass-through stand-ins for the SECDED encoder and decoder, so check-bit errors and the scrub write-back of a word are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time |
+| formal checks that are bounded or reduced | egress queue order is checked to 12 cycles at 2 queues and 8 cells, because k-induction needs the whole link chain as an invariant and did not close. The stateful forwarding window is checked to 22 cycles at 4 words, with pass-through stand-ins for the SECDED encoder and decoder, so check-bit errors and the scrub write-back of a word are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time. The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
-| bank flip at a packet boundary not proved | the proofs end at the sequencer's ports. That the flip falls between two packets rests on ingress sampling the bank once per packet, which only the top-level commit tests check |
+| a reset of one cycle lets a packet out of a stage | `mns_stage` registers its output vector and sideband without reset, from the packet state of cycle 9. After a reset of exactly one cycle, the first cycle after it shows that state (or the power-up state) as a valid vector at `o_side`, which the next unit takes as a packet. Found by the overlay bank proof, which therefore assumes reset held for two cycles. The testbenches hold it for 8, and `doc/interface.rst` gives no minimum length. Not changed |
 | configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
