@@ -144,6 +144,7 @@ PROOFS = [
             "deparser/mns_deparser_editor.sv",
             "deparser/mns_deparser.sv",
         ],
+        # Every size of the package, because the table RAMs are free in these proofs
         tasks={"ingress": {}, "parser": {}, "stage": {}, "deparser": {}},
     ),
 ]
