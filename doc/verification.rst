@@ -985,7 +985,8 @@ delay RAM is the real ``mns_ram_1r1w`` with its ``fakeregfile_32x46``
 model, because the sideband passes through it. The number of modules
 does not enter the proof once the rows are free, and the number of
 stages does not either, because the stage proof covers any stage between
-two others. Before the proof, ``overlay_bank.sby`` removes the unit's
+two others. It is run with ``STAGE_ID`` 0, which selects only the
+maintenance slots and scrub requests that the stage takes. Before the proof, ``overlay_bank.sby`` removes the unit's
 output ports and splits registers and small arrays to bits, so that only
 the logic behind the rules remains. Without that step the parser task
 did not finish within 480 s.
