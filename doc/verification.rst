@@ -937,8 +937,8 @@ goes ahead of a frame that ingress drops after it, and the stage and
 deparser read its rows without effect.
 
 The bank vector is a free input of the ingress proof, so it may change
-in any cycle. A packet keeps the bank it took, and the first module of a
-module ID to go ahead after a change takes the new bank. With
+in any cycle. A packet keeps the bank it took, and the first packet of
+the module to go ahead after a change takes the new bank. With
 ``a_bank_per_commit`` of the sequencer proof, a commit therefore changes
 the bank of the module's packets that go ahead after the flip only, and
 every overlay read of an earlier packet uses the old bank.
@@ -978,20 +978,26 @@ covers every packet and not one chosen packet. In simulation they are
 bound into the ingress, the parser, all eight stages and the deparser of
 both top builds (``BANK_CHECKS`` in ``dv/common/top_runner.py``), so every
 top-level test checks every packet. The unit test builds do not include
-them. The proofs keep every size
-of the package. Every ``mns_ecc_ram`` of the unit is replaced by
-``dv/formal/mns_ecc_ram_free.sv``, whose outputs (row data, check-bit
-flags, scrub answers and init done) are free in every cycle, so a rule
-holds for any table contents and any check-bit event. The stage's vector
-delay RAM is the real ``mns_ram_1r1w`` with its ``fakeregfile_32x46``
-model, because the sideband passes through it. The number of modules
-does not enter the proof once the rows are free, and the number of
-stages does not either, because the stage proof covers any stage between
-two others. It is run with ``STAGE_ID`` 0, which selects only the
-maintenance slots and scrub requests that the stage takes. Before the proof, ``overlay_bank.sby`` removes the unit's
-output ports and splits registers and small arrays to bits, so that only
-the logic behind the rules remains. Without that step the parser task
-did not finish within 480 s.
+them.
+
+The proofs keep every size of the package. Every ``mns_ecc_ram`` of the
+unit is replaced by ``dv/formal/mns_ecc_ram_free.sv``, whose outputs (row
+data, check-bit flags, scrub answers and init done) are free in every
+cycle, so a rule holds for any table contents and any check-bit event.
+Because the rows are free, the proof checks the address of each read in
+the cycle in which the unit reads the packet's row, and not the data that
+the packet then uses. That the unit uses the data of that read follows
+from the one-cycle read of ``mns_ecc_ram`` and is covered by the unit
+tests. The stage's vector delay RAM is the real ``mns_ram_1r1w`` with its
+``fakeregfile_32x46`` model, because the sideband passes through it. The
+number of modules does not enter the proof once the rows are free, and
+the number of stages does not either, because the stage proof covers any
+stage between two others. It is run with ``STAGE_ID`` 0, which selects
+only the maintenance slots and scrub requests that the stage takes.
+Before the proof, ``overlay_bank.sby`` removes the unit's output ports and
+splits registers and small arrays to bits, so that only the logic behind
+the rules remains. Without that step the parser task did not finish
+within 480 s.
 
 The proofs assume these rules of the neighbours, and the simulation
 asserts them:
