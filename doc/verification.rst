@@ -980,6 +980,26 @@ both top builds (``BANK_CHECKS`` in ``dv/common/top_runner.py``), so every
 top-level test checks every packet. The unit test builds do not include
 them.
 
+With the checkers bound in, these top-level tests were run one by one
+with ``MNS_BUILD_JOBS=2`` and passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - build
+     - tests
+   * - NIC
+     - ``stateful_tb.commit_mid_pipeline``, ``stateful_tb.shadow_swap``,
+       ``acceptance_tb.full_reload``, ``isolation_tb.drop_mode_around_reload``,
+       ``top_tb.random_traffic``, ``top_tb.reset_mid_traffic``
+   * - switch
+     - ``stateful_tb.commit_mid_pipeline``, ``reload_tb.full_reload``,
+       ``isolation_tb.drop_mode_around_reload``,
+       ``switch_tb.random_traffic``, ``switch_tb.reset_mid_traffic``
+
+The other top-level tests have not yet run with the checkers.
+
 The proofs keep every size of the package. Every ``mns_ecc_ram`` of the
 unit is replaced by ``dv/formal/mns_ecc_ram_free.sv``, whose outputs (row
 data, check-bit flags, scrub answers and init done) are free in every
