@@ -1298,6 +1298,12 @@ copy whose overlay row kept its own bank bit in a flop without reset
 treats a flop that never changes and has no initial value as undefined
 and may choose its value. The late read above replaced it.
 
+In simulation, the copy that reads the instruction row with the bank of
+the vector coming in stopped the NIC top's
+``stateful_tb.commit_mid_pipeline`` on ``a_read_own_bank`` of stage 0 in
+cycle 35,515, 27 cycles after the commit was taken, when it was built with
+``MNS_RTL_ROOT`` pointing at the copy.
+
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound
 checker. With the RTL as it is, ``test_fifo``, both ``test_buffer`` builds
