@@ -992,7 +992,10 @@ with ``MNS_BUILD_JOBS=2`` and passed:
    * - NIC
      - ``stateful_tb.commit_mid_pipeline``, ``stateful_tb.shadow_swap``,
        ``acceptance_tb.full_reload``, ``isolation_tb.drop_mode_around_reload``,
-       ``top_tb.random_traffic``, ``top_tb.reset_mid_traffic``
+       ``top_tb.random_traffic``, ``top_tb.reset_mid_traffic``,
+       ``top_tb.drop_reasons``, ``top_tb.latency``,
+       ``top_tb.first_cycle_after_reset``, ``top_tb.host_backpressure``,
+       ``top_tb.credits``, ``top_tb.cut_and_oversize_frames``
    * - switch
      - ``stateful_tb.commit_mid_pipeline``, ``reload_tb.full_reload``,
        ``isolation_tb.drop_mode_around_reload``,
