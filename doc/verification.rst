@@ -995,13 +995,22 @@ with ``MNS_BUILD_JOBS=2`` and passed:
        ``top_tb.random_traffic``, ``top_tb.reset_mid_traffic``,
        ``top_tb.drop_reasons``, ``top_tb.latency``,
        ``top_tb.first_cycle_after_reset``, ``top_tb.host_backpressure``,
-       ``top_tb.credits``, ``top_tb.cut_and_oversize_frames``
+       ``top_tb.credits``, ``top_tb.cut_and_oversize_frames``,
+       ``isolation_tb.reserved_port_frames``,
+       ``isolation_tb.action_entry_double_bit_error``,
+       ``isolation_tb.parser_double_bit_error``,
+       ``stateful_tb.same_word_line_rate``, ``stateful_tb.segment_limit``,
+       ``stateful_tb.stateful_write_among_updates``
    * - switch
      - ``stateful_tb.commit_mid_pipeline``, ``reload_tb.full_reload``,
        ``isolation_tb.drop_mode_around_reload``,
-       ``switch_tb.random_traffic``, ``switch_tb.reset_mid_traffic``
+       ``switch_tb.random_traffic``, ``switch_tb.reset_mid_traffic``,
+       ``switch_tb.first_cycle_after_reset``, ``switch_tb.latency``,
+       ``switch_tb.output_backpressure``, ``switch_tb.invalid_egress_port``,
+       ``stateful_tb.same_word_across_ports``
 
-The other top-level tests have not yet run with the checkers.
+The other top-level tests (the line-rate, DWRR, policer, scrub and
+remaining isolation and drop tests) have not yet run with the checkers.
 
 The proofs keep every size of the package. Every ``mns_ecc_ram`` of the
 unit is replaced by ``dv/formal/mns_ecc_ram_free.sv``, whose outputs (row
