@@ -746,7 +746,7 @@ reset.
        module and bank sent ahead ``T_AHEAD`` cycles earlier, whatever the
        bank vector does in between
      - k-induction, depth 4
-     - 59 to 78
+     - 45 to 78
    * - ``overlay_bank`` ``parser``, ``stage``, ``deparser``
      - ``mns_parser``, ``mns_stage`` and ``mns_deparser``, every size of
        the package, table RAMs free
@@ -754,13 +754,14 @@ reset.
        bank that came ahead of it, the module goes on ahead of the next
        unit, and the packet leaves with that module and bank
      - k-induction, depth 15, 14 and 11
-     - 33 to 35, 27 to 32 and 29 to 38
+     - 25 to 35, 20 to 32 and 23 to 38
 
 The times are those of single runs and of one ``make formal``, which took
 280 s for all eleven tasks while other builds kept the load of the eight
-cores at about 14. The four ``overlay_bank`` tasks took 149 and 183 s in two
-runs of ``dv/formal/run.py --only overlay_bank`` at a load of 17 to 20,
-and have not yet run in one ``make formal`` with the others. Each task runs on
+cores at about 14. A later ``make formal`` with the four ``overlay_bank`` tasks
+took 293 s for all fifteen tasks at a load of about 11, 113 s of it for
+those four. Two runs of ``dv/formal/run.py --only overlay_bank`` at a
+load of 17 to 20 took 149 and 183 s. Each task runs on
 one core.
 
 A checker follows one word or packet at a time, except the overlay bank
