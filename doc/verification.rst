@@ -783,7 +783,7 @@ interrupt can reach the cycle of the read exactly.
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.py``, which proves properties of eight
+``make formal`` runs ``dv/formal/run.py``, which proves properties of twelve
 blocks with SymbiYosys at reduced sizes. Each property is stated on the
 block's ports from the rules of its unit page and is checked by a small
 checker module in ``dv/formal`` that a ``bind`` statement places inside
@@ -889,16 +889,35 @@ reset.
        and a complete record is offered without delay
      - k-induction, depth 2
      - 6 to 8
+   * - ``overlay_bank`` ``ingress``
+     - ``mns_ingress``, NIC form (one port), every size of the package
+     - every module sent ahead carries the bank that ``i_active_bank``
+       shows for it in that cycle, and every launched packet carries the
+       module and bank sent ahead ``T_AHEAD`` cycles earlier, whatever the
+       bank vector does in between
+     - k-induction, depth 4
+     - 45 to 78
+   * - ``overlay_bank`` ``parser``, ``stage``, ``deparser``
+     - ``mns_parser``, ``mns_stage`` and ``mns_deparser``, every size of
+       the package, table RAMs free
+     - every overlay read of a packet is addressed with the module and
+       bank that came ahead of it, the module goes on ahead of the next
+       unit, and the packet leaves with that module and bank
+     - k-induction, depth 15, 14 and 11
+     - 25 to 35, 20 to 32 and 23 to 38
 
 The times are those of single runs. The buffer admission proof alone
-took 23 to 26 s, and one ``make formal`` with the egress queue and
-stateful proofs in their inductive form took 146 s for eleven tasks while
-other builds and tests kept the load of the eight cores at about 28. The
-time of the whole ``make formal`` is given with the CI run in the README.
-Each task runs on
+took 23 to 26 s, one ``make formal`` with the egress queue and stateful
+proofs in their inductive form took 146 s for eleven tasks at a load of
+about 28, and one with the four ``overlay_bank`` tasks took 293 s for
+fifteen tasks at a load of about 11, 113 s of it for those four. Two runs
+of ``dv/formal/run.py --only overlay_bank`` at a load of 17 to 20 took 149
+and 183 s. The time of the whole ``make formal`` is given with the CI run
+in the README. Each task runs on
 one core.
 
-A checker follows one word or packet at a time. In the proof the choice
+A checker follows one word or packet at a time, except the overlay bank
+checkers, which follow every packet in the proof and in simulation. In the proof the choice
 of which one to follow is a free input, so the proof covers every word.
 In simulation the checker follows the next word pushed after the last one
 has left. The rule that every row of the free list is on the list once or
@@ -1020,9 +1039,8 @@ the induction, the proof also asserts that each of the sequencer's timers
 equals the value that the checker's cycle counts give, and that a waiting
 record's count plus the cycles still holding it back is at most ``D + 1``.
 The proof covers the flip as one change of ``o_active_bank``. That the
-flip falls between two packets follows from ingress, which samples the
-bit once per packet, and is checked by the top-level commit tests, not by
-this proof.
+flip falls between two packets is proved by ``overlay_bank`` (Overlay bank
+of a packet, below).
 
 The decoder checker (``mns_cfg_decoder_check``) frames the accepted
 stream words itself by the rules of :doc:`cfg` (Management records and
@@ -1093,6 +1111,153 @@ buffer, in ``dv/buffer`` and in both top-level builds:
    * - assumed: a cell freed only while held
      - ``a_free_only_held_cells`` in ``mns_buffer``
 
+Overlay bank of a packet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A packet takes its bank once, in ingress. In the cycle in which a frame
+end (or a maintenance slot, as the operator module) goes ahead on
+``o_ahead``, the bank is read from the sequencer's ``i_active_bank`` at
+the module's bit (``ahead_bank``). Nothing else in ingress reads the
+vector. The bit is registered (``s3_bank_r``) and launched with the
+packet on ``o_side.bank`` ``T_AHEAD`` cycles later. From there the bank
+travels twice: on the ahead path, which every unit delays by its own
+latency, and with the packet's sideband. Every overlay RAM is addressed
+with ``{module, bank}``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - unit
+     - overlay read
+     - cycle after the module arrives, and the address
+   * - ``mns_parser``
+     - state and transition rows of the parse program
+     - 1, ``ahead_q[0]`` (``u_program.read_row``), used by the first
+       parse step as the vector comes in
+   * - ``mns_stage``
+     - key extractor, key mask and segment rows
+     - 0, ``i_ahead`` (``u_overlay.rd_row``)
+   * - ``mns_stage``
+     - VLIW instruction row, ``{module, bank, action index}``
+     - 8, the packet state of cycle 6 (``control_r[6]``), whose bank came
+       with ``i_side``
+   * - ``mns_deparser``
+     - deparse program row
+     - 0, ``i_ahead`` (``u_program.read_row``)
+
+The proof goes unit by unit, because the units joined are far beyond the
+solver, and the units meet at the ahead and sideband ports. The ingress
+proof shows that every module sent ahead carries the bank of
+``i_active_bank`` in that cycle and that every launched packet carries
+the module and bank sent ahead ``T_AHEAD`` cycles before it. Each of the
+parser, stage and deparser proofs assumes that rule at its input and
+shows that each overlay read in the cycle of a packet (table above) uses
+the module and bank that came ahead of it, that its ``o_ahead`` is its
+``i_ahead`` delayed by the unit latency, and that a packet leaves (on
+``o_side``, or ``o_header_side`` of the deparser) with the module and
+bank that came ahead of it. That is the rule that the next unit assumes,
+so along ingress, parser, the stages and the deparser every overlay read
+of a packet uses the one bank sampled for it in ingress. A read is
+checked only for a packet whose vector came in, because a module also
+goes ahead of a frame that ingress drops after it, and the stage and
+deparser read its rows without effect.
+
+The bank vector is a free input of the ingress proof, so it may change
+in any cycle. A packet keeps the bank it took, and the first packet of
+the module to go ahead after a change takes the new bank. With
+``a_bank_per_commit`` of the sequencer proof, a commit therefore changes
+the bank of the module's packets that go ahead after the flip only, and
+every overlay read of an earlier packet uses the old bank.
+
+The rules, by assertion of the simulation form:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - assertion
+     - rule
+   * - ``a_bank_sampled``
+     - ingress: a module sent ahead carries bit ``i_active_bank[module]``
+       of the same cycle (a module ID of ``N_MODULES`` or more reads no
+       overlay and is not checked)
+   * - ``a_launch_keeps_bank``
+     - ingress: a launched packet carries the module and bank sent ahead
+       ``T_AHEAD`` cycles earlier
+   * - ``a_entry_follows_ahead``
+     - parser, stage, deparser: a packet coming in carries the module and
+       bank that came ahead ``T_AHEAD`` cycles earlier. The proof assumes
+       it
+   * - ``a_read_own_bank``
+     - each overlay read of the table above, in its cycle, is addressed
+       with the module and bank of the packet, and a read enabled on the
+       ahead path is made only for a module that came ahead
+   * - ``a_ahead_carried``
+     - parser and stage: ``o_ahead`` is ``i_ahead`` delayed by the unit
+       latency
+   * - ``a_side_keeps_bank``
+     - a packet leaving carries the module and bank that came ahead of it
+
+The checkers (``mns_ingress_bank_check`` and ``mns_bank_check``) follow
+every packet through a shift register of the ahead path, so the proof
+covers every packet and not one chosen packet. In simulation they are
+bound into the ingress, the parser, all eight stages and the deparser of
+both top builds (``BANK_CHECKS`` in ``dv/common/top_runner.py``), so every
+top-level test checks every packet. The unit test builds do not include
+them.
+
+With the checkers bound in, these top-level tests were run one by one
+with ``MNS_BUILD_JOBS=2`` and passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - build
+     - tests
+   * - NIC
+     - ``stateful_tb.commit_mid_pipeline``, ``stateful_tb.shadow_swap``,
+       ``acceptance_tb.full_reload``, ``isolation_tb.drop_mode_around_reload``,
+       ``top_tb.random_traffic``, ``top_tb.reset_mid_traffic``,
+       ``top_tb.drop_reasons``, ``top_tb.latency``,
+       ``top_tb.first_cycle_after_reset``, ``top_tb.host_backpressure``,
+       ``top_tb.credits``, ``top_tb.cut_and_oversize_frames``,
+       ``isolation_tb.reserved_port_frames``,
+       ``isolation_tb.action_entry_double_bit_error``,
+       ``isolation_tb.parser_double_bit_error``,
+       ``stateful_tb.same_word_line_rate``, ``stateful_tb.segment_limit``,
+       ``stateful_tb.stateful_write_among_updates``
+   * - switch
+     - ``stateful_tb.commit_mid_pipeline``, ``reload_tb.full_reload``,
+       ``isolation_tb.drop_mode_around_reload``,
+       ``switch_tb.random_traffic``, ``switch_tb.reset_mid_traffic``,
+       ``switch_tb.first_cycle_after_reset``, ``switch_tb.latency``,
+       ``switch_tb.output_backpressure``, ``switch_tb.invalid_egress_port``,
+       ``stateful_tb.same_word_across_ports``
+
+The other top-level tests (the line-rate, DWRR, policer, scrub and
+remaining isolation and drop tests) have not yet run with the checkers.
+
+The proofs keep every size of the package. Every ``mns_ecc_ram`` of the
+unit is replaced by ``dv/formal/mns_ecc_ram_free.sv``, whose outputs (row
+data, check-bit flags, scrub answers and init done) are free in every
+cycle, so a rule holds for any table contents and any check-bit event.
+Because the rows are free, the proof checks the address of each read in
+the cycle in which the unit reads the packet's row, and not the data that
+the packet then uses. That the unit uses the data of that read follows
+from the one-cycle read of ``mns_ecc_ram`` and is covered by the unit
+tests. The stage's vector delay RAM is the real ``mns_ram_1r1w`` with its
+``fakeregfile_32x46`` model, because the sideband passes through it. The
+number of modules does not enter the proof once the rows are free, and
+the number of stages does not either, because the stage proof covers any
+stage between two others. It is run with ``STAGE_ID`` 0, which selects
+only the maintenance slots and scrub requests that the stage takes.
+Before the proof, ``overlay_bank.sby`` removes the unit's output ports and
+splits registers and small arrays to bits, so that only the logic behind
+the rules remains. Without that step the parser task did not finish
+within 480 s.
+
 The proofs assume these rules of the neighbours, and the simulation
 asserts them:
 
@@ -1133,6 +1298,11 @@ asserts them:
        ``i_enable`` and the take are otherwise free, so malformed records,
        start words inside records and a reset in any cycle are
        included
+   * - ``overlay_bank``
+     - a packet coming in carries the module and bank that came ahead
+       ``T_AHEAD`` cycles earlier (parser, stage and deparser), and reset
+       is held for two cycles at least. Every other input is free, also
+       the bank vector of ingress
 
 What the reduced sizes leave out:
 
@@ -1194,6 +1364,15 @@ What the reduced sizes leave out:
   closed in 161 s by hand and was left out of ``make formal`` for time.
   The broken copies were checked to 12 cycles, two of them to 20, and
   each failed by step 7.
+* ``overlay_bank`` proves the ingress of the NIC build (one port). The
+  four-port ingress of the switch build runs the same checker in the
+  switch top-level tests only. The instruction read of a stage is checked
+  for the row address of every packet in cycle 6, read or not, because
+  its read enable follows the match result and would bring the match
+  tables into the proof. The reset assumption covers a finding of the
+  proof: ``mns_stage`` registers ``o_side`` without reset, so after a
+  reset of one cycle the packet state of cycle 9 leaves as a valid vector
+  in the first cycle after reset (README, Known issues).
 
 Each property was shown to fail on a broken copy of the RTL, made in the
 build folder and never in ``rtl/``. The runner option ``--check-depth N``
@@ -1380,6 +1559,39 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_cfg_decoder``
      - a held word processed only once the record slot is empty
      - ``a_record_offered_in_time``
+   * - ``mns_ingress``
+     - the bank sent ahead taken from the packet launched before (``s3_bank_r``)
+     - ``a_bank_sampled``
+   * - ``mns_ingress``
+     - the bank read again from the vector at launch, one cycle after the module went ahead
+     - ``a_launch_keeps_bank``
+   * - ``mns_parser``
+     - the program row read with the bank of the previous read
+     - ``a_read_own_bank``
+   * - ``mns_parser``
+     - the module sent on one cycle early
+     - ``a_ahead_carried``
+   * - ``mns_parser``
+     - the packet given the bank of the module ahead at its entry
+     - ``a_side_keeps_bank``
+   * - ``mns_stage``
+     - the key extractor, key mask and segment rows read one cycle late
+     - ``a_read_own_bank``
+   * - ``mns_stage``
+     - the instruction row read with the bank of the vector coming in
+     - ``a_read_own_bank``
+   * - ``mns_stage``
+     - the module sent on one cycle early
+     - ``a_ahead_carried``
+   * - ``mns_stage``
+     - the vector delay RAM read one cycle late
+     - ``a_side_keeps_bank``
+   * - ``mns_deparser``
+     - the program row read with the bank of the previous read
+     - ``a_read_own_bank``
+   * - ``mns_deparser``
+     - the header sideband taken one cycle early
+     - ``a_side_keeps_bank``
 
 The sequencer's broken copies were checked with ``--only
 cfg_sequencer:drain5 --check-depth 16`` and failed in 1 to 5 s each, and
@@ -1389,6 +1601,19 @@ copies were checked with ``--only egress_queues --check-depth 16`` or
 ``20`` and failed at steps 8 and 11 in 6 to 16 s, and the last four
 stateful copies with ``--only stage_stateful --check-depth 20`` at steps
 14 and 15 in 59 to 118 s each.
+
+The overlay bank copies were checked with ``--only overlay_bank:<unit>
+--check-depth 16`` and failed in 26 to 79 s each, at steps 2 to 15. A
+copy whose overlay row kept its own bank bit in a flop without reset
+(``rd_row = {i_ahead.module_id, rd_row_r[0]}``) passed, because Yosys
+treats a flop that never changes and has no initial value as undefined
+and may choose its value. The late read above replaced it.
+
+In simulation, the copy that reads the instruction row with the bank of
+the vector coming in stopped the NIC top's
+``stateful_tb.commit_mid_pipeline`` on ``a_read_own_bank`` of stage 0 in
+cycle 35,515, 27 cycles after the commit was taken, when it was built with
+``MNS_RTL_ROOT`` pointing at the copy.
 
 In simulation, the copy of the free list that does not shift its prefetch
 slots stopped the ``dv/buffer`` test on ``a_take_free_row`` of the bound
