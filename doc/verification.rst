@@ -1369,10 +1369,12 @@ What the reduced sizes leave out:
   switch top-level tests only. The instruction read of a stage is checked
   for the row address of every packet in cycle 6, read or not, because
   its read enable follows the match result and would bring the match
-  tables into the proof. The reset assumption covers a finding of the
-  proof: ``mns_stage`` registers ``o_side`` without reset, so after a
-  reset of one cycle the packet state of cycle 9 leaves as a valid vector
-  in the first cycle after reset (README, Known issues).
+  tables into the proof. The proof found that ``mns_stage`` registered
+  the valid bit of ``o_side`` without reset, so after a reset of one cycle
+  the packet state of cycle 9 left as a valid vector in the first cycle
+  after reset. That bit is now reset, and the proofs take any reset of
+  one cycle or more. The stage before the fix fails ``overlay_bank``
+  ``stage`` at step 1.
 
 Each property was shown to fail on a broken copy of the RTL, made in the
 build folder and never in ``rtl/``. The runner option ``--check-depth N``

@@ -101,23 +101,15 @@ module mns_bank_check
       i_out_side.bank == expected[SIDE_OUT_CYCLE].bank);
 
 `ifdef FORMAL
-  logic       started_r = 1'b0;
-  logic [1:0] reset_cycles_r = '0;
+  logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
-    if (i_rst_n) begin
-      reset_cycles_r <= '0;
-    end else if (reset_cycles_r != 2'd2) begin
-      reset_cycles_r <= reset_cycles_r + 1'b1;
-    end
   end
 
-  // Start from reset, then take packets as the unit before guarantees them.
-  // Hold reset for two cycles at least, because the stage output registers
-  // clear from the reset packet state one cycle after it.
+  // Start from reset, then take packets as the unit before guarantees them
   always_comb begin
-    if (!started_r || reset_cycles_r == 2'd1) begin
+    if (!started_r) begin
       assume (!i_rst_n);
     end
     if (i_rst_n) begin

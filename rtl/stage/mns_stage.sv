@@ -602,11 +602,15 @@ module mns_stage
   always_ff @(posedge i_clk) begin
     hv_out_r <= hv_result;
     side_out_r <= side_result_r;
-    side_out_r.valid <= control_r[LAST_CYCLE].valid;
     side_out_r.drop <= control_r[LAST_CYCLE].drop;
     side_out_r.reason <= control_r[LAST_CYCLE].reason;
     side_out_r.maint.op <= control_r[LAST_CYCLE].maint_op;
     side_out_r.written <= written_result;
+    if (!i_rst_n) begin
+      side_out_r.valid <= 1'b0;
+    end else begin
+      side_out_r.valid <= control_r[LAST_CYCLE].valid;
+    end
   end
 
   // One ECC event per packet, all zero without an error
