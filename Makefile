@@ -29,7 +29,7 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants synth stage-timing unit-timing parser-timing pnr netlist-reset clean
+.PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants synth netlist-test stage-timing unit-timing parser-timing pnr netlist-reset clean
 
 # Lint, elaborate and prove while the tops build, then test on coverage
 # builds and check the coverage
@@ -108,7 +108,17 @@ mutants: venv
 	@echo "== mutants"
 	$(PYTHON) scripts/mutants.py run $(MUTANTS_ARGS)
 
+# Every unit at full size and the paths between them, one at a time, then
+# the table of results (make synth), or one block when TOP is given on the
+# command line (make synth TOP=... FLIST=... PARAMS=...). SYNTH_UNITS picks
+# the units to run again, and the table still lists every unit.
+SYNTH_UNITS ?= cfg ingress egress buffer deparser stage parser core
+
 synth:
+ifeq ($(origin TOP),file)
+	@echo "== synth every unit: $(SYNTH_UNITS)"
+	UNITS="$(SYNTH_UNITS)" syn/synth_units.sh
+else
 	@echo "== synth $(TOP) $(PARAMS)"
 	@mkdir -p build/synth
 	TMPDIR=/tmp TOP=$(TOP) FLIST=$(FLIST) PARAMS="$(PARAMS)" OUT_DIR=build/synth \
@@ -116,6 +126,7 @@ synth:
 	TOP=$(TOP) OUT_DIR=build/synth $(STA) -no_init -no_splash -exit syn/sta.tcl > build/synth/$(TOP).sta.log
 	@cat build/synth/$(TOP).wns.rpt
 	@grep -i "chip area" build/synth/$(TOP).stat.rpt
+endif
 
 # Full-size unit with buffered fanout at the slow corner, for example
 # make unit-timing UNIT=buffer. The stage takes about an hour. UNIT=core
@@ -154,6 +165,20 @@ NETLIST ?= $(PNR_WORK)/results/asap7/mns_cfg/base/1_2_yosys.v
 
 netlist-reset:
 	OUT_DIR=$(CURDIR)/build/netlist dv/netlist/reset_x.sh $(NETLIST)
+
+# NIC top with one unit's netlist from make synth or make unit-timing,
+# flattened to generic gates, under random traffic (outside CI)
+UNIT_NETLIST ?= $(CURDIR)/build/unit_timing/$(UNIT)/mns_$(UNIT).v
+NETLIST_BUILD = $(CURDIR)/build/netlist_top/$(UNIT)
+
+netlist-test: venv
+	$(if $(filter $(UNIT),cfg ingress egress buffer deparser parser),,$(error UNIT must be one of cfg ingress egress buffer deparser parser))
+	@echo "== netlist test $(UNIT)"
+	@test -f $(UNIT_NETLIST) || { echo "== no netlist at $(UNIT_NETLIST), run make unit-timing UNIT=$(UNIT) first"; exit 1; }
+	@mkdir -p $(NETLIST_BUILD)
+	TMPDIR=/tmp TOP=mns_$(UNIT) NETLIST=$(UNIT_NETLIST) OUT_DIR=$(NETLIST_BUILD) \
+	  $(YOSYS) -q -l $(NETLIST_BUILD)/netlist_sim.log -c syn/netlist_sim.tcl
+	MNS_BUILD_ROOT=$(NETLIST_BUILD) $(PYTHON) -m dv.netlist.netlist_top $(UNIT) $(NETLIST_BUILD)/mns_$(UNIT)_netlist.v
 
 clean:
 	rm -rf build

@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Full-size synthesis and timing of every unit
+
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$root/build
+units=${UNITS-cfg ingress egress buffer deparser stage parser core}
+min_available_gb=${MIN_AVAILABLE_GB:-8}
+make=${MAKE:-make}
+
+status=0
+for unit in $units; do
+  if [[ $unit == parser ]]; then
+    out_dir=$build/timing
+  else
+    out_dir=$build/unit_timing/$unit
+  fi
+  top=mns_$unit
+  mkdir -p "$out_dir"
+
+  # Leave a unit out rather than start it short of memory, because each
+  # run takes about 3 GB and the machine may be shared
+  available_gb=$(awk '$1 == "MemAvailable:" {print int($2 / 1048576)}' /proc/meminfo)
+  if ((available_gb < min_available_gb)); then
+    echo "== $unit not run, $available_gb GB available and $min_available_gb GB needed"
+    status=1
+    continue
+  fi
+
+  # Remove the last results, so that the table never shows an older run
+  rm -f "$out_dir/$top".*
+
+  # Run the unit's own timing flow and keep its wall time and peak memory
+  echo "== $unit ($(date +%T))"
+  if [[ $unit == parser ]]; then
+    TOPS=$top /usr/bin/time -v -o "$out_dir/$top.time" \
+      "$make" -C "$root" --no-print-directory parser-timing || status=1
+  else
+    /usr/bin/time -v -o "$out_dir/$top.time" \
+      "$make" -C "$root" --no-print-directory unit-timing UNIT="$unit" || status=1
+  fi
+done
+
+# Print the table of every unit, failing on a missing or unparsed result
+echo "== results"
+python3 "$root/syn/synth_table.py" "$build" || status=1
+exit $status
