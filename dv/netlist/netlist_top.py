@@ -1,0 +1,74 @@
+"""NIC top with one unit's synthesized netlist"""
+
+import argparse
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+from dv.common.harness import REPO_ROOT, expand_sources, macro_models, rtl_root
+from dv.common.top_runner import build_top, run_case
+from dv.top.top_tb import TENANT_IMAGE, random_frames, tenants
+from dv.top.top_env import NicEnv
+
+TOPLEVEL = "tb_nic_top"
+TESTBENCH = REPO_ROOT / "dv" / "top" / "tb_nic_top.sv"
+PUBLIC_SIGNALS = REPO_ROOT / "dv" / "top" / "tb_nic_top.vlt"
+WRAPPER_DIR = Path(__file__).resolve().parent / "wrap"
+UNITS = ["cfg", "ingress", "egress", "buffer", "deparser", "parser"]
+DEFAULT_PACKETS = 300
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random frames of every tenant program from all 33 modules, checked packet by packet."""
+    packets = int(os.environ.get("MNS_NETLIST_PACKETS", DEFAULT_PACKETS))
+    env = await NicEnv.create(dut)
+    await env.start()
+    await env.load_image(TENANT_IMAGE)
+    await env.post_all_credits()
+    generator = random.Random(2)
+    await random_frames(env, packets, generator, tenants())
+    await env.finish()
+    env.report_outcomes()
+    assert len(env.tx_checked) > 0, "no packet left the netlist top"
+
+
+def sources(unit: str, netlist: Path) -> list[Path]:
+    """The NIC top's files with the unit's RTL module swapped for its wrapper and netlist."""
+    unit_rtl = rtl_root() / unit / f"mns_{unit}.sv"
+    files = expand_sources("rtl/nic.f")
+    if unit_rtl not in files:
+        raise FileNotFoundError(f"{unit_rtl} is not in rtl/nic.f")
+    files.remove(unit_rtl)
+    return [*files, WRAPPER_DIR / f"mns_{unit}.sv", netlist, *macro_models(), TESTBENCH]
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("unit", choices=UNITS)
+    parser.add_argument("netlist", type=Path, help="the unit's netlist in generic gates (syn/netlist_sim.tcl)")
+    arguments = parser.parse_args()
+    if not arguments.netlist.is_file():
+        print(f"== no netlist at {arguments.netlist}")
+        return 1
+
+    # Build the top and run the random traffic on it
+    print(f"== build the NIC top with the {arguments.unit} netlist", flush=True)
+    target = build_top(TOPLEVEL, sources(arguments.unit, arguments.netlist.resolve()), PUBLIC_SIGNALS, "top_nic")
+    packets = os.environ.setdefault("MNS_NETLIST_PACKETS", str(DEFAULT_PACKETS))
+    print(f"== random traffic, {packets} frames", flush=True)
+    try:
+        run_case(target, TOPLEVEL, "dv.netlist.netlist_top", "random_traffic")
+    except AssertionError as error:
+        print(error)
+        print(f"== the {arguments.unit} netlist fails the random traffic test")
+        return 1
+    print(f"== the {arguments.unit} netlist passes the random traffic test")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
