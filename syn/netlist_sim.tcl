@@ -20,7 +20,10 @@ foreach model [lsort [glob [file join $root rtl common macros *.sv]]] {
 yosys read_verilog $::env(NETLIST)
 yosys hierarchy -check -top $top
 yosys flatten
-yosys opt_clean
+
+# Drop the internal names, whose aliases of wide buses would give Verilator
+# lines of more than its 40,000 tokens
+yosys opt_clean -purge
 yosys rename $top ${top}_netlist
 yosys check -assert
 yosys write_verilog -noattr -selected [file join $::env(OUT_DIR) ${top}_netlist.v]
