@@ -13,13 +13,17 @@ class Unparsed(Exception):
     pass
 
 
-def find_last(pattern: str, path: Path) -> re.Match:
+def find_all(pattern: str, path: Path) -> list[re.Match]:
     if not path.is_file():
         raise Unparsed(f"no {path.name}")
     matches = list(re.finditer(pattern, path.read_text(errors="replace"), re.MULTILINE))
     if not matches:
         raise Unparsed(f"no match for {pattern!r} in {path.name}")
-    return matches[-1]
+    return matches
+
+
+def find_last(pattern: str, path: Path) -> re.Match:
+    return find_all(pattern, path)[-1]
 
 
 def flop_net(netlist: Path, instance: str) -> str:
@@ -29,7 +33,7 @@ def flop_net(netlist: Path, instance: str) -> str:
     if not match:
         return instance
     output = re.search(r"\.QN?\(([^)]*)\)", match.group(1))
-    return output.group(1).strip().lstrip("\\") if output else instance
+    return output.group(1).strip().lstrip("\\").replace(" [", "[") if output else instance
 
 
 def end_points(out_dir: Path, top: str, unit: str) -> str:
@@ -39,8 +43,8 @@ def end_points(out_dir: Path, top: str, unit: str) -> str:
 
     # The parser flow reports instances, so name the start by its flop's net
     report = out_dir / f"{top}.repaired.rpt"
-    start = find_last(r"^Startpoint: (\S+)", report).group(1)
-    end = find_last(r"^Endpoint: (\S+)", report).group(1)
+    start = find_all(r"^Startpoint: (\S+)", report)[0].group(1)
+    end = find_all(r"^Endpoint: (\S+)", report)[0].group(1)
     return f"{flop_net(out_dir / f'{top}.v', start)} to {end}"
 
 
