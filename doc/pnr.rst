@@ -239,6 +239,125 @@ the control outputs were unknown before the first clock edge.
 The script fails when the check fails. It passed on the synthesized
 netlist of the run above, with ``o_init_done`` set 363 cycles after reset,
 in 39 seconds and 0.3 GB. On a copy of the testbench that never asserts
-reset it reported every cycle unknown and failed. The requirement that
-the synthesized netlist also pass a top-level test has not been met, and
-no netlist has been simulated with the testbenches of ``dv/``.
+reset it reported every cycle unknown and failed. The unit netlists of
+``make synth`` run in the NIC top's random traffic test with ``make
+netlist-test`` (:doc:`verification`, Synthesized netlists).
+
+Unit synthesis
+--------------
+
+A flat synthesis of the whole NIC top does not fit on a 24 GiB machine, so
+``make synth`` with no ``TOP`` synthesizes and times every unit at full
+size, one after the other, and then the paths between them:
+
+.. code-block:: sh
+
+   make synth
+   make synth SYNTH_UNITS="cfg ingress"
+
+Each unit is run through ``make unit-timing``, and the parser through
+``make parser-timing``. Yosys maps the unit to ASAP7 cells with a driver
+and a load given to ABC, OpenROAD buffers its nets before placement, and
+OpenSTA times its data pins at the slow corner. The ``core`` run keeps
+only the interface logic of every unit, joined in ``mns_core``, so it
+times the paths between units. ``SYNTH_UNITS`` names the units to run
+again. Before a unit starts, its old results are removed, and a unit is
+left out when less than 8 GB of memory is available
+(``MIN_AVAILABLE_GB``). ``syn/synth_table.py`` then reads the result
+files of every unit and prints one table. It fails on a unit without
+results, on a result it cannot parse and on a negative slack. The table
+gives the finish time of each run, so you can tell a fresh result from
+one left by an earlier run.
+
+When ``TOP`` is given on the command line, ``make synth`` synthesizes that
+one block with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``:
+
+.. code-block:: sh
+
+   make synth TOP=mns_ram_1r1w FLIST=rtl/common/common.f PARAMS="DEPTH=1024 WIDTH=64"
+
+The table below is from ``make synth SYNTH_UNITS="cfg ingress egress
+buffer"``, run
+on a machine shared with a layout and other engineers' builds (load 16 to
+27 on 8 cores), so the run times are longer than on a quiet machine.
+Cells and area are as mapped by Yosys, before buffering, with the macros
+counted. The slack is the worst setup slack at the slow corner after
+pre-placement buffering, against the 2,500 ps clock. The peak is the
+largest resident memory of one process of the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 10 8 42
+
+   * - unit
+     - cells
+     - area (um\ :sup:`2`)
+     - slack (ps)
+     - run time
+     - peak
+     - critical path
+   * - ``cfg``
+     - 26,476
+     - 8,655
+     - +707.6
+     - 1.8 min
+     - 0.3 GB
+     - ``u_counters.u_tx.add_base_r[64]`` to the write data of a counter
+       RAM macro
+   * - ``ingress``
+     - 90,659
+     - 23,622
+     - +494.9
+     - 9.1 min
+     - 0.6 GB
+     - ``i_word[1033]`` to ``u_classify.dst_port_r[12]``
+   * - ``egress``
+     - 108,189
+     - 53,194
+     - +582.6
+     - 16.7 min
+     - 0.7 GB
+     - ``g_output[0].u_queues.deq_list_r[21]`` to
+       ``g_credits.u_credits.credit_r[26][5]``
+   * - ``buffer``
+     - 176,618
+     - 776,372
+     - +365.1
+     - 20.7 min
+     - 1.2 GB
+     - ``i_read_cell[12]`` to ``o_read_ready``
+   * - ``parser``
+     - not finished today
+     -
+     -
+     -
+     -
+     -
+   * - ``deparser``
+     - not run today
+     -
+     -
+     -
+     -
+     -
+   * - ``stage``
+     - not run today
+     -
+     -
+     -
+     -
+     -
+   * - ``core`` (paths between units)
+     - not run today
+     -
+     -
+     -
+     -
+     -
+
+Only one full-size unit may run at a time on a shared 24 GiB machine, and
+the deparser, the stage and the paths between units take 40 to 60 minutes
+each on a quiet one, so they were left for a later run. Their earlier
+figures are in the README and are not repeated here. A hierarchical
+synthesis of the whole ``mns_nic_top`` in one run has not been tried. It
+must run alone on the machine, and a layout was running on it.

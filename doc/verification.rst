@@ -1784,3 +1784,99 @@ inside the pytest run (its memory was not measured). The same
 80.4 CPU seconds, so CPU seconds also depend on the load. The cost of
 the whole CI under coverage has not been measured, because CI does not
 run it.
+
+Synthesized netlists
+--------------------
+
+Each unit's full-size netlist can stand in for its RTL in the NIC top, one
+unit at a time:
+
+.. code-block:: sh
+
+   make unit-timing UNIT=cfg
+   MNS_BUILD_JOBS=2 make netlist-test UNIT=cfg
+
+``make netlist-test`` takes the netlist that ``make synth`` or ``make
+unit-timing`` wrote (``build/unit_timing/<unit>/mns_<unit>.v``, or
+``UNIT_NETLIST``). ``syn/netlist_sim.tcl`` reads it in Yosys with the
+functions of the ASAP7 cells from their Liberty files, flattens it into
+plain gates and flops, and renames the module ``mns_<unit>_netlist``. The
+``fakeram`` and ``fakeregfile`` macros stay as instances and are simulated
+with the project's models in ``rtl/common/macros``. The unit's RTL module
+is left out of the build, and ``dv/netlist/wrap/mns_<unit>.sv`` takes its
+place. The wrapper has the RTL module's name, parameters and ports, and
+connects every port to the netlist by name. The netlist already has the
+RTL's port names, with every packed struct port as one vector of the same
+width. Only the parameters are missing, because synthesis resolved them,
+and a netlist synthesized with other values fails the build on a port
+width. The NIC top is then built with Verilator in
+``build/netlist_top/<unit>`` (``MNS_BUILD_ROOT``), and
+``dv/netlist/netlist_top.py`` runs the random traffic of ``top_tb``, every
+module's frames checked packet by packet against the model, with 300
+frames (``MNS_NETLIST_PACKETS``). The drain, counter and cell audit checks
+of the top-level testbench run at the end as usual.
+
+The match-action stage is not run this way. Its eight instances differ in
+``STAGE_ID``, so one netlist cannot stand in for all of them.
+
+.. list-table:: Netlist runs of the 300-frame random traffic
+   :header-rows: 1
+   :widths: 12 40 12 12 24
+
+   * - unit
+     - result
+     - simulation
+     - build and run
+     - peak memory
+   * - ``cfg``
+     - passed. 265 frames transmitted, 32 program drops and 3
+       stateful range drops, as the model predicted, and the counters
+       and cell audit matched
+     - 110 s
+     - 27 min
+     - not measured
+   * - ``ingress``
+     - passed, same outcomes
+     - 146 s
+     - 48 min
+     - 2.7 GB
+   * - ``egress``
+     - passed, same outcomes
+     - 104 s
+     - 48 min
+     - 2.8 GB
+   * - ``buffer``
+     - passed, same outcomes
+     - 76 s
+     - 26 min
+     - 3.2 GB
+   * - ``deparser``
+     - not run, no netlist synthesized today
+     -
+     -
+     -
+   * - ``parser``
+     - not run, its synthesis had not finished
+     -
+     -
+     -
+   * - ``stage``
+     - not run, one netlist cannot stand for the eight ``STAGE_ID`` values
+     -
+     -
+     -
+
+The netlists are those of the ``make synth`` run in :doc:`pnr`. The runs
+shared the machine with a layout and other builds, at a load of 15 to 27
+on 8 cores, with 2 compile jobs each. Build and run time includes the
+Yosys flattening, which took 5.7 minutes and 2.2 GB for the buffer. The
+``cfg``, ``ingress`` and ``egress`` runs used a flattening script that
+kept the internal net names, which differs from the present one only in
+names. The ``buffer`` netlist with those names failed to build, because
+Verilator refuses a line of more than 40,000 tokens and an internal alias
+of a RAM read bus was written on one line, so the names are now purged.
+
+To see that the test can fail on a netlist, bit 0 of ``o_cfg`` (bit 0 of
+the configuration data) was inverted in a copy of the flattened ``cfg``
+netlist. That run failed. None of the 265 packets that the model expected
+left the top, and the drain stopped after 40,000 cycles without progress.
