@@ -168,13 +168,13 @@ netlist-reset:
 
 # NIC top with one unit's netlist from make synth or make unit-timing,
 # flattened to generic gates, under random traffic (outside CI)
-UNIT_NETLIST ?= $(CURDIR)/build/unit_timing/$(UNIT)/mns_$(UNIT).v
+UNIT_NETLIST ?= $(CURDIR)/build/$(if $(filter parser,$(UNIT)),timing,unit_timing/$(UNIT))/mns_$(UNIT).v
 NETLIST_BUILD = $(CURDIR)/build/netlist_top/$(UNIT)
 
 netlist-test: venv
 	$(if $(filter $(UNIT),cfg ingress egress buffer deparser parser),,$(error UNIT must be one of cfg ingress egress buffer deparser parser))
 	@echo "== netlist test $(UNIT)"
-	@test -f $(UNIT_NETLIST) || { echo "== no netlist at $(UNIT_NETLIST), run make unit-timing UNIT=$(UNIT) first"; exit 1; }
+	@test -f $(UNIT_NETLIST) || { echo "== no netlist at $(UNIT_NETLIST), run make synth SYNTH_UNITS=$(UNIT) first"; exit 1; }
 	@mkdir -p $(NETLIST_BUILD)
 	TMPDIR=/tmp TOP=mns_$(UNIT) NETLIST=$(UNIT_NETLIST) OUT_DIR=$(NETLIST_BUILD) \
 	  $(YOSYS) -q -l $(NETLIST_BUILD)/netlist_sim.log -c syn/netlist_sim.tcl
