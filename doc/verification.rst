@@ -1832,9 +1832,9 @@ The match-action stage is not run this way. Its eight instances differ in
      - passed. 265 frames transmitted, 32 program drops and 3
        stateful range drops, as the model predicted, and the counters
        and cell audit matched
-     - 110 s
-     - 27 min
-     - not measured
+     - 33 s
+     - 12 min
+     - 1.7 GB
    * - ``ingress``
      - passed, same outcomes
      - 146 s
@@ -1870,11 +1870,14 @@ The netlists are those of the ``make synth`` run in :doc:`pnr`. The runs
 shared the machine with a layout and other builds, at a load of 15 to 27
 on 8 cores, with 2 compile jobs each. Build and run time includes the
 Yosys flattening, which took 5.7 minutes and 2.2 GB for the buffer. The
-``cfg``, ``ingress`` and ``egress`` runs used a flattening script that
-kept the internal net names, which differs from the present one only in
-names. The ``buffer`` netlist with those names failed to build, because
+``ingress`` and ``egress`` runs used a flattening script that kept the
+internal net names, which differs from the present one only in names.
+The ``buffer`` netlist with those names failed to build, because
 Verilator refuses a line of more than 40,000 tokens and an internal alias
 of a RAM read bus was written on one line, so the names are now purged.
+The ``cfg`` netlist passed with both scripts, and its row gives the run of
+the present one, whose build reused most of the compiled RTL from the
+compiler cache.
 
 To see that the test can fail on a netlist, bit 0 of ``o_cfg`` (bit 0 of
 the configuration data) was inverted in a copy of the flattened ``cfg``

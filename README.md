@@ -162,6 +162,8 @@ listed in `doc/verification.rst`.
 | configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
+| `make synth` has not run every unit in one run | on a machine shared with a layout and other builds, one full-size unit at a time, the configuration controller, ingress, egress, buffer and parser were run today and the deparser, stage and paths between units were not. The table therefore fails on those three until they are run again |
+| netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser and parser netlists (over 600,000 cells each) have not passed a build (`doc/verification.rst`, Synthesized netlists), and the stage netlist is not run because its eight instances differ in `STAGE_ID` |
 | `make pnr` has not finished on any block | the configuration controller (`mns_cfg`, 27,851 cells) ran through global routing, and detailed routing was stopped at 20% of its first pass at 10.1 GB resident and still growing. So no block has a router DRC count or extracted slack, and the 50 ps hold margin is checked up to global routing only. The larger units (parser, stage, deparser, egress, buffer, ingress) have no reduced-size layout setup and were not laid out. |
 | area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
 | CI on a new machine | a run with an empty compiler cache has not been timed since the tests moved to coverage builds. The coverage build of the NIC top took about 26 minutes at 3 compile jobs on a loaded machine, and with -O1 the normal NIC top compiles in about half the CPU time of -Os (646 against 1,227 CPU s at 2 jobs). On a 2-core machine the run would be several times longer and has not been tried |
