@@ -41,11 +41,12 @@ def end_points(out_dir: Path, top: str, unit: str) -> str:
         match = find_last(r"^worst path from (\S+) to (\S+)", out_dir / f"{top}.sta.log")
         return f"{match.group(1)} to {match.group(2)}"
 
-    # The parser flow reports instances, so name the start by its flop's net
+    # The parser flow reports instances, so name each flop by the net it drives
     report = out_dir / f"{top}.repaired.rpt"
     start = find_all(r"^Startpoint: (\S+)", report)[0].group(1)
     end = find_all(r"^Endpoint: (\S+)", report)[0].group(1)
-    return f"{flop_net(out_dir / f'{top}.v', start)} to {end}"
+    netlist = out_dir / f"{top}.v"
+    return f"{flop_net(netlist, start)} to {flop_net(netlist, end)}"
 
 
 def result(build: Path, unit: str) -> list[str]:
