@@ -277,7 +277,7 @@ one block with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``:
    make synth TOP=mns_ram_1r1w FLIST=rtl/common/common.f PARAMS="DEPTH=1024 WIDTH=64"
 
 The table below is from ``make synth SYNTH_UNITS="cfg ingress egress
-buffer"``, run
+buffer"`` and ``make synth SYNTH_UNITS=parser``, run one after the other
 on a machine shared with a layout and other engineers' builds (load 16 to
 27 on 8 cores), so the run times are longer than on a quiet machine.
 Cells and area are as mapped by Yosys, before buffering, with the macros
@@ -327,12 +327,14 @@ largest resident memory of one process of the run.
      - 1.2 GB
      - ``i_read_cell[12]`` to ``o_read_ready``
    * - ``parser``
-     - not finished today
-     -
-     -
-     -
-     -
-     -
+     - 645,641
+     - 105,553
+     - +207.5
+     - 55.8 min
+     - 2.8 GB
+     - a transition row read from its ``fakeregfile_128x64`` macro
+       (``u_program.g_transition[29]``) to the ECC event flop
+       ``program_ecc[7]``. -512.3 ps as mapped, before buffering
    * - ``deparser``
      - not run today
      -
@@ -357,7 +359,8 @@ largest resident memory of one process of the run.
 
 Only one full-size unit may run at a time on a shared 24 GiB machine, and
 the deparser, the stage and the paths between units take 40 to 60 minutes
-each on a quiet one, so they were left for a later run. Their earlier
+each on a quiet one, so they were left for a later run, and the table
+fails on them. Their earlier
 figures are in the README and are not repeated here. A hierarchical
 synthesis of the whole ``mns_nic_top`` in one run has not been tried. It
 must run alone on the machine, and a layout was running on it.

@@ -133,7 +133,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | configuration controller (`mns_cfg`) layout at full size, global-route estimates | every net routed, no DRC, no negative setup or hold slack at both corners | 34,554 nets globally routed with no overflow. Setup +638.2 ps at the slow corner, hold +37.5 ps at the fast corner with `HOLD_SLACK_MARGIN=50` (-23.3 ps on 25 endpoints without it). 37,098 instances, 9,614 um2. Detailed routing not finished (see known issues) | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"` |
-| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, runs made today | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min). The parser's run had not finished, and the deparser, stage and paths between units were not run today, so the table fails on them (`doc/pnr.rst`, Unit synthesis) | `make synth` |
+| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, runs made today | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min), `parser` +207.5 ps (645,641 cells, 55.8 min, 2.8 GB). The deparser, stage and paths between units were not run today, so the table fails on them (`doc/pnr.rst`, Unit synthesis) | `make synth` |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser and parser were not run, the stage cannot be run with one netlist (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
 | synthesized `mns_cfg` netlist started from X in Icarus | every control output known after reset | known in all 2,000 cycles after reset, `o_init_done` at cycle 363 | `make netlist-reset` after `make pnr DESIGN=mns_cfg ...` (outside CI) |
 | `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL, tests on coverage builds | at most 30 minutes | 1,462 s (24.4 minutes): 17 s setup, 456 s lint, elaboration and formal beside the top builds, 983 s tests and mutants (180 passed: 34 NIC top, 20 switch top, 29 mutants killed, the rest unit and model tests), 6 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 507 s and `acceptance_tb.dwrr_shares` 502 s. Before coverage joined CI, a run took 1,224 s | `bash .ci/run` |
