@@ -1856,7 +1856,7 @@ The match-action stage is not run this way. Its eight instances differ in
      -
      -
    * - ``parser``
-     - not run, its synthesis had not finished
+     - not built. Flattening was stopped by hand
      -
      -
      -
@@ -1865,6 +1865,13 @@ The match-action stage is not run this way. Its eight instances differ in
      -
      -
      -
+
+The parser's netlist (645,641 cells, 88 MB) was tried once. Yosys held
+5.9 GB two minutes into flattening and was still growing when the
+machine's available memory fell to 3 GB, so the run was stopped before
+Verilator started. The buffer's 176,618 cells took 2.2 GB to flatten and
+3.2 GB to build, so a netlist of over 600,000 cells needs a machine with
+no other large job on it.
 
 The netlists are those of the ``make synth`` run in :doc:`pnr`. The runs
 shared the machine with a layout and other builds, at a load of 15 to 27
