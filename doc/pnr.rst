@@ -336,21 +336,21 @@ largest resident memory of one process of the run.
        (``u_program.g_transition[29]``) to the ECC event flop
        ``program_ecc[7]``. -512.3 ps as mapped, before buffering
    * - ``deparser``
-     - not run today
+     - not run
      -
      -
      -
      -
      -
    * - ``stage``
-     - not run today
+     - not run
      -
      -
      -
      -
      -
    * - ``core`` (paths between units)
-     - not run today
+     - not run
      -
      -
      -
@@ -360,7 +360,7 @@ largest resident memory of one process of the run.
 Only one full-size unit may run at a time on a shared 24 GiB machine, and
 the deparser, the stage and the paths between units take 40 to 60 minutes
 each on a quiet one, so they were left for a later run, and the table
-fails on them. Their earlier
-figures are in the README and are not repeated here. A hierarchical
-synthesis of the whole ``mns_nic_top`` in one run has not been tried. It
-must run alone on the machine, and a layout was running on it.
+fails on them. Their earlier figures are in the README and are not
+repeated here. A hierarchical synthesis of the whole ``mns_nic_top`` in
+one run has not been tried. It must run alone on the machine, and a
+layout was running on it.

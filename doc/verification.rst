@@ -1793,12 +1793,12 @@ unit at a time:
 
 .. code-block:: sh
 
-   make unit-timing UNIT=cfg
+   make synth SYNTH_UNITS=cfg
    MNS_BUILD_JOBS=2 make netlist-test UNIT=cfg
 
-``make netlist-test`` takes the netlist that ``make synth`` or ``make
-unit-timing`` wrote (``build/unit_timing/<unit>/mns_<unit>.v``, or
-``UNIT_NETLIST``). ``syn/netlist_sim.tcl`` reads it in Yosys with the
+``make netlist-test`` takes the netlist that ``make synth`` wrote
+(``build/unit_timing/<unit>/mns_<unit>.v``, for the parser
+``build/timing/mns_parser.v``), or the one that ``UNIT_NETLIST`` names. ``syn/netlist_sim.tcl`` reads it in Yosys with the
 functions of the ASAP7 cells from their Liberty files, flattens it into
 plain gates and flops, and renames the module ``mns_<unit>_netlist``. The
 ``fakeram`` and ``fakeregfile`` macros stay as instances and are simulated
@@ -1851,7 +1851,7 @@ The match-action stage is not run this way. Its eight instances differ in
      - 26 min
      - 3.2 GB
    * - ``deparser``
-     - not run, no netlist synthesized today
+     - not run, no netlist from ``make synth``
      -
      -
      -
@@ -1870,8 +1870,8 @@ The parser's netlist (645,641 cells, 88 MB) was tried once. Yosys held
 5.9 GB two minutes into flattening and was still growing when the
 machine's available memory fell to 3 GB, so the run was stopped before
 Verilator started. The buffer's 176,618 cells took 2.2 GB to flatten and
-3.2 GB to build, so a netlist of over 600,000 cells needs a machine with
-no other large job on it.
+3.2 GB to build, so a netlist of over 600,000 cells is likely to need a
+machine with no other large job on it.
 
 The netlists are those of the ``make synth`` run in :doc:`pnr`. The runs
 shared the machine with a layout and other builds, at a load of 15 to 27

@@ -133,7 +133,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | configuration controller (`mns_cfg`) layout at full size, global-route estimates | every net routed, no DRC, no negative setup or hold slack at both corners | 34,554 nets globally routed with no overflow. Setup +638.2 ps at the slow corner, hold +37.5 ps at the fast corner with `HOLD_SLACK_MARGIN=50` (-23.3 ps on 25 endpoints without it). 37,098 instances, 9,614 um2. Detailed routing not finished (see known issues) | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"` |
-| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, runs made today | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min), `parser` +207.5 ps (645,641 cells, 55.8 min, 2.8 GB). The deparser, stage and paths between units were not run today, so the table fails on them (`doc/pnr.rst`, Unit synthesis) | `make synth` |
+| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, one `make synth` series | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min), `parser` +207.5 ps (645,641 cells, 55.8 min, 2.8 GB). The deparser, stage and paths between units were not run in that series, so the table fails on them and their earlier figures are the rows above (`doc/pnr.rst`, Unit synthesis) | `make synth` |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser was not run, the parser's flattening was stopped for memory, and the stage cannot be run with one netlist (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
 | synthesized `mns_cfg` netlist started from X in Icarus | every control output known after reset | known in all 2,000 cycles after reset, `o_init_done` at cycle 363 | `make netlist-reset` after `make pnr DESIGN=mns_cfg ...` (outside CI) |
 | `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL, tests on coverage builds | at most 30 minutes | 1,462 s (24.4 minutes): 17 s setup, 456 s lint, elaboration and formal beside the top builds, 983 s tests and mutants (180 passed: 34 NIC top, 20 switch top, 29 mutants killed, the rest unit and model tests), 6 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 507 s and `acceptance_tb.dwrr_shares` 502 s. Before coverage joined CI, a run took 1,224 s | `bash .ci/run` |
@@ -162,7 +162,7 @@ listed in `doc/verification.rst`.
 | configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
-| `make synth` has not run every unit in one run | on a machine shared with a layout and other builds, one full-size unit at a time, the configuration controller, ingress, egress, buffer and parser were run today and the deparser, stage and paths between units were not. The table therefore fails on those three until they are run again |
+| `make synth` has not run every unit in one run | on a machine shared with a layout and other builds, one full-size unit at a time, the configuration controller, ingress, egress, buffer and parser have been run through `make synth`, and the deparser, stage and paths between units have not. The table therefore fails on those three until they are run |
 | netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser netlist was not run. The parser's (645,641 cells) was stopped while Yosys flattened it, at 5.9 GB and growing with 3 GB left on the shared machine, so it has not been built (`doc/verification.rst`, Synthesized netlists), and the stage netlist is not run because its eight instances differ in `STAGE_ID` |
 | `make pnr` has not finished on any block | the configuration controller (`mns_cfg`, 27,851 cells) ran through global routing, and detailed routing was stopped at 20% of its first pass at 10.1 GB resident and still growing. So no block has a router DRC count or extracted slack, and the 50 ps hold margin is checked up to global routing only. The larger units (parser, stage, deparser, egress, buffer, ingress) have no reduced-size layout setup and were not laid out. |
 | area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
