@@ -39,7 +39,7 @@ register header is `sw/mns_regs.h`.
 | folder | content |
 |---|---|
 | `rtl/` | SystemVerilog, one folder per unit, `nic.f` and `switch.f` list each build |
-| `dv/` | cocotb tests per unit, the reference model (`dv/model`), NIC top-level tests (`dv/top`), switch top-level tests (`dv/switch_top`), formal checkers and proofs (`dv/formal`), cover points bound in for coverage builds (`dv/cover`), the mutant table and its CI tests |
+| `dv/` | cocotb tests per unit, the reference model (`dv/model`), NIC top-level tests (`dv/top`), switch top-level tests (`dv/switch_top`), formal checkers and proofs (`dv/formal`), cover points bound in for coverage builds (`dv/cover`), the netlist reset check and netlist top-level test with its unit wrappers (`dv/netlist`), the mutant table and its CI tests |
 | `doc/` | user guide and specification |
 | `syn/` | Yosys elaboration and synthesis scripts, timing scripts, OpenROAD flow configuration |
 | `sw/` | register header |
