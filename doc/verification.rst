@@ -1837,14 +1837,14 @@ The match-action stage is not run this way. Its eight instances differ in
      - 1.7 GB
    * - ``ingress``
      - passed, same outcomes
-     - 146 s
-     - 48 min
+     - 44 s
+     - 13 min
      - 2.7 GB
    * - ``egress``
      - passed, same outcomes
-     - 104 s
-     - 48 min
-     - 2.8 GB
+     - 45 s
+     - 14 min
+     - 2.2 GB
    * - ``buffer``
      - passed, same outcomes
      - 76 s
@@ -1877,14 +1877,13 @@ The netlists are those of the ``make synth`` run in :doc:`pnr`. The runs
 shared the machine with a layout and other builds, at a load of 15 to 27
 on 8 cores, with 2 compile jobs each. Build and run time includes the
 Yosys flattening, which took 5.7 minutes and 2.2 GB for the buffer. The
-``ingress`` and ``egress`` runs used a flattening script that kept the
-internal net names, which differs from the present one only in names.
-The ``buffer`` netlist with those names failed to build, because
-Verilator refuses a line of more than 40,000 tokens and an internal alias
-of a RAM read bus was written on one line, so the names are now purged.
-The ``cfg`` netlist passed with both scripts, and its row gives the run of
-the present one, whose build reused most of the compiled RTL from the
-compiler cache.
+``cfg``, ``ingress`` and ``egress`` netlists first passed with a
+flattening script that kept the internal net names, in builds of 27 to
+48 minutes. The ``buffer`` netlist with those names failed to build,
+because Verilator refuses a line of more than 40,000 tokens and an
+internal alias of a RAM read bus was written on one line, so the names
+are now purged. The rows give the runs of the present script, and the
+later builds reused most of the compiled RTL from the compiler cache.
 
 To see that the test can fail on a netlist, bit 0 of ``o_cfg`` (bit 0 of
 the configuration data) was inverted in a copy of the flattened ``cfg``
