@@ -26,10 +26,10 @@ read_db [file join $results $stage.odb]
 read_sdc [file join $results $stage.sdc]
 set spef [file join $results $stage.spef]
 if {[file exists $spef]} {
-  puts "== wires from $spef"
+  set figures [list "== wires from $spef"]
   read_spef $spef
 } else {
-  puts "== wires estimated from the placement"
+  set figures [list "== wires estimated from the placement"]
   source [file join $platform setRC.tcl]
   estimate_parasitics -placement
 }
@@ -41,8 +41,35 @@ foreach corner {WC BC} {
     set scene [sta::find_scene $corner]
     set slack [sta::format_time [sta::worst_slack_scene $scene $check] 1]
     set tns [sta::format_time [sta::total_negative_slack_scene_cmd $scene $check] 1]
-    puts "corner $corner $kind worst slack $slack tns $tns"
+    lappend figures "corner $corner $kind worst slack $slack tns $tns"
   }
+}
+
+# Signal nets with two or more pins and no wire
+set nets 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+lappend figures "unrouted nets $unrouted of $nets"
+
+# Figures on the console and, with REPORTS_DIR set, in a report
+foreach line $figures {
+  puts $line
+}
+if {[info exists ::env(REPORTS_DIR)]} {
+  set file [open [file join $::env(REPORTS_DIR) ${stage}_corner_slack.rpt] w]
+  puts $file [join $figures "\n"]
+  close $file
 }
 
 # Worst path of each check over both corners
