@@ -2,10 +2,19 @@
 
 package mns_pkg;
 
+  // Layout size. MNS_LAYOUT_SMALL cuts the modules, the buffer cells and the
+  // larger flop tables for layout runs alone. Bus widths, pipeline depth and
+  // the RAM macro mapping stay as in the full build.
+`ifdef MNS_LAYOUT_SMALL
+  localparam bit LAYOUT_SMALL = 1'b1;
+`else
+  localparam bit LAYOUT_SMALL = 1'b0;
+`endif
+
   // Modules
-  localparam int N_TENANTS = 32;
-  localparam int N_MODULES = 33;
-  localparam int OPERATOR_MODULE = 32;
+  localparam int N_TENANTS = LAYOUT_SMALL ? 4 : 32;
+  localparam int N_MODULES = N_TENANTS + 1;
+  localparam int OPERATOR_MODULE = N_TENANTS;
   localparam int MODULE_W = 6;
   typedef logic [MODULE_W-1:0] module_id_t;
 
@@ -113,11 +122,11 @@ package mns_pkg;
   localparam int N_DROP_REASONS = 18;
 
   // Packet buffer
-  localparam int N_CELLS = 8192;
   localparam int N_BANKS = 4;
   localparam int BANK_W = 2;
-  localparam int BANK_ROWS = 2048;
-  localparam int ROW_W = 11;
+  localparam int BANK_ROWS = LAYOUT_SMALL ? 256 : 2048;
+  localparam int ROW_W = $clog2(BANK_ROWS);
+  localparam int N_CELLS = N_BANKS * BANK_ROWS;
   localparam int CELL_BYTES = 256;
   localparam int CELL_W = CELL_BYTES * 8;
   localparam int CELL_ID_W = BANK_W + ROW_W;

@@ -15,6 +15,10 @@ expand_flist = $(foreach entry,$(shell sed -e 's#//.*##' -e 's#^[[:space:]]*-F[[
 export VERILOG_FILES = $(call expand_flist,$(FLIST))
 PARAMS ?= DEPTH=1024 WIDTH=64
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PARAMS))
+
+# LAYOUT_SMALL=1 reads the packages at their reduced layout sizes
+LAYOUT_SMALL ?= 0
+export VERILOG_DEFINES = $(if $(filter 1,$(LAYOUT_SMALL)),-D MNS_LAYOUT_SMALL)
 export SDC_FILE = $(PROJECT_ROOT)/syn/orfs/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
