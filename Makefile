@@ -29,7 +29,7 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants synth stage-timing unit-timing parser-timing pnr netlist-reset clean
+.PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants synth stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
 
 # Lint, elaborate and prove while the tops build, then test on coverage
 # builds and check the coverage
@@ -141,19 +141,35 @@ parser-timing:
 
 PNR_CORES ?= $(shell nproc)
 PNR_WORK ?= $(CURDIR)/build/pnr
+# Flow target, for example PNR_TARGET=synth to stop after synthesis
+PNR_TARGET ?=
+# PNR_SMALL=1 lays the block out at the reduced sizes of MNS_LAYOUT_SMALL
+PNR_SMALL ?= 0
 
 pnr:
-	@echo "== pnr $(DESIGN) $(PARAMS)"
+	@echo "== pnr $(DESIGN) $(PARAMS) small=$(PNR_SMALL) $(PNR_TARGET)"
 	@mkdir -p $(PNR_WORK)
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
 	  WORK_HOME=$(PNR_WORK) DESIGN=$(DESIGN) FLIST=$(CURDIR)/$(FLIST) PARAMS="$(PARAMS)" \
-	  NUM_CORES=$(PNR_CORES)
+	  LAYOUT_SMALL=$(PNR_SMALL) NUM_CORES=$(PNR_CORES) $(PNR_TARGET)
 
-# Synthesized configuration controller from X through reset in Icarus
-NETLIST ?= $(PNR_WORK)/results/asap7/mns_cfg/base/1_2_yosys.v
+# Figures of a finished block: unrouted nets, router DRC, setup slack at
+# WC and hold slack at BC with extracted parasitics, cells, area
+OPENROAD ?= openroad
+PNR_BLOCK_DIR = asap7/$(DESIGN)/base
+
+pnr-report:
+	@echo "== pnr report $(DESIGN) in $(PNR_WORK)"
+	RESULTS_DIR=$(PNR_WORK)/results/$(PNR_BLOCK_DIR) REPORTS_DIR=$(PNR_WORK)/reports/$(PNR_BLOCK_DIR) \
+	  $(OPENROAD) -no_init -exit syn/orfs/corner_slack.tcl > $(PNR_WORK)/logs/$(PNR_BLOCK_DIR)/6_corner_slack.log
+	python3 syn/orfs/pnr_report.py $(PNR_WORK) $(DESIGN)
+
+# Synthesized netlist of one unit from X through reset in Icarus, for
+# example make netlist-reset DESIGN=mns_egress PNR_SMALL=1
+NETLIST ?= $(PNR_WORK)/results/$(PNR_BLOCK_DIR)/1_2_yosys.v
 
 netlist-reset:
-	OUT_DIR=$(CURDIR)/build/netlist dv/netlist/reset_x.sh $(NETLIST)
+	OUT_DIR=$(CURDIR)/build/netlist LAYOUT_SMALL=$(PNR_SMALL) dv/netlist/reset_x.sh $(DESIGN) $(NETLIST)
 
 clean:
 	rm -rf build
