@@ -34,7 +34,7 @@ def read_metrics(path, keys):
 def synth_cells(path):
     # Count of the top module, submodules included after flattening
     text = read_text(path)
-    match = re.search(r"^\s+(\d+)\s+[\d.]+\s+cells$", text, re.MULTILINE)
+    match = re.search(r"^\s+(\d+)\s+\S+\s+cells$", text, re.MULTILINE)
     if not match:
         raise ReportError(f"no cell count in {path}")
     return int(match.group(1))
