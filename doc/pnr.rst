@@ -15,7 +15,13 @@ parameters:
 ``PNR_WORK`` its work folder (``build/pnr`` by default). The flow writes
 its logs, reports and results below that folder, in
 ``logs/asap7/<block>/base``, ``reports/asap7/<block>/base`` and
-``results/asap7/<block>/base``.
+``results/asap7/<block>/base``. ``PNR_SMALL=1`` lays the block out at its
+reduced sizes (see Blocks and sizes), and ``PNR_TARGET`` stops the flow at
+one of its own targets, for example ``PNR_TARGET=synth`` to count the cells
+of a block before you lay it out.
+
+Only one layout should run on a build machine at a time. The
+configuration controller (27,851 cells) held 14.1 GB in detailed routing.
 
 Flow settings
 -------------
@@ -89,156 +95,283 @@ clock-to-q, so the hold repair does not pad every input path.
 
 The reset input is timed like any other input. No path is excepted.
 
-Blocks
-------
+Blocks and sizes
+----------------
 
 A block of up to about 40,000 cells is laid out whole, at full size.
-Larger units must be laid out at reduced sizes through their parameters,
-or one submodule at a time. Only the configuration controller
-(``mns_cfg``) has been run, as far as global routing, at full size with the source
-counts of the core (``N_ECC_SOURCES=11``, ``N_INIT_SOURCES=13``). It has
-27,851 cells after synthesis, 18 of them ``fakeregfile`` macros. The other
-units were not laid out. Their synthesized sizes in the timing runs are
-far over the limit (the egress about 108,000 cells, the parser about
-645,000 and the deparser about 725,000) and none has been given reduced
-sizes for layout yet.
+Larger units are laid out at reduced sizes. ``PNR_SMALL=1`` defines
+``MNS_LAYOUT_SMALL`` for the flow, and ``mns_pkg`` then sets
+``LAYOUT_SMALL``, which the packages read. The reduced sizes cut the
+modules, the buffer cells and the larger flop tables. Bus widths, the
+pipeline depth and the mapping of RAMs to macros are the same as in the
+full build, although a RAM with fewer rows takes fewer macro tiles. The
+full build never defines ``MNS_LAYOUT_SMALL``, and the reduced sizes are
+used by layout runs only. No test runs at them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - package
+     - full size
+     - reduced size
+   * - ``N_TENANTS`` (``N_MODULES`` with the operator module)
+     - ``mns_pkg``
+     - 32 (33)
+     - 4 (5)
+   * - ``BANK_ROWS`` (``N_CELLS`` over four banks)
+     - ``mns_pkg``
+     - 2,048 (8,192)
+     - 256 (1,024)
+   * - ``VNI_ENTRIES``
+     - ``mns_ingress_pkg``
+     - 64
+     - 16
+
+The module ID stays 6 bits wide, so the operator module is module 4 at the
+reduced sizes. Cell IDs are 10 bits wide instead of 13.
+
+The cells of each block after the flow's synthesis step were counted with
+``make pnr DESIGN=<block> FLIST=<list> PARAMS= PNR_TARGET=synth``, with
+``PNR_SMALL=1`` for the reduced sizes. The counts include the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - file list
+     - cells at full size
+     - cells at reduced sizes
+   * - ``mns_cfg`` (``PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"``)
+     - ``rtl/nic.f``
+     - 27,851, 18 macros
+     - not needed
+   * - ``mns_nic_port``
+     - ``rtl/nic.f``
+     - 3,668
+     - the same, it holds no sized table
+   * - ``mns_switch_port``
+     - ``rtl/switch.f``
+     - 44,754
+     - the same, it holds no sized table
+   * - ``mns_ingress``
+     - ``rtl/nic.f``
+     - 106,564, 32 macros
+     - 47,680, 32 macros
+   * - ``mns_egress``
+     - ``rtl/nic.f``
+     - refused by the flow's synthesis (see below)
+     - 57,091, 61 macros
+   * - ``mns_buffer``
+     - ``rtl/nic.f``
+     - 215,687, 448 macros
+     - 107,552, 48 macros
+   * - ``mns_parser``, ``mns_stage``, ``mns_deparser``
+     -
+     - not counted in the flow (645,483 cells for the parser and 660,041
+       for the deparser in their timing runs)
+     - no reduced sizes
+
+Four blocks stay above 40,000 cells. In the switch port stage, the ingress,
+the egress and the buffer most of the logic is on the 1,024-bit words and
+2,048-bit cells (the frame and classification pipeline of the ingress, the
+realignment shifter of the egress output stream, the bank write and read
+paths of the buffer), which the reduced sizes keep. At the rate of the configuration
+controller, each of their layouts would take several hours. The full-size egress stops in
+the flow's synthesis because Yosys infers its per-queue state arrays (33
+queues, rounded up to 64 rows of up to 108 bits) as memories of up to
+6,912 bits, over the flow's ``SYNTH_MEMORY_MAX_BITS`` of 4,096. At the
+reduced sizes those arrays have 8 rows.
 
 Results
 -------
 
-The configuration controller was run with
-``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=3``.
-The flow went through synthesis, floorplan, macro placement, placement,
-clock tree synthesis and global routing. Detailed routing was stopped by
-hand at 20% of its first pass, when it held 10.1 GB resident and was
-still growing, over the 6 GiB that one job may use on the build machine.
-So the block has no detailed route, no router DRC count and no
-extracted timing yet, and the slack below is from global-route estimates.
+The blocks are laid out one at a time with ``PNR_CORES=6``, each from a
+clean work folder, and their figures come from ``make pnr-report``.
+
+No block has finished the flow yet. The configuration controller was run
+at full size with
+``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=6``.
+It went through synthesis, floorplan, placement, clock tree synthesis and
+global routing and was in detailed routing when this page was written.
+The NIC port stage and then the switch port stage were queued behind it.
 
 .. list-table::
    :header-rows: 1
    :widths: 44 20 36
 
-   * - figure
+   * - figure of ``mns_cfg``
      - target
      - measured
    * - cells after synthesis
-     - under about 40,000
+     - about 40,000 or fewer
      - 27,851, of them 5,583 flops and 18 macros (10
        ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``)
-   * - instances after global routing
-     -
-     - 37,098, with 2,542 hold buffers from clock tree synthesis and 134
-       from global routing
    * - area after global routing
      -
-     - 9,614 um\ :sup:`2` of cells and macros (4,682 of macros) in a
-       151.3 um square die, 43% of the core
+     - 9,903 um\ :sup:`2` of cells and macros, 45% of the core
    * - global routing
      - every net routed
-     - 34,554 nets, no overflow on any layer
+     - 37,606 nets, 425,219 um of wire
+   * - worst setup and hold slack after global routing, both corners
+     - not negative
+     - setup +638.2 ps, hold +37.5 ps, with 447 hold buffers for the
+       50 ps margin
    * - detailed routing
      - every net routed, no DRC violation
-     - not finished (stopped at 20% of the first pass)
-   * - worst setup slack after placement, slow corner
-     - not negative
-     - +958.9 ps (``i_rst_n`` to ``o_mgmt_tready``)
-   * - worst setup slack after clock tree synthesis
-     - not negative
-     - +598.1 ps
-   * - worst hold slack after clock tree synthesis, fast corner
-     - not negative
-     - +0.03 ps
-   * - worst setup slack after global routing, both corners
-     - not negative
-     - +640.7 ps, slow corner (decoder record header to record data)
-   * - worst hold slack after global routing, both corners
-     - not negative
-     - -23.3 ps, 25 endpoints, fast corner (counter update sum into the
-       write data of a counter RAM macro)
-   * - maximum slew after global routing
-     - 320 ps
-     - 2 violations, both 337 ps, on one net into a hold buffer
-   * - the same two figures after global routing with
-       ``HOLD_SLACK_MARGIN=50``, from clock tree synthesis on
-     - not negative
-     - setup +638.2 ps, hold +37.5 ps, no hold or slew violation, with
-       5,594 hold buffers from clock tree synthesis and 447 from global
-       routing. 35 minutes and 1.5 GB for the two stages
-   * - run time, 3 threads
+     - not finished, 10,818 violations after the first pass
+   * - run time, 6 threads
      -
-     - 78 minutes to the stop: 2 synthesis, 8 floorplan and macro
-       placement, 13 placement, 3 clock tree, 29 global routing
-       (16 of them pin access, 9 hold repair), 21 detailed routing
+     - 2 minutes synthesis, 2 floorplan and macro placement, 24 placement,
+       3 clock tree, 51 global routing (22 of them hold repair, 16 pin
+       access), over 40 detailed routing
    * - peak memory
-     - below 6 GiB
-     - 1.4 GB through global routing, 10.1 GB in detailed routing when
-       stopped
+     -
+     - 1.5 GB through global routing, 14.1 GB in detailed routing
 
-The hold failure of the first run comes from the macro clock pins. Clock
-tree synthesis builds the macro clock tree apart from the flop tree, and
-one leaf buffer drives four counter RAM macros over a long wire. On the
-worst path the macro's clock arrives 155 ps after the launching flop's
-clock, with a 464 ps slew at the macro pin. The hold repair of the global
-routing stage closed hold against its own estimate (+0.02 ps), and the
-incremental reroute after it moved the figure to -23.3 ps. The stages from
-clock tree synthesis on were therefore run again with a hold margin of
-50 ps, which is now the flow setting, and hold then held +37.5 ps after
-the reroute. The synthesis, floorplan and placement of that run are the
-first run's, and its detailed routing was not started.
+The configuration controller needs a hold margin. Clock tree synthesis
+builds the macro clock tree apart from the flop tree, and one leaf buffer
+drives four counter RAM macros over a long wire, so the macro clock arrives
+up to about 155 ps after the launching flop's clock. The hold repair of the
+global routing stage closes hold against its own estimate, and the
+incremental reroute after it moved the slack into the write data pins of
+those macros by up to 23 ps (-23.3 ps on 25 endpoints in an earlier run
+without a margin). Hold is therefore repaired to 50 ps
+(``HOLD_SLACK_MARGIN``), which took 447 hold buffers and 22 minutes in the
+global routing stage of the run above.
 
 Checking a run
 --------------
 
-The flow reports the worst slack over both corners together. To see each
-corner alone, you run ``syn/orfs/corner_slack.tcl``. It reads the routed
-database of a finished block with its extracted parasitics and the SDC,
-and prints the worst setup and hold slack and the total negative slack at
-each corner:
+The flow reports the worst slack over both corners together. You get the
+figures of a finished block, each corner alone, with
 
 .. code-block:: sh
 
-   RESULTS_DIR=build/pnr/results/asap7/mns_cfg/base openroad -no_init -exit syn/orfs/corner_slack.tcl
+   make pnr-report DESIGN=mns_cfg PNR_WORK=build/pnr
 
-``STAGE`` names an earlier database instead (``STAGE=5_1_grt``), whose
-wires the script estimates from the placement. Because no block has been
-routed in detail, it has only been run that way, on the configuration
-controller after global routing. It took 23 seconds and 0.7 GB.
+It first runs ``syn/orfs/corner_slack.tcl`` on the final database
+(``6_final.odb``) with its extracted parasitics (``6_final.spef``) and the
+SDC. That script writes ``6_final_corner_slack.rpt`` to the block's
+reports, with the worst setup and hold slack and the total negative slack
+at each corner, and the count of signal nets of two or more pins that have
+no wire. ``syn/orfs/pnr_report.py`` then reads that report, the router's
+violation report (``5_route_drc.rpt``) and metrics (``5_2_route.json``),
+the synthesis statistics (``synth_stat.txt``), the final report log
+(``6_report.log``) and metrics (``6_report.json``), and prints:
 
 .. list-table::
    :header-rows: 1
 
-   * - corner
-     - worst setup slack (ps)
-     - worst hold slack (ps)
-   * - slow (WC)
-     - +598.1
-     - -2.4 (total -5.4)
-   * - fast (BC)
-     - +1,101.2
-     - +0.1
+   * - figure
+     - source
+     - target
+   * - cells after synthesis
+     - ``synth_stat.txt``
+     - about 40,000 or fewer
+   * - instances after layout
+     - ``6_report.json``
+     -
+   * - area and utilization
+     - ``report_design_area`` in ``6_report.log``
+     -
+   * - unrouted nets
+     - ``6_final_corner_slack.rpt``
+     - 0
+   * - router DRC violations
+     - ``5_2_route.json``, equal to the count in ``5_route_drc.rpt``
+     - 0
+   * - worst setup slack at the slow corner (WC)
+     - ``6_final_corner_slack.rpt``
+     - not negative
+   * - worst hold slack at the fast corner (BC)
+     - ``6_final_corner_slack.rpt``
+     - not negative
 
-These differ from the flow's own figures after global routing because the
-wires are estimated from the placement instead of the global routes.
-
-The synthesized netlist of the configuration controller is simulated from
-power-up in Icarus Verilog with the PDK's cell models and the macro models
-of ``rtl/common/macros``, so every flop and RAM row starts unknown.
-``dv/netlist/reset_x.sh`` holds reset for 4 cycles and then checks every
-cycle for 2,000 cycles that no control output is unknown: the stream and
-AXI4-Lite valid, ready and response signals, ``o_irq``, the valid bits of
-the configuration, maintenance and scrub outputs, the maintenance opcode,
-``o_init_done``, ``o_active_bank`` and ``o_drop_mode``. It also requires
-``o_init_done`` to rise, with every unit's sweep reported done, and that
-the control outputs were unknown before the first clock edge.
+The script fails on a missing file or figure, a line of the slack report
+that it cannot parse, a slack report that was not timed from the extracted
+parasitics, or a figure that misses its target. The slack script can also
+time an earlier stage, with wires estimated from the placement, for
+example after global routing:
 
 .. code-block:: sh
 
-   dv/netlist/reset_x.sh build/pnr/results/asap7/mns_cfg/base/1_2_yosys.v
+   STAGE=5_1_grt RESULTS_DIR=build/pnr/results/asap7/mns_cfg/base openroad -no_init -exit syn/orfs/corner_slack.tcl
 
-The script fails when the check fails. It passed on the synthesized
-netlist of the run above, with ``o_init_done`` set 363 cycles after reset,
-in 39 seconds and 0.3 GB. On a copy of the testbench that never asserts
-reset it reported every cycle unknown and failed. The requirement that
-the synthesized netlist also pass a top-level test has not been met, and
-no netlist has been simulated with the testbenches of ``dv/``.
+On the configuration controller after clock tree synthesis it counted
+every one of 37,606 nets unrouted, as it must before routing.
+
+Netlist out of reset
+--------------------
+
+The synthesized netlist of a block (``1_2_yosys.v`` of its flow run) is
+simulated from power-up in Icarus Verilog with the PDK's cell models and
+the macro models of ``rtl/common/macros``, so every flop and RAM row
+starts unknown. Each block has its own testbench,
+``dv/netlist/<block>_reset_tb.v``. It requires the control outputs to be
+unknown before the first clock edge, holds reset for 4 cycles with every
+input idle, and then checks in every cycle that no control output is
+unknown. It also checks what an idle block must show at the end: no valid
+output, ``o_init_done`` set where the block sweeps its tables, and for the
+buffer every cell free. ``dv/netlist/reset_x.sh`` compiles and runs it and
+fails when the check fails:
+
+.. code-block:: sh
+
+   make netlist-reset DESIGN=mns_egress PNR_WORK=build/pnr PNR_SMALL=1
+
+``PNR_SMALL=1`` selects the port widths of a netlist at reduced sizes, and
+``NETLIST`` names a netlist outside the work folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - sizes
+     - control outputs checked
+     - cycles
+     - result
+   * - ``mns_cfg``
+     - full
+     - stream and AXI4-Lite valid, ready and response signals, ``o_irq``,
+       the valid bits of the configuration, maintenance and scrub outputs,
+       the maintenance opcode, ``o_init_done``, ``o_active_bank``,
+       ``o_drop_mode``
+     - 2,000
+     - pass, ``o_init_done`` 363 cycles after reset
+   * - ``mns_nic_port``
+     - full
+     - ``o_rx_tready``, word valid
+     - 200
+     - pass
+   * - ``mns_switch_port``
+     - full
+     - ``o_rx_tready`` of every port, word valid
+     - 200
+     - pass
+   * - ``mns_ingress``
+     - full and reduced
+     - scrub response, maintenance ready, ahead, sideband, admission,
+       payload and end valids, receive and drop event valids, ECC error
+       flags, ``o_init_done``
+     - 6,000
+     - pass at both sizes, ``o_init_done`` 4,095 cycles after reset
+   * - ``mns_buffer``
+     - full and reduced
+     - admission result, enqueue valid, read ready, read data valid,
+       ``o_init_done``, free, reserved and held cell counts
+     - 3,000
+     - pass at both sizes, ``o_init_done`` 2,051 cycles after reset with
+       8,192 cells free, and 259 cycles with 1,024 cells free
+   * - ``mns_egress``
+     - reduced
+     - buffer read valid, stream valid, credit ready, transmit event valid,
+       ``o_init_done``
+     - 500
+     - pass
+
+The netlists are those of ``make pnr ... PNR_TARGET=synth`` (see Blocks and
+sizes), and for ``mns_cfg`` the netlist of its layout run. On a copy of the
+egress testbench that never asserts reset, every cycle was reported unknown
+and the check failed. The requirement that the synthesized netlist also
+pass a top-level test is not covered here.

@@ -68,8 +68,9 @@ elapsed time of each step.
 | `make coverage-report` | merges the counter files of the tests, writes `build/coverage/report` and fails below 90% of lines or branches, on an exclusion without a reason, a stale or unreadable counter file, or a cover point missed that `dv/cover/known_misses.txt` does not list |
 | `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
 | `make synth TOP=... FLIST=...` | Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
-| `make pnr DESIGN=...` | the OpenROAD flow on one block (outside CI) |
-| `make netlist-reset` | the synthesized `mns_cfg` netlist from `make pnr` started from X in Icarus, failing if a control output is unknown after reset (outside CI) |
+| `make pnr DESIGN=... FLIST=...` | the OpenROAD flow on one block, `PNR_SMALL=1` at reduced sizes, `PNR_TARGET=synth` to stop after synthesis (outside CI) |
+| `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, setup slack at the slow corner and hold slack at the fast corner with extracted parasitics, cells, area and utilization, failing on a missing report or a missed target (outside CI) |
+| `make netlist-reset DESIGN=...` | the block's synthesized netlist from `make pnr` started from X in Icarus with its testbench in `dv/netlist`, failing if a control output is unknown after reset (outside CI) |
 
 A top-level testbench module marks a test that fails on a listed design or
 testbench fault in its `KNOWN_FAILURES` dict. Such a test still runs and
@@ -130,13 +131,60 @@ Each line names the tests that show it. All of them run under `make test`.
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (882 of 882) and 99.5% of branches (1,045 of 1,050) with 65 points excluded with reasons (96.4% and 98.0% with no exclusion in the run that measured it). 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`) | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), DWRR turns and wait bound (3 queues), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Egress queue order checked to 12 cycles and the stateful forwarding window to 22 cycles. Each property failed on a broken copy of the RTL. 280 s for all eleven tasks at a load of about 14 | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
-| configuration controller (`mns_cfg`) layout at full size, global-route estimates | every net routed, no DRC, no negative setup or hold slack at both corners | 34,554 nets globally routed with no overflow. Setup +638.2 ps at the slow corner, hold +37.5 ps at the fast corner with `HOLD_SLACK_MARGIN=50` (-23.3 ps on 25 endpoints without it). 37,098 instances, 9,614 um2. Detailed routing not finished (see known issues) | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"` |
-| synthesized `mns_cfg` netlist started from X in Icarus | every control output known after reset | known in all 2,000 cycles after reset, `o_init_done` at cycle 363 | `make netlist-reset` after `make pnr DESIGN=mns_cfg ...` (outside CI) |
 | `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL, tests on coverage builds | at most 30 minutes | 1,462 s (24.4 minutes): 17 s setup, 456 s lint, elaboration and formal beside the top builds, 983 s tests and mutants (180 passed: 34 NIC top, 20 switch top, 29 mutants killed, the rest unit and model tests), 6 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 507 s and `acceptance_tb.dwrr_shares` 502 s. Before coverage joined CI, a run took 1,224 s | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
 listed in `doc/verification.rst`.
+
+## Place and route
+
+Each unit is laid out alone with `make pnr`, the stock OpenROAD flow on
+ASAP7 with one configuration (`syn/orfs/config.mk`) and one SDC
+(`syn/orfs/constraints.sdc`) for every block: a 2,500 ps clock and separate
+minimum and maximum delays on every other port. A unit of more than 40,000
+cells is laid out at reduced sizes with `PNR_SMALL=1`, which defines
+`MNS_LAYOUT_SMALL`: 5 modules instead of 33, 1,024 buffer cells instead of
+8,192 and 16 VNI entries instead of 64, with the bus widths, pipeline depth
+and RAM macro mapping of the full build. `make pnr-report DESIGN=...`
+prints the figures of a finished block, with setup slack at the slow corner
+(WC) and hold slack at the fast corner (BC) after detailed routing with
+extracted parasitics. `doc/pnr.rst` has the details.
+
+| block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | make target |
+|---|---|---|---|---|---|---|---|---|
+| `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% after global routing | run not finished (below) | | | | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
+| `mns_nic_port` | full | 3,668 | queued behind `mns_cfg`, not started | | | | | `make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
+| `mns_switch_port` | full | 44,754 | queued behind `mns_nic_port`, not started | | | | | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=` |
+| `mns_ingress` | reduced | 47,680 (32 macros) | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
+| `mns_egress` | reduced | 57,091 (61 macros) | not laid out | | | | | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
+| `mns_buffer` | reduced | 107,552 (48 macros) | not laid out | | | | | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
+| `mns_parser`, `mns_stage`, `mns_deparser` | no reduced sizes | not counted in the flow | not laid out | | | | | |
+
+No block has finished the flow yet. The run of `mns_cfg` recorded here went
+through synthesis, floorplan, placement, clock tree synthesis and global
+routing (37,606 nets, setup +638.2 ps and hold +37.5 ps in the flow's own
+estimate over both corners, 447 hold buffers for the 50 ps hold margin) and
+was in detailed routing when this table was written, with 10,818
+violations after its first pass and 14.1 GB resident. Its stages took 2
+minutes for synthesis, 2 for the floorplan and macro placement, 24 for
+placement, 3 for the clock tree, 51 for global routing (22 of them hold
+repair) and over 40 for detailed routing, at 6 threads.
+
+Cells are counted after the flow's synthesis (`make pnr ... PNR_TARGET=synth`,
+with `PNR_SMALL=1` for the reduced sizes). The synthesized netlist of every
+unit in the table below leaves reset with every control output known when
+started from X in Icarus (`make netlist-reset DESIGN=...`, with
+`PNR_SMALL=1` for a netlist at reduced sizes).
+
+| block | sizes | cycles checked | result |
+|---|---|---|---|
+| `mns_cfg` | full | 2,000 | pass, `o_init_done` 363 cycles after reset |
+| `mns_nic_port` | full | 200 | pass |
+| `mns_switch_port` | full | 200 | pass |
+| `mns_ingress` | full and reduced | 6,000 | pass at both, `o_init_done` 4,095 cycles after reset |
+| `mns_buffer` | full and reduced | 3,000 | pass at both, every cell free after the sweep (2,051 and 259 cycles) |
+| `mns_egress` | reduced | 500 | pass |
 
 ## Known issues
 
@@ -158,7 +206,10 @@ listed in `doc/verification.rst`.
 | configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
-| `make pnr` has not finished on any block | the configuration controller (`mns_cfg`, 27,851 cells) ran through global routing, and detailed routing was stopped at 20% of its first pass at 10.1 GB resident and still growing. So no block has a router DRC count or extracted slack, and the 50 ps hold margin is checked up to global routing only. The larger units (parser, stage, deparser, egress, buffer, ingress) have no reduced-size layout setup and were not laid out. The synthesized netlist has run in no top-level test |
+| no block has finished `make pnr` | the configuration controller at full size was in detailed routing at the time of writing (10,818 violations after the first pass), so no block has a final router DRC count or extracted slack, and the 50 ps hold margin is checked up to global routing only. The NIC and switch port stages were queued behind it. The ingress (47,680 cells at reduced sizes), the egress (57,091 at reduced sizes), the buffer (107,552 at reduced sizes) and the parser, stage and deparser (no reduced sizes) were not started for time, because one layout at a time runs on the build machine |
+| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` cuts the modules to 5, the buffer cells to 1,024 and the VNI entries to 16, which brings the ingress from 106,564 cells to 47,680, the egress to 57,091 and the buffer from 215,687 to 107,552 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). The rest is logic on the 1,024-bit words and 2,048-bit cells, which the reduced sizes keep. The switch port stage has 44,754 cells at full size and no sized table. The parser, stage and deparser have no reduced sizes |
+| full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 8 rows and pass |
+| synthesized netlists in no top-level test | the netlists of the units leave reset with every control output known (`make netlist-reset`), but none has run in a top-level test |
 | area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
 | CI on a new machine | a run with an empty compiler cache has not been timed since the tests moved to coverage builds. The coverage build of the NIC top took about 26 minutes at 3 compile jobs on a loaded machine, and with -O1 the normal NIC top compiles in about half the CPU time of -Os (646 against 1,227 CPU s at 2 jobs). On a 2-core machine the run would be several times longer and has not been tried |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
