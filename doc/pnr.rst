@@ -194,7 +194,8 @@ at full size with
 ``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=6``.
 It went through synthesis, floorplan, placement, clock tree synthesis and
 global routing and was in detailed routing when this page was written.
-The NIC port stage and then the switch port stage were queued behind it.
+The NIC port stage was queued behind it. The other blocks were not laid
+out for time.
 
 .. list-table::
    :header-rows: 1

@@ -154,8 +154,8 @@ extracted parasitics. `doc/pnr.rst` has the details.
 | block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | make target |
 |---|---|---|---|---|---|---|---|---|
 | `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% after global routing | run not finished (below) | | | | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
-| `mns_nic_port` | full | 3,668 | queued behind `mns_cfg`, not started | | | | | `make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
-| `mns_switch_port` | full | 44,754 | queued behind `mns_nic_port`, not started | | | | | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=` |
+| `mns_nic_port` | full | 3,668 | queued behind `mns_cfg` | | | | | `make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
+| `mns_switch_port` | full | 44,754 | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=` |
 | `mns_ingress` | reduced | 47,680 (32 macros) | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
 | `mns_egress` | reduced | 57,091 (61 macros) | not laid out | | | | | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
 | `mns_buffer` | reduced | 107,552 (48 macros) | not laid out | | | | | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
@@ -206,7 +206,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
-| no block has finished `make pnr` | the configuration controller at full size was in detailed routing at the time of writing (10,818 violations after the first pass), so no block has a final router DRC count or extracted slack, and the 50 ps hold margin is checked up to global routing only. The NIC and switch port stages were queued behind it. The ingress (47,680 cells at reduced sizes), the egress (57,091 at reduced sizes), the buffer (107,552 at reduced sizes) and the parser, stage and deparser (no reduced sizes) were not started for time, because one layout at a time runs on the build machine |
+| no block has finished `make pnr` | the configuration controller at full size was in detailed routing at the time of writing (10,818 violations after the first pass), so no block has a final router DRC count or extracted slack, and the 50 ps hold margin is checked up to global routing only. The NIC port stage was queued behind it, to start when it ends. The switch port stage (44,754 cells at full size), the ingress (47,680 cells at reduced sizes), the egress (57,091 at reduced sizes), the buffer (107,552 at reduced sizes) and the parser, stage and deparser (no reduced sizes) were not started for time, because one layout at a time runs on the build machine |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` cuts the modules to 5, the buffer cells to 1,024 and the VNI entries to 16, which brings the ingress from 106,564 cells to 47,680, the egress to 57,091 and the buffer from 215,687 to 107,552 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). The rest is logic on the 1,024-bit words and 2,048-bit cells, which the reduced sizes keep. The switch port stage has 44,754 cells at full size and no sized table. The parser, stage and deparser have no reduced sizes |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 8 rows and pass |
 | synthesized netlists in no top-level test | the netlists of the units leave reset with every control output known (`make netlist-reset`), but none has run in a top-level test |
