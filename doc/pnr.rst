@@ -176,12 +176,14 @@ Four blocks stay above 40,000 cells. In the switch port stage, the ingress,
 the egress and the buffer most of the logic is on the 1,024-bit words and
 2,048-bit cells (the frame and classification pipeline of the ingress, the
 realignment shifter of the egress output stream, the bank write and read
-paths of the buffer), which the reduced sizes keep. At the rate of the configuration
-controller, each of their layouts would take several hours. The full-size egress stops in
-the flow's synthesis because Yosys infers its per-queue state arrays (33
-queues, rounded up to 64 rows of up to 108 bits) as memories of up to
-6,912 bits, over the flow's ``SYNTH_MEMORY_MAX_BITS`` of 4,096. At the
-reduced sizes those arrays have 8 rows.
+paths of the buffer), which the reduced sizes keep. At the rate of the
+configuration controller, each of their layouts would take several hours.
+
+The full-size egress stops in the flow's synthesis, because Yosys infers
+its per-queue state arrays (33 queues, rounded up to 64 rows of up to 108
+bits) as memories of up to 6,912 bits, over the flow's
+``SYNTH_MEMORY_MAX_BITS`` of 4,096. At the reduced sizes those arrays have
+8 rows.
 
 Results
 -------
