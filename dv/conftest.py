@@ -8,6 +8,10 @@ TOP_FOLDERS = ("switch_top", "top")
 LONGEST_FIRST = (
     "acceptance_tb.dwrr_backpressured_tenant",
     "acceptance_tb.dwrr_shares",
+    "buffer_full_tb.outputs_held_during_fill",
+    "buffer_full_tb.no_credit_during_fill",
+    "buffer_full_tb.output_trickle_during_fill",
+    "buffer_full_tb.credit_trickle_during_fill",
     "scrub_tb.double_bit_error_flags_owner",
     "switch_tb.reset_mid_traffic",
     "top_tb.drop_reasons",
