@@ -96,6 +96,7 @@ class Counts:
     held: int
     usage: int
     released: bool
+    cutoff: float = NEVER
 
 
 def short_request_cells(length: int) -> int:
@@ -380,7 +381,7 @@ class BufferModel:
                 held += min(max(0, open_held[owner]), room)
                 if owner == module:
                     own += min(max(0, open_reserved[owner] + open_held[owner]), room)
-        return Counts(reserved, held, own, released)
+        return Counts(reserved, held, own, released, cutoff)
 
     @staticmethod
     def replay(free, takes, cutoff: float):
@@ -403,10 +404,40 @@ class BufferModel:
         """Every answer the specification allows, over the open timing and the open packets."""
         answers = set()
         for cutoff in range(cycle - VISIBILITY_SLACK, cycle + VISIBILITY_SLACK + 1):
-            for optimistic in (False, True):
-                for with_pending in (False, True) if self.tokens else (True,):
-                    answers |= self.answer(module, cells, cutoff + 0.5, optimistic, with_pending)
+            readings = []
+            for with_pending in (False, True) if self.tokens else (True,):
+                for optimistic in (False, True):
+                    readings.append(self.counts(module, cutoff + 0.5, optimistic, with_pending))
+            for seen in readings:
+                answers |= self.judge(module, cells, seen)
+            fewest = min(readings, key=lambda seen: (seen.held, seen.reserved))
+            most = max(readings, key=lambda seen: (seen.held, seen.reserved))
+            for reserved in {fewest.reserved, most.reserved}:
+                between = self.between(cells, reserved, fewest, most)
+                if between is not None:
+                    answers |= self.judge(module, cells, between)
         return sorted(answers)
+
+    @staticmethod
+    def between(cells: int, reserved: int, fewest: Counts, most: Counts) -> Counts | None:
+        """Counts between two readings that give a quota answer its best chance.
+
+        A quota answer needs the buffer not full, which fewer held cells
+        favour, and a small F - R, which more held cells favour, so after a
+        release it can hold for part of the frees and open packets and at
+        neither reading. The most held cells at which a bounded bank can
+        still take the request are used, with the frees of other modules
+        made first.
+        """
+        if not (fewest.released or most.released) or most.held <= fewest.held:
+            return None
+        held = min(most.held, c.N_CELLS - 4 * -(-(reserved + cells) // 4))
+        if held <= fewest.held:
+            return None
+        other_frees = (most.held - fewest.held) - (most.usage - fewest.usage)
+        usage = most.usage - max(0, most.held - held - other_frees)
+        usage = max(fewest.usage, min(most.usage, usage))
+        return Counts(reserved, held, usage, True, most.cutoff)
 
     def decide(self, module: int, cells: int, cycle: int):
         answers = self.choices(module, cells, cycle)
@@ -417,8 +448,11 @@ class BufferModel:
         return answers[0]
 
     def answer(self, module: int, cells: int, cutoff: float, optimistic: bool, with_pending: bool = True) -> set:
-        seen = self.counts(module, cutoff, optimistic, with_pending)
+        return self.judge(module, cells, self.counts(module, cutoff, optimistic, with_pending))
+
+    def judge(self, module: int, cells: int, seen: Counts) -> set:
         reserved, held = seen.reserved, seen.held
+        cutoff = seen.cutoff
         free_total = c.N_CELLS - held
 
         # Smallest bank: exact while no cell has come back, bounded otherwise
