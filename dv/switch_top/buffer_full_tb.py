@@ -48,7 +48,7 @@ SERVED_QUANTUM = 2048
 TRICKLE_PERIOD = 32
 
 # Tests that fail on a known design or model fault, each with its reason
-KNOWN_FAILURES = {"output_trickle_during_fill": "model cannot decide admission after a release"}
+KNOWN_FAILURES = {}
 
 
 def port_of(module: int) -> int:
@@ -109,6 +109,19 @@ async def top_off(env: SwitchEnv, generator: random.Random, offered: list, free:
         stop_on_ambiguity(env)
 
 
+async def paused_totals(env: SwitchEnv, label: str, trickle: int | None):
+    """Buffer registers against the model, with the trickled outputs paused so that no cell is freed between the reads."""
+    if trickle is None:
+        return await compare_totals(env, label)
+    for sink in env.tx_ports:
+        sink.clear_pause_generator()
+        sink.pause = True
+    totals = await compare_totals(env, label, exact=False)
+    for sink in env.tx_ports:
+        sink.set_pause_generator(itertools.cycle([False] + [True] * (trickle - 1)))
+    return totals
+
+
 async def fill_to_the_limit(dut, trickle: int | None):
     """Fill, top-off, drain and checks of the switch build, with the outputs held or trickled during the fill."""
     held_queues = trickle is None
@@ -129,10 +142,10 @@ async def fill_to_the_limit(dut, trickle: int | None):
 
     # Fill at line rate until the buffer refuses, then top off one request at a time
     await line_rate_fill(env, generator, offered)
-    after_fill = await compare_totals(env, "after the line-rate fill", held_queues)
+    after_fill = await paused_totals(env, "after the line-rate fill", trickle)
     stop_on_ambiguity(env)
     await top_off(env, generator, offered, after_fill[0])
-    free, reserved, held = await compare_totals(env, "after the top-off", held_queues)
+    free, reserved, held = await paused_totals(env, "after the top-off", trickle)
     stop_on_ambiguity(env)
     model_usage = {module: env.model.buffer.usage(module) for module in range(c.N_MODULES)}
     top_off_outcomes = outcomes_of(env, "top-off")
@@ -164,6 +177,8 @@ async def fill_to_the_limit(dut, trickle: int | None):
         env.error("the buffer's o_enq_valid is not visible, so the enqueue latency cannot be measured")
 
     # Check the limit, exact because no cell comes back from a held queue
+    if not totals["quota"] or not totals["full"]:
+        env.error(f"buffer drops {totals}, both reasons expected")
     if held_queues:
         check_usage(env, delivered, model_usage, held)
         limit = full_rule_limit()
@@ -177,8 +192,6 @@ async def fill_to_the_limit(dut, trickle: int | None):
         )
         if (free, reserved, held) != (c.N_CELLS - limit, 0, limit):
             env.error(f"at the limit free {free}, reserved {reserved}, held {held}, the full rule gives {limit} held")
-        if not totals["quota"] or not totals["full"]:
-            env.error(f"buffer drops {totals}, both reasons expected")
         if top_off_outcomes[-1] != c.DROP_NAMES[c.DROP_BUFFER_FULL] or "buffer quota" in top_off_outcomes:
             env.error(f"top-off outcomes {top_off_outcomes}")
         for note in ("jumbo at the limit", "heavy at the limit"):

@@ -42,7 +42,7 @@ COUNTER_FULL = 3 + c.DROP_BUFFER_FULL
 AMBIGUOUS = "AdmissionAmbiguous"
 
 # Tests that fail on a known design or model fault, each with its reason
-KNOWN_FAILURES = {"credit_trickle_during_fill": "model cannot decide admission after a release"}
+KNOWN_FAILURES = {}
 
 
 def full_rule_limit() -> int:
@@ -92,17 +92,24 @@ def unreserved_free(env: NicEnv) -> int:
     return c.N_CELLS - reserved - held
 
 
-def fill_size(env: NicEnv, generator: random.Random, sizes, far_bytes: int = c.MAX_STREAM_BYTES) -> int:
-    """A size from the mix, held to one cell near the limit.
+def fill_size(
+    env: NicEnv, generator: random.Random, sizes, far_bytes: int = c.MAX_STREAM_BYTES, near_limit: bool = True
+) -> int:
+    """A size from the mix, held to one cell near the limit unless near_limit is off.
 
-    Near the limit the model decides an answer only if it does not change
-    with a count change one cycle either side, and a returned reservation
-    would be such a change. Long frames come back once they can only be
-    refused as full. Far from the limit frames up to far_bytes are sent.
+    Without frees the fill keeps every answer exact. Near the limit an
+    answer is exact only if it does not change with a count change one
+    cycle either side, and a returned reservation would be such a change.
+    Long frames come back once they can only be refused as full. Far from
+    the limit frames up to far_bytes are sent. With near_limit off, frames
+    up to far_bytes are sent all the way, and the scoreboard follows the
+    open answers.
     """
     size = generator.choices([size for size, _ in sizes], [share for _, share in sizes])[0]
     if size <= ONE_CELL_BYTES:
         return size
+    if not near_limit:
+        return size if size <= far_bytes else 60
     free = unreserved_free(env)
     if free < DEEP_FREE_CELLS and size > c.WINDOW_BYTES:
         return size
@@ -266,12 +273,21 @@ async def trickle_credits(env: NicEnv, period: int, modules, state: dict):
     """One credit every period cycles, to each module in turn."""
     turn = 0
     while state["on"]:
-        await env.post_credits(modules[turn % len(modules)], 1)
-        turn += 1
+        if not state["paused"]:
+            await env.post_credits(modules[turn % len(modules)], 1)
+            turn += 1
         await ClockCycles(env.dut.clk, period)
 
 
-async def line_rate_fill(env: NicEnv, generator: random.Random, offered: list):
+async def paused_totals(env: NicEnv, label: str, state: dict):
+    """Buffer registers against the model, with the trickle paused so that no cell is freed between the reads."""
+    state["paused"] = True
+    totals = await compare_totals(env, label, not state["on"])
+    state["paused"] = False
+    return totals
+
+
+async def line_rate_fill(env: NicEnv, generator: random.Random, offered: list, exact: bool = True):
     """All 33 modules at 200 Gb/s, mixed sizes, until FILL_FRAMES frames have been offered."""
     start = env.cycle + 10
     offset = 0.0
@@ -279,7 +295,7 @@ async def line_rate_fill(env: NicEnv, generator: random.Random, offered: list):
         if index % LIGHT_PERIOD == LIGHT_PERIOD // 2:
             module, size = LIGHT_MODULES[(index // LIGHT_PERIOD) % len(LIGHT_MODULES)], 60
         else:
-            module, size = generator.choice(HEAVY_MODULES), fill_size(env, generator, FILL_SIZES)
+            module, size = generator.choice(HEAVY_MODULES), fill_size(env, generator, FILL_SIZES, near_limit=exact)
         await env.wait_until(start + int(offset) - 1)
         env.send_nowait(tagged_frame(module, size, generator), note="fill")
         offered[module] += 1
@@ -328,17 +344,17 @@ async def fill_to_the_limit(dut, trickle: int | None):
     sampler = BufferSampler(env)
     sampler.frees_allowed = trickle is not None
     cocotb.start_soon(sampler.run())
-    credit_state = {"on": trickle is not None}
+    credit_state = {"on": trickle is not None, "paused": False}
     if trickle is not None:
         env.log.info("one credit every %d cycles during the fill", trickle)
         cocotb.start_soon(trickle_credits(env, trickle, list(range(c.N_MODULES)), credit_state))
 
     # Fill at line rate until the buffer refuses, then top off one request at a time
-    await line_rate_fill(env, generator, offered)
-    after_fill = await compare_totals(env, "after the line-rate fill", trickle is None)
+    await line_rate_fill(env, generator, offered, trickle is None)
+    after_fill = await paused_totals(env, "after the line-rate fill", credit_state)
     stop_on_ambiguity(env)
     await top_off(env, generator, offered, after_fill[0])
-    free, reserved, held = await compare_totals(env, "after the top-off", trickle is None)
+    free, reserved, held = await paused_totals(env, "after the top-off", credit_state)
     stop_on_ambiguity(env)
     model_usage = {module: env.model.buffer.usage(module) for module in range(c.N_MODULES)}
     top_off_outcomes = outcomes_of(env, "top-off")
@@ -367,10 +383,10 @@ async def fill_to_the_limit(dut, trickle: int | None):
         env.error("the buffer's o_enq_valid is not visible, so the enqueue latency cannot be measured")
 
     # Check the limit, exact because no cell comes back without credit
+    if not totals["quota"] or not totals["full"]:
+        env.error(f"buffer drops {totals}, both reasons expected")
     if trickle is None:
         check_usage(env, delivered, model_usage, held)
-        if not totals["quota"] or not totals["full"]:
-            env.error(f"buffer drops {totals}, both reasons expected")
         limit = full_rule_limit()
         env.log.info(
             "after the fill %s, at the limit free %d, reserved %d, held %d, the full rule gives %d",
