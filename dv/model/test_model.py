@@ -14,6 +14,7 @@ from dv.model.image import ImageBuilder, key_bits, vliw_row
 from dv.model.mns_model import BlockModel, EgressScheduler, Outcome, RecordDecoder, h3_hash, parse_image
 from dv.model.mns_model import constants as c
 from dv.model.mns_model import records
+from dv.model.mns_model.admission import ADMIT_FULL, ADMIT_OK, ADMIT_QUOTA, BufferModel, Counts
 from dv.model.mns_model.stage import bucket_numbers
 from dv.model.programs import (
     ENCAP_OUTER_MAC,
@@ -505,6 +506,23 @@ def test_open_admission_leaves_other_modules_exact():
     # The open packet is carried apart, and as admitted it adds nothing past the quota
     assert len(model.buffer.tokens) == 1
     assert model.buffer.usage(0, with_pending=False) == 2 and model.buffer.usage(0) == 2
+
+
+def test_quota_refusal_between_the_readings():
+    """After a release a quota refusal can hold with part of the frees made, though neither reading gives it."""
+    buffer = BufferModel([c.N_CELLS] * c.N_MODULES, [7] * c.N_MODULES)
+    fewest = Counts(reserved=0, held=7000, usage=100, released=True)
+    most = Counts(reserved=0, held=8190, usage=100, released=True)
+    assert buffer.judge(0, 1, fewest) == {ADMIT_FULL, ADMIT_OK}
+    assert buffer.judge(0, 1, most) == {ADMIT_FULL}
+
+    # The most held cells at which a bounded bank still takes one cell
+    between = buffer.between(1, 0, fewest, most)
+    assert between.held == 8188 and between.usage == 100
+    assert buffer.judge(0, 1, between) == {ADMIT_FULL, ADMIT_QUOTA}
+
+    # Before any release the banks are exact and nothing lies between
+    assert buffer.between(1, 0, Counts(0, 7000, 100, False), Counts(0, 8190, 100, False)) is None
 
 
 def test_open_drop_reasons_from_counters():
