@@ -64,7 +64,14 @@ Two points of the model need care when you write a test.
   host frees cells (:doc:`interface`, "Buffer admission"). The model
   evaluates each admission with every free at the earliest and at the
   latest cycle that the ports allow, and one cycle either side of the
-  request. When the answers differ, the frame is undecided: the model
+  request. A quota refusal needs the buffer not full, which fewer held
+  cells favour, and few unreserved free cells, which more held cells
+  favour, so after a release it can hold with part of the frees made and
+  at neither end. The model therefore also evaluates the most held cells
+  at which the buffer can still take the request, between the fewest and
+  the most that the frees and the open packets allow, with the other
+  modules' frees made first. When the answers differ, the frame is
+  undecided: the model
   follows it as admitted, keeps its buffer changes apart and lists the drop
   reasons it may have instead (see "Bank counts after a release" below).
   The model keeps the cells of each module's packets in queue order and
@@ -585,9 +592,11 @@ module's packets are compared with the model's packet on each bank.
        never low (requirements 2 and 3)
    * - ``credit_trickle_during_fill`` (NIC)
      - the same with one credit every 64 cycles to each module in turn
-       during the fill
+       during the fill and the top-off, and the size mix kept up to the
+       limit
      - the same checks, without the figures that hold only while no cell
-       is freed. Known failure, see below
+       is freed. The registers are read with the trickle paused, and both
+       refusal reasons must be reached
    * - ``outputs_held_during_fill`` (switch)
      - the same modules and quotas, module ``m`` on input and output
        ``m mod 4`` and every queue held by a zero quantum. 2,600 frames
@@ -601,7 +610,8 @@ module's packets are compared with the model's packet on each bank.
    * - ``output_trickle_during_fill`` (switch)
      - the same with the reset quanta and the transmit ``tready`` of every
        output high in one cycle of 32 during the fill
-     - as ``credit_trickle_during_fill``. Known failure, see below
+     - as ``credit_trickle_during_fill``, with the outputs paused for the
+       register reads
 
 Admission refuses before the buffer holds all 8,192 cells. With alpha 8, a
 module is refused once its usage plus the request exceeds eight times the
@@ -640,13 +650,60 @@ in their place before.
 
 With credit during the fill, cells come back while the buffer is nearly
 full, and the model then bounds the smallest bank instead of following it
-(see "Bank counts after a release"). Unless a request is full for every
-placement of the held cells, it decides only while ``R + r`` is at most
-four times ``2,048 - H``, so it stops with ``AdmissionAmbiguous`` once
-about 2,040 cells are held. The two
-trickle forms are listed in ``KNOWN_FAILURES`` with the reason "model
-cannot decide admission after a release" and stop at the first such
-answer.
+(see "Bank counts after a release"). Most answers near the limit are then
+open, and the scoreboard follows the block. The NIC fill keeps its size
+mix up to the limit. The switch fill sends long frames only once the model
+counts fewer than 28 unreserved free cells, as in the held form, with the
+open packets counted as admitted. Because cells come back, such a frame can
+still be admitted, and the model then judges its request at its last word
+(:doc:`switch`, "Verification"). No figure that holds
+only while no cell is freed is checked. Instead, every packet, the
+per-module drop totals, the cell audit and the enqueue latency are
+checked, and both refusal reasons must be reached. The registers are read
+with the credit or the outputs paused, because the three reads are a few
+cycles apart.
+
+.. list-table:: Trickle forms, last run
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - figure
+     - ``credit_trickle_during_fill`` (NIC)
+     - ``output_trickle_during_fill`` (switch)
+   * - line-rate fill
+     - 6,000 frames over 50,835 cycles
+     - 10,400 frames over 24,203 cycles
+   * - after the fill (free, reserved, held)
+     - 31, 0, 8,161
+     - 33, 0, 8,159
+   * - top-off, then a jumbo and a heavy frame
+     - 39 admitted, both admitted
+     - 41 admitted, both admitted
+   * - highest reserved plus held in the samples
+     - 8,169
+     - 8,184
+   * - frames offered, delivered
+     - 6,041, 4,316
+     - 10,443, 9,160
+   * - refused as buffer quota, as buffer full
+     - 1,510, 215
+     - 1,233, 50
+   * - packets with an open answer at the drain
+     - 4,183
+     - 7,425
+   * - drops whose reason came from the counters
+     - 1,707 of 1,725
+     - 1,283 of 1,283
+   * - 60-byte frames, first beat to ``o_enq_valid``
+     - 105 cycles for all 3,093
+     - 109 cycles for all 6,643
+   * - run time
+     - 125 s
+     - 180 s
+
+Nearly every drop reason in these runs is open, so they check the split
+between quota and full refusals only as far as each module's counters add
+up to its lost frames.
 
 .. list-table:: Isolation tests (``dv/top/isolation_tb.py``)
    :header-rows: 1

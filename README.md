@@ -98,7 +98,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | stateful operations at the top: same-word updates in consecutive cycles at line rate, the segment limit, a stateful write among updates, each on both builds | `dv/top` `stateful_tb`, `dv/switch_top` `stateful_tb` |
 | hitless reconfiguration: a commit with the module's packets mid-pipeline, a shadow partition swap of exact, stash and ternary entries, drop mode around a reload, a full reload beside 32 modules at line rate, each on both builds | `dv/top` `stateful_tb`, `isolation_tb`, `acceptance_tb.full_reload`, `dv/switch_top` |
 | isolation: reserved-port frames dropped and counted with no table change, a double-bit error in an action entry, a parse program row or a stateful word dropping only the packets of its module that read it, with `ECC_LOG` matching the model, policers of two modules at line rate, each on both builds | `dv/top` `isolation_tb`, `dv/switch_top` `isolation_tb` |
-| buffer full at the top of both builds: all 33 modules at 200 Gb/s with the outputs withheld, refusals as buffer quota (static quota and dynamic threshold) and as buffer full, the free-cell audit, every packet, counter and drop tally against the model, enqueue latency and `rx_tready` under the fill | `dv/top` `buffer_full_tb.no_credit_during_fill`, `dv/switch_top` `buffer_full_tb.outputs_held_during_fill` |
+| buffer full at the top of both builds: all 33 modules at 200 Gb/s with the outputs withheld or trickled, refusals as buffer quota (static quota and dynamic threshold) and as buffer full, the free-cell audit, every packet, counter and drop tally against the model, enqueue latency and `rx_tready` under the fill | `dv/top` `buffer_full_tb.no_credit_during_fill` and `credit_trickle_during_fill`, `dv/switch_top` `buffer_full_tb.outputs_held_during_fill` and `output_trickle_during_fill` |
 | switch top level: line rate on four ports and on one port, latency on every port, output backpressure, DWRR per output within 3%, reset in mid-traffic, first cycle after reset, every drop reason on every port, buffer full and dynamic threshold, cut and oversize frames with the cell audit, same-word updates from four ports, commits mid-pipeline, and on all four ports the segment limit, a shadow swap, a stateful write among updates, reserved-port frames, double-bit errors in an action row, a parse program row and a stateful word, drop mode around a reload, policers at line rate, scrubbed single-bit and double-bit errors, a scrub correction meeting a configuration write and a stateful update, a scrub pass under line rate and a full reload beside the other modules. The NIC scenarios run the NIC tests' own sequences on a port set | `dv/switch_top` |
 
 ## Measured results
@@ -117,6 +117,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top` `acceptance_tb.full_reload`, `stateful_tb.commit_mid_pipeline`, `stateful_tb.shadow_swap`) |
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top` `acceptance_tb.buffer_quota_and_threshold`) |
 | buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top` `buffer_full_tb.no_credit_during_fill`, `dv/switch_top` `buffer_full_tb.outputs_held_during_fill`) |
+| the same fill with one credit every 64 cycles (NIC) or transmit `tready` high in one cycle of 32 on every output (switch) | everything admitted enqueued and delivered, both refusal reasons reached, every cell free after the drain | NIC: 6,000 frames over 50,835 cycles, 8,161 held and 31 free after the fill, at most 8,169 reserved plus held in the samples, 1,510 quota and 215 full refusals, 4,316 packets delivered, 105 cycles for all 3,093 60-byte frames. Switch: 10,400 frames over 24,203 cycles, 8,159 held and 33 free after the fill, at most 8,184, 1,233 quota and 50 full refusals, 9,160 packets delivered, 109 cycles for all 6,643 60-byte frames. Nearly every drop reason is open here and is taken from the counters | `make test` (`dv/top` `buffer_full_tb.credit_trickle_during_fill`, `dv/switch_top` `buffer_full_tb.output_trickle_during_fill`) |
 | policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top` `isolation_tb.policers_at_line_rate`) |
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top` `scrub_tb.scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress` `single_queue_rate`) |
@@ -150,8 +151,7 @@ listed in `doc/verification.rst`.
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
 | switch build: the scrub slot race is looser than on the NIC build | the four ports start a cycle apart at 50 Gb/s each, miss their slots in the same round and leave four idle cycles in a row at the ingress, so the counter's update follows the scrub slot 4 cycles later instead of in the next cycle. The update in the cycle right after the slot is run on the NIC build only (`scrub_slot_races_stateful_updates`) |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model takes frames in the order their last words reach the ingress, while a long frame asks at its second word, so with ports overlapping the model can judge that request after a later one of another port and fold counts that the request could not see. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum. Open answers from cell frees are followed as on the NIC build |
-| buffer answers left open near the limits | where a frame's admission depends on a cell free or a bank choice that the ports do not show (at a module's quota while its cells may be freed, or above about 1,950 held cells after a release), the model allows both outcomes and the scoreboard follows the one the block shows (`doc/interface.rst`, Buffer admission). Until a packet's outcome is shown its module's count is carried as a range capped at its static quota, so a later answer of that module can be open where an exact model would decide it. The model still stops when such a frame updates a stateful word or the ECC log |
-| buffer fill with credit given during the fill | `buffer_full_tb.credit_trickle_during_fill` (NIC, one credit every 64 cycles) and `buffer_full_tb.output_trickle_during_fill` (switch, transmit `tready` high in one cycle of 32) are listed in `KNOWN_FAILURES` as "model cannot decide admission after a release". Once cells come back, the model bounds the smallest bank and stops with `AdmissionAmbiguous` at about 2,050 held cells (NIC: module 12 asking one cell with 2 reserved and 2,054 held, switch: module 12 with 56 reserved and 2,034 held). The forms without credit during the fill pass |
+| buffer answers left open near the limits | where a frame's admission depends on a cell free or a bank choice that the ports do not show (at a module's quota while its cells may be freed, or above about 1,950 held cells after a release), the model allows both outcomes and the scoreboard follows the one the block shows (`doc/interface.rst`, Buffer admission). Until a packet's outcome is shown its module's count is carried as a range capped at its static quota, so a later answer of that module can be open where an exact model would decide it. The model still stops when such a frame updates a stateful word or the ECC log. In the buffer-full runs with credit during the fill nearly every drop reason is open and is taken from the module's counters, so those runs check the split between quota and full refusals only through each module's total |
 | formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | bank flip at a packet boundary not proved | the proofs end at the sequencer's ports. That the flip falls between two packets rests on ingress sampling the bank once per packet, which only the top-level commit tests check |
