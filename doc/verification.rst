@@ -1726,6 +1726,17 @@ and scoreboard these top-level tests passed as well: on the NIC build
 The other top-level tests and the whole ``make test`` have not been run
 on them.
 
+The quota answer between the free readings came later. With it these
+tests passed, run by hand with pytest: on the NIC build
+``credit_trickle_during_fill``, ``no_credit_during_fill``,
+``buffer_quota_and_threshold``, ``dwrr_shares``,
+``dwrr_backpressured_tenant``, ``drop_reasons``, ``host_backpressure``
+and ``credits``, and on the switch build ``output_trickle_during_fill``,
+``outputs_held_during_fill``, ``drop_reasons``, ``dwrr_per_output``,
+``cut_and_oversize_frames``, ``random_traffic`` and
+``output_backpressure``. The other top-level tests have not been run on
+it.
+
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
 is given relative source names, so a later clone on the same machine
