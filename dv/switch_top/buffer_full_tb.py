@@ -24,19 +24,16 @@ from dv.top.buffer_full_tb import (
     LIGHT_MODULES,
     STATIC_MODULES,
     STATIC_QUOTA_CELLS,
-    TOP_OFF_EXTRA_FRAMES,
     TOP_OFF_GAP_CYCLES,
-    TOP_OFF_MAX_FRAMES,
-    check_enqueue_latency,
-    check_tally,
-    check_usage,
+    check_drained,
+    check_limit,
     compare_totals,
     fill_size,
-    full_rule_limit,
-    outcomes_of,
     record_delivered,
+    record_limit,
     static_quotas,
     stop_on_ambiguity,
+    top_off_frames,
 )
 
 # Line-rate fill. The ports overlap, so frames over 256 bytes are sent only where they must be refused as full
@@ -97,11 +94,7 @@ async def line_rate_fill(env: SwitchEnv, generator: random.Random, offered: list
 
 async def top_off(env: SwitchEnv, generator: random.Random, offered: list, free: int):
     """One-cell frames of the light modules on their ports with nothing reserved, then a jumbo frame and a heavy frame."""
-    count = min(TOP_OFF_MAX_FRAMES, free + TOP_OFF_EXTRA_FRAMES)
-    env.log.info("cycle %d: %d one-cell frames of the light modules, %d cycles apart", env.cycle, count, TOP_OFF_GAP_CYCLES)
-    tail = [(LIGHT_MODULES[index % len(LIGHT_MODULES)], 60, "top-off") for index in range(count)]
-    tail += [(LIGHT_MODULES[0], c.MAX_STREAM_BYTES, "jumbo at the limit"), (HEAVY_MODULES[-1], 60, "heavy at the limit")]
-    for module, size, note in tail:
+    for module, size, note in top_off_frames(env, free):
         await env.send(tagged_frame(module, size, generator), note=note, port=port_of(module))
         await env.wait_rx_idle()
         offered[module] += 1
@@ -147,15 +140,7 @@ async def fill_to_the_limit(dut, trickle: int | None):
     await top_off(env, generator, offered, after_fill[0])
     free, reserved, held = await paused_totals(env, "after the top-off", trickle)
     stop_on_ambiguity(env)
-    model_usage = {module: env.model.buffer.usage(module) for module in range(c.N_MODULES)}
-    top_off_outcomes = outcomes_of(env, "top-off")
-    env.log.info(
-        "top-off: %s, jumbo %s, heavy %s",
-        {name: top_off_outcomes.count(name) for name in sorted(set(top_off_outcomes))},
-        outcomes_of(env, "jumbo at the limit"),
-        outcomes_of(env, "heavy at the limit"),
-    )
-    env.log.info("peak of reserved plus held cells in the samples: %d", max(sampler.peak(), reserved + held))
+    model_usage, top_off_outcomes = record_limit(env, sampler, reserved, held)
 
     # Serve every output at full rate, then check every packet, counter and cell
     sampler.frees_allowed = True
@@ -167,36 +152,13 @@ async def fill_to_the_limit(dut, trickle: int | None):
             sink.pause = False
     await env.drain()
     sampler.running = False
-    await env.check_counters()
-    await env.audit_cells()
-    totals = await check_tally(env, offered, delivered)
-    env.report_outcomes()
-    check_enqueue_latency(env, ENQUEUE_VALID_AFTER_FIRST_BEAT)
+    totals, _ = await check_drained(env, offered, delivered, ENQUEUE_VALID_AFTER_FIRST_BEAT)
     env.check_ready(START_WAIT_LIMIT)
     if probed is None:
         env.error("the buffer's o_enq_valid is not visible, so the enqueue latency cannot be measured")
 
     # Check the limit, exact because no cell comes back from a held queue
-    if not totals["quota"] or not totals["full"]:
-        env.error(f"buffer drops {totals}, both reasons expected")
-    if held_queues:
-        check_usage(env, delivered, model_usage, held)
-        limit = full_rule_limit()
-        env.log.info(
-            "after the fill %s, at the limit free %d, reserved %d, held %d, the full rule gives %d",
-            after_fill,
-            free,
-            reserved,
-            held,
-            limit,
-        )
-        if (free, reserved, held) != (c.N_CELLS - limit, 0, limit):
-            env.error(f"at the limit free {free}, reserved {reserved}, held {held}, the full rule gives {limit} held")
-        if top_off_outcomes[-1] != c.DROP_NAMES[c.DROP_BUFFER_FULL] or "buffer quota" in top_off_outcomes:
-            env.error(f"top-off outcomes {top_off_outcomes}")
-        for note in ("jumbo at the limit", "heavy at the limit"):
-            if outcomes_of(env, note) != [c.DROP_NAMES[c.DROP_BUFFER_FULL]]:
-                env.error(f"{note}: {outcomes_of(env, note)}")
+    check_limit(env, totals, held_queues, delivered, model_usage, after_fill, (free, reserved, held), top_off_outcomes)
     env.assert_clean()
 
 

@@ -306,8 +306,8 @@ async def line_rate_fill(env: NicEnv, generator: random.Random, offered: list, e
     env.log.info("cycle %d: %d frames offered at 200 Gb/s over %d cycles", env.cycle, FILL_FRAMES, int(offset))
 
 
-async def top_off(env: NicEnv, generator: random.Random, offered: list, free: int):
-    """One-cell frames of the light modules with nothing reserved, then a jumbo frame and a heavy module's frame.
+def top_off_frames(env: NicEnv, free: int) -> list:
+    """Module, size and note of each top-off frame, the one-cell frames first, then the jumbo and the heavy frame.
 
     free is the count of unreserved free cells after the fill, so that a few
     more frames are offered than can be granted.
@@ -316,7 +316,12 @@ async def top_off(env: NicEnv, generator: random.Random, offered: list, free: in
     env.log.info("cycle %d: %d one-cell frames of the light modules, %d cycles apart", env.cycle, count, TOP_OFF_GAP_CYCLES)
     tail = [(LIGHT_MODULES[index % len(LIGHT_MODULES)], 60, "top-off") for index in range(count)]
     tail += [(LIGHT_MODULES[0], c.MAX_STREAM_BYTES, "jumbo at the limit"), (HEAVY_MODULES[-1], 60, "heavy at the limit")]
-    for module, size, note in tail:
+    return tail
+
+
+async def top_off(env: NicEnv, generator: random.Random, offered: list, free: int):
+    """One-cell frames of the light modules with nothing reserved, then a jumbo frame and a heavy module's frame."""
+    for module, size, note in top_off_frames(env, free):
         await env.send(tagged_frame(module, size, generator), note=note)
         await env.rx.wait()
         offered[module] += 1
@@ -330,6 +335,62 @@ def outcomes_of(env: NicEnv, note: str) -> list:
         for frame in env.rx_done
         if frame.note == note
     ]
+
+
+def record_limit(env: NicEnv, sampler: BufferSampler, reserved: int, held: int):
+    """Cells the model gives each module and the top-off outcomes, taken before any credit is given."""
+    model_usage = {module: env.model.buffer.usage(module) for module in range(c.N_MODULES)}
+    top_off_outcomes = outcomes_of(env, "top-off")
+    env.log.info(
+        "top-off: %s, jumbo %s, heavy %s",
+        {name: top_off_outcomes.count(name) for name in sorted(set(top_off_outcomes))},
+        outcomes_of(env, "jumbo at the limit"),
+        outcomes_of(env, "heavy at the limit"),
+    )
+    env.log.info("peak of reserved plus held cells in the samples: %d", max(sampler.peak(), reserved + held))
+    return model_usage, top_off_outcomes
+
+
+async def check_drained(env: NicEnv, offered: list, delivered: dict, latency: int):
+    """Packets, counters, cells, drop tally and enqueue latency once every packet has left."""
+    await env.check_counters()
+    await env.audit_cells()
+    totals = await check_tally(env, offered, delivered)
+    env.report_outcomes()
+    measured = check_enqueue_latency(env, latency)
+    return totals, measured
+
+
+def check_limit(
+    env: NicEnv, totals: dict, exact: bool, delivered: dict, model_usage: dict, after_fill, at_limit, top_off_outcomes: list
+):
+    """Both drop reasons, and where no cell came back, the held cells, the full rule and the refusals at the limit."""
+    if not totals["quota"] or not totals["full"]:
+        env.error(f"buffer drops {totals}, both reasons expected")
+    if not exact:
+        return
+
+    # Compare the limit with the full rule
+    free, reserved, held = at_limit
+    check_usage(env, delivered, model_usage, held)
+    limit = full_rule_limit()
+    env.log.info(
+        "after the fill %s, at the limit free %d, reserved %d, held %d, the full rule gives %d",
+        after_fill,
+        free,
+        reserved,
+        held,
+        limit,
+    )
+    if (free, reserved, held) != (c.N_CELLS - limit, 0, limit):
+        env.error(f"at the limit free {free}, reserved {reserved}, held {held}, the full rule gives {limit} held")
+
+    # Check the refusals at the limit
+    if top_off_outcomes[-1] != c.DROP_NAMES[c.DROP_BUFFER_FULL] or "buffer quota" in top_off_outcomes:
+        env.error(f"top-off outcomes {top_off_outcomes}")
+    for note in ("jumbo at the limit", "heavy at the limit"):
+        if outcomes_of(env, note) != [c.DROP_NAMES[c.DROP_BUFFER_FULL]]:
+            env.error(f"{note}: {outcomes_of(env, note)}")
 
 
 async def fill_to_the_limit(dut, trickle: int | None):
@@ -356,15 +417,7 @@ async def fill_to_the_limit(dut, trickle: int | None):
     await top_off(env, generator, offered, after_fill[0])
     free, reserved, held = await paused_totals(env, "after the top-off", credit_state)
     stop_on_ambiguity(env)
-    model_usage = {module: env.model.buffer.usage(module) for module in range(c.N_MODULES)}
-    top_off_outcomes = outcomes_of(env, "top-off")
-    env.log.info(
-        "top-off: %s, jumbo %s, heavy %s",
-        {name: top_off_outcomes.count(name) for name in sorted(set(top_off_outcomes))},
-        outcomes_of(env, "jumbo at the limit"),
-        outcomes_of(env, "heavy at the limit"),
-    )
-    env.log.info("peak of reserved plus held cells in the samples: %d", max(sampler.peak(), reserved + held))
+    model_usage, top_off_outcomes = record_limit(env, sampler, reserved, held)
 
     # Give every module credit, then check every packet, counter and cell
     credit_state["on"] = False
@@ -372,37 +425,14 @@ async def fill_to_the_limit(dut, trickle: int | None):
     await env.post_all_credits()
     await env.drain()
     sampler.running = False
-    await env.check_counters()
-    await env.audit_cells()
-    totals = await check_tally(env, offered, delivered)
-    env.report_outcomes()
-    measured = check_enqueue_latency(env, ENQUEUE_VALID_AFTER_FIRST_BEAT)
+    totals, measured = await check_drained(env, offered, delivered, ENQUEUE_VALID_AFTER_FIRST_BEAT)
     if env.rx_ready_low:
         env.error(f"rx_tready fell in {env.rx_ready_low} cycles")
     if probed is None:
         env.error("the buffer's o_enq_valid is not visible, so the enqueue latency cannot be measured")
 
     # Check the limit, exact because no cell comes back without credit
-    if not totals["quota"] or not totals["full"]:
-        env.error(f"buffer drops {totals}, both reasons expected")
-    if trickle is None:
-        check_usage(env, delivered, model_usage, held)
-        limit = full_rule_limit()
-        env.log.info(
-            "after the fill %s, at the limit free %d, reserved %d, held %d, the full rule gives %d",
-            after_fill,
-            free,
-            reserved,
-            held,
-            limit,
-        )
-        if (free, reserved, held) != (c.N_CELLS - limit, 0, limit):
-            env.error(f"at the limit free {free}, reserved {reserved}, held {held}, the full rule gives {limit} held")
-        if top_off_outcomes[-1] != c.DROP_NAMES[c.DROP_BUFFER_FULL] or "buffer quota" in top_off_outcomes:
-            env.error(f"top-off outcomes {top_off_outcomes}")
-        for note in ("jumbo at the limit", "heavy at the limit"):
-            if outcomes_of(env, note) != [c.DROP_NAMES[c.DROP_BUFFER_FULL]]:
-                env.error(f"{note}: {outcomes_of(env, note)}")
+    check_limit(env, totals, trickle is None, delivered, model_usage, after_fill, (free, reserved, held), top_off_outcomes)
     env.log.info("%d short frames measured for latency", measured)
     env.assert_clean()
 
