@@ -311,10 +311,14 @@ The synthesized netlist of a block (``1_2_yosys.v`` of its flow run) is
 simulated from power-up in Icarus Verilog with the PDK's cell models and
 the macro models of ``rtl/common/macros``, so every flop and RAM row
 starts unknown. Each block has its own testbench,
-``dv/netlist/<block>_reset_tb.v``. It requires the control outputs to be
-unknown before the first clock edge, holds reset for 4 cycles with every
-input idle, and then checks in every cycle that no control output is
-unknown. It also checks what an idle block must show at the end: no valid
+``dv/netlist/<block>_reset_tb.v``, which holds the instance, the control
+outputs and the idle checks of the block. The clock, the reset sequence,
+the per-cycle check and the report are shared in
+``dv/netlist/reset_check.vh``, and the NIC and switch port stages share
+one body in ``dv/netlist/port_reset_tb.vh``. The check requires the
+control outputs to be unknown before the first clock edge, holds reset for
+4 cycles with every input idle, and then checks in every cycle that no
+control output is unknown. It also checks what an idle block must show at the end: no valid
 output, ``o_init_done`` set where the block sweeps its tables, and for the
 buffer every cell free. ``dv/netlist/reset_x.sh`` compiles and runs it and
 fails when the check fails:

@@ -4,22 +4,9 @@
 
 module mns_buffer_reset_tb;
 
-  localparam integer RESET_CYCLES = 4;
   localparam integer RUN_CYCLES = 3000;
 
-  // Cell count, cell ID, queue entry and sideband widths of the full and
-  // the reduced sizes
-`ifdef MNS_LAYOUT_SMALL
-  localparam integer N_CELLS = 1024;
-  localparam integer CELL_W = 10;
-  localparam integer ENQ_W = 67;
-  localparam integer SIDE_W = 190;
-`else
-  localparam integer N_CELLS = 8192;
-  localparam integer CELL_W = 13;
-  localparam integer ENQ_W = 76;
-  localparam integer SIDE_W = 193;
-`endif
+`include "unit_sizes.vh"
 
   reg                 clk;
   reg                 rst_n;
@@ -39,9 +26,6 @@ module mns_buffer_reset_tb;
   wire                init_done;
 
   wire   [      47:0] control;
-  integer             cycle;
-  integer             unknown_cycles;
-  integer             init_cycle;
 
   mns_buffer u_dut (
       .i_clk              (clk),
@@ -98,53 +82,21 @@ module mns_buffer_reset_tb;
     held_cells
   };
 
-  always #1.25 clk = !clk;
-
-  initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
-    unknown_cycles = 0;
-    init_cycle = -1;
-
-    // Hold reset from power-up with every flop and RAM row unknown
-    #0.5;
-    if (^control !== 1'bx) begin
-      $display("FAIL: control outputs known before the first clock edge");
-      $finish;
+  // Check every cell free once the sweep is done, and nothing queued
+  task check_idle(output reg failed);
+    begin
+      failed = 1'b1;
+      if (free_cells !== N_CELLS || reserved_cells !== 0 || held_cells !== 0)
+        $display("FAIL: %0d free, %0d reserved and %0d held cells, expected %0d free", free_cells,
+                 reserved_cells, held_cells, N_CELLS);
+      else if (enq_valid !== 1'b0 || read_data_valid !== 1'b0)
+        $display("FAIL: idle buffer shows enqueue %b, read data %b", enq_valid, read_data_valid);
+      else failed = 1'b0;
     end
-    $display("reset for %0d cycles", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5 rst_n = 1'b1;
+  endtask
 
-    // Check the control outputs in every cycle after reset, inputs idle
-    $display("released reset, checking %0d cycles", RUN_CYCLES);
-    for (cycle = 0; cycle < RUN_CYCLES; cycle = cycle + 1) begin
-      @(posedge clk);
-      #1.0;
-      if (^control === 1'bx) begin
-        if (unknown_cycles == 0) $display("cycle %0d: control outputs %b", cycle, control);
-        unknown_cycles = unknown_cycles + 1;
-      end
-      if (init_done === 1'b1 && init_cycle < 0) begin
-        init_cycle = cycle;
-        $display("o_init_done set %0d cycles after reset", cycle);
-      end
-    end
-
-    // Every cell is free once the sweep is done, and nothing was queued
-    if (unknown_cycles != 0) begin
-      $display("FAIL: control outputs unknown in %0d of %0d cycles", unknown_cycles, RUN_CYCLES);
-    end else if (init_cycle < 0) begin
-      $display("FAIL: o_init_done not set within %0d cycles", RUN_CYCLES);
-    end else if (free_cells !== N_CELLS || reserved_cells !== 0 || held_cells !== 0) begin
-      $display("FAIL: %0d free, %0d reserved and %0d held cells, expected %0d free", free_cells,
-               reserved_cells, held_cells, N_CELLS);
-    end else if (enq_valid !== 1'b0 || read_data_valid !== 1'b0) begin
-      $display("FAIL: idle buffer shows enqueue %b, read data %b", enq_valid, read_data_valid);
-    end else begin
-      $display("PASS: every control output known in %0d cycles after reset", RUN_CYCLES);
-    end
-    $finish;
-  end
+`define MNS_RESET_INIT_DONE init_done
+`define MNS_RESET_IDLE_CHECK check_idle
+`include "reset_check.vh"
 
 endmodule

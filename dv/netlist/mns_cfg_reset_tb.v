@@ -4,7 +4,6 @@
 
 module mns_cfg_reset_tb;
 
-  localparam integer RESET_CYCLES = 4;
   localparam integer RUN_CYCLES = 2000;
   localparam integer ECC_W = 363;
   localparam integer INIT_W = 13;
@@ -31,9 +30,6 @@ module mns_cfg_reset_tb;
   wire             init_done;
 
   wire    [  82:0] control;
-  integer          cycle;
-  integer          unknown_cycles;
-  integer          init_cycle;
 
   mns_cfg u_dut (
       .i_clk                  (clk),
@@ -104,61 +100,22 @@ module mns_cfg_reset_tb;
     drop_mode
   };
 
-  always #1.25 clk = !clk;
-
   // Report the first control output seen unknown
-  task report_unknown;
+  task report_unknown(input integer at_cycle);
     begin
       if (^{mgmt_tready, axil_awready, axil_wready, axil_bvalid} === 1'bx)
-        $display("cycle %0d: a stream or write channel ready or valid is unknown", cycle);
+        $display("cycle %0d: a stream or write channel ready or valid is unknown", at_cycle);
       if (^{axil_arready, axil_rvalid, irq, init_done} === 1'bx)
-        $display("cycle %0d: a read channel signal, o_irq or o_init_done is unknown", cycle);
+        $display("cycle %0d: a read channel signal, o_irq or o_init_done is unknown", at_cycle);
       if (^{cfg[1060], maint_valid, maint[54:53], scrub_req[23]} === 1'bx)
-        $display("cycle %0d: a configuration, maintenance or scrub valid is unknown", cycle);
+        $display("cycle %0d: a configuration, maintenance or scrub valid is unknown", at_cycle);
       if (^{active_bank, drop_mode} === 1'bx)
-        $display("cycle %0d: o_active_bank or o_drop_mode is unknown", cycle);
+        $display("cycle %0d: o_active_bank or o_drop_mode is unknown", at_cycle);
     end
   endtask
 
-  initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
-    unknown_cycles = 0;
-    init_cycle = -1;
-
-    // Hold reset from power-up with every flop and RAM row unknown
-    #0.5;
-    if (^control !== 1'bx) begin
-      $display("FAIL: control outputs known before the first clock edge");
-      $finish;
-    end
-    $display("reset for %0d cycles", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-
-    // Check the control outputs in every cycle after reset
-    $display("released reset, checking %0d cycles", RUN_CYCLES);
-    for (cycle = 0; cycle < RUN_CYCLES; cycle = cycle + 1) begin
-      @(posedge clk);
-      #1.0;
-      if (^control === 1'bx) begin
-        if (unknown_cycles == 0) report_unknown;
-        unknown_cycles = unknown_cycles + 1;
-      end
-      if (init_done === 1'b1 && init_cycle < 0) begin
-        init_cycle = cycle;
-        $display("o_init_done set %0d cycles after reset", cycle);
-      end
-    end
-
-    if (unknown_cycles != 0) begin
-      $display("FAIL: control outputs unknown in %0d of %0d cycles", unknown_cycles, RUN_CYCLES);
-    end else if (init_cycle < 0) begin
-      $display("FAIL: o_init_done not set within %0d cycles", RUN_CYCLES);
-    end else begin
-      $display("PASS: every control output known in %0d cycles after reset", RUN_CYCLES);
-    end
-    $finish;
-  end
+`define MNS_RESET_INIT_DONE init_done
+`define MNS_RESET_REPORT_UNKNOWN report_unknown
+`include "reset_check.vh"
 
 endmodule

@@ -4,17 +4,9 @@
 
 module mns_egress_reset_tb;
 
-  localparam integer RESET_CYCLES = 4;
   localparam integer RUN_CYCLES = 500;
 
-  // Cell ID and queue entry widths of the full and the reduced sizes
-`ifdef MNS_LAYOUT_SMALL
-  localparam integer CELL_W = 10;
-  localparam integer ENQ_W = 67;
-`else
-  localparam integer CELL_W = 13;
-  localparam integer ENQ_W = 76;
-`endif
+`include "unit_sizes.vh"
 
   reg             clk;
   reg             rst_n;
@@ -33,8 +25,6 @@ module mns_egress_reset_tb;
   wire            init_done;
 
   wire   [   4:0] control;
-  integer         cycle;
-  integer         unknown_cycles;
 
   mns_egress u_dut (
       .i_clk            (clk),
@@ -69,44 +59,16 @@ module mns_egress_reset_tb;
   // record, and the initialization flag
   assign control = {read_valid, tx_tvalid, credit_ready, tx_event[20], init_done};
 
-  always #1.25 clk = !clk;
-
-  initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
-    unknown_cycles = 0;
-
-    // Hold reset from power-up with every flop and RAM row unknown
-    #0.5;
-    if (^control !== 1'bx) begin
-      $display("FAIL: control outputs known before the first clock edge");
-      $finish;
+  // Check that nothing queued is sent or read
+  task check_idle(output reg failed);
+    begin
+      failed = read_valid !== 1'b0 || tx_tvalid !== 1'b0 || init_done !== 1'b1;
+      if (failed) $display("FAIL: idle egress shows read %b, transmit %b, init done %b",
+                           read_valid, tx_tvalid, init_done);
     end
-    $display("reset for %0d cycles", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5 rst_n = 1'b1;
+  endtask
 
-    // Check the control outputs in every cycle after reset, inputs idle
-    $display("released reset, checking %0d cycles", RUN_CYCLES);
-    for (cycle = 0; cycle < RUN_CYCLES; cycle = cycle + 1) begin
-      @(posedge clk);
-      #1.0;
-      if (^control === 1'bx) begin
-        if (unknown_cycles == 0) $display("cycle %0d: control outputs %b", cycle, control);
-        unknown_cycles = unknown_cycles + 1;
-      end
-    end
-
-    // Nothing was queued, so nothing may be sent or read
-    if (unknown_cycles != 0) begin
-      $display("FAIL: control outputs unknown in %0d of %0d cycles", unknown_cycles, RUN_CYCLES);
-    end else if (read_valid !== 1'b0 || tx_tvalid !== 1'b0 || init_done !== 1'b1) begin
-      $display("FAIL: idle egress shows read %b, transmit %b, init done %b", read_valid, tx_tvalid,
-               init_done);
-    end else begin
-      $display("PASS: every control output known in %0d cycles after reset", RUN_CYCLES);
-    end
-    $finish;
-  end
+`define MNS_RESET_IDLE_CHECK check_idle
+`include "reset_check.vh"
 
 endmodule

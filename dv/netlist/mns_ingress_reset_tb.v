@@ -4,19 +4,9 @@
 
 module mns_ingress_reset_tb;
 
-  localparam integer RESET_CYCLES = 4;
   localparam integer RUN_CYCLES = 6000;
 
-  // Module, cell ID and sideband widths of the full and the reduced sizes
-`ifdef MNS_LAYOUT_SMALL
-  localparam integer MODULES = 5;
-  localparam integer CELL_W = 10;
-  localparam integer SIDE_W = 190;
-`else
-  localparam integer MODULES = 33;
-  localparam integer CELL_W = 13;
-  localparam integer SIDE_W = 193;
-`endif
+`include "unit_sizes.vh"
 
   reg                 clk;
   reg                 rst_n;
@@ -45,9 +35,6 @@ module mns_ingress_reset_tb;
   wire                init_done;
 
   wire   [      11:0] control;
-  integer             cycle;
-  integer             unknown_cycles;
-  integer             init_cycle;
 
   mns_ingress u_dut (
       .i_clk              (clk),
@@ -102,51 +89,17 @@ module mns_ingress_reset_tb;
     init_done
   };
 
-  always #1.25 clk = !clk;
-
-  initial begin
-    clk = 1'b0;
-    rst_n = 1'b0;
-    unknown_cycles = 0;
-    init_cycle = -1;
-
-    // Hold reset from power-up with every flop and RAM row unknown
-    #0.5;
-    if (^control !== 1'bx) begin
-      $display("FAIL: control outputs known before the first clock edge");
-      $finish;
+  // Check that nothing is launched, admitted or counted without a word
+  task check_idle(output reg failed);
+    begin
+      failed = {ahead[7], side[SIDE_W-1], admit_valid, payload_valid, end_valid, rx_event[20],
+                drop_event[11]} !== 7'd0;
+      if (failed) $display("FAIL: idle ingress shows activity, control outputs %b", control);
     end
-    $display("reset for %0d cycles", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge clk);
-    #0.5 rst_n = 1'b1;
+  endtask
 
-    // Check the control outputs in every cycle after reset, inputs idle
-    $display("released reset, checking %0d cycles", RUN_CYCLES);
-    for (cycle = 0; cycle < RUN_CYCLES; cycle = cycle + 1) begin
-      @(posedge clk);
-      #1.0;
-      if (^control === 1'bx) begin
-        if (unknown_cycles == 0) $display("cycle %0d: control outputs %b", cycle, control);
-        unknown_cycles = unknown_cycles + 1;
-      end
-      if (init_done === 1'b1 && init_cycle < 0) begin
-        init_cycle = cycle;
-        $display("o_init_done set %0d cycles after reset", cycle);
-      end
-    end
-
-    // No word arrived, so nothing may be launched, admitted or counted
-    if (unknown_cycles != 0) begin
-      $display("FAIL: control outputs unknown in %0d of %0d cycles", unknown_cycles, RUN_CYCLES);
-    end else if (init_cycle < 0) begin
-      $display("FAIL: o_init_done not set within %0d cycles", RUN_CYCLES);
-    end else if ({ahead[7], side[SIDE_W-1], admit_valid, payload_valid, end_valid, rx_event[20],
-                  drop_event[11]} !== 7'd0) begin
-      $display("FAIL: idle ingress shows activity, control outputs %b", control);
-    end else begin
-      $display("PASS: every control output known in %0d cycles after reset", RUN_CYCLES);
-    end
-    $finish;
-  end
+`define MNS_RESET_INIT_DONE init_done
+`define MNS_RESET_IDLE_CHECK check_idle
+`include "reset_check.vh"
 
 endmodule

@@ -31,7 +31,7 @@ fi
 # PDK's own dff.v repeats the flops of its sequential library, so it is left
 # out, and the specify blocks are not needed for a zero-delay run.
 echo "== compile $unit from $netlist ($(date +%T))"
-iverilog -g2012 "${defines[@]}" -o "$out_dir/${unit}_reset" -s "${unit}_reset_tb" \
+iverilog -g2012 "${defines[@]}" -I "$root/dv/netlist" -o "$out_dir/${unit}_reset" -s "${unit}_reset_tb" \
   "$testbench" "$netlist" \
   "$cells"/asap7sc7p5t_*.v "$root"/rtl/common/macros/*.sv 2>&1 |
   { grep -v 'ifnone with an edge-sensitive path' || true; }
