@@ -191,13 +191,10 @@ Results
 The blocks are laid out one at a time with ``PNR_CORES=6``, each from a
 clean work folder, and their figures come from ``make pnr-report``.
 
-No block has finished the flow yet. The configuration controller was run
-at full size with
-``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=6``.
-It went through synthesis, floorplan, placement, clock tree synthesis and
-global routing and was in detailed routing when this page was written.
-The NIC port stage was queued behind it. The other blocks were not laid
-out for time.
+The configuration controller was laid out at full size with
+``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=6``
+and meets every target. The NIC port stage was started after it. The
+other blocks were not laid out for time.
 
 .. list-table::
    :header-rows: 1
@@ -210,27 +207,34 @@ out for time.
      - about 40,000 or fewer
      - 27,851, of them 5,583 flops and 18 macros (10
        ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``)
-   * - area after global routing
+   * - instances after layout, area
      -
-     - 9,903 um\ :sup:`2` of cells and macros, 45% of the core
-   * - global routing
-     - every net routed
-     - 37,606 nets, 425,219 um of wire
-   * - worst setup and hold slack after global routing, both corners
+     - 41,076, 9,903 um\ :sup:`2` of cells and macros, 45% of the core
+   * - unrouted nets
+     - none
+     - 0 of 39,888
+   * - router DRC violations
+     - none
+     - 0 (10,818 after the first pass of detailed routing, 49 after the
+       fourth)
+   * - worst setup slack, slow corner, extracted parasitics
      - not negative
+     - +701.4 ps (+1,118.4 ps at the fast corner)
+   * - worst hold slack, fast corner, extracted parasitics
+     - not negative
+     - +31.1 ps (+93.7 ps at the slow corner)
+   * - global routing estimate, both corners
+     -
      - setup +638.2 ps, hold +37.5 ps, with 447 hold buffers for the
        50 ps margin
-   * - detailed routing
-     - every net routed, no DRC violation
-     - not finished, 10,818 violations after the first pass
    * - run time, 6 threads
      -
-     - 2 minutes synthesis, 2 floorplan and macro placement, 24 placement,
-       3 clock tree, 51 global routing (22 of them hold repair, 16 pin
-       access), over 40 detailed routing
+     - 9,827 s in all: 1 minute synthesis, 2 floorplan and macro
+       placement, 24 placement, 3 clock tree, 51 global routing (22 of
+       them hold repair), 79 detailed routing, 4 filling and reports
    * - peak memory
      -
-     - 1.5 GB through global routing, 14.1 GB in detailed routing
+     - 1.4 GB through global routing, 15.5 GB in detailed routing
 
 The configuration controller needs a hold margin. Clock tree synthesis
 builds the macro clock tree apart from the flop tree, and one leaf buffer
