@@ -423,7 +423,7 @@ one block with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``:
 
 The table below is from ``make synth SYNTH_UNITS="cfg ingress egress
 buffer"`` and ``make synth SYNTH_UNITS=parser``, run one after the other
-on a machine shared with a layout and other engineers' builds (load 16 to
+on a machine shared with a layout and other builds (load 16 to
 27 on 8 cores), so the run times are longer than on a quiet machine.
 Cells and area are as mapped by Yosys, before buffering, with the macros
 counted. The slack is the worst setup slack at the slow corner after

@@ -200,7 +200,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 |---|---|
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
-| whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. A hierarchical synthesis of the whole top (the OpenROAD flow's `SYNTH_HIERARCHICAL`, which synthesizes each unique module once) has not been tried, because it must run alone on the machine and a layout and other engineers' runs were on it. `make synth` instead synthesizes and times every unit and the paths between them one by one at full size (measured results above) |
+| whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. A hierarchical synthesis of the whole top (the OpenROAD flow's `SYNTH_HIERARCHICAL`, which synthesizes each unique module once) has not been tried, because it must run alone on the machine and a layout and other runs were on it. `make synth` instead synthesizes and times every unit and the paths between them one by one at full size (measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
 | switch build: the scrub slot race is looser than on the NIC build | the four ports start a cycle apart at 50 Gb/s each, miss their slots in the same round and leave four idle cycles in a row at the ingress, so the counter's update follows the scrub slot 4 cycles later instead of in the next cycle. The update in the cycle right after the slot is run on the NIC build only (`scrub_slot_races_stateful_updates`) |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model takes frames in the order their last words reach the ingress, while a long frame asks at its second word, so with ports overlapping the model can judge that request after a later one of another port and fold counts that the request could not see. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum. Open answers from cell frees are followed as on the NIC build |
