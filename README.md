@@ -133,12 +133,12 @@ Each line names the tests that show it. All of them run under `make test`.
 | deparser, full size, same method | 2,500 ps | +389.2 ps (`u_template.ipv4_offset_c3_r` to `u_template.ipv4_sum_c4_r`), +584.7 ps before buffering. -510.3 ps at first, -73.8 ps after the checksum prefix selects were registered one-hot, then the checksum sums moved to carry-save form. 660,041 cells, 59 minutes, 3.3 GB | `make unit-timing UNIT=deparser` |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +491.1 ps, no negative slack (core input `i_word` to `u_ingress.u_classify.dst_port_r`), -1,542.7 ps before buffering. 512,007 cells, 41 minutes, 3.4 GB. -102.9 ps before the admission request moved onto held flops | `make unit-timing UNIT=core` |
 | parser flops | as few as the macros allow | 181,567 before its 32 transition RAMs moved to `fakeregfile_128x64` macros, 72,954 after (80 macros in all) | `make parser-timing` (the figure before, from Yosys `synth -flatten -noabc` and `stat` run by hand) |
-| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (882 of 882) and 99.5% of branches (1,045 of 1,050) with 65 points excluded with reasons (96.4% and 98.0% with no exclusion in the run that measured it). 103 of 105 cover points hit (all 54 inside units, 49 of the 51 bound into `mns_core`). This run came before the six functions that returned from their arms were rewritten, the two first-cycle cover points restated and the five unreached branch points reached or excluded, which were checked only with the tests that bear on them (`doc/verification.rst`, Results) | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
+| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (923 of 923) and 100.0% of branches (1,052 of 1,052) with 29 points excluded by 10 entries, each with its reason (96.2% and 98.6% in `verilator_coverage`'s own summary of the merged counters, which applies no exclusion and counts the bound checkers). 105 of 105 cover points hit, none listed as a known miss | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder (records of up to 2 data words) proved by k-induction. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, one `make synth` series | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min), `parser` +207.5 ps (645,641 cells, 55.8 min, 2.8 GB). The deparser, stage and paths between units were not run in that series, so the table fails on them and their earlier figures are the rows above (`doc/pnr.rst`, Unit synthesis) | `make synth` |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser was not run, the parser's flattening was stopped for memory, and the stage cannot be run with one netlist (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
-| `bash .ci/run` on 8 cores, fresh clone, compiler cache holding objects of earlier RTL, tests on coverage builds | at most 30 minutes | 1,462 s (24.4 minutes): 17 s setup, 456 s lint, elaboration and formal beside the top builds, 983 s tests and mutants (180 passed: 34 NIC top, 20 switch top, 29 mutants killed, the rest unit and model tests), 6 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 507 s and `acceptance_tb.dwrr_shares` 502 s. Before coverage joined CI, a run took 1,224 s | `bash .ci/run` |
+| `bash .ci/run` on 8 cores, fresh clone, empty compiler cache (`MNS_CCACHE_DIR` set to an empty folder), empty `HOME` | at most 30 minutes | about 1,640 s (27 minutes): 12 s setup, 348 s lint, elaboration and formal beside the top builds, 1,270 s tests and mutants (198 passed: 36 NIC top, 31 switch top, 29 mutants killed and the mutant table check, the rest unit and model tests), 10 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 425 s and `acceptance_tb.dwrr_shares` 420 s. A layout of the NIC port stage ran beside it on 2 threads. The run stopped at the coverage report on an exclusion whose line had moved, which was then corrected and the report run again on the same counters, passing in about 10 s | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
@@ -216,5 +216,5 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` cuts the modules to 5, the buffer cells to 1,024 and the VNI entries to 16, which brings the ingress from 106,564 cells to 47,680, the egress to 57,091 and the buffer from 215,687 to 107,552 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). The rest is logic on the 1,024-bit words and 2,048-bit cells, which the reduced sizes keep. The switch port stage has 44,754 cells at full size and no sized table. The parser, stage and deparser have no reduced sizes |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 8 rows and pass |
 | area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
-| CI on a new machine | a run with an empty compiler cache has not been timed since the tests moved to coverage builds. The coverage build of the NIC top took about 26 minutes at 3 compile jobs on a loaded machine, and with -O1 the normal NIC top compiles in about half the CPU time of -Os (646 against 1,227 CPU s at 2 jobs). On a 2-core machine the run would be several times longer and has not been tried |
+| CI on a 2-core machine | not run. The tests and mutants used about 5.5 cores on average over their 1,270 s on 8 cores (from `/proc/stat`, less the 2 layout threads beside them), about 7,000 CPU seconds, and the top builds about 2,800 CPU seconds, so a 2-core machine would take roughly 85 to 100 minutes, inside the 120-minute limit but computed and not measured |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
