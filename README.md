@@ -138,7 +138,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, one `make synth` series | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min), `parser` +207.5 ps (645,641 cells, 55.8 min, 2.8 GB). The deparser, stage and paths between units were not run in that series, so the table fails on them and their earlier figures are the rows above (`doc/pnr.rst`, Unit synthesis) | `make synth` |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser was not run, the parser's flattening was stopped for memory, and the stage cannot be run with one netlist (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
-| `bash .ci/run` on 8 cores, fresh clone, empty compiler cache (`MNS_CCACHE_DIR` set to an empty folder), empty `HOME` | at most 30 minutes | about 1,640 s (27 minutes): 12 s setup, 348 s lint, elaboration and formal beside the top builds, 1,270 s tests and mutants (198 passed: 36 NIC top, 31 switch top, 29 mutants killed and the mutant table check, the rest unit and model tests), 10 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 425 s and `acceptance_tb.dwrr_shares` 420 s. A layout of the NIC port stage ran beside it on 2 threads. The run stopped at the coverage report on an exclusion whose line had moved, which was then corrected and the report run again on the same counters, passing in about 10 s | `bash .ci/run` |
+| `bash .ci/run` on 8 cores, fresh clone, empty compiler cache (`MNS_CCACHE_DIR` set to an empty folder), empty `HOME` | at most 30 minutes | about 1,640 s (27 minutes): 12 s setup, 348 s lint, elaboration and formal (16 proof tasks, 214 s) beside the top builds, 1,270 s tests and mutants (198 passed: 36 NIC top, 31 switch top, 29 mutants killed and the mutant table check, the rest unit and model tests), 10 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 425 s and `acceptance_tb.dwrr_shares` 420 s. A layout of the NIC port stage ran beside it on 2 threads. The run stopped at the coverage report on an exclusion whose line had moved, which was then corrected and the report run again on the same counters, passing in about 10 s | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
