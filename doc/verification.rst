@@ -1902,10 +1902,10 @@ What ran
 --------
 
 The last full run was ``bash .ci/run`` on a fresh clone of the
-repository with an empty ``HOME``, on an eight-core machine that ran
-nothing else. The compiler cache in ``/var/tmp/minas-rmt-ccache`` held
-objects of earlier RTL, so most of each top was compiled again. All 174
-tests passed: 43 top-level simulations (29 of the NIC top, 14 of the
+repository with an empty ``HOME`` and an empty compiler cache
+(``MNS_CCACHE_DIR`` set to an empty folder), on the eight-core machine
+with a layout of the NIC port stage running beside it on two threads. All
+198 tests passed: 67 top-level simulations (36 of the NIC top, 31 of the
 switch top), the unit and model tests, and the 29 CI mutants, each killed
 by its test.
 
@@ -1916,53 +1916,25 @@ by its test.
      - seconds
    * - tools and Python environment
      - 12
-   * - lint, elaboration and the eight formal tasks of both builds, side
+   * - lint, elaboration and the sixteen formal tasks of both builds, side
        by side with the two top builds
-     - 591
+     - 348
    * - tests and mutants
-     - 694
+     - 1,270
+   * - coverage report
+     - 10
    * - total
-     - 1,297
+     - about 1,640
 
-In the first step the top builds set the time: 454 seconds for the NIC top
-and 590 seconds for the switch top, with most files missing from the
-cache. Both elaborations ran side by side and ended after about 220
-seconds, and ``make formal`` took 195 seconds. The longest test runs were
-``dwrr_backpressured_tenant`` at 273 seconds, which took its run without
-the backpressured module from ``dwrr_shares`` (268 seconds) running beside
-it, and the mutant M014 at 183 seconds. The other top-level runs took
-under 150 seconds each. A second run of the same RTL on a fresh clone,
-with the cache now holding every object, took 838 seconds: 202 seconds
-for the first step and 617 seconds for the tests and mutants.
-
-That run predates the oversubscribed DWRR runs and the open buffer
-answers of the model. Those were run by hand with pytest on a shared,
-loaded machine: ``dwrr_shares`` in 338 seconds, and
-``dwrr_backpressured_tenant`` in 328 seconds with its run without the
-backpressured module taken from that ``dwrr_shares``. On the same model
-and scoreboard these top-level tests passed as well: on the NIC build
-``drop_reasons``, ``random_traffic``, ``host_backpressure``, ``credits``,
-``cut_and_oversize_frames``, ``reset_mid_traffic``, ``line_rate``,
-``buffer_quota_and_threshold``, ``full_reload``,
-``commit_mid_pipeline``, ``shadow_swap``, ``policers_at_line_rate`` and
-``action_entry_double_bit_error``, and on the switch build
-``drop_reasons``, ``buffer_full``, ``cut_and_oversize_frames``,
-``dwrr_per_output``, ``random_traffic``, ``output_backpressure``,
-``same_word_across_ports``, ``commit_mid_pipeline``,
-``reset_mid_traffic``, ``first_cycle_after_reset`` and ``full_reload``.
-The other top-level tests and the whole ``make test`` have not been run
-on them.
-
-The quota answer between the free readings came later. With it these
-tests passed, run by hand with pytest: on the NIC build
-``credit_trickle_during_fill``, ``no_credit_during_fill``,
-``buffer_quota_and_threshold``, ``dwrr_shares``,
-``dwrr_backpressured_tenant``, ``drop_reasons``, ``host_backpressure``
-and ``credits``, and on the switch build ``output_trickle_during_fill``,
-``outputs_held_during_fill``, ``drop_reasons``, ``dwrr_per_output``,
-``cut_and_oversize_frames``, ``random_traffic`` and
-``output_backpressure``. The other top-level tests have not been run on
-it.
+In the first step the coverage builds of the tops took 331 seconds for
+the NIC top and 348 for the switch top, every file compiled anew, and
+``make formal`` took 214 seconds. The longest test runs were
+``dwrr_backpressured_tenant`` at 425 seconds and ``dwrr_shares`` at 420
+seconds, then the two switch and NIC buffer fills with credit trickled in
+(316 and 232 seconds). The coverage report of that run stopped on an
+exclusion in ``mns_buffer_bank_arbiter`` whose line had moved when
+assertions were added above it. The exclusion was moved to its line and
+the report, run again on the same counter files, passed.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
