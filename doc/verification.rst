@@ -1940,8 +1940,7 @@ The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
 is given relative source names, so a later clone on the same machine
 compiles only what changed. A new machine starts with an empty cache, and
-an earlier run with an empty cache spent about 12 minutes on the two top
-builds.
+the run above spent about 6 minutes on the two top builds with it.
 
 Model optimization level
 ------------------------
