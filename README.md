@@ -161,7 +161,7 @@ extracted parasitics. `doc/pnr.rst` has the details.
 | block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | make target |
 |---|---|---|---|---|---|---|---|---|
 | `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +31.1 ps | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
-| `mns_nic_port` | full | 3,668 | queued behind `mns_cfg` | | | | | `make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
+| `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | +50.9 ps | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
 | `mns_switch_port` | full | 44,754 | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=` |
 | `mns_ingress` | reduced | 47,680 (32 macros) | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
 | `mns_egress` | reduced | 57,091 (61 macros) | not laid out | | | | | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
@@ -212,7 +212,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | `make synth` has not run every unit in one run | on a machine shared with a layout and other builds, one full-size unit at a time, the configuration controller, ingress, egress, buffer and parser have been run through `make synth`, and the deparser, stage and paths between units have not. The table therefore fails on those three until they are run |
 | netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser netlist was not run. The parser's (645,641 cells) was stopped while Yosys flattened it, at 5.9 GB and growing with 3 GB left on the shared machine, so it has not been built (`doc/verification.rst`, Synthesized netlists), and the stage netlist is not run because its eight instances differ in `STAGE_ID` |
-| only the configuration controller has finished `make pnr` | the configuration controller at full size meets every layout target (table above). The NIC port stage was started after it. The switch port stage (44,754 cells at full size), the ingress (47,680 cells at reduced sizes), the egress (57,091 at reduced sizes), the buffer (107,552 at reduced sizes) and the parser, stage and deparser (no reduced sizes) were not started for time, because one layout at a time runs on the build machine and the configuration controller alone took 2.7 hours. No unit other than the configuration controller has had a layout attempt, so none has a best figure yet |
+| only the configuration controller and the NIC port stage have finished `make pnr` | both meet every layout target at full size (table above). The switch port stage (44,754 cells at full size), the ingress (47,680 cells at reduced sizes), the egress (57,091 at reduced sizes), the buffer (107,552 at reduced sizes) and the parser, stage and deparser (no reduced sizes) were not started for time, because one layout at a time runs on the build machine and the configuration controller alone took 2.7 hours. No other unit has had a layout attempt, so none has a best figure yet |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` cuts the modules to 5, the buffer cells to 1,024 and the VNI entries to 16, which brings the ingress from 106,564 cells to 47,680, the egress to 57,091 and the buffer from 215,687 to 107,552 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). The rest is logic on the 1,024-bit words and 2,048-bit cells, which the reduced sizes keep. The switch port stage has 44,754 cells at full size and no sized table. The parser, stage and deparser have no reduced sizes |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 8 rows and pass |
 | area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
