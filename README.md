@@ -78,52 +78,129 @@ A top-level testbench module marks a test that fails on a listed design or
 testbench fault in its `KNOWN_FAILURES` dict. Such a test still runs and
 is reported as an expected failure, so it does not fail CI.
 
-## Features that work now
+## Features
 
-Each line names the tests that show it. All of them run under `make test`.
+Each row below is a feature of the specification with the tests that show
+it. A test is named by its testbench file and its cocotb test (for example
+`dv/top/stateful_tb.py::shadow_swap`), a model test by its pytest name, and
+a proof by its SymbiYosys file and task (for example
+`dv/formal/overlay_bank.sby::stage`). Every test named here runs under
+`make test` and every proof under `make formal`. The cocotb tests of a unit
+run together in one simulation of its pytest test (`pytest dv/stage`), and
+you run one top-level test with `pytest dv/top -k stateful_tb.shadow_swap`.
+Every top-level test ends with the cell audit and compares every packet and
+counter with the reference model.
+
+### Isolation
 
 | feature | shown by |
 |---|---|
-| NIC port stage, start bit in `tuser`, classification by VNI (VXLAN, Geneve), VLAN (outer tag of QinQ) and port default, every ingress drop reason, packet and bit-rate policers, launch 5 cycles after a 60-byte frame's beat, cut and oversize frames closed and freed | `dv/ingress`, `dv/top` `cut_and_oversize_frames` |
-| switch port stage, four 256-bit ports packed into slots, fixed first-beat phase, first word at a constant 5 cycles, short beats inside long frames | `dv/switch_port` |
-| packet buffer: four banks, greedy most-free bank choice for up to three writes a cycle, two-cell headers in one cycle, reservations, static quota and dynamic threshold, release path, cut chains freed, cell audit, assertions that every reservation, cell, link and free is booked to the packet's own module | `dv/buffer`, `dv/top` `acceptance_tb.buffer_quota_and_threshold` |
-| parser: per-module parse programs in two banks, eight unrolled steps, parse errors including reads past the frame end, header cache, transition rows in register-file macros | `dv/parser` |
-| match-action stage: key extractor and mask, H3 exact match with stash, ternary match with range masking, action RAM, VLIW ALUs, segment ranges and partition drops, SECDED on every table RAM, two stateful ALUs (add, saturating add, min, max, conditional write, read, old or new value returned) with an eight-deep forwarding window and maintenance slots, partition assertions on every bucket, stash, ternary, action and stateful access | `dv/stage`, `dv/top` `stateful_tb` |
-| deparser: write-back of extracted and written containers, pop and push with length fields, IPv4 checksum, incremental TCP and UDP checksums | `dv/deparser` |
-| egress: 33 queues as interleaved lists, one packet a cycle from one queue, DWRR, host credits, realignment of header and payload cells | `dv/egress`, `dv/top` `acceptance_tb.dwrr_shares` |
-| configuration: management records with start-bit framing, malformed-record log, commit and drop mode sequencing, sync, stateful writes as maintenance slots, AXI4-Lite registers, 64-bit counters, interrupts, error injection | `dv/cfg` |
-| SECDED scrubber: one common SECDED RAM module for every table, table rows read in idle read cycles, stateful words through maintenance slots, single-bit errors written back, double-bit errors flagged to the row's owner, counters per RAM class (segment corrections made by an owner lookup included), last error, pass count and length, a scrub correction meeting a configuration write or a stateful update in the same cycle | `dv/cfg` `test_scrub`, `dv/*/test_*_scrub.py`, `dv/common_units` `test_ecc_ram`, `dv/top` `scrub_tb` |
-| common library: 1R1W and single-port RAM wrappers with ASAP7 macro tiling and a forced-macro option, SECDED RAM, TCAM, SECDED, FIFO | `dv/common_units` |
-| formal: the FIFO, the buffer free list, the buffer's admission promise (cell accounting for the buffer and each bank, reservations within the free cells, bank supply, every writer served in its cycle), egress queue order, DWRR, the stateful forwarding window with the SECDED code, injected single-bit and double-bit errors and the scrub write-back, the configuration sequencer (commit, drop mode, sync, 33 modules, full drain) and the management decoder's record order proved by k-induction at reduced sizes, each checker also bound into its unit's tests or its properties asserted in the RTL. The overlay bank of a packet proved unit by unit by k-induction: ingress samples it once from the active-bank vector, every overlay read in the parser, the stages and the deparser uses it, and a commit changes it for the module's later packets only. Its checkers are bound into both top builds | `make formal`, `dv/common_units`, `dv/buffer`, `dv/egress`, `dv/stage`, `dv/cfg`, `dv/top`, `dv/switch_top` |
-| coverage: line, branch and cover-point counters in every unit and top build under `MNS_COVERAGE=1`, one counter file per test, mutants built without them, a report against 90% with exclusions by line range or function and known cover-point misses, each with its reason | `make coverage`, `make coverage-report`, `bash .ci/run` |
+| module ID sent ahead of the header vector (`T_AHEAD`, 2 cycles), so that every overlay read overlaps the vector's transfer | `dv/formal/overlay_bank.sby::ingress`, `dv/formal/overlay_bank.sby::parser`, `dv/formal/overlay_bank.sby::stage`, `dv/formal/overlay_bank.sby::deparser`, `dv/ingress/ingress_tb.py::maintenance_slots` |
+| parser, key extractor, key mask, VLIW, segment and deparser tables indexed by module ID and bank | `dv/top/stateful_tb.py::commit_mid_pipeline` (every overlay of one module's other bank written and used), `dv/parser/parser_tb.py::bank_update_under_traffic`, `dv/formal/overlay_bank.sby::parser`, `dv/formal/overlay_bank.sby::stage`, `dv/formal/overlay_bank.sby::deparser` |
+| module ID in every match key, compared in every exact slot, stash entry and ternary entry whatever the entry's mask | `dv/stage/stage_tb.py::precedence`, `dv/stage/stage_tb.py::random_traffic`. No test shows the compare alone, because every test keeps the modules' partitions apart (see known issues) |
+| every table index and stateful address range-checked against the module's partition, a violation dropped as `DROP_PARTITION` or `DROP_STATEFUL_RANGE`, partition assertions on every bucket, stash, ternary, action and stateful access | `dv/stage/stage_tb.py::partitions`, `dv/top/stateful_tb.py::segment_limit`, `dv/top/top_tb.py::drop_reasons`, `dv/model/test_model.py::test_pipeline_drop_reasons` |
+| header vector zeroed for every packet, window bytes past the frame end zero | `dv/ingress/ingress_tb.py::window_zeroing`, `dv/parser/parser_tb.py::short_frame_after_long` |
+
+### Line rate
+
+| feature | shown by |
+|---|---|
+| one header vector per cycle without a stall, frames of 64 to 9,216 bytes at 200 Gb/s with all 33 modules active | `dv/top/top_tb.py::line_rate`, `dv/switch_top/switch_tb.py::line_rate`, `dv/ingress/ingress_tb.py::back_to_back_minimum_frames`, `dv/stage/stage_tb.py::random_traffic` |
+| one 400 MHz clock (`i_clk`) for the pipeline, its streams and the AXI4-Lite port | no test. The units of the NIC build and the paths between them are timed at 2,500 ps before placement (`make unit-timing`, `make parser-timing`), and the configuration controller and NIC port stage after routing (`make pnr`), as listed under Measured results and Place and route. The switch port stage has no timing run before placement |
+
+### Performance isolation
+
+| feature | shown by |
+|---|---|
+| packet-rate and bit-rate token buckets per module at ingress | `dv/ingress/ingress_tb.py::drop_reasons`, `dv/top/isolation_tb.py::policers_at_line_rate`, `dv/switch_top/isolation_tb.py::policers_at_line_rate`, `dv/model/test_model.py::test_policer_fractional_rate` |
+| buffer admission with a static cell quota and a dynamic threshold per module, so that everything admitted is enqueued and the pipeline never waits on egress | `dv/buffer/buffer_tb.py::admission_at_the_limit`, `dv/top/acceptance_tb.py::buffer_quota_and_threshold`, `dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/top/buffer_full_tb.py::credit_trickle_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`, `dv/formal/buffer_admission.sby::banks4` |
+| per-module queues on every output served by DWRR, a module without credit stalling only its own queues | `dv/egress/egress_tb.py::dwrr_weights`, `dv/egress/egress_tb.py::credits`, `dv/top/top_tb.py::credits`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::dwrr_backpressured_tenant`, `dv/switch_top/switch_tb.py::dwrr_per_output`, `dv/switch_top/switch_tb.py::output_backpressure`, `dv/formal/egress_dwrr.sby::turns3`, `dv/formal/egress_dwrr.sby::bound3` |
+
+### Hitless reconfiguration
+
+| feature | shown by |
+|---|---|
+| configuration from the management stream only, data frames to the reserved UDP port dropped and counted, their records never decoded | `dv/top/isolation_tb.py::reserved_port_frames`, `dv/switch_top/isolation_tb.py::reserved_port_frames`, `dv/ingress/ingress_tb.py::drop_reasons` |
+| overlays double-banked per module and flipped by a commit at a packet boundary, never a mix of banks in one packet | `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/switch_top/stateful_tb.py::commit_mid_pipeline`, `dv/cfg/cfg_tb.py::test_commit_sequencing`, `dv/formal/overlay_bank.sby::ingress`, `dv/formal/cfg_sequencer.sby::modules33` |
+| shadow partition of exact, stash and ternary entries swapped atomically by the same flip | `dv/stage/stage_tb.py::shadow_swap`, `dv/top/stateful_tb.py::shadow_swap`, `dv/switch_top/stateful_tb.py::shadow_swap` |
+| drop mode for a full reload | `dv/cfg/cfg_tb.py::test_drop_mode`, `dv/top/isolation_tb.py::drop_mode_around_reload`, `dv/top/acceptance_tb.py::full_reload`, `dv/switch_top/reload_tb.py::full_reload` |
+
+### Units
+
+| unit | shown by |
+|---|---|
+| ingress: classification by VXLAN or Geneve VNI, VLAN (outer tag of QinQ) or port default, drop reasons in order, cut and oversize frames closed | `dv/ingress/ingress_tb.py::classification_paths`, `dv/ingress/ingress_tb.py::drop_reasons`, `dv/ingress/ingress_tb.py::long_frames`, `dv/model/test_model.py::test_classification_paths`, `dv/top/top_tb.py::cut_and_oversize_frames` |
+| switch port arbiter: four 256-bit ports, each owning every fourth cycle of the internal bus with a fixed first-beat phase | `dv/switch_port/switch_port_tb.py::latency_independent_of_other_ports`, `dv/switch_port/switch_port_tb.py::random_frames_line_rate`, `dv/switch_port/switch_ingress_tb.py::four_ports_into_ingress` |
+| packet buffer: 8,192 cells of 256 bytes (2 MiB) in four banks, free lists, quotas, header and payload cells apart | `dv/buffer/buffer_tb.py::random_traffic`, `dv/buffer/buffer_tb.py::two_cell_header_then_short`, `dv/egress/egress_tb.py::long_packets`, `dv/formal/free_list.sby::rows4` |
+| parser: 256-byte parse depth, parse graph walked as a state machine with a ternary transition table per module, 16 two-byte, 16 four-byte and 8 eight-byte containers and 32 bytes of metadata | `dv/parser/parser_tb.py::protocols_back_to_back`, `dv/parser/parser_tb.py::random_programs`, `dv/parser/parser_tb.py::parse_errors` |
+| key extractor and mask: two containers of each width and a predicate bit, 225 bits | `dv/stage/stage_tb.py::random_traffic` |
+| exact match: 8,192 entries per stage in two H3 ways of 1,024 four-slot buckets, and a 16-entry stash. Cuckoo placement is done by the software that builds the image | `dv/stage/stage_tb.py::precedence`, `dv/stage/stage_tb.py::random_traffic`, `dv/model/test_model.py::test_cuckoo_placement_fills_a_partition` |
+| ternary match: 256 entries per stage with a priority encoder and per-module ranges | `dv/stage/stage_tb.py::precedence`, `dv/stage/stage_tb.py::shadow_swap`, `dv/common_units/tcam_tb.py::random_entries_and_keys` |
+| action engine: operand crossbar and one ALU per container, 16 VLIW rows per module and stage, action rows of an action index and 128 bits of data | `dv/stage/stage_tb.py::random_traffic`, `dv/top/top_tb.py::random_traffic` |
+| stateful ALUs: two per stage, 32,768 words of 32 bits each, add, saturating add, min, max, conditional write and read, forwarding for back-to-back updates of one word | `dv/stage/stage_tb.py::stateful`, `dv/top/stateful_tb.py::same_word_line_rate`, `dv/model/test_model.py::test_tracker_operations`, `dv/formal/stage_stateful.sby::words4` |
+| deparser and editor: header rewrite, push and pop, IPv4 checksum, incremental TCP and UDP checksums | `dv/deparser/deparser_tb.py::test_header_rewrites`, `dv/deparser/deparser_tb.py::test_tunnels`, `dv/deparser/deparser_tb.py::test_vxlan_encapsulation`, `dv/deparser/deparser_tb.py::test_vxlan_decapsulation`, `dv/deparser/deparser_tb.py::test_random_rewrites_confirmed` |
+| egress scheduler: 33 queues per output as two interleaved lists, one packet a cycle from one queue, header and payload cells realigned | `dv/egress/egress_tb.py::single_queue_rate`, `dv/egress/egress_tb.py::mixed_traffic`, `dv/egress/egress_tb.py::long_packets`, `dv/formal/egress_queues.sby::queues2` |
+| configuration controller: management-stream decoder, commit, AXI4-Lite registers, 64-bit counters per module, interrupts | `dv/cfg/cfg_tb.py::test_every_record_type`, `dv/cfg/cfg_tb.py::test_malformed_records`, `dv/cfg/cfg_tb.py::test_register_access`, `dv/cfg/cfg_tb.py::test_counters`, `dv/cfg/cfg_tb.py::test_interrupts_and_ecc`, `dv/formal/cfg_decoder.sby::words2` |
+| SECDED on every table and stateful RAM with a scrubber, a double-bit error dropping the packet and flagging only its module. Stash and ternary entries are flops without check bits (see known issues) | `dv/common_units/ecc_ram_tb.py::scrub_corrects_single_errors`, `dv/cfg/scrub_tb.py::test_scrub_errors_and_owners`, `dv/top/scrub_tb.py::single_bit_errors_corrected`, `dv/top/scrub_tb.py::double_bit_error_flags_owner`, `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/top/isolation_tb.py::parser_double_bit_error`, `dv/top/isolation_tb.py::stateful_word_double_bit_error` |
+
+### Builds
+
+| build | shown by |
+|---|---|
+| NIC: one 1,024-bit receive stream from the MAC, one 1,024-bit stream to host DMA with `tdest` per module queue and credit return | `dv/top/top_tb.py::random_traffic`, `dv/top/top_tb.py::credits`, `dv/top/top_tb.py::host_backpressure` |
+| switch: four 256-bit receive and four 256-bit transmit ports | `dv/switch_top/switch_tb.py::random_traffic`, `dv/switch_top/switch_tb.py::line_rate`, `dv/switch_top/switch_tb.py::output_backpressure`, `dv/switch_top/switch_tb.py::invalid_egress_port` |
+
+### Correctness rules and corner cases
+
+| rule or case | shown by |
+|---|---|
+| the reference model reads the same configuration image as the block | `dv/model/test_model.py::test_image_round_trip`, `dv/model/test_model.py::test_tenant_image_is_current` |
+| no packet reads or writes an entry, word or container field outside its module's partitions | the stage's partition assertions (`a_bucket_partition`, `a_index_partition`, `a_action_partition`, `a_stateful_read_partition`, `a_stateful_write_partition`) and the buffer's booking assertions (`a_end_books_own_module`, `a_takes_within_own_reservation`, `a_release_read_by_owner`) in every test that builds those units, `dv/stage/stage_tb.py::partitions`, `dv/parser/parser_tb.py::short_frame_after_long` |
+| every admitted packet leaves once or is counted dropped with a reason, in per-module order | `dv/top/test_scoreboard.py::test_duplicate_fails`, `dv/top/test_scoreboard.py::test_reordered_fails`, `dv/top/test_scoreboard.py::test_lost_fails`, `dv/top/top_tb.py::random_traffic`, `dv/formal/egress_queues.sby::queues2` |
+| stateful results equal sequential execution in arrival order | `dv/top/stateful_tb.py::same_word_line_rate`, `dv/model/test_model.py::test_stateful_same_word_in_sequence`, `dv/formal/stage_stateful.sby::words4` |
+| updates of one word by one module on consecutive cycles | `dv/top/stateful_tb.py::same_word_line_rate`, `dv/switch_top/stateful_tb.py::same_word_across_ports` |
+| a commit while the module's packets are mid-pipeline | `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/switch_top/stateful_tb.py::commit_mid_pipeline` |
+| a data-port packet carrying the reserved configuration port | `dv/top/isolation_tb.py::reserved_port_frames`, `dv/switch_top/isolation_tb.py::reserved_port_frames` |
+| a stateful index exactly on the segment limit | `dv/top/stateful_tb.py::segment_limit`, `dv/switch_top/stateful_tb.py::segment_limit`, `dv/stage/stage_tb.py::partitions` |
+| a double-bit error in an action entry | `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/switch_top/isolation_tb.py::action_entry_double_bit_error` |
+| reset in mid-traffic, and a transfer on every port in the first cycle after reset | `dv/top/top_tb.py::reset_mid_traffic`, `dv/top/top_tb.py::first_cycle_after_reset`, `dv/switch_top/switch_tb.py::reset_mid_traffic`, `dv/switch_top/switch_tb.py::first_cycle_after_reset`, each unit's reset test (for example `dv/cfg/cfg_tb.py::test_reset_mid_traffic`) |
+
+### Deliverables and checks
+
+| item | shown by |
+|---|---|
+| RAM wrappers with ASAP7 macro tiling, SECDED, TCAM and FIFO | `dv/common_units/ram_1r1w_tb.py::random_traffic`, `dv/common_units/ram_sp_tb.py::random_traffic`, `dv/common_units/secded_tb.py::every_single_flip_is_corrected`, `dv/common_units/tcam_tb.py::random_entries_and_keys`, `dv/common_units/fifo_tb.py::random_push_pop`, `dv/formal/fifo.sby::depth16` |
+| C register header `sw/mns_regs.h` | `dv/cfg/test_regs_header.py::test_offsets_match_model`, `dv/cfg/test_regs_header.py::test_fields_match_model`, `dv/cfg/test_regs_header.py::test_header_compiles` |
 | both builds lint clean and elaborate without latches, loops, undriven or multiply driven nets | `make lint`, `make elab` |
-| NIC top level: random traffic from all 33 modules with stateless and stateful programs on every stage's two stateful ALUs, checked packet by packet against the reference model, host backpressure, credits, reset in mid-traffic, a transfer on every port in the first cycle after reset, free-cell audit, a scoreboard that fails on a lost, duplicated or reordered packet | `dv/top` `top_tb`, `dv/top/test_scoreboard.py` |
-| stateful operations at the top: same-word updates in consecutive cycles at line rate, the segment limit, a stateful write among updates, each on both builds | `dv/top` `stateful_tb`, `dv/switch_top` `stateful_tb` |
-| hitless reconfiguration: a commit with the module's packets mid-pipeline, a shadow partition swap of exact, stash and ternary entries, drop mode around a reload, a full reload beside 32 modules at line rate, each on both builds | `dv/top` `stateful_tb`, `isolation_tb`, `acceptance_tb.full_reload`, `dv/switch_top` |
-| isolation: reserved-port frames dropped and counted with no table change, a double-bit error in an action entry, a parse program row or a stateful word dropping only the packets of its module that read it, with `ECC_LOG` matching the model, policers of two modules at line rate, each on both builds | `dv/top` `isolation_tb`, `dv/switch_top` `isolation_tb` |
-| buffer full at the top of both builds: all 33 modules at 200 Gb/s with the outputs withheld or trickled, refusals as buffer quota (static quota and dynamic threshold) and as buffer full, the free-cell audit, every packet, counter and drop tally against the model, enqueue latency and `rx_tready` under the fill | `dv/top` `buffer_full_tb.no_credit_during_fill` and `credit_trickle_during_fill`, `dv/switch_top` `buffer_full_tb.outputs_held_during_fill` and `output_trickle_during_fill` |
-| switch top level: line rate on four ports and on one port, latency on every port, output backpressure, DWRR per output within 3%, reset in mid-traffic, first cycle after reset, every drop reason on every port, buffer full and dynamic threshold, cut and oversize frames with the cell audit, same-word updates from four ports, commits mid-pipeline, and on all four ports the segment limit, a shadow swap, a stateful write among updates, reserved-port frames, double-bit errors in an action row, a parse program row and a stateful word, drop mode around a reload, policers at line rate, scrubbed single-bit and double-bit errors, a scrub correction meeting a configuration write and a stateful update, a scrub pass under line rate and a full reload beside the other modules. The NIC scenarios run the NIC tests' own sequences on a port set | `dv/switch_top` |
+| line, branch and cover-point coverage | `make coverage-report` after a run with `MNS_COVERAGE=1` |
+| formal proofs at reduced sizes, each checker also run in simulation | `make formal` |
+| mutants | `dv/test_mutants.py::test_mutant_is_killed` under `make test`, `make mutants` |
+
+An egress match-action pipeline, longest-prefix match in SRAM, a second
+pipeline for 400 Gb/s, telemetry insertion and recirculation are later
+work and are not part of this block.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| 64-byte frame (60 stream bytes), first beat accepted to descriptor linked into its queue, NIC build | constant, at most 110 cycles | 106 cycles (descriptor on the enqueue port at 105, linked one cycle later), the same idle, with the other modules loaded, during the DWRR run and during the full reload | `make test` (`dv/top` `top_tb.latency`, `acceptance_tb.dwrr_shares`, `acceptance_tb.full_reload`) |
-| the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded | `make test` (`dv/switch_top` `latency`) |
-| line rate at 200 Gb/s, NIC build, all 33 modules active, frame sizes 64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes | no drop, all delivered | 200.0 to 200.4 Gb/s offered and delivered at every size, no drop | `make test` (`dv/top` `top_tb.line_rate`) |
-| line rate at 200 Gb/s, switch build, four ports at 50 Gb/s each, all 33 modules, 60 to 9,212 stream bytes | no drop, all delivered | 199.4 to 200.4 Gb/s offered and delivered at every size, each port 49.7 to 50.3 Gb/s, no drop | `make test` (`dv/switch_top` `line_rate`) |
-| DWRR shares, weights 1:2:4:8, 20,000 mixed packets at 200 Gb/s, each module offering 1.67 times its share of the host output and held at its quota | each within 3% of its share | +0.50%, +0.03%, +0.14%, -0.14% over cycles 40,000 to 163,677 of the traffic, every queue holding at least 283, 175, 137 and 46 packets at each sample of that window | `make test` (`dv/top` `acceptance_tb.dwrr_shares`) |
-| the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top` `acceptance_tb.dwrr_backpressured_tenant`) |
-| DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `make test` (`dv/switch_top` `dwrr_per_output`) |
-| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top` `acceptance_tb.full_reload`) |
-| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `make test` (`dv/switch_top` `reload_tb.full_reload`) |
-| commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top` `acceptance_tb.full_reload`, `stateful_tb.commit_mid_pipeline`, `stateful_tb.shadow_swap`) |
-| buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top` `acceptance_tb.buffer_quota_and_threshold`) |
-| buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top` `buffer_full_tb.no_credit_during_fill`, `dv/switch_top` `buffer_full_tb.outputs_held_during_fill`) |
-| the same fill with one credit every 64 cycles (NIC) or transmit `tready` high in one cycle of 32 on every output (switch) | everything admitted enqueued and delivered, both refusal reasons reached, every cell free after the drain | NIC: 6,000 frames over 50,835 cycles, 8,161 held and 31 free after the fill, at most 8,169 reserved plus held in the samples, 1,510 quota and 215 full refusals, 4,316 packets delivered, 105 cycles for all 3,093 60-byte frames. Switch: 10,400 frames over 24,203 cycles, 8,159 held and 33 free after the fill, at most 8,184, 1,233 quota and 50 full refusals, 9,160 packets delivered, 109 cycles for all 6,643 60-byte frames. Nearly every drop reason is open here and is taken from the counters | `make test` (`dv/top` `buffer_full_tb.credit_trickle_during_fill`, `dv/switch_top` `buffer_full_tb.output_trickle_during_fill`) |
-| policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top` `isolation_tb.policers_at_line_rate`) |
-| scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top` `scrub_tb.scrub_under_line_rate`) |
-| one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress` `single_queue_rate`) |
+| 64-byte frame (60 stream bytes), first beat accepted to descriptor linked into its queue, NIC build | constant, at most 110 cycles | 106 cycles (descriptor on the enqueue port at 105, linked one cycle later), the same idle, with the other modules loaded, during the DWRR run and during the full reload | `make test` (`dv/top/top_tb.py::latency`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::full_reload`) |
+| the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded | `make test` (`dv/switch_top/switch_tb.py::latency`) |
+| line rate, NIC build, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | 200.0 to 200.4 Gb/s offered and delivered at each of 11 sizes (64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes), no drop, `rx_tready` never low. The sizes between them were not run at the top level | `make test` (`dv/top/top_tb.py::line_rate`) |
+| line rate, switch build, four ports at 50 Gb/s each, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | 199.4 to 200.4 Gb/s offered and delivered at the same 11 sizes, each port 49.7 to 50.3 Gb/s, no drop. The port stage alone took every size from 64 to 704 bytes and every residue of 128 up to 9,216 bytes at 50 Gb/s per port (`dv/switch_port/switch_port_tb.py::size_sweep_line_rate`) | `make test` (`dv/switch_top/switch_tb.py::line_rate`) |
+| DWRR shares, weights 1:2:4:8, 20,000 mixed packets at 200 Gb/s, each module offering 1.67 times its share of the host output and held at its quota | each within 3% of its share | +0.50%, +0.03%, +0.14%, -0.14% over cycles 40,000 to 163,677 of the traffic, every queue holding at least 283, 175, 137 and 46 packets at each sample of that window | `make test` (`dv/top/acceptance_tb.py::dwrr_shares`) |
+| the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top/acceptance_tb.py::dwrr_backpressured_tenant`) |
+| DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `dv/switch_top/switch_tb.py::dwrr_per_output`, one run with `pytest dv/switch_top`. `make test` runs the test with its 3% check, but its figures were not taken from that run |
+| a module backpressured for the whole run, switch build | no other module moves more than 1% | not measured. The switch outputs have no per-module credit, and `tready` holds every module of an output, so `dv/switch_top/switch_tb.py::output_backpressure` checks the other outputs instead (at least 97% of their bytes sent during the stall, `doc/switch.rst`) | none |
+| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
+| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `dv/switch_top/reload_tb.py::full_reload`, one run with `pytest dv/switch_top`. `make test` runs the test with its checks, but its figures were not taken from that run |
+| commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top/acceptance_tb.py::full_reload`, `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/top/stateful_tb.py::shadow_swap`) |
+| buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top/acceptance_tb.py::buffer_quota_and_threshold`) |
+| buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`) |
+| the same fill with one credit every 64 cycles (NIC) or transmit `tready` high in one cycle of 32 on every output (switch) | everything admitted enqueued and delivered, both refusal reasons reached, every cell free after the drain | NIC: 6,000 frames over 50,835 cycles, 8,161 held and 31 free after the fill, at most 8,169 reserved plus held in the samples, 1,510 quota and 215 full refusals, 4,316 packets delivered, 105 cycles for all 3,093 60-byte frames. Switch: 10,400 frames over 24,203 cycles, 8,159 held and 33 free after the fill, at most 8,184, 1,233 quota and 50 full refusals, 9,160 packets delivered, 109 cycles for all 6,643 60-byte frames. Nearly every drop reason is open here and is taken from the counters | `make test` (`dv/top/buffer_full_tb.py::credit_trickle_during_fill`, `dv/switch_top/buffer_full_tb.py::output_trickle_during_fill`) |
+| policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top/isolation_tb.py::policers_at_line_rate`) |
+| scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top/scrub_tb.py::scrub_under_line_rate`) |
+| one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +87.8 ps worst setup slack (64-bit D ALU add into the cycle-8 vector register) | `make stage-timing` |
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +209.7 ps (a transition row read from its macro, its SECDED syndrome and the ECC event select), -496.7 ps as mapped by ABC before buffering. 645,483 cells, 37 minutes, 2.9 GB | `make parser-timing` |
 | ingress, full size, same method | 2,500 ps | +494.9 ps (`i_word` to `u_classify.dst_port_r`), +299.2 ps before the admission request moved onto held flops | `make unit-timing UNIT=ingress` |
@@ -138,7 +215,7 @@ Each line names the tests that show it. All of them run under `make test`.
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, one `make synth` series | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min), `parser` +207.5 ps (645,641 cells, 55.8 min, 2.8 GB). The deparser, stage and paths between units were not run in that series, so the table fails on them and their earlier figures are the rows above (`doc/pnr.rst`, Unit synthesis) | `make synth` |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser was not run, the parser's flattening was stopped for memory, and the stage cannot be run with one netlist (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
-| `bash .ci/run` on 8 cores, fresh clone, empty compiler cache (`MNS_CCACHE_DIR` set to an empty folder), empty `HOME` | at most 30 minutes | about 1,640 s (27 minutes): 12 s setup, 348 s lint, elaboration and formal (16 proof tasks, 214 s) beside the top builds, 1,270 s tests and mutants (198 passed: 36 NIC top, 31 switch top, 29 mutants killed and the mutant table check, the rest unit and model tests), 10 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 425 s and `acceptance_tb.dwrr_shares` 420 s. A layout of the NIC port stage ran beside it on 2 threads. The run stopped at the coverage report on an exclusion whose line had moved, which was then corrected and the report run again on the same counters, passing in about 10 s | `bash .ci/run` |
+| `bash .ci/run` on 8 cores, fresh clone, empty compiler cache (`MNS_CCACHE_DIR` set to an empty folder), empty `HOME` | at most 30 minutes | about 1,640 s (27 minutes): 12 s setup, 348 s lint, elaboration and formal (16 proof tasks, 214 s) beside the top builds, 1,270 s tests and mutants (198 passed: 36 in `dv/top` (31 NIC top simulations and 5 scoreboard tests), 31 switch top simulations, 29 mutants killed and the mutant table check, the rest unit and model tests), 10 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 425 s and `acceptance_tb.dwrr_shares` 420 s. A layout of the NIC port stage ran beside it on 2 threads. The run stopped at the coverage report on an exclusion whose line had moved, which was then corrected and the report run again on the same counters, passing in about 10 s | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
@@ -199,13 +276,14 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | issue | reason |
 |---|---|
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
+| no test shows the module-ID compare of a match key alone | every test gives the modules partitions that do not overlap, so the bucket addressing and the range masks would keep another module's entries from a packet even without the compare. `dv/stage/stage_tb.py::precedence` places another module's stash and ternary entries with the same key bits outside the packet's ranges. A test with another module's entry inside a packet's own bucket or range has not been written |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. A hierarchical synthesis of the whole top (the OpenROAD flow's `SYNTH_HIERARCHICAL`, which synthesizes each unique module once) has not been tried, because it must run alone on the machine and a layout and other runs were on it. `make synth` instead synthesizes and times every unit and the paths between them one by one at full size (measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
 | switch build: the scrub slot race is looser than on the NIC build | the four ports start a cycle apart at 50 Gb/s each, miss their slots in the same round and leave four idle cycles in a row at the ingress, so the counter's update follows the scrub slot 4 cycles later instead of in the next cycle. The update in the cycle right after the slot is run on the NIC build only (`scrub_slot_races_stateful_updates`) |
 | switch build: model exact near the buffer limits only for short frames on overlapping ports | the model takes frames in the order their last words reach the ingress, while a long frame asks at its second word, so with ports overlapping the model can judge that request after a later one of another port and fold counts that the request could not see. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum. Open answers from cell frees are followed as on the NIC build |
 | buffer answers left open near the limits | where a frame's admission depends on a cell free or a bank choice that the ports do not show (at a module's quota while its cells may be freed, or above about 1,950 held cells after a release), the model allows both outcomes and the scoreboard follows the one the block shows (`doc/interface.rst`, Buffer admission). Until a packet's outcome is shown its module's count is carried as a range capped at its static quota, so a later answer of that module can be open where an exact model would decide it. The model still stops when such a frame updates a stateful word or the ECC log. In the buffer-full runs with credit during the fill nearly every drop reason is open and is taken from the module's counters, so those runs check the split between quota and full refusals only through each module's total |
-| formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
+| formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time. The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | configuration error log and busy flag have no formal property | `MGMT_ERROR_*`, the error count and the decoder's busy flag are checked only by the `dv/cfg` tests |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
@@ -215,6 +293,6 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | only the configuration controller and the NIC port stage have finished `make pnr` | both meet every layout target at full size (table above). The switch port stage (44,754 cells at full size), the ingress (47,680 cells at reduced sizes), the egress (57,091 at reduced sizes), the buffer (107,552 at reduced sizes) and the parser, stage and deparser (no reduced sizes) were not started for time, because one layout at a time runs on the build machine and the configuration controller alone took 2.7 hours. No other unit has had a layout attempt, so none has a best figure yet |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` cuts the modules to 5, the buffer cells to 1,024 and the VNI entries to 16, which brings the ingress from 106,564 cells to 47,680, the egress to 57,091 and the buffer from 215,687 to 107,552 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). The rest is logic on the 1,024-bit words and 2,048-bit cells, which the reduced sizes keep. The switch port stage has 44,754 cells at full size and no sized table. The parser, stage and deparser have no reduced sizes |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 8 rows and pass |
-| area | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
+| area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
 | CI on a 2-core machine | not run. The tests and mutants used about 5.5 cores on average over their 1,270 s on 8 cores (from `/proc/stat`, less the 2 layout threads beside them), about 7,000 CPU seconds, and the top builds about 2,800 CPU seconds, so a 2-core machine would take roughly 85 to 100 minutes, inside the 120-minute limit but computed and not measured |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
