@@ -4,8 +4,10 @@ Design review
 The architecture was reviewed before design work by working concrete cases
 through it: requests that meet on one state, full queues, errors and resets
 in mid-operation, and the budgets. Each row below is a fault that was shown
-with a case, the change made, and the test that covers it. A row whose
-test does not exist yet says so.
+with a case, the change made, and the tests that cover it. A test is
+named by its testbench file and cocotb test, and a proof by its
+SymbiYosys file and task. Where part of a case is not covered, the row
+says so.
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +17,7 @@ test does not exist yet says so.
      - failing case
      - severity
      - fix
-     - covering test
+     - covering tests
    * - 1
      - A module loads new ternary rules into its shadow range while its old
        rules serve traffic. A bank-0 packet hits a new rule at a lower
@@ -25,11 +27,14 @@ test does not exist yet says so.
      - The ternary hit vector and the stash compares are masked with the
        ranges of the packet's own module and bank before the priority
        encoder.
-     - Stage ``shadow_swap`` (``dv/stage``): stash and ternary entries
-       loaded into the shadow range under traffic and swapped by the
-       bank flip, with both range orders. Top-level ``shadow_swap``
-       (``dv/top/stateful_tb.py``): exact, stash and ternary entries
-       swapped the same way end to end, with traffic through the commit.
+     - ``dv/stage/stage_tb.py::shadow_swap``: stash and ternary entries
+       loaded into the shadow range under traffic and swapped by the bank
+       flip, with the shadow range below and then above the active one,
+       and no packet of the module dropped or hitting the other bank.
+       ``dv/top/stateful_tb.py::shadow_swap`` and
+       ``dv/switch_top/stateful_tb.py::shadow_swap``: exact, stash and
+       ternary entries swapped the same way end to end, with traffic
+       through both commits.
    * - 2
      - A 240-byte packet gets a 50-byte VXLAN push and needs two header
        cells, but admission reserved one. At the buffer limit the header
@@ -38,9 +43,13 @@ test does not exist yet says so.
      - A packet of length L up to 256 bytes reserves ceil((L + 64) / 256)
        header cells. Longer packets keep two header cells through the
        trim, and the spare is returned.
-     - Buffer unit tests ``encapsulation_at_the_limit`` and
-       ``admission_at_the_limit`` (``dv/buffer``), with the assertion
-       that free cells never fall below the reservations.
+     - ``dv/buffer/buffer_tb.py::encapsulation_at_the_limit`` (193 to
+       256-byte frames pushing 64 bytes with every module at its quota) and
+       ``dv/buffer/buffer_tb.py::admission_at_the_limit``, with the
+       assertion ``a_reservations_covered`` of ``mns_buffer_admission``
+       (reservations never above the free cells) in every buffer
+       simulation. ``dv/formal/buffer_admission.sby::banks4`` proves the
+       same rule at 16 cells.
    * - 3
      - A jumbo launched at its second word shows 256 bytes to M0, the
        bit-rate policer and the outer length fields. Dropped in stage 7, it
@@ -51,13 +60,24 @@ test does not exist yet says so.
        frame is admitted and launched only then. Payload streams into cells
        under a worst-case reservation taken at the second word. A drop
        after launch is a release request that spends no credit.
-     - Ingress ``long_frames`` and ``drop_reasons`` (launch only at the
-       frame end, end requests with keep or drop), buffer
-       ``drops_after_launch``, and the cell audit at the end of every
-       buffer and egress test. Top-level ``same_word_line_rate``
-       (``dv/top/stateful_tb.py``): jumbo frames among 60-byte frames at
-       200 Gb/s counted by a stateful byte counter, every result against
-       the model and a sequential reference.
+     - ``dv/ingress/ingress_tb.py::long_frames`` (payload and end requests
+       of 257 to 9,212-byte frames, launch only at the frame end, a MAC
+       error on the last beat) and ``dv/ingress/ingress_tb.py::drop_reasons``.
+       ``dv/buffer/buffer_tb.py::drops_after_launch`` (long packets dropped
+       at their end and released by the deparser).
+       ``dv/top/stateful_tb.py::same_word_line_rate``: jumbo frames (9,212
+       stream bytes) among 60-byte frames at 200 Gb/s counted by a
+       stateful byte counter, every result against the model and a
+       sequential reference. ``dv/top/top_tb.py::random_traffic``: its fixed-seed mix
+       has jumbo frames that take the VXLAN push, checked against the
+       model. ``dv/top/top_tb.py::cut_and_oversize_frames``: MAC errors on
+       jumbo frames at line rate. The cell audit ends every buffer,
+       egress and top-level test. Not covered: bit-rate policing is run on
+       frames of up to 3,000 bytes
+       (``dv/ingress/ingress_tb.py::random_traffic``) and 1,000 bytes at
+       the top level (``dv/top/isolation_tb.py::policers_at_line_rate``),
+       not on jumbo frames, and no top-level test drops a jumbo frame
+       in the last stage.
    * - 4
      - A header write waits in a bank's write queue while the reader
        streams from that bank. The packet is enqueued and read before its
@@ -66,9 +86,12 @@ test does not exist yet says so.
      - No write queues. Every writer writes in the cycle it takes a cell,
        on different banks, and the reader retries. Admission counts four
        times the smallest bank's free count.
-     - Buffer ``skewed_banks_at_the_limit`` with every byte checked, and
-       the assertions that no read or descriptor names a cell written in
-       the same or a later cycle.
+     - ``dv/buffer/buffer_tb.py::skewed_banks_at_the_limit`` with every
+       byte checked, and the assertions ``a_read_of_written_cell`` and
+       ``a_enq_of_written_cells`` of ``mns_buffer`` and ``a_no_link_race``
+       of ``mns_buffer_reader`` (no read or descriptor names a cell that is
+       not yet written, and no read meets the link of its cell) in every
+       buffer and top-level simulation.
    * - 5
      - A configuration write clears a stateful word between a packet's
        read and write-back of it, and the write-back restores the old
@@ -78,14 +101,22 @@ test does not exist yet says so.
      - Stateful configuration writes and scrubber accesses travel as
        maintenance slots in cycles with no launch, ordered with packets and
        part of the forwarding window.
-     - Stage ``stateful``: same-word updates every cycle with
-       maintenance writes and scrub slots mixed in, against the model's
-       sequential execution. Top-level ``stateful_write_among_updates``:
-       a stateful write record among two modules' same-word updates at
-       200 Gb/s lands between two packets, and the other module's counts
-       are unchanged. Top-level ``scrub_slot_races_stateful_updates``:
-       scrubber slots with same-word updates in the cycles before and after
-       them give the sequential result.
+     - ``dv/stage/stage_tb.py::stateful``: same-word updates every cycle
+       with maintenance writes and scrub slots mixed in, against the
+       model's sequential execution, and
+       ``dv/formal/stage_stateful.sby::words4``.
+       ``dv/top/stateful_tb.py::stateful_write_among_updates``: a stateful
+       write record among two modules' same-word updates at 200 Gb/s lands
+       between two packets, and the other module's counts are unchanged.
+       ``dv/top/scrub_tb.py::scrub_slot_races_stateful_updates``: scrubber
+       slots with same-word updates in the cycles before and after them
+       give the sequential result. ``dv/top/acceptance_tb.py::full_reload``:
+       the stateful modules among the 32 others leave the same packets,
+       which carry their stateful results, with and without the reload.
+       The switch build runs the same three top-level tests
+       (``dv/switch_top/stateful_tb.py::stateful_write_among_updates``,
+       ``dv/switch_top/scrub_tb.py::scrub_slot_races_stateful_updates``,
+       ``dv/switch_top/reload_tb.py::full_reload``).
    * - 6
      - On the switch build a 64-byte frame is two beats, and round-robin
        port arbitration adds zero to three cycles that depend on the other
@@ -94,10 +125,11 @@ test does not exist yet says so.
      - Each port owns every fourth cycle of the internal bus and accepts a
        first beat only at a fixed phase of its slot. The NIC budget is 106
        cycles so that the switch build fits 110.
-     - Switch port stage ``latency_independent_of_other_ports`` (first
-       word at a constant 5 cycles). Switch top ``latency``: 110 cycles
-       to the linked descriptor on every port, idle and loaded, and NIC
-       top ``latency``: 106 cycles.
+     - ``dv/switch_port/switch_port_tb.py::latency_independent_of_other_ports``
+       (first word at a constant 5 cycles).
+       ``dv/switch_top/switch_tb.py::latency``: 110 cycles to the linked
+       descriptor on every port, idle and loaded.
+       ``dv/top/top_tb.py::latency``: 106 cycles on the NIC build.
    * - 7
      - DWRR on one queue of 64-byte packets follows a linked list whose
        next-pointer read takes two cycles, so one queue drains at 200 Mpps
@@ -105,16 +137,26 @@ test does not exist yet says so.
      - high
      - Each queue is two interleaved linked lists with prefetched heads, so
        one queue issues a packet every cycle.
-     - Egress ``single_queue_rate`` (one queue of 60-byte packets at one
-       per cycle). The top-level line-rate runs are listed in
-       :doc:`verification`.
+     - ``dv/egress/egress_tb.py::single_queue_rate`` (one queue of 60-byte
+       packets at one per cycle) and
+       ``dv/formal/egress_queues.sby::queues2`` (order across both lists).
+       ``dv/top/stateful_tb.py::same_word_line_rate``: 300 60-byte frames
+       of one module at one per cycle, every one delivered.
+       ``dv/top/top_tb.py::line_rate``: 60-byte frames of all 33 modules at
+       200 Gb/s with no drop.
    * - 8
      - The block is reset in mid-traffic, and host credits restart at zero
        while the host still counts its posted credits as outstanding.
      - medium
      - Credits are zero after reset, and the host posts them again.
-     - Egress ``credits`` and ``reset_mid_traffic``, with a credit
-       return in the first cycle after reset.
+     - ``dv/egress/egress_tb.py::credits`` and
+       ``dv/egress/egress_tb.py::reset_mid_traffic`` (a credit return in the
+       first cycle after reset, held until the init sweep ends).
+       ``dv/top/top_tb.py::reset_mid_traffic``: credits in flight at the
+       reset, a credit held from reset on and taken in its first ready
+       cycle, and traffic after it.
+       ``dv/top/top_tb.py::first_cycle_after_reset``: a credit of two held
+       from reset on lets exactly two packets leave.
    * - 9
      - A MAC that strips the FCS delivers a minimum-size frame as 60 bytes,
        and a 64-byte runt limit on the stream drops every one of them.
@@ -122,8 +164,9 @@ test does not exist yet says so.
      - The runt limit is 60 stream bytes (64 with the FCS), the frame size
        is the stream length plus 4, and the minimum-size tests use 60-byte
        frames.
-     - Ingress ``back_to_back_minimum_frames`` (60-byte frames at one
-       per cycle) and ``drop_reasons`` (59 bytes is a runt).
+     - ``dv/ingress/ingress_tb.py::back_to_back_minimum_frames`` (60-byte
+       frames at one per cycle) and ``dv/ingress/ingress_tb.py::drop_reasons``
+       (59 bytes is a runt).
    * - 10
      - A 256-byte frame with a 64-byte push needs two header cells, and
        the next packet's header arrives one cycle later. With one cell per
@@ -132,8 +175,11 @@ test does not exist yet says so.
      - The header writer writes both cells of a two-cell header in one
        cycle, so a cycle may take three cells on three different banks.
        The bank argument of the buffer covers three writers.
-     - Buffer ``two_cell_header_then_short`` and the assertion that the
-       writers of one cycle never share a bank.
+     - ``dv/buffer/buffer_tb.py::two_cell_header_then_short`` and the
+       assertions ``a_writers_distinct_banks`` of
+       ``mns_buffer_bank_arbiter`` and ``a_one_writer_per_bank`` of
+       ``mns_buffer_cell_store`` (the writers of one cycle never share a
+       bank).
    * - 11
      - A short frame after a long one leaves stale bytes of the long frame
        in the port's window register, and a parse program that walks past
@@ -141,8 +187,9 @@ test does not exist yet says so.
      - high
      - Window bytes at or beyond the frame length are zero, and a header,
        lookahead or extraction past the frame length is a parse error.
-     - Ingress ``window_zeroing``, parser ``short_frame_after_long`` and
-       ``parse_errors``.
+     - ``dv/ingress/ingress_tb.py::window_zeroing``,
+       ``dv/parser/parser_tb.py::short_frame_after_long`` and
+       ``dv/parser/parser_tb.py::parse_errors``.
    * - 12
      - An action writes a container that was never extracted, which then
        lands at offset 0 of the header. A wide container extracted over
@@ -150,8 +197,8 @@ test does not exist yet says so.
      - high
      - Only containers both extracted and written are written back. Where
        two of them cover one byte, the higher container number wins.
-     - Deparser ``test_written_not_extracted`` and
-       ``test_overlap_priority``.
+     - ``dv/deparser/deparser_tb.py::test_written_not_extracted`` and
+       ``dv/deparser/deparser_tb.py::test_overlap_priority``.
    * - 13
      - A packet whose action runs no stateful operation is dropped because
        its speculative stateful address is out of range, and a module with
@@ -160,11 +207,14 @@ test does not exist yet says so.
      - Range and double-bit flags of each stateful read are carried to the
        ALU cycle and drop the packet only when the instruction enables
        that stateful ALU. Out-of-range reads stay blocked.
-     - Stage ``stateful``: addresses at and beyond the segment range on
-       packets whose instruction enables only one stateful ALU, and a
-       module range of 8 words at the top of an array. Top-level
-       ``segment_limit``: the same cases end to end, alone and back to
-       back, with the drop counters.
+     - ``dv/stage/stage_tb.py::stateful``: addresses at and beyond the
+       segment range on packets whose instruction enables only one
+       stateful ALU, and a module range of 8 words at the top of an array.
+       ``dv/stage/stage_tb.py::partitions``: a stateful range of zero with
+       and without an instruction that uses the ALU.
+       ``dv/top/stateful_tb.py::segment_limit`` and
+       ``dv/switch_top/stateful_tb.py::segment_limit``: the same cases end
+       to end, alone and back to back, with the drop counters.
    * - 14
      - A reset of the block in mid-frame leaves the MAC holding the rest of
        the frame, which is then taken as a new frame and classified from
@@ -173,5 +223,8 @@ test does not exist yet says so.
      - high
      - The receive and management streams carry a start bit in ``tuser``.
        After reset, beats are discarded until one has it set.
-     - Ingress ``start_bit_rules`` and configuration
-       ``test_reset_mid_record``.
+     - ``dv/ingress/ingress_tb.py::start_bit_rules``,
+       ``dv/cfg/cfg_tb.py::test_reset_mid_record`` and
+       ``dv/top/top_tb.py::reset_mid_traffic`` (the rest of a frame after
+       the reset dropped as one MAC error, a leftover record word not
+       decoded).
