@@ -68,9 +68,9 @@ says so.
        ``dv/top/stateful_tb.py::same_word_line_rate``: jumbo frames (9,212
        stream bytes) among 60-byte frames at 200 Gb/s counted by a
        stateful byte counter, every result against the model and a
-       sequential reference. ``dv/top/top_tb.py::random_traffic``: its fixed-seed mix
-       has jumbo frames that take the VXLAN push, checked against the
-       model. ``dv/top/top_tb.py::cut_and_oversize_frames``: MAC errors on
+       sequential reference. ``dv/top/top_tb.py::random_traffic``: its
+       fixed-seed mix has jumbo frames that take the VXLAN push, checked
+       against the model. ``dv/top/top_tb.py::cut_and_oversize_frames``: MAC errors on
        jumbo frames at line rate. The cell audit ends every buffer,
        egress and top-level test. Not covered: bit-rate policing is run on
        frames of up to 3,000 bytes
