@@ -70,9 +70,10 @@ says so.
        stateful byte counter, every result against the model and a
        sequential reference. ``dv/top/top_tb.py::random_traffic``: its
        fixed-seed mix has jumbo frames that take the VXLAN push, checked
-       against the model. ``dv/top/top_tb.py::cut_and_oversize_frames``: MAC errors on
-       jumbo frames at line rate. The cell audit ends every buffer,
-       egress and top-level test. Not covered: bit-rate policing is run on
+       against the model.
+       ``dv/top/top_tb.py::cut_and_oversize_frames``: MAC errors on jumbo
+       frames at line rate. The cell audit ends every buffer, egress and
+       top-level test. Not covered: bit-rate policing is run on
        frames of up to 3,000 bytes
        (``dv/ingress/ingress_tb.py::random_traffic``) and 1,000 bytes at
        the top level (``dv/top/isolation_tb.py::policers_at_line_rate``),
