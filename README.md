@@ -88,8 +88,8 @@ a proof by its SymbiYosys file and task (for example
 `make test` and every proof under `make formal`. The cocotb tests of a unit
 run together in one simulation of its pytest test (`pytest dv/stage`), and
 you run one top-level test with `pytest dv/top -k stateful_tb.shadow_swap`.
-Every top-level test ends with the cell audit and compares every packet and
-counter with the reference model.
+Every top-level simulation ends with the cell audit and compares every
+packet and counter with the reference model.
 
 ### Isolation
 
@@ -277,6 +277,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 |---|---|
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | no test shows the module-ID compare of a match key alone | every test gives the modules partitions that do not overlap, so the bucket addressing and the range masks would keep another module's entries from a packet even without the compare. `dv/stage/stage_tb.py::precedence` places another module's stash and ternary entries with the same key bits outside the packet's ranges. A test with another module's entry inside a packet's own bucket or range has not been written |
+| two cases of the design review not run at the top level | no test polices jumbo frames at their bit rate (the byte buckets are run on frames of up to 3,000 bytes in `dv/ingress/ingress_tb.py::random_traffic` and 1,000 bytes in `dv/top/isolation_tb.py::policers_at_line_rate`), and no top-level test drops a jumbo frame in the last stage, which only `dv/buffer/buffer_tb.py::drops_after_launch` does at the buffer. Neither test has been written (`doc/design_review.rst`, row 3) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. A hierarchical synthesis of the whole top (the OpenROAD flow's `SYNTH_HIERARCHICAL`, which synthesizes each unique module once) has not been tried, because it must run alone on the machine and a layout and other runs were on it. `make synth` instead synthesizes and times every unit and the paths between them one by one at full size (measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
