@@ -197,6 +197,153 @@ async def precedence(dut):
         assert result.side["written"] & 1
 
 
+# Slot order of a bucket pair, way 0 before way 1
+SLOT_ORDER = [(way, slot) for way in range(2) for slot in range(sm.SLOTS)]
+
+# Packet module, its bank, and the modules whose IDs differ from it in one bit each.
+# Together they set and clear every module ID bit against the packet's.
+ID_GROUPS = [
+    (0, 0, (1, 2, 4, 8, 16, 32)),
+    (31, 1, (30, 29, 27, 23, 15)),
+    (32, 1, (0,)),
+]
+
+
+@cocotb.test()
+async def module_id_compare(dut):
+    """Other modules' entries with the packet's key bits inside its own bucket, stash range and ternary range."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(909)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    extract = random_key_extract(rng)
+
+    # Every module of a bank gets the same one-bucket exact partition, stash range and ternary range
+    banks = {
+        0: segment(exact_base=100, exact_count=1, stash_base=0, stash_count=8, ternary_base=16,
+                   ternary_count=32, default_action=3),
+        1: segment(exact_base=200, exact_count=1, stash_base=8, stash_count=8, ternary_base=64,
+                   ternary_count=32, default_action=3),
+    }
+    groups = [(module_id, bank, others, random_hv(rng)) for module_id, bank, others in ID_GROUPS]
+    members = sorted({(module_id, bank) for module_id, bank, _, _ in groups}
+                     | {(other, bank) for _, bank, others, _ in groups for other in others})
+    for module_id, bank in members:
+        tables.module(module_id, bank, banks[bank], extract=extract)
+        tables.vliw(module_id, bank, 0, MARKER_VLIW)
+        tables.vliw(module_id, bank, 3, MARKER_VLIW)
+
+    names = {0: "default action"}
+
+    def marker(name):
+        value = 0x1000 + len(names)
+        names[value] = name
+        return value
+
+    # Next free slot, stash entry and ternary entry of each bank
+    free = {bank: {"slot": 0, "stash": seg["stash_base"], "ternary": seg["ternary_base"]}
+            for bank, seg in banks.items()}
+
+    def take(bank, kind):
+        index = free[bank][kind]
+        free[bank][kind] += 1
+        return index
+
+    def place_slot(bank, key, data):
+        way, slot = SLOT_ORDER[take(bank, "slot")]
+        bucket = banks[bank]["exact_base"]
+        tables.action(way * 4096 + bucket * 4 + slot, 0, data)
+        row = tables.bucket_rows[way].setdefault(bucket, [0] * sm.SLOTS)
+        row[slot] = sm.SLOT.pack(valid=1, key=key & sm.mask(sm.KEY_W), module_id=key >> sm.KEY_W)
+        tables.write_bucket(way, bucket)
+        return way, bucket, slot
+
+    # Other modules' entries first, at the lowest indices of each range.
+    # The first ternary entry of each masks every key bit off.
+    foreign = {}
+    for module_id, bank, others, hv in groups:
+        for other in others:
+            key = tables.key_of(hv, other, bank)
+            assert key & sm.mask(sm.KEY_W) == tables.key_of(hv, module_id, bank) & sm.mask(sm.KEY_W)
+            entry = foreign[(other, bank)] = {}
+            entry["exact"] = marker(f"module {other} exact slot")
+            place_slot(bank, key, entry["exact"])
+            entry["stash"] = marker(f"module {other} stash entry")
+            tables.stash(take(bank, "stash"), key, 0, entry["stash"])
+            entry["ternary"] = marker(f"module {other} ternary entry with mask 0")
+            tables.ternary(take(bank, "ternary"), key, 0, 0, entry["ternary"], module_id=other)
+            tables.ternary(take(bank, "ternary"), key, sm.mask(sm.KEY_W), 0,
+                           marker(f"module {other} ternary entry with every key bit compared"))
+
+    # The packet modules' own entries are loaded phase by phase, above the others
+    own = {}
+    for module_id, bank, _, hv in groups:
+        own[module_id] = {
+            "key": tables.key_of(hv, module_id, bank),
+            "exact": marker(f"module {module_id} exact slot"),
+            "stash": marker(f"module {module_id} stash entry"),
+            "ternary": marker(f"module {module_id} ternary entry"),
+            "stash_index": None,
+        }
+    dut._log.info("module ID compare: %d modules and banks, 4 entries of each of %d other modules", len(members),
+                  len(foreign))
+
+    expected = {}
+    cycle = TRAFFIC_START
+
+    def burst(phase, own_kind, foreign_kind):
+        """Two packets of each packet module and one of each other module, with the group's key bits."""
+        nonlocal cycle
+        cycle = max(cycle, tables.cycle + 5)
+        for module_id, bank, others, hv in groups:
+            hit = own_kind or "miss"
+            mark = own[module_id][own_kind] if own_kind else 0
+            for _ in range(2):
+                stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+                expected[cycle] = (phase, module_id, hit, mark)
+                cycle += 1
+            for other in others:
+                stim.packet(cycle, hv, packet_side(other, bank, rng))
+                expected[cycle] = (phase, other, foreign_kind, foreign[(other, bank)][foreign_kind])
+                cycle += 1
+        cycle += 20
+        tables.cycle = max(tables.cycle, cycle)
+
+    burst("other modules' entries only", None, "exact")
+    for module_id, bank, _, _ in groups:
+        tables.ternary(take(bank, "ternary"), own[module_id]["key"], sm.mask(sm.KEY_W), 0,
+                       own[module_id]["ternary"])
+    burst("own ternary entry added", "ternary", "exact")
+    for module_id, bank, _, _ in groups:
+        own[module_id]["stash_index"] = take(bank, "stash")
+        tables.stash(own[module_id]["stash_index"], own[module_id]["key"], 0, own[module_id]["stash"])
+    burst("own stash entry added", "stash", "exact")
+    for module_id, bank, _, _ in groups:
+        place_slot(bank, own[module_id]["key"], own[module_id]["exact"])
+    burst("own exact slot added", "exact", "exact")
+    for way in range(2):
+        for bank, seg in banks.items():
+            tables.bucket_rows[way][seg["exact_base"]] = [0] * sm.SLOTS
+            tables.write_bucket(way, seg["exact_base"])
+    burst("buckets cleared", "stash", "stash")
+    for index in range(sm.STASH_DEPTH):
+        tables.write(sm.RES_STASH, 0, 0, index, 0)
+    burst("stash cleared", "ternary", "ternary")
+
+    results = await bench.run(stim, model, "module ID compare")
+    for packet_cycle, (phase, module_id, kind, mark) in expected.items():
+        result = results[packet_cycle]
+        seen = names.get(result.hv["h"][0], f"{result.hv['h'][0]:#x}")
+        assert not result.side["drop"], f"{phase}, cycle {packet_cycle}: module {module_id} dropped"
+        assert result.hit == kind and result.hv["h"][0] == mark, (
+            f"{phase}, cycle {packet_cycle}: module {module_id} took {result.hit} ({seen}), "
+            f"expected {kind} ({names[mark]})"
+        )
+        assert result.side["written"] & 1
+    packets = sum(1 for _, module_id, _, _ in expected.values() if module_id in own)
+    dut._log.info("module ID compare: %d packets of modules 0, 31 and 32 and %d of the others, in 6 phases",
+                  packets, len(expected) - packets)
+
+
 @cocotb.test()
 async def partitions(dut):
     """Buckets past the table, stateful indices at the limit, unused stateful ALUs."""
