@@ -18,7 +18,7 @@ from dv.model.programs import COUNT, COUNT_BYTES_ONLY, COUNT_READ, COUNT_RETURN_
 from dv.model.traffic import NETWORK, Tenant, configure, frame_for, mac_text, random_size, stats_frame, tenant_set
 from dv.top.port_set import PortSet
 from dv.top.top_env import NicEnv
-from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, pass_through_image, wire_cycles
+from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, pass_through_image, tagged_frame, wire_cycles
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
@@ -863,3 +863,102 @@ async def policers_at_line_rate(dut):
         seen = len(outputs.get(module, []))
         assert seen == sent, f"module {module}: {sent} frames sent, {seen} delivered"
     dut._log.info("%d frames of %d other modules all delivered", sum(len(outputs.get(m, [])) for m in others), len(others))
+
+
+# Byte bucket on jumbo frames, with every other module at line rate
+JUMBO_POLICED = 9
+JUMBO_RATE = 20 << 16
+JUMBO_BURST = 2 * 9216
+JUMBO_SIZES = (7000, c.MAX_STREAM_BYTES)
+JUMBO_PERIODS = 40
+JUMBO_FILLER_CYCLES = 150
+JUMBO_FILLER_SIZES = (60, 129, 256, 600, 1496)
+
+
+@cocotb.test()
+async def jumbo_bit_rate_policer(dut):
+    """A byte bucket below the load of one module's jumbo frames, the other modules filling the stream at 200 Gb/s.
+
+    The policed module sends only frames of 7,000 to 9,212 bytes, one in
+    each period, and the checks of two of them are close enough that the
+    bucket never reaches its burst size once traffic runs. Its first check
+    sees a full bucket, so the bytes admitted over the checks from t0 to t1
+    lie between R * (t1 - t0) and that plus the burst. A bucket charged with
+    the 256 bytes of the header window would admit nearly every frame.
+    """
+    env = await IsolationEnv.create(dut)
+    await env.start()
+    await env.load_image(pass_through_image(IMAGE_DIR / "pass_through.img"))
+    policers = ImageBuilder()
+    policers.policer(JUMBO_POLICED, packet_rate=1 << 15, packet_burst=64, byte_rate=JUMBO_RATE, byte_burst=JUMBO_BURST)
+    await env.configure(policers)
+    await env.post_all_credits()
+    generator = random.Random(16)
+    others = [module for module in range(c.N_MODULES) if module != JUMBO_POLICED]
+
+    # One jumbo frame of the policed module, then the other modules for a fixed time
+    frames = []
+    for period in range(JUMBO_PERIODS):
+        size = generator.choice((JUMBO_SIZES[1], generator.randrange(JUMBO_SIZES[0], JUMBO_SIZES[1] + 1)))
+        frames.append((tagged_frame(JUMBO_POLICED, size, generator), f"{JUMBO_POLICED}:policed"))
+        filler = 0.0
+        while filler < JUMBO_FILLER_CYCLES:
+            module = generator.choice(others)
+            size = generator.choice(JUMBO_FILLER_SIZES)
+            frames.append((tagged_frame(module, size, generator), f"{module}:other"))
+            filler += wire_cycles(size)
+    dut._log.info("%d frames, %d of them jumbo frames of module %d", len(frames), JUMBO_PERIODS, JUMBO_POLICED)
+    await offer_list(env, frames)
+    await env.finish()
+    env.report_outcomes()
+
+    # Offered rate of the whole stream
+    first_beat, last_beat = env.rx_done[0].beats[0], env.rx_done[-1].beats[0]
+    bits = sum((len(frame.data) + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 for frame in env.rx_done[:-1])
+    offered = bits / ((last_beat - first_beat) * 2.5)
+    dut._log.info("offered %.1f Gb/s over %d cycles, %d frames", offered, last_beat - first_beat, len(env.rx_done))
+    assert offered >= 199.0, f"stream offered at {offered:.1f} Gb/s only"
+
+    # The spacing that keeps the bucket below its burst, doc/ingress.rst "Policers"
+    policed = env.frames_tagged("policed")
+    checks = [frame.beats[-1] + c.SHORT_REQUEST_DELAY for frame in policed]
+    costs = [len(frame.data) for frame in policed]
+    longest_gap = max(later - earlier for earlier, later in zip(checks, checks[1:]))
+    refill = JUMBO_RATE * (longest_gap + 1) / 65536
+    assert refill <= min(costs) and max(costs) + refill <= JUMBO_BURST, (
+        f"a gap of {longest_gap} cycles between checks lets the bucket reach its burst"
+    )
+
+    # Admitted bytes against the token-bucket bound
+    delivered = env.outputs().get(JUMBO_POLICED, [])
+    admitted = sum(len(data) for data in delivered)
+    low = JUMBO_RATE * (checks[-1] - checks[0]) / 65536
+    high = low + JUMBO_BURST
+    dut._log.info(
+        "module %d: offered %s, admitted %s in %d of %d frames, bucket %s, bound %.0f to %.0f bytes",
+        JUMBO_POLICED,
+        rate_text(sum(costs), checks[-1] - checks[0] + 1, "bytes"),
+        rate_text(admitted, checks[-1] - checks[0] + 1, "bytes"),
+        len(delivered),
+        len(policed),
+        rate_text(JUMBO_RATE / 65536, 1, "bytes"),
+        low,
+        high,
+    )
+    assert sum(costs) > high, f"module {JUMBO_POLICED} was not offered more than its bucket allows"
+    assert low < admitted <= high, f"module {JUMBO_POLICED} admitted {admitted} bytes, bound {low:.0f} to {high:.0f}"
+
+    # Both outcomes, each frame as the model predicted it, and the drop counter
+    dropped = [frame for frame in policed if frame.outcome.reason == c.DROP_BPS_POLICER]
+    assert len(dropped) + len(delivered) == len(policed), "a policed frame was lost for another reason"
+    assert len(dropped) >= 5 and len(delivered) >= 5, f"{len(delivered)} passed and {len(dropped)} dropped"
+    assert any(len(frame.data) == c.MAX_STREAM_BYTES for frame in dropped), "no 9,212-byte frame was policed"
+    counted = await env.read_counter(JUMBO_POLICED, 3 + c.DROP_BPS_POLICER)
+    assert counted == len(dropped), f"bit-rate policer counter {counted}, {len(dropped)} frames dropped"
+
+    # No other module loses a packet
+    outputs = env.outputs()
+    for module in others:
+        sent = sum(frame.note == f"{module}:other" for frame in env.rx_done)
+        seen = len(outputs.get(module, []))
+        assert seen == sent, f"module {module}: {sent} frames sent, {seen} delivered"

@@ -12,7 +12,7 @@ from dv.common.harness import build_root
 from dv.model.image import ImageBuilder, key_bits, vliw_row
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
-from dv.model.programs import L2Forward, PassThrough, build_image, parse_graph, write_parse_graph
+from dv.model.programs import Acl, L2Forward, PassThrough, build_image, parse_graph, write_parse_graph
 from dv.model.traffic import frame_for, pad, random_size, tenant_set
 from dv.top.top_env import CREDIT_MAX, NicEnv, record_frame
 
@@ -407,6 +407,123 @@ async def cut_and_oversize_frames(dut):
         env.send_nowait(tagged_frame(generator.choice(others), size, generator))
         offset += wire_cycles(size)
     await env.finish()
+
+
+# A stage-7 ACL of one module that drops one UDP destination port
+LAST_STAGE = c.N_STAGES - 1
+ACL_MODULE = 21
+ACL_DROP_PORT = 4242
+ACL_PASS_PORT = 80
+# Payload cells of a 9,212-byte frame, doc/buffer.rst "Admission"
+JUMBO_PAYLOAD_CELLS = 35
+# Frames of the ACL module among the others at line rate, by kind
+LAST_STAGE_MIX = {"dropped jumbo": 12, "passed jumbo": 6, "dropped short": 6, "passed short": 6}
+LAST_STAGE_OTHERS_PER_FRAME = 8
+LAST_STAGE_OTHER_SIZES = (60, 129, 256, 1496, 9212)
+
+
+@cocotb.test()
+async def jumbo_drops_in_last_stage(dut):
+    """Jumbo frames dropped by a stage-7 action after their payload is in the buffer, among frames that pass.
+
+    The ACL module gets exactly one credit per frame that passes, so a drop
+    that spent a credit would hold back its last packet.
+    """
+    env = await NicEnv.create(dut)
+    await env.start()
+    builder = ImageBuilder()
+    programs = []
+    for module in range(c.N_MODULES):
+        if module < c.N_TENANTS:
+            builder.vlan_map(100 + module, module)
+        else:
+            builder.port_default(0, module)
+        builder.module_enable(module)
+        if module == ACL_MODULE:
+            programs.append(Acl(module, LAST_STAGE, [({"protocol": 17, "port": ACL_DROP_PORT}, True)]))
+        else:
+            programs.append(PassThrough(module, module % c.N_STAGES))
+    build_image(programs, builder)
+    await env.load_image(builder.save(IMAGE_DIR / "last_stage_drop.img", "module 21 drops one UDP port in stage 7"))
+    others = [module for module in range(c.N_MODULES) if module != ACL_MODULE]
+    await env.post_all_credits(modules=others)
+    await env.post_credits(ACL_MODULE, LAST_STAGE_MIX["passed jumbo"] + LAST_STAGE_MIX["passed short"])
+    generator = random.Random(10)
+
+    # One dropped jumbo frame alone, with the held cells sampled until it has gone
+    samples = []
+    sampling = True
+
+    async def sample_held():
+        while sampling:
+            samples.append(await env.read(c.REG_BUFFER_HELD))
+
+    sampler = cocotb.start_soon(sample_held())
+    await env.send(tagged_frame(ACL_MODULE, c.MAX_STREAM_BYTES, generator, ACL_DROP_PORT), note="dropped jumbo alone")
+    await env.wait_rx_idle()
+    await ClockCycles(dut.clk, 400)
+    sampling = False
+    await sampler
+    alone = env.rx_done[-1].outcome
+    dut._log.info("dropped jumbo frame alone: %d samples of BUFFER_HELD, highest %d, last %d", len(samples),
+                  max(samples), samples[-1])
+    assert alone.reason == c.DROP_PROGRAM, f"the frame alone was {c.DROP_NAMES.get(alone.reason, 'transmitted')}"
+    assert max(samples) == JUMBO_PAYLOAD_CELLS, f"{max(samples)} cells held at most, the payload takes {JUMBO_PAYLOAD_CELLS}"
+    assert samples[-1] == 0, f"{samples[-1]} cells still held after the drop"
+
+    # The ACL module's frames spread among the other modules' frames at 200 Gb/s
+    kinds = [kind for kind, count in LAST_STAGE_MIX.items() for _ in range(count)]
+    generator.shuffle(kinds)
+    schedule = []
+    for kind in kinds:
+        for _ in range(LAST_STAGE_OTHERS_PER_FRAME):
+            module = generator.choice(others)
+            schedule.append((tagged_frame(module, generator.choice(LAST_STAGE_OTHER_SIZES), generator), "other"))
+        if kind.endswith("jumbo"):
+            size = generator.choice((c.MAX_STREAM_BYTES, generator.randrange(4000, c.MAX_STREAM_BYTES)))
+        else:
+            size = generator.choice((60, 129, 256))
+        port = ACL_DROP_PORT if kind.startswith("dropped") else ACL_PASS_PORT
+        schedule.append((tagged_frame(ACL_MODULE, size, generator, port), kind))
+    first = len(env.rx_done)
+    dut._log.info("%d frames at 200 Gb/s, %d of module %d", len(schedule), len(kinds), ACL_MODULE)
+    start = env.cycle + 10
+    offset = 0.0
+    for frame, note in schedule:
+        await env.wait_until(start + int(offset) - 1)
+        env.send_nowait(frame, note=note)
+        offset += wire_cycles(len(frame))
+    await env.finish()
+    env.report_outcomes()
+
+    # Offered rate and no stall of the receive stream
+    frames = env.rx_done[first:]
+    bits = sum((len(frame.data) + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 for frame in frames[:-1])
+    offered = bits / ((frames[-1].beats[0] - frames[0].beats[0]) * 2.5)
+    dut._log.info("offered %.1f Gb/s, rx tready low in %d cycles", offered, env.rx_ready_low)
+    assert offered >= 199.0, f"stream offered at {offered:.1f} Gb/s only"
+    assert env.rx_ready_low == 0, f"rx tready fell in {env.rx_ready_low} cycles"
+
+    # Each frame of the ACL module dropped by its program or delivered, and the drop counter
+    for frame in frames:
+        if frame.note == "other":
+            assert not frame.outcome.dropped, f"a frame of module {frame.outcome.module} was dropped"
+            continue
+        reason = frame.outcome.reason
+        if frame.note.startswith("dropped"):
+            assert reason == c.DROP_PROGRAM, f"{frame.note} of {len(frame.data)} bytes: reason {reason}"
+        else:
+            assert reason is None, f"{frame.note} of {len(frame.data)} bytes: reason {reason}"
+    passed = sum(1 for kind in kinds if kind.startswith("passed"))
+    dropped = 1 + len(kinds) - passed
+    delivered = sum(1 for outcome, _ in env.tx_checked if outcome.module == ACL_MODULE)
+    counted = await env.read_counter(ACL_MODULE, 3 + c.DROP_PROGRAM)
+    dut._log.info("module %d: %d packets delivered on as many credits, %d program drops counted", ACL_MODULE,
+                  delivered, counted)
+    assert delivered == passed, f"{delivered} packets of module {ACL_MODULE} delivered, {passed} sent to pass"
+    assert counted == dropped, f"program drop counter {counted}, {dropped} frames sent to port {ACL_DROP_PORT}"
+    jumbos = [frame for frame in frames if frame.note == "dropped jumbo"]
+    assert any(len(frame.data) == c.MAX_STREAM_BYTES for frame in jumbos), "no 9,212-byte frame was dropped"
 
 
 @cocotb.test()
