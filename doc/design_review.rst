@@ -72,13 +72,17 @@ says so.
        fixed-seed mix has jumbo frames that take the VXLAN push, checked
        against the model.
        ``dv/top/top_tb.py::cut_and_oversize_frames``: MAC errors on jumbo
-       frames at line rate. The cell audit ends every buffer, egress and
-       top-level test. Not covered: bit-rate policing is run on
-       frames of up to 3,000 bytes
-       (``dv/ingress/ingress_tb.py::random_traffic``) and 1,000 bytes at
-       the top level (``dv/top/isolation_tb.py::policers_at_line_rate``),
-       not on jumbo frames, and no top-level test drops a jumbo frame
-       in the last stage.
+       frames at line rate.
+       ``dv/top/isolation_tb.py::jumbo_bit_rate_policer``: a byte bucket
+       below the load of one module's frames of 7,000 to 9,212 bytes at
+       200 Gb/s, each frame's outcome against the model, the admitted
+       bytes within the token-bucket bound and the policer counter.
+       ``dv/top/top_tb.py::jumbo_drops_in_last_stage``: a 9,212-byte
+       frame dropped by a stage-7 ACL with all 35 of its payload cells
+       held, then jumbo frames dropped the same way among frames that pass
+       at 200 Gb/s, with one credit per passing frame, the program-drop
+       counter and the cell audit. The cell audit ends every buffer,
+       egress and top-level test.
    * - 4
      - A header write waits in a bank's write queue while the reader
        streams from that bank. The packet is enqueued and read before its

@@ -573,6 +573,16 @@ model. Every test uses a fixed seed.
      - way 0 over way 1 over stash over the lower and then the higher
        ternary index over the default action, with another module's
        entries at lower indices
+   * - ``module_id_compare``
+     - modules 0, 31 and 32 share their bank's one-bucket exact partition,
+       stash range and ternary range with every module whose ID differs
+       from theirs in one bit, so each ID bit is set and cleared against
+       the packet's. Those modules' entries hold the packet's key bits and
+       take the lowest slots and indices, with one ternary entry of each
+       masking every key bit off. The packet's own ternary, stash and
+       exact entries are added in turn, then the buckets and the stash are
+       cleared. The packet hits only its own module's entries and misses
+       while it has none, and the other modules' packets hit their own
    * - ``partitions``
      - a bucket range that runs past bucket 1,023 with a stateful add that
        only the kept packets make, stateful indices on and around the

@@ -383,6 +383,19 @@ Test plan
        frame
      - MAC error for the cut frames and oversize for the long ones, the
        frames after them delivered, counters and the cell audit
+   * - ``jumbo_drops_in_last_stage``
+     - module 21 runs a stage-7 ACL that drops one UDP destination port.
+       One 9,212-byte frame to that port alone with ``BUFFER_HELD`` read
+       in a loop, then 12 jumbo and 6 short frames to the port and 6 of
+       each to another port, spread among 240 frames of the other modules
+       (60 to 9,212 bytes) at 200 Gb/s. Module 21 gets one credit per
+       frame that passes
+     - all 35 payload cells held before the frame alone is dropped and
+       none after it, every dropped frame counted as a program drop and
+       every other frame delivered, against the model and by count from
+       the stimulus, no passing packet held back for want of a credit,
+       ``rx_tready`` never low, counters and the cell audit (design
+       review 3)
    * - ``reset_mid_traffic``
      - reset during a long frame with records and credits in flight, then
        the rest of a frame, a leftover record word and a credit held from
@@ -772,12 +785,34 @@ up to its lost frames.
      - the admitted packets and bytes of each policed module within the
        token-bucket bound, every frame of the other modules delivered
        (requirement 3)
+   * - ``jumbo_bit_rate_policer``
+     - a byte bucket of 20 bytes per cycle and a burst of 18,432 bytes on
+       module 9, which sends one frame of 7,000 to 9,212 bytes (about half
+       of them 9,212) in each of 40 periods of about 290 cycles. The other
+       modules fill each period with frames of 60 to 1,496 bytes at
+       200 Gb/s
+     - each frame passed or dropped as the model predicts, both outcomes
+       and a 9,212-byte frame among the drops, the admitted bytes within
+       the token-bucket bound, the bit-rate policer counter equal to the
+       frames lost, every frame of the other modules delivered (design
+       review 3, requirement 3)
 
-The policed modules send one frame of a fixed size every ten frames, and
-the longest gap between two of them adds less than one frame's cost to the
-bucket. Once traffic runs the bucket never reaches its burst, so the
-admitted cost over the checks from cycle ``t0`` to ``t1`` lies between
-``R * (t1 - t0 + 1)`` and that plus the burst ``B``.
+The policed modules of ``policers_at_line_rate`` send one frame of a fixed
+size every ten frames, and the longest gap between two of them adds less
+than one frame's cost to the bucket. Once traffic runs the bucket never
+reaches its burst, so the admitted cost over the checks from cycle ``t0``
+to ``t1`` lies between ``R * (t1 - t0 + 1)`` and that plus the burst
+``B``.
+
+``jumbo_bit_rate_policer`` keeps the same property with jumbo frames. The
+test asserts that ``R`` times the longest gap between two checks, plus
+one cycle, is at most the smallest frame, and that the largest frame plus
+that refill is at most ``B``. After a pass the bucket then stays below
+``B``, and after a drop it holds less than one frame plus the refill. The
+first check sees a full bucket, so the admitted bytes lie above
+``R * (t1 - t0)`` and at most that plus ``B``. A bucket charged with the
+256 bytes of the header window would admit nearly every frame and break
+the upper bound.
 
 .. list-table:: Scrubber tests (``dv/top/scrub_tb.py``)
    :header-rows: 1
