@@ -97,7 +97,7 @@ packet and counter with the reference model.
 |---|---|
 | module ID sent ahead of the header vector (`T_AHEAD`, 2 cycles), so that every overlay read overlaps the vector's transfer | `dv/formal/overlay_bank.sby::ingress`, `dv/formal/overlay_bank.sby::parser`, `dv/formal/overlay_bank.sby::stage`, `dv/formal/overlay_bank.sby::deparser`, `dv/ingress/ingress_tb.py::maintenance_slots` |
 | parser, key extractor, key mask, VLIW, segment and deparser tables indexed by module ID and bank | `dv/top/stateful_tb.py::commit_mid_pipeline` (every overlay of one module's other bank written and used), `dv/parser/parser_tb.py::bank_update_under_traffic`, `dv/formal/overlay_bank.sby::parser`, `dv/formal/overlay_bank.sby::stage`, `dv/formal/overlay_bank.sby::deparser` |
-| module ID in every match key, compared in every exact slot, stash entry and ternary entry whatever the entry's mask | `dv/stage/stage_tb.py::precedence`, `dv/stage/stage_tb.py::random_traffic`. No test shows the compare alone, because every test keeps the modules' partitions apart (see known issues) |
+| module ID in every match key, compared in every exact slot, stash entry and ternary entry whatever the entry's mask | `dv/stage/stage_tb.py::module_id_compare`, `dv/stage/stage_tb.py::precedence`, `dv/stage/stage_tb.py::random_traffic` |
 | every table index and stateful address range-checked against the module's partition, a violation dropped as `DROP_PARTITION` or `DROP_STATEFUL_RANGE`, partition assertions on every bucket, stash, ternary, action and stateful access | `dv/stage/stage_tb.py::partitions`, `dv/top/stateful_tb.py::segment_limit`, `dv/top/top_tb.py::drop_reasons`, `dv/model/test_model.py::test_pipeline_drop_reasons` |
 | header vector zeroed for every packet, window bytes past the frame end zero | `dv/ingress/ingress_tb.py::window_zeroing`, `dv/parser/parser_tb.py::short_frame_after_long` |
 
@@ -112,7 +112,7 @@ packet and counter with the reference model.
 
 | feature | shown by |
 |---|---|
-| packet-rate and bit-rate token buckets per module at ingress | `dv/ingress/ingress_tb.py::drop_reasons`, `dv/top/isolation_tb.py::policers_at_line_rate`, `dv/switch_top/isolation_tb.py::policers_at_line_rate`, `dv/model/test_model.py::test_policer_fractional_rate` |
+| packet-rate and bit-rate token buckets per module at ingress | `dv/ingress/ingress_tb.py::drop_reasons`, `dv/top/isolation_tb.py::policers_at_line_rate`, `dv/top/isolation_tb.py::jumbo_bit_rate_policer`, `dv/switch_top/isolation_tb.py::policers_at_line_rate`, `dv/model/test_model.py::test_policer_fractional_rate` |
 | buffer admission with a static cell quota and a dynamic threshold per module, so that everything admitted is enqueued and the pipeline never waits on egress | `dv/buffer/buffer_tb.py::admission_at_the_limit`, `dv/top/acceptance_tb.py::buffer_quota_and_threshold`, `dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/top/buffer_full_tb.py::credit_trickle_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`, `dv/formal/buffer_admission.sby::banks4` |
 | per-module queues on every output served by DWRR, a module without credit stalling only its own queues | `dv/egress/egress_tb.py::dwrr_weights`, `dv/egress/egress_tb.py::credits`, `dv/top/top_tb.py::credits`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::dwrr_backpressured_tenant`, `dv/switch_top/switch_tb.py::dwrr_per_output`, `dv/switch_top/switch_tb.py::output_backpressure`, `dv/formal/egress_dwrr.sby::turns3`, `dv/formal/egress_dwrr.sby::bound3` |
 
@@ -131,7 +131,7 @@ packet and counter with the reference model.
 |---|---|
 | ingress: classification by VXLAN or Geneve VNI, VLAN (outer tag of QinQ) or port default, drop reasons in order, cut and oversize frames closed | `dv/ingress/ingress_tb.py::classification_paths`, `dv/ingress/ingress_tb.py::drop_reasons`, `dv/ingress/ingress_tb.py::long_frames`, `dv/model/test_model.py::test_classification_paths`, `dv/top/top_tb.py::cut_and_oversize_frames` |
 | switch port arbiter: four 256-bit ports, each owning every fourth cycle of the internal bus with a fixed first-beat phase | `dv/switch_port/switch_port_tb.py::latency_independent_of_other_ports`, `dv/switch_port/switch_port_tb.py::random_frames_line_rate`, `dv/switch_port/switch_ingress_tb.py::four_ports_into_ingress` |
-| packet buffer: 8,192 cells of 256 bytes (2 MiB) in four banks, free lists, quotas, header and payload cells apart | `dv/buffer/buffer_tb.py::random_traffic`, `dv/buffer/buffer_tb.py::two_cell_header_then_short`, `dv/egress/egress_tb.py::long_packets`, `dv/formal/free_list.sby::rows4` |
+| packet buffer: 8,192 cells of 256 bytes (2 MiB) in four banks, free lists, quotas, header and payload cells apart | `dv/buffer/buffer_tb.py::random_traffic`, `dv/buffer/buffer_tb.py::two_cell_header_then_short`, `dv/egress/egress_tb.py::long_packets`, `dv/top/top_tb.py::jumbo_drops_in_last_stage`, `dv/formal/free_list.sby::rows4` |
 | parser: 256-byte parse depth, parse graph walked as a state machine with a ternary transition table per module, 16 two-byte, 16 four-byte and 8 eight-byte containers and 32 bytes of metadata | `dv/parser/parser_tb.py::protocols_back_to_back`, `dv/parser/parser_tb.py::random_programs`, `dv/parser/parser_tb.py::parse_errors` |
 | key extractor and mask: two containers of each width and a predicate bit, 225 bits | `dv/stage/stage_tb.py::random_traffic` |
 | exact match: 8,192 entries per stage in two H3 ways of 1,024 four-slot buckets, and a 16-entry stash. Cuckoo placement is done by the software that builds the image | `dv/stage/stage_tb.py::precedence`, `dv/stage/stage_tb.py::random_traffic`, `dv/model/test_model.py::test_cuckoo_placement_fills_a_partition` |
@@ -276,8 +276,6 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | issue | reason |
 |---|---|
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
-| no test shows the module-ID compare of a match key alone | every test gives the modules partitions that do not overlap, so the bucket addressing and the range masks would keep another module's entries from a packet even without the compare. `dv/stage/stage_tb.py::precedence` places another module's stash and ternary entries with the same key bits outside the packet's ranges. A test with another module's entry inside a packet's own bucket or range has not been written |
-| two cases of the design review not run at the top level | no test polices jumbo frames at their bit rate (the byte buckets are run on frames of up to 3,000 bytes in `dv/ingress/ingress_tb.py::random_traffic` and 1,000 bytes in `dv/top/isolation_tb.py::policers_at_line_rate`), and no top-level test drops a jumbo frame in the last stage, which only `dv/buffer/buffer_tb.py::drops_after_launch` does at the buffer. Neither test has been written (`doc/design_review.rst`, row 3) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. A hierarchical synthesis of the whole top (the OpenROAD flow's `SYNTH_HIERARCHICAL`, which synthesizes each unique module once) has not been tried, because it must run alone on the machine and a layout and other runs were on it. `make synth` instead synthesizes and times every unit and the paths between them one by one at full size (measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
