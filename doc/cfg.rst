@@ -615,7 +615,7 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
 ``scrub_tb.py`` answers the scrub bus like the units, with errors and
 segment entries placed by each test, and checks against
 ``scrub_walk`` and the owner rule in ``cfg_model.py``. It runs in its own
-simulation with flop counters (``test_scrub``). Both builds pass all 14
+simulation with flop counters (``test_scrub``). Both builds pass all 16
 tests of ``cfg_tb.py``, and the flop build passes the 7 scrubber tests.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.
