@@ -543,6 +543,51 @@ def test_open_drop_reasons_from_counters():
     assert model.unresolved[0] == [extra] and extra.reason is None
 
 
+def switch_quota_model(quotas: dict) -> BlockModel:
+    builder = ImageBuilder()
+    for module, cells in quotas.items():
+        builder.vlan_map(100 + module, module)
+        builder.module_enable(module)
+        write_parse_graph(builder, module, 0, *parse_graph())
+        builder.buffer_quota(module, cells, 7)
+    return model_with(builder, outputs=4)
+
+
+def test_switch_long_request_before_a_shorter_frame():
+    """A long frame asks at its second word, so a short frame of another port that ends first sees its reservation."""
+    model = switch_quota_model({0: 37})
+    long_frame = pad(tagged(100, IP(id=1)), 1000)
+    short_frame = pad(tagged(100, IP(id=2)), 60)
+    words = list(range(100, 132, 4))
+
+    # The long request and its first payload cell come before the short frame's end
+    start = model.start_long(long_frame, beats=words[:2])
+    assert start.request == 106 and start.answers == [ADMIT_OK]
+    model.advance_long(start, words[:4])
+    assert model.buffer.totals() == (36, 1)
+    short = model.receive(short_frame, beats=[110], port=1)
+    assert short.reason == c.DROP_BUFFER_QUOTA
+
+    # The long frame ends with its three payload cells and one header cell
+    outcome = model.receive(long_frame, beats=words, started=start)
+    assert outcome.reason is None and outcome.buffer.cells == 4
+    model.buffer.settle(1000)
+    assert model.buffer.totals() == (0, 4)
+
+
+def test_switch_long_request_behind_a_short_one():
+    """A long request in the cycle of a short request of another port is made in the next cycle, after it."""
+    model = switch_quota_model({1: 37})
+    short = model.receive(pad(tagged(101, IP(id=1)), 60), beats=[200], port=1)
+    assert short.reason is None
+    start = model.start_long(pad(tagged(101, IP(id=2)), 1000), beats=[197, 201], port=2)
+    assert start.request == 204 and start.answers == [ADMIT_QUOTA]
+
+    # The NIC build has one port, so its requests never meet and keep their cycles
+    model = quota_model({1: 37})
+    assert model.start_long(pad(tagged(101, IP(id=2)), 1000), beats=[197, 201]).request == 203
+
+
 def test_commit_switches_bank():
     builder = ImageBuilder()
     builder.vlan_map(105, 5)

@@ -86,6 +86,7 @@ class SwitchEnv(NicEnv):
     def __init__(self, dut, connect_axil: bool = True):
         self.ports = [PortState() for _ in range(N_PORTS)]
         self.handoff = []
+        self.long_frames = []
         self.slot_origin = None
         self.tx_open = [None] * N_PORTS
         self.tx_queues = [deque() for _ in range(N_PORTS)]
@@ -139,6 +140,7 @@ class SwitchEnv(NicEnv):
         for state in self.ports:
             state.clear()
         self.handoff.clear()
+        self.long_frames.clear()
         self.tx_open = [None] * N_PORTS
         for queue in self.tx_queues:
             queue.clear()
@@ -241,7 +243,7 @@ class SwitchEnv(NicEnv):
                     state.frame_waits += state.waiting
                 state.waiting = 0
                 self.on_port_beat(port, tuser, bool(rx_last[port].value), int(rx_keep[port].value))
-            if self.handoff:
+            if self.handoff or self.long_frames:
                 self.hand_over()
 
             # Transmit beats
@@ -282,6 +284,11 @@ class SwitchEnv(NicEnv):
                 state.open_frame = state.sent.popleft()
                 state.open_frame.beats = []
                 state.words = []
+                state.open_frame.words = state.words
+                state.open_frame.port = port
+                state.open_frame.started = None
+                if len(state.open_frame.data) > c.WINDOW_BYTES and state.open_frame.note != "side":
+                    self.long_frames.append(state.open_frame)
 
         # Words complete at four beats, a short beat or the last beat
         state.word_beats += 1
@@ -320,11 +327,47 @@ class SwitchEnv(NicEnv):
         self.handoff.append(frame)
 
     def hand_over(self):
-        """Give the model each received frame once its last word has reached the ingress, in that order."""
-        due = sorted((frame for frame in self.handoff if frame.words[-1] <= self.cycle), key=lambda f: f.words[-1])
-        for frame in due:
-            self.handoff.remove(frame)
-            self.finish_port_frame(frame)
+        """Give the model each word that asks for cells or writes one, in the order the words reach the ingress.
+
+        A long frame asks at its second word and a short one at its last, so
+        a long frame of one port can ask before a short frame of another
+        port ends, doc/interface.rst "Buffer admission".
+        """
+        due = []
+        for frame in self.long_frames:
+            known = sum(1 for word in frame.words if word <= self.cycle)
+            if frame.started is None and known >= 2:
+                due.append((frame.words[1], frame, "ask"))
+            elif frame.started is not None and known > frame.words_given:
+                due.append((frame.words[known - 1], frame, "write"))
+        due += [(frame.words[-1], frame, "end") for frame in self.handoff if frame.words[-1] <= self.cycle]
+        for _, frame, step in sorted(due, key=lambda item: item[0]):
+            if step == "end":
+                self.handoff.remove(frame)
+                if frame in self.long_frames:
+                    self.long_frames.remove(frame)
+                self.finish_port_frame(frame)
+            elif step == "ask":
+                self.start_long_frame(frame)
+            else:
+                self.advance_long_frame(frame)
+
+    def known_beats(self, frame) -> list:
+        return [word - WORD_TO_NIC_BEAT for word in frame.words if word <= self.cycle]
+
+    def start_long_frame(self, frame):
+        beats = self.known_beats(frame)
+        frame.words_given = len(beats)
+        try:
+            frame.started = self.model.start_long(frame.data, frame.mac_error, beats, cut=frame.cut, port=frame.port)
+        except Exception as failure:
+            self.error(f"the model cannot ask for frame '{frame.note}' of {len(frame.data)} bytes: {failure!r}")
+            self.long_frames.remove(frame)
+
+    def advance_long_frame(self, frame):
+        beats = self.known_beats(frame)
+        frame.words_given = len(beats)
+        self.model.advance_long(frame.started, beats)
 
     def finish_port_frame(self, frame):
         # Keep side frames from the model, which cannot place records sent between them
@@ -333,7 +376,9 @@ class SwitchEnv(NicEnv):
             return
         beats = model_beats(frame)
         try:
-            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, cut=frame.cut, port=frame.port)
+            frame.outcome = self.model.receive(
+                frame.data, frame.mac_error, beats=beats, cut=frame.cut, port=frame.port, started=getattr(frame, "started", None)
+            )
             self.frames[frame.outcome.sequence] = frame
             if self.log_frames:
                 outcome = frame.outcome

@@ -30,6 +30,8 @@ from .stage import Vector, run_stage
 # Spacing of frames given without cycles, long enough for every count to settle
 IDLE_SPACING = 4 * RELEASE_BOUND
 BUFFER_REASONS = {ADMIT_QUOTA: c.DROP_BUFFER_QUOTA, ADMIT_FULL: c.DROP_BUFFER_FULL}
+# Checks after the fourth, which a long frame passes its second word with
+LATE_REASONS = (c.DROP_MAC_ERROR, c.DROP_RUNT, c.DROP_OVERSIZE)
 
 
 @dataclass
@@ -59,14 +61,44 @@ class Outcome:
         return self.choices is not None
 
 
+@dataclass
+class LongStart:
+    """A long frame from its request at the second word until its end."""
+
+    classification: object
+    module: int
+    reason: int | None
+    request: int
+    answers: list = field(default_factory=list)
+    token: object = None
+    words: int = 0
+    take_words: list = field(default_factory=list)
+    taken: int = 0
+
+    @property
+    def granted(self) -> bool:
+        return ADMIT_OK in self.answers
+
+
+def payload_words(length: int, words: int) -> list:
+    """Words of a long frame that write a payload cell: every second one from word 3, and the last one sent."""
+    sent = [
+        word
+        for word in range(2, words)
+        if (word + 1) * c.WORD_BYTES <= c.MAX_STREAM_BYTES or (word == words - 1 and length <= c.MAX_STREAM_BYTES)
+    ]
+    return [word for position, word in enumerate(sent) if position % 2 == 1 or word == sent[-1]]
+
+
 class BlockModel:
     """Predicts drops, egress packets and counters from the configuration image and the frames."""
 
     def __init__(self, credits_unlimited: bool = False, instant_egress: bool = False, outputs: int = 1):
         """instant_egress: the host takes every packet as soon as it is enqueued.
 
-        outputs is 4 for the switch build, which has no credits and takes the
-        output port from M1.
+        outputs is 4 for the switch build, which has no credits, takes the
+        output port from M1 and makes the admission requests of four ports
+        one at a time.
         """
         self.outputs = outputs
         self.credits_unlimited = credits_unlimited or instant_egress or outputs > 1
@@ -89,6 +121,7 @@ class BlockModel:
         self.ecc_double_modules = set()
         self.ecc_log = None
         self.stateful_log = []
+        self.last_request = -NEVER
 
     # Configuration, doc/interface.rst "Management records"
     def push_word(self, word: int, start: bool, last: bool):
@@ -159,12 +192,80 @@ class BlockModel:
             raise ValueError(f"a frame of {length} bytes has {count} beats, not {len(beats)}")
         return beats
 
-    def receive(self, frame: bytes, mac_error: bool = False, beats=None, cut: bool = False, port: int = 0) -> Outcome:
+    def start_long(self, frame: bytes, mac_error: bool = False, beats=(), cut: bool = False, port: int = 0) -> LongStart:
+        """The admission request of a long frame at its second word, ahead of the frame's end.
+
+        beats holds the cycles of the words known so far, at least two. The
+        switch build calls this and advance_long as the words reach the
+        ingress, so that requests of all ports are judged in the order the
+        block makes them. receive then finishes the frame with started.
+        """
+        frame = bytes(frame)
+        if len(frame) <= c.WINDOW_BYTES or len(beats) < 2:
+            raise ValueError(f"a frame of {len(frame)} bytes with {len(beats)} words makes no long request")
+        classification = classify(frame, self.config, port)
+        if classification.ecc_double:
+            self.ecc_report(c.RES_VLAN_MAP, classification.vlan_id, None)
+        module, reason = early_checks(frame, mac_error or cut, classification, self.config)
+        start = LongStart(classification, module, reason, beats[1] + c.LONG_REQUEST_DELAY)
+        start.words = -(-len(frame) // c.WORD_BYTES)
+        start.take_words = payload_words(len(frame), start.words)
+
+        # Checks 1 to 4 at the second word, then the request
+        if reason is None or reason in LATE_REASONS:
+            start.request = self.request_cycle(start.request)
+            self.buffer.settle(start.request)
+            start.answers = self.buffer.choices(module, c.LONG_RESERVE_CELLS, start.request)
+        if len(start.answers) > 1 and ADMIT_OK in start.answers:
+            start.token = self.buffer.open_token(module, c.LONG_RESERVE_CELLS)
+        if start.granted:
+            self.buffer.add(Change(start.request, start.request, module, reserved=c.LONG_RESERVE_CELLS, token=start.token))
+        self.advance_long(start, beats)
+        return start
+
+    def request_cycle(self, cycle: int) -> int:
+        """Cycle of an admission request, doc/ingress.rst "Several ports".
+
+        The switch build's ingress makes one request per cycle. A long request
+        that falls in the cycle of an earlier request of another port is made
+        in the next cycle. A short request never meets one, because the long
+        request of the word before it comes at least a cycle earlier.
+        """
+        if self.outputs > 1 and cycle == self.last_request:
+            cycle = self.last_request + 1
+        self.last_request = max(self.last_request, cycle)
+        return cycle
+
+    def advance_long(self, start: LongStart, beats, final: bool = False):
+        """Payload cells of a granted long frame, written as its words reach the ingress.
+
+        The last word waits for the end, because the word that cuts a frame
+        takes its place.
+        """
+        if not start.granted:
+            return
+        limit = len(beats) if final else min(len(beats), start.words - 1)
+        while start.taken < len(start.take_words) and start.take_words[start.taken] < limit:
+            cycle = beats[start.take_words[start.taken]] + c.SHORT_REQUEST_DELAY + 1
+            self.buffer.take(cycle, RANK_PAYLOAD, start.token)
+            self.buffer.add(Change(cycle, cycle, start.module, reserved=-1, held=1, token=start.token))
+            start.taken += 1
+
+    def receive(
+        self,
+        frame: bytes,
+        mac_error: bool = False,
+        beats=None,
+        cut: bool = False,
+        port: int = 0,
+        started: LongStart | None = None,
+    ) -> Outcome:
         """One frame on a receive port, with the accept cycle of each 128-byte beat.
 
         On the switch build a beat is a word of the port stage, and its cycle is
         the one in which the NIC port would have accepted it, one cycle before
-        the word reaches the ingress.
+        the word reaches the ingress. started is the frame's long request
+        made earlier by start_long.
         """
         frame = bytes(frame)
         beats = self.frame_beats(len(frame), beats)
@@ -172,23 +273,26 @@ class BlockModel:
         last = beats[-1]
         outcome = Outcome(len(self.outcomes), c.OPERATOR_MODULE, None, length=len(frame))
         self.outcomes.append(outcome)
+        long_frame = len(frame) > c.WINDOW_BYTES
 
-        # Classification and the receive counters
-        classification = classify(frame, self.config, port)
-        module, reason = early_checks(frame, mac_error or cut, classification, self.config)
+        # Classification, and the long request at the second word unless made earlier
+        if started is not None:
+            module, reason = early_checks(frame, mac_error or cut, started.classification, self.config)
+            module = started.module
+            if started.reason is not None and started.reason not in LATE_REASONS:
+                reason = started.reason
+        elif long_frame:
+            started = self.start_long(frame, mac_error, beats, cut, port)
+            module, reason = started.module, started.reason
+        else:
+            classification = classify(frame, self.config, port)
+            if classification.ecc_double:
+                self.ecc_report(c.RES_VLAN_MAP, classification.vlan_id, None)
+            module, reason = early_checks(frame, mac_error or cut, classification, self.config)
         outcome.module = module
         self.count(module, c.COUNTER_RX_PACKETS)
         self.count(module, c.COUNTER_RX_BYTES, min(len(frame), c.RX_BYTES_SATURATION))
-        if classification.ecc_double:
-            self.ecc_report(c.RES_VLAN_MAP, classification.vlan_id, None)
-
-        # Long frames ask at their second word when checks 1 to 4 pass
-        long_frame = len(frame) > c.WINDOW_BYTES
-        long_answer = None
-        answers = []
-        if long_frame and (reason is None or reason in (c.DROP_MAC_ERROR, c.DROP_RUNT, c.DROP_OVERSIZE)):
-            self.buffer.settle(beats[1] + c.LONG_REQUEST_DELAY)
-            answers = self.buffer.choices(module, c.LONG_RESERVE_CELLS, beats[1] + c.LONG_REQUEST_DELAY)
+        answers = list(started.answers) if long_frame else []
 
         # Policers, doc/ingress.rst "Policers"
         check_cycle = last + c.SHORT_REQUEST_DELAY
@@ -197,13 +301,17 @@ class BlockModel:
 
         # Buffer admission of a short frame at its end
         if not long_frame and reason is None:
+            self.request_cycle(check_cycle)
             self.buffer.settle(check_cycle)
             answers = self.buffer.choices(module, short_request_cells(len(frame)), check_cycle)
 
         # An open answer is followed as a grant, with its changes kept apart until the block shows it
         token = None
         if len(answers) > 1 and ADMIT_OK in answers:
-            token = self.buffer.open_token(module, c.LONG_RESERVE_CELLS if long_frame else short_request_cells(len(frame)))
+            if long_frame:
+                token = started.token
+            else:
+                token = self.buffer.open_token(module, short_request_cells(len(frame)))
             outcome.token = token
             if reason is None:
                 outcome.choices = {BUFFER_REASONS[answer] for answer in answers if answer != ADMIT_OK}
@@ -214,8 +322,7 @@ class BlockModel:
                 return self.hold_open(outcome)
             answers = [ADMIT_QUOTA]
         answer = answers[0] if answers else None
-        if long_frame:
-            long_answer = answer
+        long_answer = answer if long_frame else None
         if reason is None and answer != ADMIT_OK:
             reason = BUFFER_REASONS[answer]
         packet = BufferPacket(module, token=token)
@@ -224,9 +331,8 @@ class BlockModel:
 
         # Reservations and payload writes of a granted long frame
         if long_answer == ADMIT_OK:
-            request = beats[1] + c.LONG_REQUEST_DELAY
-            self.buffer.add(Change(request, request, module, reserved=c.LONG_RESERVE_CELLS, token=token))
-            cells = self.payload_takes(len(frame), beats, module, token)
+            self.advance_long(started, beats, final=True)
+            cells = min(started.taken, c.MAX_PAYLOAD_CELLS)
             end = last + c.END_REQUEST_DELAY
             if reason is None:
                 self.buffer.add(
@@ -283,22 +389,6 @@ class BlockModel:
         outcome.buffer = packet
         self.expected[module].append(outcome)
         return outcome
-
-    def payload_takes(self, length: int, beats, module: int, token=None) -> int:
-        """Payload cells of a long frame, written as their words complete."""
-        sent = [
-            word
-            for word in range(2, len(beats))
-            if (word + 1) * c.WORD_BYTES <= c.MAX_STREAM_BYTES or (word == len(beats) - 1 and length <= c.MAX_STREAM_BYTES)
-        ]
-        cells = 0
-        for position, word in enumerate(sent):
-            if position % 2 == 1 or word == sent[-1]:
-                cycle = beats[word] + c.SHORT_REQUEST_DELAY + 1
-                self.buffer.take(cycle, RANK_PAYLOAD, token)
-                self.buffer.add(Change(cycle, cycle, module, reserved=-1, held=1, token=token))
-                cells += 1
-        return min(cells, c.MAX_PAYLOAD_CELLS)
 
     def release_chain(self, module: int, cells: int, first: int, token=None):
         for position in range(cells):
