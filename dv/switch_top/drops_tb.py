@@ -13,6 +13,7 @@ from dv.model.mns_model.admission import RELEASE_BOUND
 from dv.model.mns_model.records import Record
 from dv.model.programs import L2Forward, build_image, parse_graph, write_parse_graph
 from dv.model.traffic import pad
+from dv.switch_top.buffer_full_tb import overlap_answers, watch_overlaps
 from dv.switch_top.switch_env import BEAT_BYTES, N_PORTS, HeldQueuesEnv, SwitchEnv
 from dv.switch_top.switch_tb import IMAGE_DIR, PortForward, classify_all, forward_image, tagged_frame, wire_cycles
 
@@ -27,6 +28,15 @@ THRESHOLD_MODULE = 28
 FITS_MODULE = 29
 THRESHOLD_FRAMES = 3
 JUMBO_CELLS = c.LONG_RESERVE_CELLS
+# Jumbo frames on all four ports: a one-cell fill, then rounds of a jumbo frame and one-cell frames on every port
+OVERLAP_FILL_CELLS = 7600
+OVERLAP_FILLERS = range(12)
+OVERLAP_JUMBO_MODULES = range(12, 28)
+OVERLAP_SHORT_MODULES = range(28, 32)
+OVERLAP_ROUNDS = 4
+OVERLAP_SHORT_FRAMES = 20
+# Port p starts with p times this many one-cell frames, so that one port's one-cell frames end inside another's jumbo
+OVERLAP_STAGGER_FRAMES = 18
 # Beats of the cut frames, and stream lengths of the oversize frames
 CUT_BEATS = (1, 2, 3, 4, 5, 8, 9, 72)
 OVERSIZE = (9213, 9340, 9400)
@@ -46,6 +56,52 @@ def outcomes_by_port(env: SwitchEnv) -> list:
 
 def reason_names(reasons) -> str:
     return ", ".join(c.DROP_NAMES[reason] for reason in sorted(reasons)) or "none"
+
+
+def held_image(name: str, threshold: bool = True):
+    """Every module forwards to output m mod 4 with its queue held, and one module may have alpha 1/16."""
+    builder = ImageBuilder()
+    classify_all(builder, range(c.N_MODULES))
+    build_image([PortForward(module, module % c.N_STAGES, module % N_PORTS) for module in range(c.N_MODULES)], builder)
+    if threshold:
+        builder.buffer_quota(THRESHOLD_MODULE, c.N_CELLS, 0)
+    for module in range(c.N_MODULES):
+        builder.dwrr_quantum(module, 0, module % N_PORTS)
+    title = "every queue held" + (", one module with alpha 1/16" if threshold else "")
+    return builder.save(IMAGE_DIR / name, title)
+
+
+class NumberedFrames:
+    """One-cell frames of each module, told apart by their source address."""
+
+    def __init__(self, modules, generator: random.Random):
+        self.templates = {module: bytearray(tagged_frame(module, 60, generator)) for module in modules}
+
+    def frame(self, module: int, index: int) -> bytes:
+        frame = self.templates[module]
+        frame[6:12] = (0x0200_0000_0000 | index).to_bytes(6, "big")
+        return bytes(frame)
+
+
+async def compare_held(env: SwitchEnv, label: str):
+    """BUFFER_RESERVED and BUFFER_HELD against the model, within its open packets if it has any."""
+    exact = env.model.buffer.totals(with_pending=False)
+    pending = env.model.buffer.totals()
+    seen = (await env.read(c.REG_BUFFER_RESERVED), await env.read(c.REG_BUFFER_HELD))
+    env.log.info(
+        "cycle %d: %s reserved %d, held %d, model %d, %d, %d packets open",
+        env.cycle,
+        label,
+        *seen,
+        *pending,
+        env.model.undecided_count(),
+    )
+    if exact == pending:
+        assert seen == exact, f"{label} the buffer holds {seen}, the model {exact}"
+    else:
+        assert all(low <= value <= high for value, low, high in zip(seen, exact, pending)), (
+            f"{label} the buffer holds {seen}, the model {exact} to {pending}"
+        )
 
 
 @cocotb.test()
@@ -159,23 +215,11 @@ async def buffer_full(dut):
     """The buffer filled from four ports with every queue held, then refused as full and by a dynamic threshold."""
     env = await HeldQueuesEnv.create(dut)
     await env.start()
-    builder = ImageBuilder()
-    classify_all(builder, range(c.N_MODULES))
-    build_image([PortForward(module, module % c.N_STAGES, module % N_PORTS) for module in range(c.N_MODULES)], builder)
-    builder.buffer_quota(THRESHOLD_MODULE, c.N_CELLS, 0)
-    for module in range(c.N_MODULES):
-        builder.dwrr_quantum(module, 0, module % N_PORTS)
-    await env.load_image(builder.save(IMAGE_DIR / "buffer_full.img", "every queue held, one module with alpha 1/16"))
+    await env.load_image(held_image("buffer_full.img"))
     generator = random.Random(42)
 
     # Fill at the ports' full rate with one-cell frames, far from every limit
-    templates = {module: bytearray(tagged_frame(module, 60, generator)) for module in [*FILLERS, THRESHOLD_MODULE]}
-
-    def numbered(module: int, index: int) -> bytes:
-        frame = templates[module]
-        frame[6:12] = (0x0200_0000_0000 | index).to_bytes(6, "big")
-        return bytes(frame)
-
+    numbered = NumberedFrames([*FILLERS, THRESHOLD_MODULE], generator).frame
     for index in range(THRESHOLD_FRAMES):
         env.send_nowait(numbered(THRESHOLD_MODULE, index), note="threshold", port=index)
     for index in range(FILL_CELLS - THRESHOLD_FRAMES):
@@ -225,6 +269,69 @@ async def buffer_full(dut):
     assert by_note["jumbo"][0] == "admitted", f"jumbo frames {by_note['jumbo']}"
     assert by_note["over the threshold"] == [c.DROP_NAMES[c.DROP_BUFFER_QUOTA]], by_note["over the threshold"]
     assert by_note["fits"] == ["admitted"], by_note["fits"]
+
+
+@cocotb.test()
+async def jumbo_frames_on_four_ports(dut):
+    """The buffer filled with every queue held, then jumbo and one-cell frames overlapping on four ports up to the limit."""
+    env = await HeldQueuesEnv.create(dut)
+    await env.start()
+    await env.load_image(held_image("buffer_full_four_ports.img", threshold=False))
+    overlaps = watch_overlaps(env)
+    generator = random.Random(43)
+    numbered = NumberedFrames([*OVERLAP_FILLERS, *OVERLAP_SHORT_MODULES], generator).frame
+
+    # Fill at the ports' full rate with one-cell frames, far from every limit
+    for index in range(OVERLAP_FILL_CELLS):
+        module = OVERLAP_FILLERS[index % len(OVERLAP_FILLERS)]
+        env.send_nowait(numbered(module, index), note="fill", port=index % N_PORTS)
+    env.log.info("cycle %d: %d one-cell frames queued on four ports", env.cycle, OVERLAP_FILL_CELLS)
+    await env.wait_rx_idle()
+    await ClockCycles(dut.clk, 200)
+    await compare_held(env, "after the fill")
+
+    # Rounds of a jumbo frame and one-cell frames on every port at once, each port a quarter jumbo behind the one before
+    index = OVERLAP_FILL_CELLS
+    for port in range(N_PORTS):
+        for _ in range(port * OVERLAP_STAGGER_FRAMES):
+            env.send_nowait(numbered(OVERLAP_SHORT_MODULES[port], index), note="one-cell", port=port)
+            index += 1
+    for round_number in range(OVERLAP_ROUNDS):
+        for port in range(N_PORTS):
+            module = OVERLAP_JUMBO_MODULES[round_number * N_PORTS + port]
+            note = f"jumbo in round {round_number}"
+            env.send_nowait(tagged_frame(module, c.MAX_STREAM_BYTES, generator), note=note, port=port)
+            for _ in range(OVERLAP_SHORT_FRAMES):
+                env.send_nowait(numbered(OVERLAP_SHORT_MODULES[port], index), note="one-cell", port=port)
+                index += 1
+    env.log.info(
+        "cycle %d: %d rounds of a jumbo frame and %d one-cell frames queued on each port",
+        env.cycle,
+        OVERLAP_ROUNDS,
+        OVERLAP_SHORT_FRAMES,
+    )
+    await env.wait_rx_idle()
+    await ClockCycles(dut.clk, 200)
+    await compare_held(env, "at the limit")
+
+    # Serve the queues again and check everything
+    await env.restore_quanta({(module, module % N_PORTS): 2048 for module in range(c.N_MODULES)})
+    await env.finish()
+    env.report_outcomes()
+    by_note = {}
+    for frame in env.rx_done:
+        reason = frame.outcome.reason if frame.outcome is not None else None
+        by_note.setdefault(frame.note, []).append(c.DROP_NAMES.get(reason, "admitted"))
+    for note, results in by_note.items():
+        dut._log.info("%s frames: %s", note, {name: results.count(name) for name in sorted(set(results))})
+    answers = overlap_answers(env, overlaps)
+    full = c.DROP_NAMES[c.DROP_BUFFER_FULL]
+    assert by_note["fill"].count("admitted") == len(by_note["fill"]), "a fill frame was refused"
+    assert by_note["jumbo in round 0"] == ["admitted"] * N_PORTS, by_note["jumbo in round 0"]
+    last_round = by_note[f"jumbo in round {OVERLAP_ROUNDS - 1}"]
+    assert last_round == [full] * N_PORTS, last_round
+    assert answers["long"].get("admitted") and answers["long"].get(full), f"overlapping jumbo frames {answers['long']}"
+    assert set(answers["short"]) - {"admitted"}, f"one-cell frames near the limit {answers['short']}"
 
 
 async def cuts_and_oversize_on_port(env: SwitchEnv, port: int, generator: random.Random):

@@ -93,17 +93,23 @@ def unreserved_free(env: NicEnv) -> int:
 
 
 def fill_size(
-    env: NicEnv, generator: random.Random, sizes, far_bytes: int = c.MAX_STREAM_BYTES, near_limit: bool = True
+    env: NicEnv,
+    generator: random.Random,
+    sizes,
+    far_bytes: int = c.MAX_STREAM_BYTES,
+    near_limit: bool = True,
+    returns: int = 0,
 ) -> int:
     """A size from the mix, held to one cell near the limit unless near_limit is off.
 
     Without frees the fill keeps every answer exact. Near the limit an
     answer is exact only if it does not change with a count change one
     cycle either side, and a returned reservation would be such a change.
-    Long frames come back once they can only be refused as full. Far from
-    the limit frames up to far_bytes are sent. With near_limit off, frames
-    up to far_bytes are sent all the way, and the scoreboard follows the
-    open answers.
+    Long frames come back once they can only be refused as full, also with
+    the returns cells that frames still open in the model can give back.
+    Far from the limit frames up to far_bytes are sent. With near_limit off,
+    frames up to far_bytes are sent all the way, and the scoreboard follows
+    the open answers.
     """
     size = generator.choices([size for size, _ in sizes], [share for _, share in sizes])[0]
     if size <= ONE_CELL_BYTES:
@@ -111,7 +117,7 @@ def fill_size(
     if not near_limit:
         return size if size <= far_bytes else 60
     free = unreserved_free(env)
-    if free < DEEP_FREE_CELLS and size > c.WINDOW_BYTES:
+    if free + returns < DEEP_FREE_CELLS and size > c.WINDOW_BYTES:
         return size
     if free >= CLOSE_FREE_CELLS and size <= far_bytes:
         return size
