@@ -599,7 +599,10 @@ is accepted on the receive stream, a short request is made in cycle ``A +
 3`` of the last beat and a long request in cycle ``A + 2`` of the second
 beat. On the
 switch build ``A`` is the cycle in which the NIC port would have accepted
-the word, one cycle before the port stage hands it to ingress.
+the word, one cycle before the port stage hands it to ingress. The switch
+build makes one request per cycle, so a long request that falls in the
+cycle of a short request of another port is made in the next cycle, after
+the short one.
 
 The request is answered from the counts of its own cycle, which reflect
 the events of earlier cycles only. ``R`` is the number of cells reserved

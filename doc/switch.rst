@@ -300,8 +300,11 @@ outputs, so it takes the output port from M1 bits 15:8 and drops a port of
 
 The monitor follows the slots and the packing rules of this page from the
 beats it sees, and hands each frame to the model once its last word has
-reached the ingress. A frame cut by a start beat ends at the first word of
-the frame that cuts it, because that is where the ingress sees the cut.
+reached the ingress. A long frame is handed over in parts: its admission
+request when its second word reaches the ingress, each later word as it
+arrives, and the rest of the frame at its last word. A frame cut by a
+start beat ends at the first word of the frame that cuts it, because that
+is where the ingress sees the cut.
 The cycle it gives for each word is one less than the cycle of the word on
 ``o_word``, because that is when the NIC port would have accepted the same
 beat. It also checks that every start beat is taken
@@ -310,13 +313,19 @@ which compares every packet with the next packet the model expects for the
 same module on that output, so the order between outputs and between
 modules is free.
 
-The model takes frames in the order in which their last words reach the
-ingress. A long frame asks for its cells at its second word, so when ports
-overlap, the model can judge that request after a later frame of another
-port. Its buffer answers are then exact only well away from the admission
-limits. A test that goes to a limit therefore sends only frames of at most
-256 bytes on overlapping ports, which ask at their end, and sends its long
-frames on one port alone. Such a test also holds its queues with a DWRR
+The model judges the admission requests of the four ports in the order
+the ingress makes them. A long frame asks at its second word and a short
+one at its last (:doc:`interface`, "Buffer admission"), so this is the
+order in which those words reach the ingress. When the second word of a
+long frame directly follows the last word of a short frame of another
+port, both requests fall in the same cycle, and the long request is made
+in the next cycle. The model moves it by that cycle. It
+books the payload cells of a long frame as its words arrive, so every
+request sees the reservations and cell writes of the long frames still
+open on the other ports. Its buffer answers are therefore as exact with
+long frames overlapping on all four ports as on the NIC build.
+
+A test that goes to a limit holds its queues with a DWRR
 quantum of zero instead of holding ``tready`` low. The model cannot tell
 when a held output has read, and so freed, the cells of the packets that
 wait in its FIFOs, while a queue with a zero quantum is never served. The
@@ -421,6 +430,19 @@ these tests also make module 32 the default of the other three ports.
      - held and reserved cells against the model after the fill and at
        the limit, the last jumbo frames refused as buffer full, the alpha
        1/16 frame refused as buffer quota, then every packet and the cell
+       audit once the quanta are restored
+   * - ``jumbo_frames_on_four_ports``
+     - every queue held by a zero quantum, 7,600 frames of 60 bytes on
+       four ports, then on every port four rounds of a jumbo frame of a new
+       module and 20 frames of 60 bytes, port ``p`` starting with ``18p``
+       frames of 60 bytes so that each port's short frames end inside the
+       other ports' jumbo frames
+     - held and reserved cells against the model after the fill and at
+       the limit, the jumbo frames of the first round admitted and those of
+       the last refused as buffer full, jumbo frames that asked while one
+       of another port was open both admitted and refused as full, short
+       frames near the limit refused while a granted jumbo frame of
+       another port was open, then every packet, counter and the cell
        audit once the quanta are restored
    * - ``cut_and_oversize_frames``
      - on every port side by side: frames cut after 1, 2, 3, 4, 5, 8, 9
@@ -712,8 +734,8 @@ The run is shorter than the 20,000 mixed packets of the acceptance
 target, which is measured on the NIC build, and its limit is the same 3%.
 
 The figures of ``drop_reasons``, ``buffer_full``,
-``cut_and_oversize_frames``, ``same_word_across_ports``,
-``commit_mid_pipeline``, ``dwrr_per_output``, ``reserved_port_frames``,
+``jumbo_frames_on_four_ports``, ``cut_and_oversize_frames``,
+``same_word_across_ports``, ``commit_mid_pipeline``, ``dwrr_per_output``, ``reserved_port_frames``,
 ``action_entry_double_bit_error``, ``drop_mode_around_reload``,
 ``policers_at_line_rate``, ``scrub_under_line_rate`` and ``full_reload``
 come from single runs of each test with ``pytest dv/switch_top``, not
@@ -734,6 +756,33 @@ from a ``make test`` run.
    * - one frame of the module with alpha 1/16 and 3 cells held
      - 0 and 8,161
      - refused as buffer quota, and a frame of a new module admitted
+
+.. list-table:: Jumbo frames on four ports, ``jumbo_frames_on_four_ports``
+   :header-rows: 1
+
+   * - point
+     - reserved and held cells, block and model
+     - answers
+   * - after 7,600 frames of 60 bytes on four ports
+     - 0 and 7,600
+     - every frame admitted
+   * - after four rounds of jumbo frames on every port
+     - 0 and 8,187, no open answer
+     - jumbo frames 4, 4, 1 and 0 admitted in rounds 0 to 3 and the other
+       7 refused as buffer full. 263 of the 428 frames of 60 bytes
+       admitted and 165 refused as buffer quota
+   * - requests with a long frame of another port open
+     - during the rounds
+     - 15 jumbo frames, 8 admitted and 7 refused as buffer full. 177
+       frames of 60 bytes below 400 unreserved free cells, 12 of them
+       refused as buffer quota
+
+The test took 56 s on a machine with a load average of about 13 on eight
+cores. It was also run once with the monitor changed, for
+that run only, to hand every frame to the model whole at its last word,
+so that the model judged each long request after the short frames of
+other ports that ended inside it. That run failed at the limit, where the
+block held 8,187 cells and the model 8,185.
 
 .. list-table:: Same word and commit, ``same_word_across_ports`` and ``commit_mid_pipeline``
    :header-rows: 1

@@ -24,7 +24,12 @@ commit and drop mode.
 The model is transaction level. It is given the accept cycle of each beat
 of a frame, because the policers and the buffer admission depend on time,
 and the credit returns with their cycles, because a packet's cells can
-only be freed once the host has given it a credit.
+only be freed once the host has given it a credit. The NIC environment
+gives it each frame whole at its end. On the switch build the requests of
+four ports interleave, so the switch environment gives it a long frame's
+admission request at the frame's second word and its payload words as
+they arrive (``BlockModel.start_long`` and ``advance_long``, see
+:doc:`switch`, "Top level").
 
 .. list-table::
    :header-rows: 1
@@ -319,6 +324,14 @@ Test plan
    * - ``test_open_drop_reasons_from_counters``
      - drops that may be quota or buffer full take their reasons from the
        counters, and counters that no assignment meets leave a drop open
+   * - ``test_switch_long_request_before_a_shorter_frame``
+     - on the switch build a long frame's request and first payload cell,
+       made at its second word, are seen by a short frame of another port
+       that ends first, which is refused at the module's quota
+   * - ``test_switch_long_request_behind_a_short_one``
+     - a long request in the cycle of a short request of another port is
+       made one cycle later and sees the short frame's grant. On the NIC
+       build it keeps its cycle
    * - ``test_commit_switches_bank``
      - a commit moves the next packet to the other bank
    * - ``test_parser_ecc_log``
@@ -612,6 +625,15 @@ module's packets are compared with the model's packet on each bank.
        output high in one cycle of 32 during the fill
      - as ``credit_trickle_during_fill``, with the outputs paused for the
        register reads
+   * - ``long_frames_held_during_fill`` (switch)
+     - the fill of ``outputs_held_during_fill`` with the size mix sent as
+       on the NIC build, so frames of 1,496 and 9,212 bytes overlap on the
+       four ports from the start until close to the limit and again once
+       they must be refused as full
+     - the checks of ``outputs_held_during_fill``, and long frames that
+       asked while a long frame of another port was open both admitted and
+       refused as buffer full, and short frames judged below 400 unreserved
+       free cells while a granted long frame of another port was open
 
 Admission refuses before the buffer holds all 8,192 cells. With alpha 8, a
 module is refused once its usage plus the request exceeds eight times the
@@ -642,11 +664,12 @@ the limit, so once the model counts fewer than 400 unreserved free cells
 28 it sends long frames again. A long frame asks for 37 cells, and while
 no cell is freed ``F - R`` only falls, so ``R + 37 > F >= 4 * min(f)``
 holds whatever the timing and the frame is refused as full without
-reserving anything. On the switch build a long frame asks at its second
-word while the model judges it at its last (:doc:`switch`,
-"Verification"), which matters only for a frame that is admitted, so the
-switch fill sends long frames only below 28 free cells and a 60-byte frame
-in their place before.
+reserving anything. On the switch build a long frame of another port
+that is still open gives back up to 36 cells less its payload cells when
+it ends, so ``long_frames_held_during_fill`` adds those cells to ``F - R``
+before it compares with 28. The other two switch forms
+send long frames only below 28 free cells and a 60-byte frame in their
+place before.
 
 With credit during the fill, cells come back while the buffer is nearly
 full, and the model then bounds the smallest bank instead of following it
@@ -655,8 +678,8 @@ open, and the scoreboard follows the block. The NIC fill keeps its size
 mix up to the limit. The switch fill sends long frames only once the model
 counts fewer than 28 unreserved free cells, as in the held form, with the
 open packets counted as admitted. Because cells come back, such a frame can
-still be admitted, and the model then judges its request at its last word
-(:doc:`switch`, "Verification"). No figure that holds
+still be admitted, and the model judges its request at its second word
+like any other. No figure that holds
 only while no cell is freed is checked. Instead, every packet, the
 per-module drop totals, the cell audit and the enqueue latency are
 checked, and both refusal reasons must be reached. The registers are read
@@ -704,6 +727,44 @@ cycles apart.
 Nearly every drop reason in these runs is open, so they check the split
 between quota and full refusals only as far as each module's counters add
 up to its lost frames.
+
+.. list-table:: Long frames on four ports, ``long_frames_held_during_fill``, last run
+   :header-rows: 1
+   :widths: 50 50
+
+   * - figure
+     - measured
+   * - line-rate fill
+     - 10,400 frames over 63,061 cycles
+   * - after the fill and after the top-off (free, reserved, held)
+     - 3, 0, 8,189 both times, equal to the model
+   * - top-off, then a jumbo and a heavy frame
+     - all 11 and both refused as buffer full
+   * - frames offered, delivered
+     - 10,413, 4,269
+   * - refused as buffer quota, as buffer full
+     - 3,552, 2,592
+   * - long frames that asked while a long frame of another port was open
+     - 168 admitted, 12 refused as buffer quota, 293 as buffer full
+   * - short frames judged below 400 unreserved free cells while a granted
+       long frame of another port was open
+     - 9
+   * - cells held at the limit
+     - 120 by each of modules 0 to 3, 211 to 410 by the other heavy
+       modules, 13 or 14 by each light module
+   * - packets with an open answer at the drain
+     - 1, a drop whose reason came from the counters
+   * - 60-byte frames, first beat to ``o_enq_valid``
+     - 109 cycles for all 2,866
+   * - run time
+     - 128 s
+
+With long frames in the mix the buffer reaches the limit of the full rule
+during the line-rate fill, so the top-off finds it full. Because the fill
+sends 60-byte frames between 400 and 28 unreserved free cells, few short
+frames meet an open long frame close to the limit.
+``jumbo_frames_on_four_ports`` (:doc:`switch`) covers that case with jumbo
+frames on all four ports up to the limit.
 
 .. list-table:: Isolation tests (``dv/top/isolation_tb.py``)
    :header-rows: 1
