@@ -748,7 +748,7 @@ up to its lost frames.
      - 168 admitted, 12 refused as buffer quota, 293 as buffer full
    * - short frames judged below 400 unreserved free cells while a granted
        long frame of another port was open
-     - 9
+     - 9, one of them refused as buffer quota
    * - cells held at the limit
      - 120 by each of modules 0 to 3, 211 to 410 by the other heavy
        modules, 13 or 14 by each light module
@@ -1996,6 +1996,15 @@ seconds, then the two switch and NIC buffer fills with credit trickled in
 exclusion in ``mns_buffer_bank_arbiter`` whose line had moved when
 assertions were added above it. The exclusion was moved to its line and
 the report, run again on the same counter files, passed.
+
+The switch model's order of admission requests and the tests
+``jumbo_frames_on_four_ports`` and ``long_frames_held_during_fill`` came
+after that run. With them, ``pytest dv/switch_top`` ran all 33 switch
+tests one at a time in 2,137 seconds and every one passed, and
+``outputs_held_during_fill``, ``output_trickle_during_fill``,
+``buffer_full``, ``no_credit_during_fill``, ``credit_trickle_during_fill``
+and the model tests gave the figures listed on these pages and in the
+README. ``bash .ci/run`` has not been run again since.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator

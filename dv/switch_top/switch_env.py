@@ -375,9 +375,10 @@ class SwitchEnv(NicEnv):
             self.side_frames.append(frame)
             return
         beats = model_beats(frame)
+        started = getattr(frame, "started", None)
         try:
             frame.outcome = self.model.receive(
-                frame.data, frame.mac_error, beats=beats, cut=frame.cut, port=frame.port, started=getattr(frame, "started", None)
+                frame.data, frame.mac_error, beats=beats, cut=frame.cut, port=frame.port, started=started
             )
             self.frames[frame.outcome.sequence] = frame
             if self.log_frames:
