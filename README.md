@@ -113,7 +113,7 @@ packet and counter with the reference model.
 | feature | shown by |
 |---|---|
 | packet-rate and bit-rate token buckets per module at ingress | `dv/ingress/ingress_tb.py::drop_reasons`, `dv/top/isolation_tb.py::policers_at_line_rate`, `dv/top/isolation_tb.py::jumbo_bit_rate_policer`, `dv/switch_top/isolation_tb.py::policers_at_line_rate`, `dv/model/test_model.py::test_policer_fractional_rate` |
-| buffer admission with a static cell quota and a dynamic threshold per module, so that everything admitted is enqueued and the pipeline never waits on egress | `dv/buffer/buffer_tb.py::admission_at_the_limit`, `dv/top/acceptance_tb.py::buffer_quota_and_threshold`, `dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/top/buffer_full_tb.py::credit_trickle_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`, `dv/formal/buffer_admission.sby::banks4` |
+| buffer admission with a static cell quota and a dynamic threshold per module, so that everything admitted is enqueued and the pipeline never waits on egress | `dv/buffer/buffer_tb.py::admission_at_the_limit`, `dv/top/acceptance_tb.py::buffer_quota_and_threshold`, `dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/top/buffer_full_tb.py::credit_trickle_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`, `dv/switch_top/buffer_full_tb.py::long_frames_held_during_fill`, `dv/switch_top/drops_tb.py::jumbo_frames_on_four_ports`, `dv/formal/buffer_admission.sby::banks4` |
 | per-module queues on every output served by DWRR, a module without credit stalling only its own queues | `dv/egress/egress_tb.py::dwrr_weights`, `dv/egress/egress_tb.py::credits`, `dv/top/top_tb.py::credits`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::dwrr_backpressured_tenant`, `dv/switch_top/switch_tb.py::dwrr_per_output`, `dv/switch_top/switch_tb.py::output_backpressure`, `dv/formal/egress_dwrr.sby::turns3`, `dv/formal/egress_dwrr.sby::bound3` |
 
 ### Hitless reconfiguration
@@ -198,6 +198,7 @@ work and are not part of this block.
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top/acceptance_tb.py::buffer_quota_and_threshold`) |
 | buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`) |
 | the same fill with one credit every 64 cycles (NIC) or transmit `tready` high in one cycle of 32 on every output (switch) | everything admitted enqueued and delivered, both refusal reasons reached, every cell free after the drain | NIC: 6,000 frames over 50,835 cycles, 8,161 held and 31 free after the fill, at most 8,169 reserved plus held in the samples, 1,510 quota and 215 full refusals, 4,316 packets delivered, 105 cycles for all 3,093 60-byte frames. Switch: 10,400 frames over 24,203 cycles, 8,159 held and 33 free after the fill, at most 8,184, 1,233 quota and 50 full refusals, 9,160 packets delivered, 109 cycles for all 6,643 60-byte frames. Nearly every drop reason is open here and is taken from the counters | `make test` (`dv/top/buffer_full_tb.py::credit_trickle_during_fill`, `dv/switch_top/buffer_full_tb.py::output_trickle_during_fill`) |
+| switch build: jumbo and one-cell frames overlapping on all four ports up to the buffer limit, every queue held | the model judging each request in the block's order, exact where the specification makes the answer exact | 8,187 cells held at the limit in block and model with no open answer, jumbo frames 4, 4, 1 and 0 admitted in rounds 0 to 3 and 7 refused as buffer full, 15 jumbo frames that asked while another port's jumbo frame was open (8 admitted, 7 refused as full) | `pytest dv/switch_top -k drops_tb.jumbo_frames_on_four_ports` (single run, `doc/switch.rst`) |
 | policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top/isolation_tb.py::policers_at_line_rate`) |
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top/scrub_tb.py::scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
@@ -280,7 +281,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. A hierarchical synthesis of the whole top (the OpenROAD flow's `SYNTH_HIERARCHICAL`, which synthesizes each unique module once) has not been tried, because it must run alone on the machine and a layout and other runs were on it. `make synth` instead synthesizes and times every unit and the paths between them one by one at full size (measured results above) |
 | switch build: DWRR per output is shorter than the acceptance run | 5,400 frames of 60 to 128 bytes with the 3% limit. The 20,000 mixed-packet run is on the NIC build |
 | switch build: the scrub slot race is looser than on the NIC build | the four ports start a cycle apart at 50 Gb/s each, miss their slots in the same round and leave four idle cycles in a row at the ingress, so the counter's update follows the scrub slot 4 cycles later instead of in the next cycle. The update in the cycle right after the slot is run on the NIC build only (`scrub_slot_races_stateful_updates`) |
-| switch build: model exact near the buffer limits only for short frames on overlapping ports | the model takes frames in the order their last words reach the ingress, while a long frame asks at its second word, so with ports overlapping the model can judge that request after a later one of another port and fold counts that the request could not see. Limit tests therefore send long frames on one port alone and hold queues with a zero quantum. Open answers from cell frees are followed as on the NIC build |
+| switch build: limit tests hold their queues with a zero quantum | the model cannot tell when an output held by `tready` low has read, and so freed, the cells of the packets in its FIFOs, so the tests that go to a buffer limit hold their queues with a DWRR quantum of zero instead. Open answers from cell frees are followed as on the NIC build |
 | buffer answers left open near the limits | where a frame's admission depends on a cell free or a bank choice that the ports do not show (at a module's quota while its cells may be freed, or above about 1,950 held cells after a release), the model allows both outcomes and the scoreboard follows the one the block shows (`doc/interface.rst`, Buffer admission). Until a packet's outcome is shown its module's count is carried as a range capped at its static quota, so a later answer of that module can be open where an exact model would decide it. The model still stops when such a frame updates a stateful word or the ECC log. In the buffer-full runs with credit during the fill nearly every drop reason is open and is taken from the module's counters, so those runs check the split between quota and full refusals only through each module's total |
 | formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit and 16-word forms closed in 80 s and 326 s when run by hand and are left out of `make formal` for time. The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
