@@ -119,6 +119,15 @@ class ImageBuilder:
     def module_enable(self, module: int, enable: bool = True):
         return self.write(c.RES_MODULE_ENABLE, int(enable), module=module, comment=f"enable module {module}")
 
+    def classify_modules(self, modules):
+        """Tenant m on VLAN 100 + m, the operator module on port 0, each enabled."""
+        for module in modules:
+            if module < c.N_TENANTS:
+                self.vlan_map(100 + module, module)
+            else:
+                self.port_default(0, module)
+            self.module_enable(module)
+
     def reserved_port(self, port: int, enable: bool = True):
         row = lay.RESERVED_PORT.pack(enable=int(enable), port=port)
         return self.write(c.RES_RESERVED_PORT, row, comment=f"reserved UDP port {port}")

@@ -431,14 +431,14 @@ def test_buffer_quota_and_full():
     assert model.buffer.totals() == (0, 203 * 36 + 22 * 36 + 2 * 36 + 1)
 
 
-def quota_model(quotas: dict) -> BlockModel:
+def quota_model(quotas: dict, **options) -> BlockModel:
     builder = ImageBuilder()
     for module, cells in quotas.items():
         builder.vlan_map(100 + module, module)
         builder.module_enable(module)
         write_parse_graph(builder, module, 0, *parse_graph())
         builder.buffer_quota(module, cells, 7)
-    return model_with(builder)
+    return model_with(builder, **options)
 
 
 def short_frames(module: int, count: int) -> list:
@@ -543,19 +543,9 @@ def test_open_drop_reasons_from_counters():
     assert model.unresolved[0] == [extra] and extra.reason is None
 
 
-def switch_quota_model(quotas: dict) -> BlockModel:
-    builder = ImageBuilder()
-    for module, cells in quotas.items():
-        builder.vlan_map(100 + module, module)
-        builder.module_enable(module)
-        write_parse_graph(builder, module, 0, *parse_graph())
-        builder.buffer_quota(module, cells, 7)
-    return model_with(builder, outputs=4)
-
-
 def test_switch_long_request_before_a_shorter_frame():
     """A long frame asks at its second word, so a short frame of another port that ends first sees its reservation."""
-    model = switch_quota_model({0: 37})
+    model = quota_model({0: 37}, outputs=4)
     long_frame = pad(tagged(100, IP(id=1)), 1000)
     short_frame = pad(tagged(100, IP(id=2)), 60)
     words = list(range(100, 132, 4))
@@ -577,7 +567,7 @@ def test_switch_long_request_before_a_shorter_frame():
 
 def test_switch_long_request_behind_a_short_one():
     """A long request in the cycle of a short request of another port is made in the next cycle, after it."""
-    model = switch_quota_model({1: 37})
+    model = quota_model({1: 37}, outputs=4)
     short = model.receive(pad(tagged(101, IP(id=1)), 60), beats=[200], port=1)
     assert short.reason is None
     start = model.start_long(pad(tagged(101, IP(id=2)), 1000), beats=[197, 201], port=2)

@@ -104,6 +104,17 @@ async def compare_held(env: SwitchEnv, label: str):
         )
 
 
+def answers_by_note(env):
+    """Group the answers of the frames by their note and log a count of each."""
+    by_note = {}
+    for frame in env.rx_done:
+        reason = frame.outcome.reason if frame.outcome is not None else None
+        by_note.setdefault(frame.note, []).append(c.DROP_NAMES.get(reason, "admitted"))
+    for note, results in by_note.items():
+        env.log.info("%s frames: %s", note, {name: results.count(name) for name in sorted(set(results))})
+    return by_note
+
+
 @cocotb.test()
 async def drop_reasons(dut):
     """Every drop reason of the ingress and of the pipeline on each of the four ports."""
@@ -257,13 +268,7 @@ async def buffer_full(dut):
     await env.restore_quanta({(module, module % N_PORTS): 2048 for module in range(c.N_MODULES)})
     await env.finish()
     env.report_outcomes()
-    by_note = {}
-    for frame in env.rx_done:
-        reason = frame.outcome.reason if frame.outcome is not None else None
-        by_note.setdefault(frame.note, []).append(c.DROP_NAMES.get(reason, "admitted"))
-    for note, results in by_note.items():
-        summary = {name: results.count(name) for name in sorted(set(results))}
-        dut._log.info("%s frames: %s", note, summary)
+    by_note = answers_by_note(env)
     assert by_note["fill"].count("admitted") == len(by_note["fill"]), "a fill frame was refused"
     assert by_note["jumbo"][-1] == c.DROP_NAMES[c.DROP_BUFFER_FULL], f"jumbo frames {by_note['jumbo']}"
     assert by_note["jumbo"][0] == "admitted", f"jumbo frames {by_note['jumbo']}"
@@ -318,12 +323,7 @@ async def jumbo_frames_on_four_ports(dut):
     await env.restore_quanta({(module, module % N_PORTS): 2048 for module in range(c.N_MODULES)})
     await env.finish()
     env.report_outcomes()
-    by_note = {}
-    for frame in env.rx_done:
-        reason = frame.outcome.reason if frame.outcome is not None else None
-        by_note.setdefault(frame.note, []).append(c.DROP_NAMES.get(reason, "admitted"))
-    for note, results in by_note.items():
-        dut._log.info("%s frames: %s", note, {name: results.count(name) for name in sorted(set(results))})
+    by_note = answers_by_note(env)
     answers = overlap_answers(env, overlaps)
     full = c.DROP_NAMES[c.DROP_BUFFER_FULL]
     assert by_note["fill"].count("admitted") == len(by_note["fill"]), "a fill frame was refused"

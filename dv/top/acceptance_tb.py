@@ -235,15 +235,8 @@ def host_rate(slots: list) -> float:
 
 def dwrr_image(path):
     builder = ImageBuilder()
-    programs = []
-    for module in range(c.N_MODULES):
-        if module < c.N_TENANTS:
-            builder.vlan_map(100 + module, module)
-        else:
-            builder.port_default(0, module)
-        builder.module_enable(module)
-        programs.append(PassThrough(module, module % c.N_STAGES))
-    build_image(programs, builder)
+    builder.classify_modules(range(c.N_MODULES))
+    build_image([PassThrough(module, module % c.N_STAGES) for module in range(c.N_MODULES)], builder)
     for module, weight in WEIGHTS.items():
         builder.dwrr_quantum(module, QUANTUM_UNIT * weight)
         builder.buffer_quota(module, WEIGHTED_QUOTA_CELLS, c.QUOTA_RESET_ALPHA_SHIFT)

@@ -74,15 +74,8 @@ def static_quotas(builder: ImageBuilder):
 def fill_image(path):
     """Every module passes its frames through, and modules 0 to 3 have a static quota."""
     builder = ImageBuilder()
-    programs = []
-    for module in range(c.N_MODULES):
-        if module < c.N_TENANTS:
-            builder.vlan_map(100 + module, module)
-        else:
-            builder.port_default(0, module)
-        builder.module_enable(module)
-        programs.append(PassThrough(module, module % c.N_STAGES))
-    build_image(programs, builder)
+    builder.classify_modules(range(c.N_MODULES))
+    build_image([PassThrough(module, module % c.N_STAGES) for module in range(c.N_MODULES)], builder)
     static_quotas(builder)
     return builder.save(path, f"every module passes its frames through, modules 0 to 3 a quota of {STATIC_QUOTA_CELLS} cells")
 

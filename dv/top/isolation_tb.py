@@ -150,6 +150,15 @@ def reload_records(tenant: Tenant) -> ImageBuilder:
     return builder
 
 
+def check_offered_rate(env):
+    """Check the whole stream was offered at 200 Gb/s, less a rounding margin."""
+    first_beat, last_beat = env.rx_done[0].beats[0], env.rx_done[-1].beats[0]
+    bits = sum((len(frame.data) + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 for frame in env.rx_done[:-1])
+    offered = bits / ((last_beat - first_beat) * 2.5)
+    env.log.info("offered %.1f Gb/s over %d cycles, %d frames", offered, last_beat - first_beat, len(env.rx_done))
+    assert offered >= 199.0, f"stream offered at {offered:.1f} Gb/s only"
+
+
 @cocotb.test()
 async def drop_mode_around_reload(dut):
     """Drop mode on, a full reload of one module and drop mode off, with every module at line rate."""
@@ -821,12 +830,7 @@ async def policers_at_line_rate(dut):
     await env.finish()
     env.report_outcomes()
 
-    # Offered rate of the whole stream
-    first_beat, last_beat = env.rx_done[0].beats[0], env.rx_done[-1].beats[0]
-    bits = sum((len(frame.data) + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 for frame in env.rx_done[:-1])
-    offered = bits / ((last_beat - first_beat) * 2.5)
-    dut._log.info("offered %.1f Gb/s over %d cycles, %d frames", offered, last_beat - first_beat, len(env.rx_done))
-    assert offered >= 199.0, f"stream offered at {offered:.1f} Gb/s only"
+    check_offered_rate(env)
 
     # Admitted cost of each policed module against the token-bucket bound
     outputs = env.outputs()
@@ -912,12 +916,7 @@ async def jumbo_bit_rate_policer(dut):
     await env.finish()
     env.report_outcomes()
 
-    # Offered rate of the whole stream
-    first_beat, last_beat = env.rx_done[0].beats[0], env.rx_done[-1].beats[0]
-    bits = sum((len(frame.data) + c.FCS_BYTES + c.WIRE_OVERHEAD_BYTES) * 8 for frame in env.rx_done[:-1])
-    offered = bits / ((last_beat - first_beat) * 2.5)
-    dut._log.info("offered %.1f Gb/s over %d cycles, %d frames", offered, last_beat - first_beat, len(env.rx_done))
-    assert offered >= 199.0, f"stream offered at {offered:.1f} Gb/s only"
+    check_offered_rate(env)
 
     # The spacing that keeps the bucket below its burst, doc/ingress.rst "Policers"
     policed = env.frames_tagged("policed")

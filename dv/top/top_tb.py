@@ -65,15 +65,8 @@ async def random_frames(env: NicEnv, count: int, generator: random.Random, membe
 
 def pass_through_image(path: Path, modules=range(c.N_MODULES)) -> Path:
     builder = ImageBuilder()
-    programs = []
-    for module in modules:
-        if module < c.N_TENANTS:
-            builder.vlan_map(100 + module, module)
-        else:
-            builder.port_default(0, module)
-        builder.module_enable(module)
-        programs.append(PassThrough(module, module % c.N_STAGES))
-    build_image(programs, builder)
+    builder.classify_modules(modules)
+    build_image([PassThrough(module, module % c.N_STAGES) for module in modules], builder)
     return builder.save(path, "every module passes its frames through")
 
 
@@ -432,13 +425,9 @@ async def jumbo_drops_in_last_stage(dut):
     env = await NicEnv.create(dut)
     await env.start()
     builder = ImageBuilder()
+    builder.classify_modules(range(c.N_MODULES))
     programs = []
     for module in range(c.N_MODULES):
-        if module < c.N_TENANTS:
-            builder.vlan_map(100 + module, module)
-        else:
-            builder.port_default(0, module)
-        builder.module_enable(module)
         if module == ACL_MODULE:
             programs.append(Acl(module, LAST_STAGE, [({"protocol": 17, "port": ACL_DROP_PORT}, True)]))
         else:
