@@ -1,7 +1,7 @@
 // Unit port widths of the full and the reduced sizes
 
 `ifdef MNS_LAYOUT_SMALL
-  localparam integer MODULES = 5;
+  localparam integer MODULES = 3;
   localparam integer N_CELLS = 1024;
   localparam integer CELL_W = 10;
   localparam integer ENQ_W = 67;

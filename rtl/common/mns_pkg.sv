@@ -12,7 +12,7 @@ package mns_pkg;
 `endif
 
   // Modules
-  localparam int N_TENANTS = LAYOUT_SMALL ? 4 : 32;
+  localparam int N_TENANTS = LAYOUT_SMALL ? 2 : 32;
   localparam int N_MODULES = N_TENANTS + 1;
   localparam int OPERATOR_MODULE = N_TENANTS;
   localparam int MODULE_W = 6;
