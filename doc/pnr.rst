@@ -105,8 +105,13 @@ Larger units are laid out at reduced sizes. ``PNR_SMALL=1`` defines
 modules, the buffer cells and the larger flop tables. Bus widths, the
 pipeline depth and the mapping of RAMs to macros are the same as in the
 full build, although a RAM with fewer rows takes fewer macro tiles. The
-full build never defines ``MNS_LAYOUT_SMALL``, and the reduced sizes are
-used by layout runs only. No test runs at them.
+bank free lists of the buffer (256 rows of 8 bits at the reduced sizes)
+fall under the wrapper's flop limit, so they are built with its
+forced-macro option and stay on ``fakeregfile_128x64`` tiles as at full
+size. The buffer keeps 256 rows per bank because the wrapper would map
+128 rows of 2,048 bits to ``fakeram7_64x21`` tiles instead of
+``fakeram7_256x256``. The full build never defines ``MNS_LAYOUT_SMALL``,
+and the reduced sizes are used by layout runs only. No test runs at them.
 
 .. list-table::
    :header-rows: 1
@@ -118,7 +123,7 @@ used by layout runs only. No test runs at them.
    * - ``N_TENANTS`` (``N_MODULES`` with the operator module)
      - ``mns_pkg``
      - 32 (33)
-     - 4 (5)
+     - 2 (3)
    * - ``BANK_ROWS`` (``N_CELLS`` over four banks)
      - ``mns_pkg``
      - 2,048 (8,192)
@@ -126,9 +131,9 @@ used by layout runs only. No test runs at them.
    * - ``VNI_ENTRIES``
      - ``mns_ingress_pkg``
      - 64
-     - 16
+     - 4
 
-The module ID stays 6 bits wide, so the operator module is module 4 at the
+The module ID stays 6 bits wide, so the operator module is module 2 at the
 reduced sizes. Cell IDs are 10 bits wide instead of 13.
 
 The cells of each block after the flow's synthesis step were counted with
@@ -157,33 +162,69 @@ The cells of each block after the flow's synthesis step were counted with
    * - ``mns_ingress``
      - ``rtl/nic.f``
      - 106,564, 32 macros
-     - 47,680, 32 macros
+     - 41,833, 32 macros
    * - ``mns_egress``
      - ``rtl/nic.f``
      - refused by the flow's synthesis (see below)
-     - 57,091, 61 macros
+     - 52,525, 61 macros
    * - ``mns_buffer``
      - ``rtl/nic.f``
      - 215,687, 448 macros
-     - 107,552, 48 macros
+     - 59,412, 56 macros
    * - ``mns_parser``, ``mns_stage``, ``mns_deparser``
      -
      - not counted in the flow (645,483 cells for the parser and 660,041
        for the deparser in their timing runs)
      - no reduced sizes
 
-Four blocks stay above 40,000 cells. In the switch port stage, the ingress,
-the egress and the buffer most of the logic is on the 1,024-bit words and
-2,048-bit cells (the frame and classification pipeline of the ingress, the
-realignment shifter of the egress output stream, the bank write and read
-paths of the buffer), which the reduced sizes keep. At the rate of the
-configuration controller, each of their layouts would take several hours.
+The ingress comes to about 40,000 cells at the reduced sizes, 1,833 above.
+The switch port stage, the egress and the buffer stay above 40,000 cells,
+because most of their logic is on the 1,024-bit words and 2,048-bit cells,
+which the reduced sizes keep. The table gives the submodules that carry
+those paths, each counted alone with
+``make pnr DESIGN=<submodule> FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth``.
+A submodule counted alone keeps logic that the block's synthesis can
+remove through its ports, so a count can be larger than the submodule's
+share of the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - submodule
+     - wide path
+     - cells at reduced sizes
+   * - ``mns_egress_stream``
+     - realignment shifter of the output stream, chunk, residue and beat
+       registers on 1,024-bit beats
+     - 43,094, 45 macros (of 52,525 for ``mns_egress``)
+   * - ``mns_buffer_cell_store``
+     - steering of three 2,048-bit writers onto four banks, and the bank
+       read select
+     - 26,834, 32 macros (of 59,412 for ``mns_buffer``)
+   * - ``mns_buffer_payload_writer``
+     - 1,024-bit word register, byte mask and half-cell register
+     - 9,985
+   * - ``mns_buffer_header_writer``
+     - 2,560-bit header register and byte mask
+     - 8,206
+   * - ``mns_buffer_reader``
+     - 2,048-bit read data register
+     - 6,857, 8 macros
+   * - ``mns_ingress_frame``
+     - byte mask of the 1,024-bit word and the first two words of a frame,
+       which form the 2,048-bit header window
+     - 10,660 (of 41,833 for ``mns_ingress``)
+
+None of these paths depends on the modules, the cells or a table depth, so
+no reduced size cuts them further. At the rate of the configuration
+controller, each layout of these blocks would take several hours.
 
 The full-size egress stops in the flow's synthesis, because Yosys infers
 its per-queue state arrays (33 queues, rounded up to 64 rows of up to 108
 bits) as memories of up to 6,912 bits, over the flow's
 ``SYNTH_MEMORY_MAX_BITS`` of 4,096. At the reduced sizes those arrays have
-8 rows.
+4 rows.
 
 Results
 -------
