@@ -5,7 +5,7 @@
   localparam integer N_CELLS = 1024;
   localparam integer CELL_W = 10;
   localparam integer ENQ_W = 67;
-  localparam integer SIDE_W = 190;
+  localparam integer SIDE_W = 116;
 `else
   localparam integer MODULES = 33;
   localparam integer N_CELLS = 8192;

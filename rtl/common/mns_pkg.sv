@@ -2,9 +2,10 @@
 
 package mns_pkg;
 
-  // Layout size. MNS_LAYOUT_SMALL cuts the modules, the buffer cells and the
-  // larger flop tables for layout runs alone. Bus widths, pipeline depth and
-  // the RAM macro mapping stay as in the full build.
+  // Layout size. MNS_LAYOUT_SMALL cuts the modules, the buffer cells, the
+  // containers, the parse steps and the larger tables for layout runs alone.
+  // Bus widths, pipeline depth and the RAM macro mapping stay as in the full
+  // build.
 `ifdef MNS_LAYOUT_SMALL
   localparam bit LAYOUT_SMALL = 1'b1;
 `else
@@ -62,12 +63,13 @@ package mns_pkg;
   } rx_word_t;
 
   // Header vector containers
-  localparam int N_H = 16;
-  localparam int N_W = 16;
-  localparam int N_D = 8;
-  localparam int N_M = 8;
+  localparam int N_H = LAYOUT_SMALL ? 1 : 16;
+  localparam int N_W = LAYOUT_SMALL ? 1 : 16;
+  localparam int N_D = LAYOUT_SMALL ? 1 : 8;
+  localparam int N_M = LAYOUT_SMALL ? 2 : 8;
   localparam int N_CONTAINERS = N_H + N_W + N_D;
   localparam int CONTAINER_W = 6;
+  localparam int CONTAINER_INDEX_W = $clog2(N_CONTAINERS);
   typedef logic [CONTAINER_W-1:0] container_id_t;
 
   localparam int FIRST_H = 0;
@@ -179,7 +181,7 @@ package mns_pkg;
   typedef logic [HC_SLOT_W-1:0] hc_slot_t;
 
   // Parse record kept in the header cache
-  localparam int N_PARSE_STEPS = 8;
+  localparam int N_PARSE_STEPS = LAYOUT_SMALL ? 2 : 8;
   localparam int HEADER_SPAN_W = 9;
 
   typedef enum logic [2:0] {

@@ -173,7 +173,7 @@ module mns_deparser
     packet_c1_r.push       <= push_bytes;
     packet_c1_r.pop        <= '0;
     pop_enable_c1_r        <= control_word[M1_POP_EN];
-    pop_header_c1_r        <= control_word[M1_POP_HDR_LSB+:M1_POP_HDR_W];
+    pop_header_c1_r        <= HEADER_W'(control_word[M1_POP_HDR_LSB+:M1_POP_HDR_W]);
     port_invalid_c1_r      <= port_invalid;
     writeback_enable_c1_r  <= writeback_enable;
     container_bytes_c1_r   <= container_bytes;

@@ -7,7 +7,7 @@ package mns_deparser_pkg;
   // Program overlay, one row per module and bank
   localparam int PROGRAM_ROWS = N_MODULES * 2;
   localparam int PROGRAM_ADDR_W = $clog2(PROGRAM_ROWS);
-  localparam int N_FIELDS = 8;
+  localparam int N_FIELDS = LAYOUT_SMALL ? 2 : 8;
   localparam int TEMPLATE_BYTES = PUSH_MAX_BYTES;
   localparam int TEMPLATE_OFFSET_W = $clog2(TEMPLATE_BYTES);
   localparam int PUSH_LEN_W = $clog2(TEMPLATE_BYTES + 1);

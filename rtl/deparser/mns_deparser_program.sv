@@ -79,7 +79,7 @@ module mns_deparser_program
   // Decode configuration writes, one row per module and bank
   assign cfg_write = cfg_valid_r && init_done && cfg_res_r == RES_DEPARSE &&
       cfg_module_r < module_id_t'(N_MODULES) && cfg_index_r == '0;
-  assign write_row = {cfg_module_r, cfg_bank_r};
+  assign write_row = PROGRAM_ADDR_W'({cfg_module_r, cfg_bank_r});
 
   // Register scrub requests
   always_ff @(posedge i_clk) begin
@@ -94,7 +94,7 @@ module mns_deparser_program
 
   // Read the row of the module ahead of its vector
   assign read_en  = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
-  assign read_row = {i_read.module_id, i_read.bank};
+  assign read_row = PROGRAM_ADDR_W'({i_read.module_id, i_read.bank});
 
   mns_ecc_ram #(
       .DEPTH (PROGRAM_ROWS),

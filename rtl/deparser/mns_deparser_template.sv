@@ -83,14 +83,16 @@ module mns_deparser_template
       end
     end
     for (int field = 0; field < N_FIELDS; field++) begin
-      container_id_t source;
+      container_id_t                         source;
+      logic          [CONTAINER_INDEX_W-1:0] slot;
       source = i_program.field[field].source;
+      slot = CONTAINER_INDEX_W'(source);
       field_value[field] = '0;
       field_mask[field] = '0;
       if (source < container_id_t'(N_CONTAINERS) && i_program.field[field].enable &&
-          i_container_valid[source]) begin
-        field_value[field] = source_bytes[source];
-        field_mask[field]  = source_mask[source];
+          i_container_valid[slot]) begin
+        field_value[field] = source_bytes[slot];
+        field_mask[field]  = source_mask[slot];
       end
     end
   end

@@ -23,46 +23,56 @@ module mns_parser
     output logic                         o_init_done
 );
 
-  // Pipeline positions, stage 0 is the cycle after the window arrives
+  // Pipeline positions, stage 0 is the cycle after the window arrives. With
+  // fewer parse steps than extraction stages, the walk result is delayed to
+  // the extraction stage, so the latency stays the same.
   localparam int AHEAD_DEPTH = PARSER_LATENCY;
-  localparam int EXTRACT_STAGE = N_PARSE_STEPS;
+  localparam int EXTRACT_STAGE = PARSER_LATENCY - 3;
   localparam int SIDE_DEPTH = EXTRACT_STAGE + 1;
 
-  ahead_t         [ AHEAD_DEPTH-1:0] ahead_q;
-  hc_slot_t                          slot_r;
+  if (N_PARSE_STEPS > EXTRACT_STAGE) begin : g_bad_steps
+    $error("mns_parser needs N_PARSE_STEPS of at most PARSER_LATENCY - 3");
+  end
 
-  logic           [    WINDOW_W-1:0] window_q       [     SIDE_DEPTH];
-  hv_side_t                          side_q         [     SIDE_DEPTH];
-  program_t                          program_q      [  N_PARSE_STEPS];
-  successors_t                       successors_q   [  N_PARSE_STEPS];
-  pos_t                              limit_q        [  N_PARSE_STEPS];
-  walk_t                             walk_q         [N_PARSE_STEPS+1];
-  window_select_t                    select_q       [N_PARSE_STEPS+1];
-  parse_record_t                     record_q       [N_PARSE_STEPS+1];
-  logic           [N_CONTAINERS-1:0] extracted_q    [N_PARSE_STEPS+1];
+  ahead_t         [ AHEAD_DEPTH-1:0]               ahead_q;
+  hc_slot_t                                        slot_r;
 
-  program_t                          program_read;
-  logic                              program_double;
-  ecc_ev_t                           program_ecc;
-  ecc_ev_t                           ecc_r;
+  // Packed, because Yosys infers a memory from an unpacked delay line that
+  // only flops write, and the flow refuses one that large
+  logic           [  SIDE_DEPTH-1:0][WINDOW_W-1:0] window_q;
+  hv_side_t       [  SIDE_DEPTH-1:0]               side_q;
 
-  hv_side_t                          side_in;
-  hv_side_t                          side_start;
-  hv_side_t                          side_end;
-  logic                              parse_error;
-  logic                              packet_drop;
-  logic           [N_CONTAINERS-1:0] extract_mask;
-  hv_t                               containers;
-  logic           [            31:0] meta0;
 
-  hv_t                               hv_r;
-  hv_side_t                          side_r;
-  hv_t                               hv_out_r;
-  hv_side_t                          side_out_r;
-  logic                              hc_wr_en_r;
-  hc_slot_t                          hc_wr_slot_r;
-  logic           [    WINDOW_W-1:0] hc_wr_window_r;
-  parse_record_t                     hc_wr_record_r;
+  program_t                                        program_q      [  N_PARSE_STEPS];
+  successors_t                                     successors_q   [  N_PARSE_STEPS];
+  pos_t                                            limit_q        [  N_PARSE_STEPS];
+  walk_t                                           walk_q         [EXTRACT_STAGE+1];
+  window_select_t                                  select_q       [N_PARSE_STEPS+1];
+  parse_record_t                                   record_q       [EXTRACT_STAGE+1];
+  logic           [N_CONTAINERS-1:0]               extracted_q    [EXTRACT_STAGE+1];
+
+  program_t                                        program_read;
+  logic                                            program_double;
+  ecc_ev_t                                         program_ecc;
+  ecc_ev_t                                         ecc_r;
+
+  hv_side_t                                        side_in;
+  hv_side_t                                        side_start;
+  hv_side_t                                        side_end;
+  logic                                            parse_error;
+  logic                                            packet_drop;
+  logic           [N_CONTAINERS-1:0]               extract_mask;
+  hv_t                                             containers;
+  logic           [            31:0]               meta0;
+
+  hv_t                                             hv_r;
+  hv_side_t                                        side_r;
+  hv_t                                             hv_out_r;
+  hv_side_t                                        side_out_r;
+  logic                                            hc_wr_en_r;
+  hc_slot_t                                        hc_wr_slot_r;
+  logic           [    WINDOW_W-1:0]               hc_wr_window_r;
+  parse_record_t                                   hc_wr_record_r;
 
   // Delay the module ID to stage 0's ahead position
   always_ff @(posedge i_clk) begin
@@ -195,7 +205,7 @@ module mns_parser
     end
   end
 
-  // Eight parse steps, one header each
+  // Parse steps, one header each
   for (genvar step = 0; step < N_PARSE_STEPS; step++) begin : g_step
     mns_parser_step #(
         .STEP(step)
@@ -217,8 +227,24 @@ module mns_parser
     );
   end
 
-  // Resolve the drop, a walk still active after eight headers never accepted
-  assign parse_error = walk_q[N_PARSE_STEPS].error || walk_q[N_PARSE_STEPS].active;
+  // Delay the walk result to the extraction stage
+  for (genvar stage = N_PARSE_STEPS + 1; stage <= EXTRACT_STAGE; stage++) begin : g_walk_delay
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        walk_q[stage] <= '0;
+      end else begin
+        walk_q[stage] <= walk_q[stage-1];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      record_q[stage]    <= record_q[stage-1];
+      extracted_q[stage] <= extracted_q[stage-1];
+    end
+  end
+
+  // Resolve the drop, a walk still active after the last step never accepted
+  assign parse_error = walk_q[EXTRACT_STAGE].error || walk_q[EXTRACT_STAGE].active;
 
   always_comb begin
     side_end = side_q[EXTRACT_STAGE];
@@ -227,7 +253,7 @@ module mns_parser
         side_end.drop   = 1'b1;
         side_end.reason = DROP_PARSE_ERROR;
       end
-      side_end.extracted = side_end.drop ? '0 : extracted_q[N_PARSE_STEPS];
+      side_end.extracted = side_end.drop ? '0 : extracted_q[EXTRACT_STAGE];
     end
   end
 
@@ -237,7 +263,7 @@ module mns_parser
   // Extract containers
   mns_parser_extract u_extract (
       .i_window   (window_q[EXTRACT_STAGE]),
-      .i_offset   (record_q[N_PARSE_STEPS].offset),
+      .i_offset   (record_q[EXTRACT_STAGE].offset),
       .i_extracted(extract_mask),
       .o_hv       (containers)
   );
@@ -275,7 +301,7 @@ module mns_parser
   always_ff @(posedge i_clk) begin
     hc_wr_slot_r   <= side_end.slot;
     hc_wr_window_r <= window_q[EXTRACT_STAGE];
-    hc_wr_record_r <= packet_drop ? '0 : record_q[N_PARSE_STEPS];
+    hc_wr_record_r <= packet_drop ? '0 : record_q[EXTRACT_STAGE];
   end
 
   assign o_hc_wr_en     = hc_wr_en_r;

@@ -5,11 +5,11 @@ package mns_parser_pkg;
   import mns_pkg::*;
 
   // Program shape
-  localparam int N_STATES = 16;
+  localparam int N_STATES = LAYOUT_SMALL ? 2 : 16;
   localparam int STATE_W = 4;
-  localparam int N_TRANSITIONS = 32;
+  localparam int N_TRANSITIONS = LAYOUT_SMALL ? 4 : 32;
   localparam int TRANSITION_W = 5;
-  localparam int N_EXTRACTS = 8;
+  localparam int N_EXTRACTS = LAYOUT_SMALL ? 2 : 8;
   localparam int LOOKAHEAD_W = 16;
   localparam int SHIFT_W = 3;
   localparam int LEN_ADD_W = 9;
@@ -17,7 +17,7 @@ package mns_parser_pkg;
 
   // Program overlay rows, addressed by {module, bank}
   localparam int PROGRAM_ROWS = 2 * N_MODULES;
-  localparam int PROGRAM_ADDR_W = MODULE_W + 1;
+  localparam int PROGRAM_ADDR_W = $clog2(PROGRAM_ROWS);
 
   // Byte position within the window, 256 is the end of the window
   localparam int POS_W = 9;

@@ -92,7 +92,7 @@ module mns_parser_program
   assign init_done = &{state_init_done, transition_init_done};
 
   // Decode configuration writes
-  assign write_row = {cfg_module_r, cfg_bank_r};
+  assign write_row = PROGRAM_ADDR_W'({cfg_module_r, cfg_bank_r});
 
   always_comb begin
     state_write = 1'b0;
@@ -116,7 +116,7 @@ module mns_parser_program
 
   // Read the row of the module ahead of its window
   assign read_en  = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
-  assign read_row = {i_read.module_id, i_read.bank};
+  assign read_row = PROGRAM_ADDR_W'({i_read.module_id, i_read.bank});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,11 +138,13 @@ module mns_parser_program
     return CFG_INDEX_W'({entry, read_module_r, read_bank_r});
   endfunction
 
-  // State rows
+  // State rows, on macros also at the reduced sizes, where a row array is
+  // under the flop limit
   for (genvar state = 0; state < N_STATES; state++) begin : g_state
     mns_ecc_ram #(
-        .DEPTH (PROGRAM_ROWS),
-        .DATA_W(STATE_ROW_W)
+        .DEPTH      (PROGRAM_ROWS),
+        .DATA_W     (STATE_ROW_W),
+        .FORCE_MACRO(1'b1)
     ) u_ram (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),

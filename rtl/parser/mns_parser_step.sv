@@ -183,8 +183,9 @@ module mns_parser_step
       record_nxt.header_kind[STEP]  = row.kind;
       for (int extract = 0; extract < N_EXTRACTS; extract++) begin
         if (extract_use[extract]) begin
-          record_nxt.offset[row.extract[extract].container] = extract_pos[extract][OFFSET_W-1:0];
-          extracted_nxt[row.extract[extract].container] = 1'b1;
+          record_nxt.offset[CONTAINER_INDEX_W'(row.extract[extract].container)] =
+              extract_pos[extract][OFFSET_W-1:0];
+          extracted_nxt[CONTAINER_INDEX_W'(row.extract[extract].container)] = 1'b1;
         end
       end
     end
