@@ -102,11 +102,12 @@ A block of up to about 40,000 cells is laid out whole, at full size.
 Larger units are laid out at reduced sizes. ``PNR_SMALL=1`` defines
 ``MNS_LAYOUT_SMALL`` for the flow, and ``mns_pkg`` then sets
 ``LAYOUT_SMALL``, which the packages read. The reduced sizes cut the
-modules, the buffer cells and the larger flop tables. Bus widths, the
-pipeline depth and the mapping of RAMs to macros are the same as in the
-full build, although a RAM with fewer rows takes fewer macro tiles. The
-full build never defines ``MNS_LAYOUT_SMALL``, and the reduced sizes are
-used by layout runs only. No test runs at them.
+modules, the buffer cells, the header vector containers, the parse steps
+and the larger tables. Bus widths, the pipeline depth and the mapping of
+RAMs to macros are the same as in the full build, although a RAM with
+fewer rows takes fewer macro tiles. The full build never defines
+``MNS_LAYOUT_SMALL``, and the reduced sizes are used by layout runs only.
+No test runs at them.
 
 .. list-table::
    :header-rows: 1
@@ -127,9 +128,32 @@ used by layout runs only. No test runs at them.
      - ``mns_ingress_pkg``
      - 64
      - 16
+   * - ``N_H``, ``N_W``, ``N_D``, ``N_M`` (containers of 2, 4, 8 bytes and
+       metadata)
+     - ``mns_pkg``
+     - 16, 16, 8, 8
+     - 1, 1, 1, 2
+   * - ``N_PARSE_STEPS``
+     - ``mns_pkg``
+     - 8
+     - 2
+   * - ``N_STATES``, ``N_TRANSITIONS``, ``N_EXTRACTS``
+     - ``mns_parser_pkg``
+     - 16, 32, 8
+     - 2, 4, 2
+   * - ``N_FIELDS``
+     - ``mns_deparser_pkg``
+     - 8
+     - 2
 
 The module ID stays 6 bits wide, so the operator module is module 4 at the
-reduced sizes. Cell IDs are 10 bits wide instead of 13.
+reduced sizes. Cell IDs are 10 bits wide instead of 13. Container IDs stay
+6 bits wide, and the state and transition numbers of the parse program keep
+their 4-bit and 5-bit fields. The parser keeps its latency of 11 cycles
+with two parse steps, because flops delay the walk result to the stage
+where the full parser extracts. The parse state rows are placed on macros
+at both sizes. With two parse steps the deparser reads only the low bit of
+the 3-bit header number of a pop in M1.
 
 The cells of each block after the flow's synthesis step were counted with
 ``make pnr DESIGN=<block> FLIST=<list> PARAMS= PNR_TARGET=synth``, with
@@ -166,18 +190,44 @@ The cells of each block after the flow's synthesis step were counted with
      - ``rtl/nic.f``
      - 215,687, 448 macros
      - 107,552, 48 macros
-   * - ``mns_parser``, ``mns_stage``, ``mns_deparser``
+   * - ``mns_parser``
+     - ``rtl/nic.f``
+     - not counted in the flow (645,483 cells in its timing run)
+     - 82,472, 12 macros
+   * - ``mns_deparser``
+     - ``rtl/nic.f``
+     - not counted in the flow (660,041 cells in its timing run)
+     - 303,673, 13 macros
+   * - ``mns_stage``
      -
-     - not counted in the flow (645,483 cells for the parser and 660,041
-       for the deparser in their timing runs)
+     - not counted in the flow
      - no reduced sizes
 
-Four blocks stay above 40,000 cells. In the switch port stage, the ingress,
+Six blocks stay above 40,000 cells. In the switch port stage, the ingress,
 the egress and the buffer most of the logic is on the 1,024-bit words and
 2,048-bit cells (the frame and classification pipeline of the ingress, the
 realignment shifter of the egress output stream, the bank write and read
 paths of the buffer), which the reduced sizes keep. At the rate of the
 configuration controller, each of their layouts would take several hours.
+
+The parser and the deparser work on the whole 2,048-bit header window, and
+the reduced sizes keep the window and both latencies. In the parser, 20,480
+of its 24,930 flops hold the window for the 10 cycles up to the header
+cache write, each byte of an extracted container is a 256-to-1 byte select
+from the window (14 bytes with one container of each size), and each parse
+step selects its lookahead and length bytes from the window. The deparser
+holds 36,473 flops. Most of its logic is in the editor, which shifts the
+window by up to 255 bytes for a pop and the 320-byte header by up to 64
+bytes for a push, and in the checksum unit, which builds two prefix sums
+over the 128 words of the window. Mapped alone to ASAP7 cells with Yosys
+by hand, at the reduced sizes, the editor took about 111,000 cells and the
+checksum unit about 109,000. Neither part shrinks with the containers, the
+steps or the tables. Both counts were taken with
+``PNR_CORES=2``, the parser in 3.4 minutes and the deparser in 17 minutes,
+with at most 0.5 GB and 1.5 GB of memory.
+The ingress and buffer counts above were taken before the containers were
+cut, which narrows the sideband (``hv_side_t``) of those blocks from 193
+bits to 116 at the reduced sizes.
 
 The full-size egress stops in the flow's synthesis, because Yosys infers
 its per-queue state arrays (33 queues, rounded up to 64 rows of up to 108
