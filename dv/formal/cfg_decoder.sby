@@ -1,12 +1,15 @@
 [tasks]
 words2
+cover
 
 [options]
-mode prove
-depth 2
+words2: mode prove
+words2: depth 2
+cover: mode cover
+cover: depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top mns_cfg_decoder mns_pkg.sv mns_stage_pkg.sv mns_cfg_pkg.sv mns_cfg_decoder.sv mns_cfg_decoder_check.sv mns_cfg_decoder_bind.sv
@@ -18,6 +21,7 @@ setundef -undriven -anyseq
 
 [files]
 words2: src/words2/mns_pkg.sv
+cover: src/cover/mns_pkg.sv
 src/mns_stage_pkg.sv
 src/mns_cfg_pkg.sv
 src/mns_cfg_decoder.sv

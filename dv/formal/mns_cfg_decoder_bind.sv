@@ -11,7 +11,12 @@ bind mns_cfg_decoder mns_cfg_decoder_check u_decoder_check (
     .i_record_valid (o_record_valid),
     .i_record_header(o_record_header),
     .i_record_data  (o_record_data),
-    .i_record_take  (i_record_take)
+    .i_record_take  (i_record_take),
+    .i_error        (o_error),
+    .i_error_count  (o_error_count),
+    .i_error_header (o_error_header),
+    .i_error_cause  (o_error_cause),
+    .i_busy         (o_busy)
 `ifdef FORMAL,
     .i_in_valid     (in_valid_r),
     .i_in_data      (in_data_r),

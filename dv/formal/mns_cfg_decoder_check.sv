@@ -14,7 +14,12 @@ module mns_cfg_decoder_check
     input logic                                 i_record_valid,
     input record_header_t                       i_record_header,
     input logic           [     CFG_DATA_W-1:0] i_record_data,
-    input logic                                 i_record_take
+    input logic                                 i_record_take,
+    input logic                                 i_error,
+    input logic           [               31:0] i_error_count,
+    input logic           [  RECORD_WORD_W-1:0] i_error_header,
+    input mgmt_error_t                          i_error_cause,
+    input logic                                 i_busy
 `ifdef FORMAL,
     // Decoder registers, read by the proof only
     input logic                                 i_in_valid,
@@ -46,6 +51,12 @@ module mns_cfg_decoder_check
     logic                       complete;
   } framing_t;
 
+  typedef struct packed {
+    logic [31:0]              count;
+    logic [RECORD_WORD_W-1:0] header;
+    mgmt_error_t              cause;
+  } error_log_t;
+
   // Rows of each resource code, zero for an unknown code
   function automatic int unsigned table_depth(logic [7:0] code);
     case (code)
@@ -73,20 +84,37 @@ module mns_cfg_decoder_check
     endcase
   endfunction
 
-  // Check a header word against the record rules
-  function automatic logic header_ok(record_header_t header);
-    logic ok;
-    ok = header.opcode >= 4'd1 && header.opcode <= 4'd5 && header.zero_high == '0 &&
-        header.zero_mid == '0 && header.zero_low == '0 &&
-        32'(header.module_id) <= OPERATOR_MODULE && 32'(header.length) <= CFG_WORDS_MAX;
-    if (header.opcode == 4'd1) begin
-      if (table_depth(header.res) == 0 || 32'(header.index) >= table_depth(header.res)) begin
-        ok = 1'b0;
-      end
-    end else if (header.length != '0) begin
-      ok = 1'b0;
+  // Cause of a malformed header word, lowest code first
+  function automatic mgmt_error_t header_cause(record_header_t header, logic last);
+    logic        write;
+    int unsigned depth;
+    write = header.opcode == 4'd1;
+    depth = table_depth(header.res);
+    if (header.opcode < 4'd1 || header.opcode > 4'd5) begin
+      return MGMT_BAD_OPCODE;
     end
-    return ok;
+    if (header.zero_high != '0 || header.zero_mid != '0 || header.zero_low != '0) begin
+      return MGMT_RESERVED_BITS;
+    end
+    if (32'(header.module_id) > OPERATOR_MODULE) begin
+      return MGMT_BAD_MODULE;
+    end
+    if (write && depth == 0) begin
+      return MGMT_BAD_RESOURCE;
+    end
+    if (32'(header.length) > CFG_WORDS_MAX || (!write && header.length != '0)) begin
+      return MGMT_BAD_LENGTH;
+    end
+    if (write && 32'(header.index) >= depth) begin
+      return MGMT_BAD_INDEX;
+    end
+    if (header.length != '0 && last) begin
+      return MGMT_EARLY_LAST;
+    end
+    if (header.length == '0 && !last) begin
+      return MGMT_MISSING_LAST;
+    end
+    return MGMT_OK;
   endfunction
 
   // Apply one accepted word to the framing
@@ -103,7 +131,7 @@ module mns_cfg_decoder_check
       result.header     = header;
       result.words_left = header.length;
       result.data       = '0;
-      if (!header_ok(header) || (header.length == '0) != last) begin
+      if (header_cause(header, last) != MGMT_OK) begin
         result.frame = FRAME_DISCARD;
       end else if (header.length == '0) begin
         result.frame    = FRAME_HEADER;
@@ -127,6 +155,40 @@ module mns_cfg_decoder_check
     return result;
   endfunction
 
+  // Error log after one accepted word, with both errors of a start word
+  // inside a record counted and the header's error kept
+  function automatic error_log_t log_step(error_log_t previous, framing_t framing,
+                                          logic [RECORD_WORD_W-1:0] word, logic last, logic start);
+    error_log_t  result;
+    mgmt_error_t cause;
+    logic        partial;
+
+    result = previous;
+    if (start) begin
+      partial      = framing.frame == FRAME_DATA;
+      cause        = header_cause(record_header_t'(word), last);
+      result.count = previous.count + 32'(partial) + 32'(cause != MGMT_OK);
+      if (cause != MGMT_OK) begin
+        result.cause  = cause;
+        result.header = word;
+      end else if (partial) begin
+        result.cause  = MGMT_START_IN_RECORD;
+        result.header = framing.header;
+      end
+    end else if (framing.frame == FRAME_DATA) begin
+      if ((framing.words_left == RECORD_LENGTH_W'(1)) != last) begin
+        result.count  = previous.count + 1'b1;
+        result.cause  = last ? MGMT_EARLY_LAST : MGMT_MISSING_LAST;
+        result.header = framing.header;
+      end
+    end else if (framing.frame == FRAME_HEADER) begin
+      result.count  = previous.count + 1'b1;
+      result.cause  = MGMT_MISSING_START;
+      result.header = word;
+    end
+    return result;
+  endfunction
+
   logic                 accept;
   framing_t             framing_r;
   framing_t             framing_next;
@@ -139,6 +201,19 @@ module mns_cfg_decoder_check
   logic [CFG_DATA_W-1:0] queue_data_r    [2];
   logic                 head_matches;
   logic                 offered_in_time;
+
+  // Error log after every accepted word and before the last one
+  error_log_t           log_r;
+  error_log_t           log_before_r;
+  error_log_t           log_seen;
+  logic                 log_shown_r;
+  logic                 accepted_r;
+  logic                 count_valid_r;
+  logic          [31:0] count_seen_r;
+  logic                 log_in_order;
+  logic                 error_flagged;
+  logic                 work_left;
+  logic                 idle;
 
   assign accept = i_mgmt_tvalid && i_mgmt_tready;
   assign framing_next = frame_step(framing_r, i_mgmt_tdata, i_mgmt_tlast, i_mgmt_tuser);
@@ -186,17 +261,50 @@ module mns_cfg_decoder_check
   assign offered_in_time = i_record_valid ||
       !(outstanding_r == 2'd2 || (outstanding_r == 2'd1 && since_complete_r >= 2'd2));
 
+  // Log the errors of each accepted word
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_r        <= '0;
+      log_before_r <= '0;
+      log_shown_r  <= 1'b0;
+    end else if (accept) begin
+      log_r        <= log_step(log_r, framing_r, i_mgmt_tdata, i_mgmt_tlast, i_mgmt_tuser);
+      log_before_r <= log_r;
+      log_shown_r  <= 1'b0;
+    end else if (log_seen == log_r) begin
+      log_shown_r <= 1'b1;
+    end
+  end
+
+  // Keep the last cycle's word and count
+  always_ff @(posedge i_clk) begin
+    accepted_r    <= i_rst_n && accept;
+    count_valid_r <= i_rst_n;
+    count_seen_r  <= i_error_count;
+  end
+
+  assign log_seen = '{count: i_error_count, header: i_error_header, cause: i_error_cause};
+
+  // The log may trail the stream by the last word until it first shows it
+  assign log_in_order = log_seen == log_r || (!log_shown_r && log_seen == log_before_r);
+  assign error_flagged = i_error == (i_error_count != count_seen_r);
+
+  // Busy while a record is received or waits or an error is not yet logged.
+  // A word accepted in the last cycle may keep it set while it is checked.
+  assign work_left = framing_r.frame == FRAME_DATA || outstanding_r != '0 || log_seen != log_r;
+  assign idle = !accepted_r && framing_r.frame != FRAME_DATA && outstanding_r == '0;
+
 `ifdef FORMAL
   logic                     started_r = 1'b0;
-  logic                     accepted_r;
   framing_t                 framing_before_r;
   logic [RECORD_WORD_W-1:0] word_r;
   logic                     last_r;
   logic                     start_r;
+  logic                     busy_r;
 
   always_ff @(posedge i_clk) begin
-    started_r  <= 1'b1;
-    accepted_r <= i_rst_n && accept;
+    started_r <= 1'b1;
+    busy_r    <= i_busy;
     if (accept) begin
       framing_before_r <= framing_r;
       word_r           <= i_mgmt_tdata;
@@ -237,6 +345,18 @@ module mns_cfg_decoder_check
       // Complete records are offered without delay
       assert (offered_in_time);
 
+      // Error log, its flag and the busy flag
+      a_error_log_in_order : assert (log_in_order);
+      if (count_valid_r) begin
+        a_error_flagged : assert (error_flagged);
+      end
+      if (work_left) begin
+        a_busy_while_work : assert (i_busy);
+      end
+      if (idle) begin
+        a_idle_when_done : assert (!i_busy);
+      end
+
 `ifndef MNS_FORMAL_PROPERTIES_ONLY
       // Induction strengthening, left out when a broken copy is checked so that
       // the counterexample names a property
@@ -270,7 +390,36 @@ module mns_cfg_decoder_check
       if (i_offered) begin
         assert (i_state == FRAME_HEADER);
       end
+      if (i_in_valid) begin
+        assert (log_seen == log_before_r && (!log_shown_r || log_r == log_before_r));
+        assert (log_r == log_step(log_before_r, framing_before_r, word_r, last_r, start_r));
+      end else begin
+        assert (log_seen == log_r);
+      end
 `endif
+    end
+  end
+
+  // Each cause logged, two errors of one word, the log overwritten, an error
+  // waiting behind a record, and busy rising and falling
+  for (genvar code = 1; code <= 10; code++) begin : g_cause
+    always_comb begin
+      if (started_r && i_rst_n) begin
+        c_logged : cover (i_error && i_error_cause == mgmt_error_t'(code));
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n && count_valid_r) begin
+      c_two_errors : cover (i_error_count == count_seen_r + 32'd2);
+      c_third_error : cover (i_error && i_error_count == 32'd3);
+      c_log_held : cover (accepted_r && i_error_count != '0 && log_r == log_before_r &&
+                          log_seen == log_r);
+      c_error_behind_record : cover (log_seen == log_before_r && log_r != log_before_r &&
+                                     i_record_valid && !i_record_take);
+      c_busy_rises : cover (!busy_r && i_busy);
+      c_busy_falls : cover (busy_r && !i_busy);
     end
   end
 `else
@@ -283,6 +432,14 @@ module mns_cfg_decoder_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= 2'd2);
   a_record_offered_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) offered_in_time);
+  a_error_log_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_in_order);
+  a_error_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_valid_r |-> error_flagged);
+  a_busy_while_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) work_left |-> i_busy);
+  a_idle_when_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle |-> !i_busy);
 `endif
 
 endmodule

@@ -26,6 +26,8 @@ class Proof:
     tasks: dict[str, dict[str, int]] = field(default_factory=dict)
     # A bounded check passes at the depth of its .sby file, a proof only by k-induction
     bounded: bool = False
+    # Tasks in cover mode, which pass only when every cover statement is reached
+    covers: tuple[str, ...] = ()
 
 
 # Each task may shrink sizes of mns_pkg, written into src/<task>/mns_pkg.sv
@@ -126,7 +128,8 @@ PROOFS = [
     Proof(
         name="cfg_decoder",
         sources=["stage/mns_stage_pkg.sv", "cfg/mns_cfg_pkg.sv", "cfg/mns_cfg_decoder.sv"],
-        tasks={"words2": {"CFG_DATA_W": 128}},
+        tasks={"words2": {"CFG_DATA_W": 128}, "cover": {"CFG_DATA_W": 128}},
+        covers=("cover",),
     ),
     Proof(
         name="overlay_bank",
@@ -203,8 +206,8 @@ def bounded_script(text: str, depth: int) -> str:
     """The same tasks as a bounded check without the induction strengthening."""
     lines = []
     for line in text.splitlines():
-        if line.startswith("mode "):
-            line = "mode bmc"
+        if line.split(":")[-1].strip().startswith("mode "):
+            line = line.split("mode ")[0] + "mode bmc"
         elif line.split(":")[-1].strip().startswith("depth "):
             line = line.split("depth ")[0] + f"depth {depth}"
         line = line.replace("read_slang -D FORMAL", "read_slang -D FORMAL -D MNS_FORMAL_PROPERTIES_ONLY")
@@ -259,12 +262,22 @@ def run_task(proof: Proof, task: str, work: Path, check_depth: int | None) -> tu
     words = status_file.read_text().split()
     status = words[0] if words else "ERROR"
     closed = ""
+    reached = 0
+    unreached = []
     for line in stdout.splitlines():
         if "successful proof by k-induction" in line:
             closed = "k-induction"
         elif "failed assertion" in line or "counterexample trace" in line:
             closed += "\n    " + line.split("summary:", 1)[-1].strip()
-    if status == "PASS" and (proof.bounded or check_depth is not None):
+        elif "Reached cover statement" in line:
+            reached += 1
+        elif "Unreached cover statement" in line:
+            unreached.append(line.split(": ")[-1].strip())
+    if task in proof.covers:
+        if status == "PASS" and (reached == 0 or unreached):
+            status = "ERROR"
+        closed = f"cover, {reached} reached" + "".join(f"\n    unreached {name}" for name in unreached)
+    elif status == "PASS" and (proof.bounded or check_depth is not None):
         closed = f"bounded, depth {sby_depth(work / f'{proof.name}.sby', task)}"
     elif status == "PASS" and closed != "k-induction":
         status, closed = "ERROR", "passed without a k-induction proof"
@@ -307,6 +320,9 @@ def main() -> int:
         work = args.build.resolve() / proof.name
         prepare(proof, args.rtl_root.resolve(), work, args.check_depth)
         for task in selected:
+            if args.check_depth is not None and task in proof.covers:
+                print(f"== formal {proof.name}:{task} skipped, a cover task has no bounded form", flush=True)
+                continue
             print(f"== formal {proof.name}:{task}", flush=True)
             status, closed, elapsed = run_task(proof, task, work, args.check_depth)
             print(f"   {status} in {elapsed:.0f} s {closed}", flush=True)
