@@ -949,6 +949,11 @@ test build, so every property also runs in Verilator on every instance
 of the block in those tests. The buffer admission checker, below, is the
 exception.
 
+A proof can also have a ``cover`` task. It searches from reset for a trace
+to each cover statement of the checker and passes only when every one is
+reached, which shows that the cases the assertions speak about do occur.
+The cover statements are part of the proof form only.
+
 The sizes come from ``mns_pkg``. For each proof task the runner writes a
 copy of the package with the sizes of the table below into
 ``build/formal/<proof>/src/<task>/`` and fails if a size line is missing.
@@ -1039,9 +1044,20 @@ reset.
      - ``mns_cfg_decoder``, records of up to 2 data words
      - every well-formed record of the stream is offered once, in stream
        order, with its header and data, no malformed record is offered,
-       and a complete record is offered without delay
+       and a complete record is offered without delay. The error count,
+       logged word and cause follow the malformed records of the stream,
+       the error flag marks each rise of the count, and the busy flag
+       follows the records being received or waiting
      - k-induction, depth 2
-     - 6 to 8
+     - 4 to 5
+   * - ``cfg_decoder`` ``cover``
+     - the same
+     - cover statements for each cause 1 to 10 logged, two errors counted
+       in one cycle, a third error, a word that leaves the log unchanged,
+       an error waiting in the decoder behind a record not yet taken, and
+       the busy flag rising and falling
+     - cover, depth 8, every statement reached by step 5
+     - 7
    * - ``overlay_bank`` ``ingress``
      - ``mns_ingress``, NIC form (one port), every size of the package
      - every module sent ahead carries the bank that ``i_active_bank``
@@ -1209,7 +1225,61 @@ records are queued, and whenever one is queued whose last word was
 accepted two or more cycles earlier. For the induction, the proof ties the
 decoder's input register, framing state, header, word count and buffer
 to the checker's framing before or after the word that the decoder
-holds. The error log and its count are not part of the proof.
+holds.
+
+The decoder checker also keeps the error log that the accepted words
+give by the same rules: the number of malformed records modulo 2^32, and
+the cause and logged word of the last one. A start word inside a record
+whose header is also malformed counts twice and logs the header's error,
+and words are discarded without a log entry after a malformed record and
+after reset until a start word. The checker keeps this log after every
+accepted word and after all but the last one. The decoder's outputs are
+the values that ``MGMT_ERROR_COUNT``, ``MGMT_ERROR_HEADER_LO``,
+``MGMT_ERROR_HEADER_HI`` and ``MGMT_ERROR_CAUSE`` show, and the inputs of
+``IRQ_STATUS.MGMT_ERROR`` and ``STATUS.BUSY``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertion
+     - rule
+   * - ``a_error_log_in_order``
+     - ``o_error_count``, ``o_error_header`` and ``o_error_cause`` equal the
+       checker's log after every accepted word or, until they have shown
+       it once, the log before the last accepted word. An error lost,
+       counted twice, or counted once where a word gives two, a log held
+       from an earlier error, a log written by a word that is not
+       malformed, a wrong cause or logged word, and a leftover word logged
+       after reset all fail it. The count wraps at 2^32 and is never
+       cleared except by reset
+   * - ``a_error_flagged``
+     - ``o_error`` is set exactly in the cycles in which the count moves
+   * - ``a_busy_while_work``
+     - ``o_busy`` is set while a record is being received (its header is
+       accepted and its last word is not), while a complete record waits
+       to be taken, and while the log does not yet show every accepted
+       word
+   * - ``a_idle_when_done``
+     - ``o_busy`` is clear when no record is being received or waits and
+       no word was accepted in the cycle before
+
+:doc:`cfg` gives no cycle in which the log is written after a word is
+accepted, and :doc:`registers` does not say whether ``BUSY`` covers a word
+that is being checked or discarded. The checker therefore lets the log
+trail the stream by the last word, which it can only do while ``o_busy``
+is set, and leaves ``o_busy`` free in the cycle after each accepted word.
+Because ``o_busy`` must clear one cycle after the last word unless a
+record waits, the log is then up to date. While a record waits to be
+taken, the word behind it, and its log entry, wait too. For the
+induction, the proof ties the decoder's log to the checker's log before
+the word that the decoder holds, or after the last word when it holds
+none.
+
+``STATUS.BUSY`` is the decoder's flag or the sequencer's, and
+``IRQ_STATUS.MGMT_ERROR`` is set from ``o_error`` in ``mns_cfg_irq``.
+The sequencer's flag, that OR, the interrupt register and the register
+reads are outside the proof and are checked by the ``dv/cfg`` tests.
 
 The two proofs meet at the record handshake. What the sequencer proof
 assumes of its records follows from the decoder's rules: an offered
@@ -1498,11 +1568,17 @@ What the reduced sizes leave out:
   outside the proof.
 * ``cfg_decoder`` cuts the record data from 16 words to 2, which is
   enough for records with and without data words and for ``tlast`` one
-  word early or late. The proof with 16 words also closed, in 326 s, and
-  was left out of ``make formal`` because of its length. The proof maps
+  word early or late. The proof with 16 words, error log included, closed
+  in 18 s at a load of about 8 when run by hand with the Bitwuzla solver
+  that the proof now uses (the record rules alone took 326 s with Yices),
+  and is not part of ``make formal``. The proof maps
   the constant table of ``resource_depth()`` from a ROM to logic
   (``memory_map`` in ``cfg_decoder.sby``), because the induction treats
   the contents of a memory as free and found a state with a wrong depth.
+  A bounded check from reset cannot reach the wrap of the 32-bit error
+  count, so the wrap rests on the induction, which starts from any count,
+  and no cover statement shows it. The copy that holds the count at
+  0xFFFFFFFF fails the induction step from that count.
 * ``buffer_admission`` proves the admission unit, the bank arbiter, the
   four free lists and their wiring in ``mns_buffer``. The outputs of the
   payload and header writers, the release path, the reader and the cell
@@ -1714,6 +1790,36 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_cfg_decoder``
      - a held word processed only once the record slot is empty
      - ``a_record_offered_in_time``
+   * - ``mns_cfg_decoder``
+     - the error count held at 0xFFFFFFFF instead of wrapping
+     - the induction step, on ``a_error_flagged``, ``a_busy_while_work`` and the log tie
+   * - ``mns_cfg_decoder``
+     - a start word inside a record with a malformed header counted once
+     - ``a_error_log_in_order``
+   * - ``mns_cfg_decoder``
+     - the logged word overwritten by every word checked
+     - ``a_error_log_in_order``
+   * - ``mns_cfg_decoder``
+     - only the first error logged, later ones counted
+     - ``a_error_log_in_order``, ``a_busy_while_work``
+   * - ``mns_cfg_decoder``
+     - code 9 logged when the header inside the record is also malformed
+     - ``a_error_log_in_order``, ``a_busy_while_work``
+   * - ``mns_cfg_decoder``
+     - the module checked before the zero fields
+     - ``a_error_log_in_order``
+   * - ``mns_cfg_decoder``
+     - framing left in the header state by reset, so a leftover word is logged as code 10
+     - ``a_error_log_in_order``, ``a_busy_while_work``
+   * - ``mns_cfg_decoder``
+     - ``o_error`` not set for code 9 alone
+     - ``a_error_flagged``
+   * - ``mns_cfg_decoder``
+     - ``o_busy`` low while a word waits in the input register
+     - ``a_busy_while_work``
+   * - ``mns_cfg_decoder``
+     - ``o_busy`` held for one cycle after each logged error
+     - ``a_idle_when_done``
    * - ``mns_ingress``
      - the bank sent ahead taken from the packet launched before (``s3_bank_r``)
      - ``a_bank_sampled``
@@ -1751,7 +1857,12 @@ itself, and ``--rtl-root`` points it at the copy.
 The sequencer's broken copies were checked with ``--only
 cfg_sequencer:drain5 --check-depth 16`` and failed in 1 to 5 s each, and
 the decoder's with ``--only cfg_decoder --check-depth 10`` in 2 to 4 s
-each. The RTL as it is passes both checks. The last three egress queue
+each. Nine of the decoder copies for the error log and busy flag failed
+that check at steps 2 to 4. The copy with the held
+count was run through the proof itself (``--only cfg_decoder:words2``
+without ``--check-depth``), which ended undecided with an induction
+counterexample in 4 to 5 s, because 2^32 errors lie far beyond any bounded
+check. The RTL as it is passes both checks. The last three egress queue
 copies were checked with ``--only egress_queues --check-depth 16`` or
 ``20`` and failed at steps 8 and 11 in 6 to 16 s, and the last four
 stateful copies with ``--only stage_stateful --check-depth 20`` at steps
@@ -1786,7 +1897,11 @@ on ``a_drain_holds_records`` and ``a_old_bank_held`` in
 ``test_every_record_type``. The decoder copy that stores a start word
 inside a record as data stopped ``test_malformed_records``, and the copy
 that waits for an empty record slot stopped ``test_every_record_type``,
-both on ``a_record_offered_in_time``. With the RTL as it is both
+both on ``a_record_offered_in_time``. The decoder copy with ``o_busy`` low
+while a word waits stopped ``test_cfg`` (flop build) on
+``a_busy_while_work`` in its first test, and the copy that logs only the
+first error stopped ``test_malformed_records`` on
+``a_error_log_in_order``. With the RTL as it is both
 ``test_cfg`` builds and ``test_scrub`` pass with both configuration
 checkers bound.
 
@@ -1810,7 +1925,9 @@ checkers bound.
 You run one proof with ``python3 dv/formal/run.py --only fifo`` or one
 task with ``--only egress_dwrr:bound3``. A task that times out (480 s),
 runs out of memory (4 GiB), ends without a status or passes without the
-expected method counts as a failure, and ``make formal`` then fails.
+expected method counts as a failure, and ``make formal`` then fails. A
+cover task also fails when a cover statement is not reached. The runner
+skips cover tasks under ``--check-depth`` and prints that it did.
 
 Measured results
 ----------------
