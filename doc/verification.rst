@@ -1049,7 +1049,7 @@ reset.
        the error flag marks each rise of the count, and the busy flag
        follows the records being received or waiting
      - k-induction, depth 2
-     - 4 to 5
+     - 3 to 5
    * - ``cfg_decoder`` ``cover``
      - the same
      - cover statements for each cause 1 to 10 logged, two errors counted
@@ -1057,7 +1057,7 @@ reset.
        an error waiting in the decoder behind a record not yet taken, and
        the busy flag rising and falling
      - cover, depth 8, every statement reached by step 5
-     - 7
+     - 6 to 7
    * - ``overlay_bank`` ``ingress``
      - ``mns_ingress``, NIC form (one port), every size of the package
      - every module sent ahead carries the bank that ``i_active_bank``
@@ -1081,9 +1081,11 @@ proofs in their inductive form took 146 s for eleven tasks at a load of
 about 28, and one with the four ``overlay_bank`` tasks took 293 s for
 fifteen tasks at a load of about 11, 113 s of it for those four. Two runs
 of ``dv/formal/run.py --only overlay_bank`` at a load of 17 to 20 took 149
-and 183 s. The time of the whole ``make formal`` is given with the CI run
-in the README. Each task runs on
-one core.
+and 183 s. One ``make formal`` with the error log properties and the
+decoder's cover task took 187 s for seventeen tasks at a load of about 9,
+9 s of it for the two decoder tasks. The time of the whole ``make
+formal`` is given with the CI run in the README. Each task runs on one
+core.
 
 A checker follows one word or packet at a time, except the overlay bank
 checkers, which follow every packet in the proof and in simulation. In the proof the choice
@@ -1271,7 +1273,7 @@ trail the stream by the last word, which it can only do while ``o_busy``
 is set, and leaves ``o_busy`` free in the cycle after each accepted word.
 Because ``o_busy`` must clear one cycle after the last word unless a
 record waits, the log is then up to date. While a record waits to be
-taken, the word behind it, and its log entry, wait too. For the
+taken, the rules let the log entry of the word behind it wait too. For the
 induction, the proof ties the decoder's log to the checker's log before
 the word that the decoder holds, or after the last word when it holds
 none.
