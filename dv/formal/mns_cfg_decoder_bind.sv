@@ -1,4 +1,4 @@
-// Management record order checker binding
+// Management decoder checker binding
 
 bind mns_cfg_decoder mns_cfg_decoder_check u_decoder_check (
     .i_clk          (i_clk),

@@ -1,4 +1,4 @@
-// Management record order checker
+// Management decoder checker
 
 module mns_cfg_decoder_check
   import mns_pkg::*;
