@@ -28,6 +28,11 @@ module mns_stage
   localparam int DELAY_W = $bits(hv_side_t) + HV_W;
   localparam int LAST_CYCLE = STAGE_LATENCY - 1;
 
+  // The write row bus is as wide as an action row address and also carries VLIW rows
+  if (ACTION_ADDR_W < VLIW_ADDR_W) begin : g_bad_size
+    $error("mns_stage needs ACTION_ADDR_W >= VLIW_ADDR_W");
+  end
+
   // Packet state carried down the pipeline
   typedef struct packed {
     logic                      valid;

@@ -53,17 +53,22 @@ package mns_stage_pkg;
 
   localparam int KEY_EXTRACT_W = $bits(key_extract_t);
 
-  // Segment entry
+  // Table sizes, cut by LAYOUT_SMALL for layout runs. The key, the vector
+  // and the stateful address keep their full widths.
   localparam int N_STATEFUL = 2;
   localparam int EXACT_WAYS = 2;
-  localparam int BUCKETS = 1024;
-  localparam int BUCKET_W = 10;
-  localparam int SLOTS = 4;
-  localparam int SLOT_SEL_W = 2;
-  localparam int STASH_DEPTH = 16;
-  localparam int STASH_SEL_W = 4;
-  localparam int TERNARY_DEPTH = 256;
-  localparam int TERNARY_SEL_W = 8;
+  localparam int BUCKETS = LAYOUT_SMALL ? 256 : 1024;
+  localparam int BUCKET_W = $clog2(BUCKETS);
+  localparam int SLOTS = LAYOUT_SMALL ? 2 : 4;
+  localparam int SLOT_SEL_W = $clog2(SLOTS);
+  localparam int STASH_DEPTH = LAYOUT_SMALL ? 2 : 16;
+  localparam int STASH_SEL_W = $clog2(STASH_DEPTH);
+  localparam int TERNARY_DEPTH = LAYOUT_SMALL ? 4 : 256;
+  localparam int TERNARY_SEL_W = $clog2(TERNARY_DEPTH);
+  localparam int STATEFUL_ROWS = LAYOUT_SMALL ? 1024 : STATEFUL_WORDS;
+  localparam int STATEFUL_ROW_W = $clog2(STATEFUL_ROWS);
+
+  // Segment entry
   localparam int STATEFUL_RANGE_W = STATEFUL_ADDR_W + 1;
 
   typedef struct packed {
@@ -115,10 +120,10 @@ package mns_stage_pkg;
   } action_row_t;
 
   localparam int ACTION_ROW_W = $bits(action_row_t);
-  localparam int ACTION_ROWS = 8464;
-  localparam int ACTION_ADDR_W = 14;
-  localparam int ACTION_STASH_FIRST = 8192;
-  localparam int ACTION_TERNARY_FIRST = 8208;
+  localparam int ACTION_STASH_FIRST = EXACT_WAYS * BUCKETS * SLOTS;
+  localparam int ACTION_TERNARY_FIRST = ACTION_STASH_FIRST + STASH_DEPTH;
+  localparam int ACTION_ROWS = ACTION_TERNARY_FIRST + TERNARY_DEPTH;
+  localparam int ACTION_ADDR_W = $clog2(ACTION_ROWS);
 
   // ALU operations
   localparam int ALU_OP_W = 4;
@@ -211,7 +216,8 @@ package mns_stage_pkg;
   localparam int TABLE_STASH = 6;
   localparam int TABLE_TERNARY = 7;
   localparam int TABLE_ACTION = 8;
-  localparam int ROW_MAX_W = BUCKET_ROW_W;
+  localparam int ROW_WIDE_W = BUCKET_ROW_W > VLIW_W ? BUCKET_ROW_W : VLIW_W;
+  localparam int ROW_MAX_W = ROW_WIDE_W > TERNARY_ENTRY_W ? ROW_WIDE_W : TERNARY_ENTRY_W;
 
   // RAM numbers in ECC events, below STAGE_ID
   localparam logic [2:0] RAM_KEY_EXTRACT = 3'd0;

@@ -26,7 +26,7 @@ module mns_stage_range
     assign address[alu] = (STATEFUL_RANGE_W + 1)'(segment.offset) +
         (STATEFUL_RANGE_W + 1)'(index[STATEFUL_RANGE_W-1:0]);
     assign violation[alu] = index >= 64'(segment.range) ||
-        address[alu] >= (STATEFUL_RANGE_W + 1)'(STATEFUL_WORDS);
+        address[alu] >= (STATEFUL_RANGE_W + 1)'(STATEFUL_ROWS);
   end
 
   always_ff @(posedge i_clk) begin

@@ -67,18 +67,18 @@ module mns_stage_stateful
 
   // Cycle 1: read the word
   mns_ecc_ram #(
-      .DEPTH (STATEFUL_WORDS),
+      .DEPTH (STATEFUL_ROWS),
       .DATA_W(VALUE_W)
   ) u_ram (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_wr_en           (write_valid_r),
-      .i_wr_addr         (write_addr_r),
+      .i_wr_addr         (write_addr_r[STATEFUL_ROW_W-1:0]),
       .i_wr_data         (write_value_r),
       .i_wr_inject_single(write_inject_single_r),
       .i_wr_inject_double(write_inject_double_r),
       .i_rd_en           (i_read_en),
-      .i_rd_addr         (i_read_addr),
+      .i_rd_addr         (i_read_addr[STATEFUL_ROW_W-1:0]),
       .o_rd_data         (ram_data),
       .o_rd_single       (ram_single),
       .o_rd_double       (ram_double),

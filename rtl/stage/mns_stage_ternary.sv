@@ -18,8 +18,8 @@ module mns_stage_ternary
     output logic                               o_violation
 );
 
-  localparam int GROUP = 16;
-  localparam int GROUP_SEL_W = 4;
+  localparam int GROUP = TERNARY_DEPTH < 16 ? TERNARY_DEPTH : 16;
+  localparam int GROUP_SEL_W = $clog2(GROUP);
   localparam int N_GROUPS = TERNARY_DEPTH / GROUP;
 
   logic [TERNARY_DEPTH-1:0] tcam_hit;
@@ -76,7 +76,7 @@ module mns_stage_ternary
     limit_r    <= (TERNARY_SEL_W + 1)'(i_base) + i_count;
   end
 
-  // Lowest index wins, in groups of sixteen
+  // Lowest index wins, in groups of up to sixteen
   assign candidate = live_r ? tcam_hit & in_range_r : '0;
 
   for (genvar group = 0; group < N_GROUPS; group++) begin : g_group
@@ -97,7 +97,7 @@ module mns_stage_ternary
     for (int group = N_GROUPS - 1; group >= 0; group--) begin
       if (group_any[group]) begin
         hit   = 1'b1;
-        index = {GROUP_SEL_W'(group), group_first[group]};
+        index = TERNARY_SEL_W'({GROUP_SEL_W'(group), group_first[group]});
       end
     end
   end
