@@ -102,11 +102,12 @@ A block of up to about 40,000 cells is laid out whole, at full size.
 Larger units are laid out at reduced sizes. ``PNR_SMALL=1`` defines
 ``MNS_LAYOUT_SMALL`` for the flow, and ``mns_pkg`` then sets
 ``LAYOUT_SMALL``, which the packages read. The reduced sizes cut the
-modules, the buffer cells and the larger flop tables. Bus widths, the
-pipeline depth and the mapping of RAMs to macros are the same as in the
-full build, although a RAM with fewer rows takes fewer macro tiles. The
-full build never defines ``MNS_LAYOUT_SMALL``, and the reduced sizes are
-used by layout runs only. No test runs at them.
+modules, the buffer cells, the larger flop tables and the match tables of
+the stage. Bus widths, the pipeline depth and the mapping of RAMs to
+macros are the same as in the full build, although a RAM with fewer rows
+takes fewer macro tiles. The full build never defines
+``MNS_LAYOUT_SMALL``, and the reduced sizes are used by layout runs only.
+No test runs at them.
 
 .. list-table::
    :header-rows: 1
@@ -127,9 +128,39 @@ used by layout runs only. No test runs at them.
      - ``mns_ingress_pkg``
      - 64
      - 16
+   * - ``BUCKETS`` by ``SLOTS`` in each of two ways (exact entries)
+     - ``mns_stage_pkg``
+     - 1,024 by 4 (8,192)
+     - 256 by 2 (1,024)
+   * - ``STASH_DEPTH``
+     - ``mns_stage_pkg``
+     - 16
+     - 2
+   * - ``TERNARY_DEPTH``
+     - ``mns_stage_pkg``
+     - 256
+     - 4
+   * - ``ACTION_ROWS``
+     - ``mns_stage_pkg``
+     - 8,464
+     - 1,030
+   * - ``STATEFUL_ROWS`` (words of each stateful array)
+     - ``mns_stage_pkg``
+     - 32,768
+     - 1,024
 
 The module ID stays 6 bits wide, so the operator module is module 4 at the
 reduced sizes. Cell IDs are 10 bits wide instead of 13.
+
+In the stage, the key stays 231 bits wide, and every slot, stash entry and
+ternary entry holds the whole key, but a bucket row holds two slots instead
+of four. The bucket, action, VLIW and stateful RAMs keep their macros with
+fewer rows. The key extractor, key mask and segment overlays are built with
+the forced-macro option, because their 10 rows fall under the flop limit.
+The base and count fields of the segment entry narrow with the tables. The
+stateful address stays 15 bits wide. At the reduced sizes an address of
+1,024 or more is out of range (``DROP_STATEFUL_RANGE``), and a maintenance
+slot reaches its word through the low 10 bits of ``maint.addr``.
 
 The cells of each block after the flow's synthesis step were counted with
 ``make pnr DESIGN=<block> FLIST=<list> PARAMS= PNR_TARGET=synth``, with
@@ -166,18 +197,74 @@ The cells of each block after the flow's synthesis step were counted with
      - ``rtl/nic.f``
      - 215,687, 448 macros
      - 107,552, 48 macros
-   * - ``mns_parser``, ``mns_stage``, ``mns_deparser``
+   * - ``mns_stage`` (``PARAMS="STAGE_ID=0"``)
+     - ``rtl/nic.f``
+     - not counted, too large for a shared build machine
+     - 290,172, 153 macros
+   * - ``mns_parser``, ``mns_deparser``
      -
      - not counted in the flow (645,483 cells for the parser and 660,041
        for the deparser in their timing runs)
      - no reduced sizes
 
-Four blocks stay above 40,000 cells. In the switch port stage, the ingress,
+Five blocks stay above 40,000 cells. In the switch port stage, the ingress,
 the egress and the buffer most of the logic is on the 1,024-bit words and
 2,048-bit cells (the frame and classification pipeline of the ingress, the
 realignment shifter of the egress output stream, the bank write and read
 paths of the buffer), which the reduced sizes keep. At the rate of the
 configuration controller, each of their layouts would take several hours.
+
+The stage was counted with
+``make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=synth``.
+Its 153 macros are 103 ``fakeregfile_128x64`` (bucket, action, VLIW and
+stateful RAMs) and 50 ``fakeregfile_32x46`` (overlays and the vector
+delay RAM), and 18,669 of its cells are flops. The eight stages differ
+only in ``STAGE_ID``, which is compared with the stage field of the
+configuration, scrub and maintenance buses and sets the RAM number of the
+ECC event, so stage 0 stands for all of them. The table below splits the
+stage by unit. It comes from a Yosys synthesis run by hand with the
+hierarchy kept (``read_slang --keep-hierarchy``, ``synth``, then the same
+ASAP7 mapping as ``make synth``). It counts 224,091 cells. The flow
+counts 66,081 more, of which 36,031 are buffers and the rest come from its
+own ABC script.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of ``mns_stage`` at reduced sizes
+     - cells
+     - share
+   * - operand crossbar (94 ALU operands and 2 stateful operands)
+     - 98,044
+     - 44%
+   * - container ALUs and vector update (47 ALUs)
+     - 51,078
+     - 23%
+   * - exact match (bucket SECDED, slot compare, hashes)
+     - 17,786
+     - 8%
+   * - VLIW RAM (880-bit rows with SECDED)
+     - 12,473
+     - 6%
+   * - key extractor
+     - 9,435
+     - 4%
+   * - ternary match (4 entries) and stash (2 entries)
+     - 10,256
+     - 5%
+   * - overlays, action RAM, stateful ALUs, stateful range check
+     - 18,243
+     - 8%
+   * - packet state, configuration, scrub, vector delay RAM
+     - 6,776
+     - 3%
+
+The crossbar, the ALUs, the VLIW rows and the key extractor grow with the
+container counts of ``mns_pkg`` (``N_H``, ``N_W``, ``N_D`` and ``N_M``),
+which the reduced sizes keep. The exact, stash, ternary and key mask logic
+grows with the 231-bit key, which every slot and entry holds whole. The
+tables are already cut to a few entries, so the stage cannot come near
+40,000 cells while the containers and the key keep their widths.
 
 The full-size egress stops in the flow's synthesis, because Yosys infers
 its per-queue state arrays (33 queues, rounded up to 64 rows of up to 108
