@@ -346,11 +346,21 @@ own ABC script.
      - 3%
 
 The crossbar, the ALUs, the VLIW rows and the key extractor grow with the
-container counts of ``mns_pkg`` (``N_H``, ``N_W``, ``N_D`` and ``N_M``),
-which the reduced sizes keep. The exact, stash, ternary and key mask logic
-grows with the 231-bit key, which every slot and entry holds whole. The
-tables are already cut to a few entries, so the stage cannot come near
-40,000 cells while the containers and the key keep their widths.
+container counts of ``mns_pkg`` (``N_H``, ``N_W``, ``N_D`` and ``N_M``).
+The stage was counted with the full containers, before the reduced sizes
+cut them to 1, 1, 1 and 2, and has not been counted since. A trial on a
+copy of the RTL with 4, 4, 2 and 4 containers gave 101,754 cells. The
+exact, stash, ternary and key mask logic grows with the 231-bit key, which
+every slot and entry holds whole, so the stage cannot come near 40,000
+cells while the key keeps its width.
+
+Some selections of the stage are written for the full container counts:
+the stateful write-back into the vector (``mns_stage_alu_array``), the
+word read of ``mns_stage_pkg`` and the selector fields of the key
+extractor row. With the containers cut they still elaborate, but they
+address containers that the reduced vector does not hold, so a stage
+built at the reduced sizes has the size of the real one without its
+function. This touches layout runs only.
 
 The full-size egress stops in the flow's synthesis, because Yosys infers
 its per-queue state arrays (33 queues, rounded up to 64 rows of up to 108
