@@ -16,18 +16,19 @@ module mns_stage_alu_array
     output logic      [N_CONTAINERS-1:0]       o_written
 );
 
-  logic [         N_H-1:0][15:0] h_result;
-  logic [         N_W-1:0][31:0] w_result;
-  logic [         N_D-1:0][63:0] d_result;
-  logic [N_WRITABLE_M-1:0][31:0] m_result;
-  logic [         N_H-1:0]       h_write;
-  logic [         N_W-1:0]       w_write;
-  logic [         N_D-1:0]       d_write;
-  logic [N_WRITABLE_M-1:0]       m_write;
-  hv_t                           hv;
-  logic [N_CONTAINERS-1:0]       written;
-  hv_t                           hv_r;
-  logic [N_CONTAINERS-1:0]       written_r;
+  logic [         N_H-1:0][         15:0] h_result;
+  logic [         N_W-1:0][         31:0] w_result;
+  logic [         N_D-1:0][         63:0] d_result;
+  logic [N_WRITABLE_M-1:0][         31:0] m_result;
+  logic [         N_H-1:0]                h_write;
+  logic [         N_W-1:0]                w_write;
+  logic [         N_D-1:0]                d_write;
+  logic [N_WRITABLE_M-1:0]                m_write;
+  hv_t                                    hv;
+  logic [N_CONTAINERS-1:0]                written;
+  hv_t                                    hv_r;
+  logic [N_CONTAINERS-1:0]                written_r;
+  logic [  N_STATEFUL-1:0][M_INDEX_W-1:0] m_dst;
 
   for (genvar alu = 0; alu < N_H; alu++) begin : g_h
     mns_stage_alu #(
@@ -105,14 +106,16 @@ module mns_stage_alu_array
       end
     end
 
-    // Stateful returns land last, over any ALU result
+    // Stateful returns land last, over any ALU result. The destination counts
+    // W then M like a 32-bit operand, and M0 is never written.
     for (int alu = 0; alu < N_STATEFUL; alu++) begin
-      if (i_stateful_write[alu] && i_stateful_dst[alu] < 5'(N_W)) begin
-        hv.w[i_stateful_dst[alu][3:0]] = i_stateful_value[alu];
-        written[FIRST_W+32'(i_stateful_dst[alu][3:0])] = 1'b1;
-      end else if (i_stateful_write[alu] && i_stateful_dst[alu] > 5'(N_W) &&
-                   i_stateful_dst[alu] < 5'(N_W + N_M)) begin
-        hv.m[i_stateful_dst[alu][2:0]] = i_stateful_value[alu];
+      m_dst[alu] = M_INDEX_W'(i_stateful_dst[alu] - 5'(N_W));
+      if (i_stateful_write[alu] && 32'(i_stateful_dst[alu]) < N_W) begin
+        hv.w[W_INDEX_W'(i_stateful_dst[alu])] = i_stateful_value[alu];
+        written[FIRST_W+32'(W_INDEX_W'(i_stateful_dst[alu]))] = 1'b1;
+      end else if (i_stateful_write[alu] && 32'(i_stateful_dst[alu]) > N_W &&
+                   32'(i_stateful_dst[alu]) < N_WIDE) begin
+        hv.m[m_dst[alu]] = i_stateful_value[alu];
       end
     end
   end

@@ -24,12 +24,32 @@ module mns_stage_key
 
   logic        [N_WIDE-1:0][31:0] wide;
 
-  // Pick a 32-bit word, W0-W15 then M0-M7
+  // Pick a 32-bit word, W then M
   function automatic logic [31:0] wide_read(logic [N_WIDE-1:0][31:0] words, logic [4:0] sel);
     logic [31:0] value;
     value = '0;
     if (32'(sel) < N_WIDE) begin
       value = words[sel];
+    end
+    return value;
+  endfunction
+
+  // Pick a 16-bit container; a selector past the last one reads zero
+  function automatic logic [15:0] half_read(logic [N_H-1:0][15:0] containers, logic [3:0] sel);
+    logic [15:0] value;
+    value = '0;
+    if (32'(sel) < N_H) begin
+      value = containers[H_INDEX_W'(sel)];
+    end
+    return value;
+  endfunction
+
+  // Pick a 64-bit container; a selector past the last one reads zero
+  function automatic logic [63:0] double_read(logic [N_D-1:0][63:0] containers, logic [2:0] sel);
+    logic [63:0] value;
+    value = '0;
+    if (32'(sel) < N_D) begin
+      value = containers[D_INDEX_W'(sel)];
     end
     return value;
   endfunction
@@ -60,12 +80,12 @@ module mns_stage_key
   // Extract the six containers and mask
   always_comb begin
     key = '0;
-    key[KEY_H0_LSB+:16] = i_hv.h[i_key_extract.h0_sel];
-    key[KEY_H1_LSB+:16] = i_hv.h[i_key_extract.h1_sel];
+    key[KEY_H0_LSB+:16] = half_read(i_hv.h, i_key_extract.h0_sel);
+    key[KEY_H1_LSB+:16] = half_read(i_hv.h, i_key_extract.h1_sel);
     key[KEY_W0_LSB+:32] = wide_read(wide, i_key_extract.w0_sel);
     key[KEY_W1_LSB+:32] = wide_read(wide, i_key_extract.w1_sel);
-    key[KEY_D0_LSB+:64] = i_hv.d[i_key_extract.d0_sel];
-    key[KEY_D1_LSB+:64] = i_hv.d[i_key_extract.d1_sel];
+    key[KEY_D0_LSB+:64] = double_read(i_hv.d, i_key_extract.d0_sel);
+    key[KEY_D1_LSB+:64] = double_read(i_hv.d, i_key_extract.d1_sel);
     key[KEY_PREDICATE] = predicate;
     key = key & i_key_mask;
   end

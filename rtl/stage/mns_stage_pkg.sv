@@ -26,6 +26,12 @@ package mns_stage_pkg;
   localparam int WORD_FIRST_M = N_H + N_W + N_D;
   typedef logic [WORD_SEL_W-1:0] word_sel_t;
 
+  // Index widths within each container type, at least one bit
+  localparam int H_INDEX_W = N_H > 1 ? $clog2(N_H) : 1;
+  localparam int W_INDEX_W = N_W > 1 ? $clog2(N_W) : 1;
+  localparam int D_INDEX_W = N_D > 1 ? $clog2(N_D) : 1;
+  localparam int M_INDEX_W = N_M > 1 ? $clog2(N_M) : 1;
+
   // Predicate operations, unsigned
   localparam logic [2:0] PRED_FALSE = 3'd0;
   localparam logic [2:0] PRED_EQ = 3'd1;
@@ -36,7 +42,8 @@ package mns_stage_pkg;
   localparam logic [2:0] PRED_LE = 3'd6;
   localparam logic [2:0] PRED_TRUE = 3'd7;
 
-  // Key extractor row; a 32-bit selector above 15 picks M0-M7, above 23 zero
+  // Key extractor row; a 32-bit selector counts W then M, and a selector
+  // past the vector's containers reads zero
   typedef struct packed {
     logic [63:0] pred_const;
     logic        pred_b_const;
@@ -263,16 +270,22 @@ package mns_stage_pkg;
 
   // Read one word of the vector, zero-extended
   function automatic logic [63:0] word_read(hv_t hv, word_sel_t sel);
-    logic [63:0] value;
-    value = '0;
+    logic [         63:0] value;
+    logic [W_INDEX_W-1:0] w_index;
+    logic [D_INDEX_W-1:0] d_index;
+    logic [M_INDEX_W-1:0] m_index;
+    value   = '0;
+    w_index = W_INDEX_W'(sel - word_sel_t'(WORD_FIRST_W));
+    d_index = D_INDEX_W'(sel - word_sel_t'(WORD_FIRST_D));
+    m_index = M_INDEX_W'(sel - word_sel_t'(WORD_FIRST_M));
     if (32'(sel) < WORD_FIRST_W) begin
-      value = 64'(hv.h[sel[3:0]]);
+      value = 64'(hv.h[H_INDEX_W'(sel)]);
     end else if (32'(sel) < WORD_FIRST_D) begin
-      value = 64'(hv.w[sel[3:0]]);
+      value = 64'(hv.w[w_index]);
     end else if (32'(sel) < WORD_FIRST_M) begin
-      value = hv.d[sel[2:0]];
+      value = hv.d[d_index];
     end else if (32'(sel) < N_WORDS) begin
-      value = 64'(hv.m[sel[2:0]]);
+      value = 64'(hv.m[m_index]);
     end
     return value;
   endfunction
