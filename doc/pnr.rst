@@ -184,7 +184,7 @@ In the stage, the key stays 231 bits wide, and every slot, stash entry and
 ternary entry holds the whole key, but a bucket row holds two slots instead
 of four. The bucket, action, VLIW and stateful RAMs keep their macros with
 fewer rows. The key extractor, key mask and segment overlays are built with
-the forced-macro option, because their 10 rows fall under the flop limit.
+the forced-macro option, because their 6 rows fall under the flop limit.
 The base and count fields of the segment entry narrow with the tables. The
 stateful address stays 15 bits wide. At the reduced sizes an address of
 1,024 or more is out of range (``DROP_STATEFUL_RANGE``), and a maintenance
@@ -216,7 +216,7 @@ The cells of each block after the flow's synthesis step were counted with
    * - ``mns_ingress``
      - ``rtl/nic.f``
      - 106,564, 32 macros
-     - 41,833, 32 macros
+     - 41,759, 32 macros
    * - ``mns_egress``
      - ``rtl/nic.f``
      - refused by the flow's synthesis (see below)
@@ -236,9 +236,9 @@ The cells of each block after the flow's synthesis step were counted with
    * - ``mns_stage`` (``PARAMS="STAGE_ID=0"``)
      - ``rtl/nic.f``
      - not counted, too large for a shared build machine
-     - 290,172, 153 macros
+     - 79,283, 89 macros
 
-The ingress comes to about 40,000 cells at the reduced sizes, 1,833 above.
+The ingress comes to about 40,000 cells at the reduced sizes, 1,759 above.
 The switch port stage, the egress and the buffer stay above 40,000 cells,
 because most of their logic is on the 1,024-bit words and 2,048-bit cells,
 which the reduced sizes keep. The parser and the deparser stay above it
@@ -276,7 +276,7 @@ share of the block.
    * - ``mns_ingress_frame``
      - byte mask of the 1,024-bit word and the first two words of a frame,
        which form the 2,048-bit header window
-     - 10,660 (of 41,833 for ``mns_ingress``)
+     - 10,660 (of 41,759 for ``mns_ingress``)
 
 None of these paths depends on the modules, the cells or a table depth, so
 no reduced size cuts them further.
@@ -296,23 +296,28 @@ checksum unit about 109,000. Neither part shrinks with the containers, the
 steps or the tables. Both counts were taken with
 ``PNR_CORES=2``, the parser in 3.4 minutes and the deparser in 17 minutes,
 with at most 0.5 GB and 1.5 GB of memory.
-The ingress and buffer counts above were taken before the containers were
-cut, which narrows the sideband (``hv_side_t``) of those blocks from 193
-bits to 116 at the reduced sizes.
+
+The ingress and buffer were counted again after the containers were cut,
+which narrows the sideband (``hv_side_t``) from 193 bits to 116. The
+ingress count is 74 cells below the one before the cut. The buffer count
+is unchanged, because the buffer reads only the module and descriptor
+fields of the sideband.
 
 The stage was counted with
-``make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=synth``.
-Its 153 macros are 103 ``fakeregfile_128x64`` (bucket, action, VLIW and
-stateful RAMs) and 50 ``fakeregfile_32x46`` (overlays and the vector
-delay RAM), and 18,669 of its cells are flops. The eight stages differ
-only in ``STAGE_ID``, which is compared with the stage field of the
-configuration, scrub and maintenance buses and sets the RAM number of the
-ECC event, so stage 0 stands for all of them. The table below splits the
-stage by unit. It comes from a Yosys synthesis run by hand with the
-hierarchy kept (``read_slang --keep-hierarchy``, ``synth``, then the same
-ASAP7 mapping as ``make synth``). It counts 224,091 cells. The flow
-counts 66,081 more, of which 36,031 are buffers and the rest come from its
-own ABC script.
+``make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=synth PNR_CORES=2``
+in 3.4 minutes with at most 0.5 GB of memory. Its 89 macros are 77
+``fakeregfile_128x64`` (bucket, action, VLIW and stateful RAMs) and 12
+``fakeregfile_32x46`` (the three overlays), and 12,819 of its cells are
+flops. The vector delay RAM (8 rows of 292 bits) falls under the
+wrapper's flop limit at the reduced sizes and is built from flops. The
+eight stages differ only in ``STAGE_ID``, which is compared with the stage
+field of the configuration, scrub and maintenance buses and sets the RAM
+number of the ECC event, so stage 0 stands for all of them. The table
+below splits the stage by unit. It comes from a Yosys synthesis run by
+hand with the hierarchy kept (``read_slang --keep-hierarchy``, ``synth``,
+then the same ASAP7 mapping as ``make synth``). It counts 69,078 cells.
+The flow counts 10,205 more, of which 6,227 are buffers and the rest come
+from its own ABC script.
 
 .. list-table::
    :header-rows: 1
@@ -320,47 +325,55 @@ own ABC script.
    * - part of ``mns_stage`` at reduced sizes
      - cells
      - share
-   * - operand crossbar (94 ALU operands and 2 stateful operands)
-     - 98,044
-     - 44%
-   * - container ALUs and vector update (47 ALUs)
-     - 51,078
-     - 23%
    * - exact match (bucket SECDED, slot compare, hashes)
-     - 17,786
-     - 8%
-   * - VLIW RAM (880-bit rows with SECDED)
-     - 12,473
-     - 6%
-   * - key extractor
-     - 9,435
-     - 4%
+     - 17,791
+     - 26%
    * - ternary match (4 entries) and stash (2 entries)
-     - 10,256
-     - 5%
+     - 10,271
+     - 15%
+   * - vector delay RAM (flops)
+     - 10,936
+     - 16%
    * - overlays, action RAM, stateful ALUs, stateful range check
-     - 18,243
-     - 8%
-   * - packet state, configuration, scrub, vector delay RAM
-     - 6,776
-     - 3%
+     - 16,203
+     - 23%
+   * - container ALUs and vector update (4 ALUs)
+     - 5,037
+     - 7%
+   * - operand crossbar (8 ALU operands and 2 stateful operands)
+     - 2,628
+     - 4%
+   * - VLIW RAM (106-bit rows with SECDED)
+     - 1,476
+     - 2%
+   * - key extractor
+     - 1,317
+     - 2%
+   * - packet state, configuration, scrub
+     - 3,419
+     - 5%
 
 The crossbar, the ALUs, the VLIW rows and the key extractor grow with the
 container counts of ``mns_pkg`` (``N_H``, ``N_W``, ``N_D`` and ``N_M``).
-The stage was counted with the full containers, before the reduced sizes
-cut them to 1, 1, 1 and 2, and has not been counted since. A trial on a
-copy of the RTL with 4, 4, 2 and 4 containers gave 101,754 cells. The
-exact, stash, ternary and key mask logic grows with the 231-bit key, which
-every slot and entry holds whole, so the stage cannot come near 40,000
-cells while the key keeps its width.
+With the full containers the same hand synthesis gave 171,030 cells for
+these four parts, and with the reduced ones they take 10,458. The stage
+stays above 40,000 cells. The largest parts left are the exact, stash and
+ternary logic (28,062 cells), because every slot and entry holds the whole
+231-bit key, which the reduced sizes keep, and the vector delay RAM.
 
-Some selections of the stage are written for the full container counts:
-the stateful write-back into the vector (``mns_stage_alu_array``), the
-word read of ``mns_stage_pkg`` and the selector fields of the key
-extractor row. With the containers cut they still elaborate, but they
-address containers that the reduced vector does not hold, so a stage
-built at the reduced sizes has the size of the real one without its
-function. This touches layout runs only.
+Every container selection of the stage is decoded from the container
+counts, so a stage at the reduced sizes addresses only the containers
+that its vector holds. The configuration fields keep their full-size
+widths (the 6-bit word index of the predicate and the segment entry, the
+4-bit, 5-bit and 3-bit selectors of the key extractor row, the 5-bit
+stateful ``dst`` and the operands). The numbering closes up with the
+counts. At the reduced sizes the word index numbers H0, W0 and D0 as 0, 1
+and 2 and M0 and M1 as 3 and 4, and a 32-bit selector, operand or ``dst``
+numbers W0 as 0 and M0 and M1 as 1 and 2. A larger number reads zero or
+writes nothing, and a ``dst`` naming M0 writes nothing at both sizes. At
+full size the decode was checked equal to the one before the change with
+a Yosys SAT miter of ``mns_stage_key``, ``mns_stage_alu_array`` and
+``mns_stage_range``, run by hand.
 
 The full-size egress stops in the flow's synthesis, because Yosys infers
 its per-queue state arrays (33 queues, rounded up to 64 rows of up to 108
@@ -563,11 +576,18 @@ fails when the check fails:
        ``o_init_done``
      - 500
      - pass
+   * - ``mns_stage`` (``STAGE_ID=0``)
+     - reduced
+     - scrub response, ahead and sideband valids, ECC error flags,
+       ``o_init_done``
+     - 3,000
+     - pass, ``o_init_done`` 1,030 cycles after reset
 
 The netlists are those of ``make pnr ... PNR_TARGET=synth`` (see Blocks and
-sizes), and for ``mns_cfg`` the netlist of its layout run. On a copy of the
-egress testbench that never asserts reset, every cycle was reported unknown
-and the check failed. The unit netlists of ``make synth`` run in the NIC
+sizes), and for ``mns_cfg`` the netlist of its layout run. The
+reduced-size ingress, buffer and stage netlists were run after the
+containers were cut. On copies of the egress and stage testbenches that
+never assert reset, every cycle was reported unknown and the check failed. The unit netlists of ``make synth`` run in the NIC
 top's random traffic test with ``make netlist-test`` (:doc:`verification`,
 Synthesized netlists).
 
