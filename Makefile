@@ -183,12 +183,14 @@ netlist-reset:
 	OUT_DIR=$(CURDIR)/build/netlist LAYOUT_SMALL=$(PNR_SMALL) dv/netlist/reset_x.sh $(DESIGN) $(NETLIST)
 
 # NIC top with one unit's netlist from make synth or make unit-timing,
-# flattened to generic gates, under random traffic (outside CI)
+# flattened to generic gates, under random traffic (outside CI). The
+# stage's netlist takes the instance with STAGE_ID 0.
 UNIT_NETLIST ?= $(CURDIR)/build/$(if $(filter parser,$(UNIT)),timing,unit_timing/$(UNIT))/mns_$(UNIT).v
 NETLIST_BUILD = $(CURDIR)/build/netlist_top/$(UNIT)
+NETLIST_UNITS := cfg ingress egress buffer deparser stage parser
 
 netlist-test: venv
-	$(if $(filter $(UNIT),cfg ingress egress buffer deparser parser),,$(error UNIT must be one of cfg ingress egress buffer deparser parser))
+	$(if $(filter $(UNIT),$(NETLIST_UNITS)),,$(error UNIT must be one of $(NETLIST_UNITS)))
 	@echo "== netlist test $(UNIT)"
 	@test -f $(UNIT_NETLIST) || { echo "== no netlist at $(UNIT_NETLIST), run make synth SYNTH_UNITS=$(UNIT) first"; exit 1; }
 	@mkdir -p $(NETLIST_BUILD)

@@ -3,6 +3,7 @@
 import argparse
 import os
 import random
+import re
 import sys
 from pathlib import Path
 
@@ -17,8 +18,12 @@ TOPLEVEL = "tb_nic_top"
 TESTBENCH = REPO_ROOT / "dv" / "top" / "tb_nic_top.sv"
 PUBLIC_SIGNALS = REPO_ROOT / "dv" / "top" / "tb_nic_top.vlt"
 WRAPPER_DIR = Path(__file__).resolve().parent / "wrap"
-UNITS = ["cfg", "ingress", "egress", "buffer", "deparser", "parser"]
+UNITS = ["cfg", "ingress", "egress", "buffer", "deparser", "stage", "parser"]
 DEFAULT_PACKETS = 300
+# Units with several instances of other parameters, of which one takes the netlist
+RTL_BESIDE_NETLIST = ["stage"]
+# The STAGE_ID of make synth's stage netlist, as dv/netlist/wrap/mns_stage.sv places it
+NETLIST_STAGE = 0
 
 
 @cocotb.test()
@@ -35,6 +40,26 @@ async def random_traffic(dut):
     env.report_outcomes()
     assert len(env.tx_checked) > 0, "no packet left the netlist top"
 
+    # Show the work of the stage netlist's own programs and stateful ALUs
+    if os.environ.get("MNS_NETLIST_UNIT") == "stage":
+        modules = {tenant.module for tenant in tenants() if tenant.stage == NETLIST_STAGE}
+        sent = sum(packet.module in modules for packet in env.tx_checked)
+        updates = sum(update.stage == NETLIST_STAGE for _, update in env.model.stateful_log)
+        dut._log.info("stage %d netlist: %d packets of modules %s, %d stateful updates", NETLIST_STAGE, sent,
+                      sorted(modules), updates)
+        assert sent > 0 and updates > 0, "the stage netlist's own programs saw no traffic"
+
+
+def renamed_rtl(unit_rtl: Path, folder: Path) -> Path:
+    """A copy of the unit's RTL module named mns_<unit>_rtl."""
+    name = unit_rtl.stem
+    text, count = re.subn(rf"^module {name}\b", f"module {name}_rtl", unit_rtl.read_text(), flags=re.MULTILINE)
+    if count != 1:
+        raise ValueError(f"{unit_rtl} declares module {name} {count} times")
+    copy = folder / f"{name}_rtl.sv"
+    copy.write_text(text)
+    return copy
+
 
 def sources(unit: str, netlist: Path) -> list[Path]:
     """The NIC top's files with the unit's RTL module swapped for its wrapper and netlist."""
@@ -43,6 +68,10 @@ def sources(unit: str, netlist: Path) -> list[Path]:
     if unit_rtl not in files:
         raise FileNotFoundError(f"{unit_rtl} is not in rtl/nic.f")
     files.remove(unit_rtl)
+
+    # Keep the RTL, renamed, for the instances that the netlist does not take
+    if unit in RTL_BESIDE_NETLIST:
+        files.append(renamed_rtl(unit_rtl, netlist.parent))
     return [*files, WRAPPER_DIR / f"mns_{unit}.sv", netlist, *macro_models(), TESTBENCH]
 
 
@@ -59,6 +88,7 @@ def main() -> int:
     print(f"== build the NIC top with the {arguments.unit} netlist", flush=True)
     target = build_top(TOPLEVEL, sources(arguments.unit, arguments.netlist.resolve()), PUBLIC_SIGNALS, "top_nic")
     packets = os.environ.setdefault("MNS_NETLIST_PACKETS", str(DEFAULT_PACKETS))
+    os.environ["MNS_NETLIST_UNIT"] = arguments.unit
     print(f"== random traffic, {packets} frames", flush=True)
     try:
         run_case(target, TOPLEVEL, "dv.netlist.netlist_top", "random_traffic")
