@@ -421,10 +421,15 @@ one block with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``:
 
    make synth TOP=mns_ram_1r1w FLIST=rtl/common/common.f PARAMS="DEPTH=1024 WIDTH=64"
 
-The table below is from ``make synth SYNTH_UNITS="cfg ingress egress
-buffer"`` and ``make synth SYNTH_UNITS=parser``, run one after the other
-on a machine shared with a layout and other builds (load 16 to
-27 on 8 cores), so the run times are longer than on a quiet machine.
+The table below gives the last ``make synth`` result of every unit, each
+run one unit at a time on a machine shared with a layout and other
+builds, so the run times are longer than on a quiet machine. The
+ingress, egress, buffer and parser rows are from ``make synth
+SYNTH_UNITS="cfg ingress egress buffer"`` and ``make synth
+SYNTH_UNITS=parser`` at a load of 16 to 27 on 8 cores. The ``cfg``,
+deparser, stage and ``core`` rows are from ``make synth SYNTH_UNITS=<unit>``
+run for each unit in turn on a later RTL, at a load of 5 to 13, so the
+``cfg`` row differs from the first series (26,476 cells, +707.6 ps).
 Cells and area are as mapped by Yosys, before buffering, with the macros
 counted. The slack is the worst setup slack at the slow corner after
 pre-placement buffering, against the 2,500 ps clock. The peak is the
@@ -442,12 +447,12 @@ largest resident memory of one process of the run.
      - peak
      - critical path
    * - ``cfg``
-     - 26,476
-     - 8,655
-     - +707.6
-     - 1.8 min
+     - 26,667
+     - 8,671
+     - +614.8
+     - 0.8 min
      - 0.3 GB
-     - ``u_counters.u_tx.add_base_r[64]`` to the write data of a counter
+     - ``u_counters.u_rx.add_base_r[64]`` to the write data of a counter
        RAM macro
    * - ``ingress``
      - 90,659
@@ -481,31 +486,37 @@ largest resident memory of one process of the run.
        (``u_program.g_transition[29]``) to the ECC event flop
        ``program_ecc[7]``. -512.3 ps as mapped, before buffering
    * - ``deparser``
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 659,404
+     - 81,186
+     - +417.0
+     - 37.3 min
+     - 3.1 GB
+     - ``u_checksum.u_delta_prefix.block_sum[0]`` to
+       ``u_checksum.delta_prefix[3095]``. +624.8 ps as mapped, before
+       buffering
    * - ``stage``
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 895,375
+     - 424,527
+     - -13.3
+     - 37.9 min
+     - 4.1 GB
+     - ``operands[2704]`` through the 64-bit add to ``hv_result[1087]``.
+       -12,963.4 ps as mapped, before buffering
    * - ``core`` (paths between units)
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 507,568
+     - 1,624,244
+     - +455.1
+     - 27.9 min
+     - 3.2 GB
+     - core input ``i_word[1034]`` to
+       ``u_ingress.u_classify.dst_port_r[10]``. -1,470.4 ps as mapped,
+       before buffering
 
-Only one full-size unit may run at a time on a shared 24 GiB machine, and
-the deparser, the stage and the paths between units take 40 to 60 minutes
-each on a quiet one, so they were left for a later run, and the table
-fails on them. Their earlier figures are in the README and are not
-repeated here. A hierarchical synthesis of the whole ``mns_nic_top`` in
-one run has not been tried. It must run alone on the machine, and a
-layout was running on it.
+The stage misses the clock by 13.3 ps on the carry chain of a 64-bit
+add, from an operand register into the vector result register, so the
+table fails on it. The path must be fixed in the RTL. The ``core`` run
+keeps only the stage's interface paths, and those meet the clock. The
+stage is synthesized with ``STAGE_ID`` 0 only. The parser was not run
+again on the later RTL. A hierarchical synthesis of the whole
+``mns_nic_top`` in one run has not been tried. It must run alone on the
+machine, and a layout was running on it.

@@ -2444,8 +2444,32 @@ module's frames checked packet by packet against the model, with 300
 frames (``MNS_NETLIST_PACKETS``). The drain, counter and cell audit checks
 of the top-level testbench run at the end as usual.
 
-The match-action stage is not run this way. Its eight instances differ in
-``STAGE_ID``, so one netlist cannot stand in for all of them.
+The eight match-action stages differ in ``STAGE_ID``, which synthesis
+builds into the netlist, so the stage netlist replaces one instance only.
+``make synth`` synthesizes the stage with its default ``STAGE_ID`` of 0,
+and the stage wrapper puts that netlist in ``g_stage[0].u_stage``. The
+other seven instances run a copy of the stage RTL renamed
+``mns_stage_rtl``, which ``netlist_top.py`` writes into the build folder.
+Stage 0 was chosen because it is the netlist that ``make synth`` already
+gives, and another ``STAGE_ID`` would cost a full-size synthesis of about
+40 minutes. The tenant programs are placed in stage ``module % 8``, so stage
+0 holds the programs of modules 0, 8, 16, 24 and 32: an exact-match L2
+forward, an exact-match IPv4 router, two stateful trackers, whose
+commands select their actions through ternary entries, and the
+operator's pass-through. It also holds the ternary entries that mask the
+frame length for the flow counters of stage 1 (modules 17 and 25), so
+the netlist serves exact, ternary and stateful lookups. Every packet
+passes through the netlist whatever its module. The stage run also fails
+when no packet of the five modules left the top or no stateful update
+of stage 0 took place.
+
+The wrapper and these checks were run with the stage RTL, renamed
+``mns_stage_netlist``, standing in for the netlist (``python -m
+dv.netlist.netlist_top stage <renamed RTL>``). That run passed with 265
+frames transmitted and 35 dropped, as for the other units. 44 of the
+transmitted frames came from the five modules of stage 0, and stage 0
+made 23 stateful updates. The run checks the wiring of the test only,
+not a netlist.
 
 .. list-table:: Netlist runs of the 300-frame random traffic
    :header-rows: 1
@@ -2479,27 +2503,37 @@ The match-action stage is not run this way. Its eight instances differ in
      - 26 min
      - 3.2 GB
    * - ``deparser``
-     - not run, no netlist from ``make synth``
+     - not built. The Verilator build was stopped when it passed 9 GB
      -
      -
-     -
+     - 9.1 GB when stopped
    * - ``parser``
      - not built. Flattening was stopped by hand
      -
      -
      -
    * - ``stage``
-     - not run, one netlist cannot stand for the eight ``STAGE_ID`` values
+     - not run, its netlist is a third larger than the deparser's
      -
      -
      -
 
-The parser's netlist (645,641 cells, 88 MB) was tried once. Yosys held
-5.9 GB two minutes into flattening and was still growing when the
-machine's available memory fell to 3 GB, so the run was stopped before
-Verilator started. The buffer's 176,618 cells took 2.2 GB to flatten and
-3.2 GB to build, so a netlist of over 600,000 cells is likely to need a
-machine with no other large job on it.
+The deparser's netlist of 659,404 cells was flattened by Yosys in 4.5
+minutes with a peak of 7.8 GB. Verilator then read the 112 MB of gates
+and grew steadily until it was stopped 6 minutes later at 9.1 GB
+resident, the limit for one run on the shared machine, before any C++ was
+compiled. The stage's netlist has 895,375 cells, a third more, so its run
+was not tried. Reading a netlist unflattened, with each ASAP7 cell as a
+small module written from its Liberty function, saves the flattening but
+costs Verilator more. On a 37,152-cell netlist (``mns_fifo`` at 128 bits
+by 64 words, synthesized with ``syn/synth.tcl``) Verilator took 0.43 GB
+for the flattened gates and 0.94 GB for the cell instances, and Yosys
+took 0.50 GB to flatten, so the flattened form was kept. The deparser's
+build therefore needs more than 9 GB, and the stage's more again. The
+parser's netlist (645,641 cells) was tried once before, when Yosys held
+5.9 GB two minutes into flattening and the machine's available memory
+fell to 3 GB, so that run was stopped. The buffer's 176,618 cells took
+2.2 GB to flatten and 3.2 GB to build.
 
 The netlists are those of the ``make synth`` run in :doc:`pnr`. The runs
 shared the machine with a layout and other builds, at a load of 15 to 27
