@@ -29,7 +29,7 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
+.PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
 
 # Lint, elaborate and prove while the tops build, then test on coverage
 # builds and check the coverage
@@ -107,6 +107,15 @@ formal: venv
 mutants: venv
 	@echo "== mutants"
 	$(PYTHON) scripts/mutants.py run $(MUTANTS_ARGS)
+
+# Random-traffic tests of both tops once per seed, outside CI, for example
+# make soak SEEDS="11 12 13"
+SEEDS ?=
+
+soak: venv
+	$(if $(strip $(SEEDS)),,$(error give the seeds, for example make soak SEEDS="11 12 13"))
+	@echo "== soak, seeds $(SEEDS)"
+	$(PYTHON) -m dv.common.soak $(SEEDS)
 
 # Every unit at full size and the paths between them, one at a time, then
 # the table of results (make synth), or one block when TOP is given on the

@@ -119,9 +119,13 @@ def build_top(toplevel: str, sources: Sequence[str], public_signals: Path, build
         return target
 
 
-def run_case(target: Path, toplevel: str, test_module: str, testcase: str) -> None:
-    """Run one cocotb test of test_module in its own folder and fail on anything but one pass."""
-    run_dir = target / "run" / testcase
+def run_case(target: Path, toplevel: str, test_module: str, testcase: str, run_name: str | None = None) -> Path:
+    """Run one cocotb test of test_module in its own folder and fail on anything but one pass.
+
+    The folder is named after the test, or after run_name, so that runs of one
+    test with other seeds keep their own logs. Returns the simulation log.
+    """
+    run_dir = target / "run" / (run_name or testcase)
     run_dir.mkdir(parents=True, exist_ok=True)
     results = run_dir / "results.xml"
     results.unlink(missing_ok=True)
@@ -157,6 +161,7 @@ def run_case(target: Path, toplevel: str, test_module: str, testcase: str) -> No
     if failed:
         raise AssertionError(f"{testcase} failed:\n{log[-6000:]}")
     require_coverage_data(coverage_name)
+    return run_dir / "sim.log"
 
 
 def cocotb_tests(path: Path) -> tuple[list[str], dict[str, str]]:

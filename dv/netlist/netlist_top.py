@@ -2,15 +2,15 @@
 
 import argparse
 import os
-import random
 import sys
 from pathlib import Path
 
 import cocotb
 
 from dv.common.harness import REPO_ROOT, expand_sources, macro_models, rtl_root
+from dv.common.seeds import TrafficSeeds
 from dv.common.top_runner import build_top, run_case
-from dv.top.top_tb import TENANT_IMAGE, random_frames, tenants
+from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, random_frames
 from dv.top.top_env import NicEnv
 
 TOPLEVEL = "tb_nic_top"
@@ -25,12 +25,14 @@ DEFAULT_PACKETS = 300
 async def random_traffic(dut):
     """Random frames of every tenant program from all 33 modules, checked packet by packet."""
     packets = int(os.environ.get("MNS_NETLIST_PACKETS", DEFAULT_PACKETS))
+    seeds = TrafficSeeds(TENANT_SEED, TENANT_IMAGE, IMAGE_DIR)
+    generator = seeds.generator(2)
+    seeds.log(dut._log)
     env = await NicEnv.create(dut)
     await env.start()
-    await env.load_image(TENANT_IMAGE)
+    await env.load_image(seeds.image())
     await env.post_all_credits()
-    generator = random.Random(2)
-    await random_frames(env, packets, generator, tenants())
+    await random_frames(env, packets, generator, seeds.tenants())
     await env.finish()
     env.report_outcomes()
     assert len(env.tx_checked) > 0, "no packet left the netlist top"

@@ -9,6 +9,7 @@ from scapy.layers.inet import IP, UDP
 from scapy.layers.l2 import Dot1Q, Ether
 
 from dv.common.harness import build_root
+from dv.common.seeds import TrafficSeeds
 from dv.model.image import ImageBuilder, imm, vliw_row
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
@@ -179,12 +180,15 @@ async def first_cycle_after_reset(dut):
 @cocotb.test()
 async def random_traffic(dut):
     """Random frames of every tenant program from all 33 modules on four ports, checked packet by packet."""
+    seeds = TrafficSeeds(TENANT_SEED, TENANT_IMAGE, IMAGE_DIR)
+    generators = [seeds.generator(20 + port, lane=port) for port in range(N_PORTS)]
+    seeds.log(dut._log)
     env = await SwitchEnv.create(dut)
     await env.start()
-    await env.load_image(TENANT_IMAGE)
-    members = tenants()
+    await env.load_image(seeds.image())
+    members = seeds.tenants()
     senders = [
-        cocotb.start_soon(random_frames(env, port, 250, random.Random(20 + port), members, 1.2)) for port in range(N_PORTS)
+        cocotb.start_soon(random_frames(env, port, 250, generators[port], members, 1.2)) for port in range(N_PORTS)
     ]
     for sender in senders:
         await sender

@@ -622,6 +622,7 @@ class NicEnv:
             name = c.DROP_NAMES.get(frame.outcome.reason, "transmitted")
             summary[name] = summary.get(name, 0) + 1
         self.log.info("outcomes of %d frames: %s", len(self.rx_done), summary)
+        self.log.info("packets checked: %d", len(self.tx_checked))
 
     def assert_clean(self):
         for name, count in self.accepted_in_reset.items():

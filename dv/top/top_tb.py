@@ -9,6 +9,7 @@ from scapy.layers.inet import IP, UDP
 from scapy.layers.l2 import Dot1Q, Ether
 
 from dv.common.harness import build_root
+from dv.common.seeds import TrafficSeeds
 from dv.model.image import ImageBuilder, key_bits, vliw_row
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
@@ -152,12 +153,14 @@ async def first_cycle_after_reset(dut):
 @cocotb.test()
 async def random_traffic(dut):
     """Random frames of every tenant program from all 33 modules, checked packet by packet."""
+    seeds = TrafficSeeds(TENANT_SEED, TENANT_IMAGE, IMAGE_DIR)
+    generator = seeds.generator(2)
+    seeds.log(dut._log)
     env = await NicEnv.create(dut)
     await env.start()
-    await env.load_image(TENANT_IMAGE)
+    await env.load_image(seeds.image())
     await env.post_all_credits()
-    generator = random.Random(2)
-    await random_frames(env, 1200, generator, tenants())
+    await random_frames(env, 1200, generator, seeds.tenants())
     await env.finish()
     env.report_outcomes()
 
