@@ -14,7 +14,10 @@ from dv.top import test_top
 # Build name, test module of the build, testbench module and cocotb test
 SOAK_TESTS = [
     ("nic", test_top, "dv.top.top_tb", "random_traffic"),
+    ("nic", test_top, "dv.top.top_tb", "host_backpressure"),
+    ("nic", test_top, "dv.top.top_tb", "reset_mid_traffic"),
     ("switch", test_switch_top, "dv.switch_top.switch_tb", "random_traffic"),
+    ("switch", test_switch_top, "dv.switch_top.switch_tb", "reset_mid_traffic"),
 ]
 
 # Seeded runs that fail on a listed design fault, keyed (build, test, seed), each with its reason
@@ -68,7 +71,7 @@ def main() -> int:
     chosen = [entry for entry in SOAK_TESTS if not arguments.build or entry[0] in arguments.build]
 
     # Build each top before the first run
-    for build, module, _, _ in chosen:
+    for build, module in dict((build, module) for build, module, _, _ in chosen).items():
         print(f"== build {build}", flush=True)
         module.build()
 
@@ -87,7 +90,7 @@ def main() -> int:
             else:
                 outcome = "FAIL"
                 unexpected += 1
-            line = f"seed {seed:<6} {build:<7} {test:<16} {outcome:<6} {fields}"
+            line = f"seed {seed:<6} {build:<7} {test:<17} {outcome:<6} {fields}"
             lines.append(line)
             print(line, flush=True)
 

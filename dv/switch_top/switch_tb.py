@@ -531,12 +531,17 @@ async def dwrr_per_output(dut):
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset with a frame open on all eight streams and records in flight, then the rest of each frame after init."""
+    seeds = TrafficSeeds(TENANT_SEED, TENANT_IMAGE, IMAGE_DIR)
+    before_reset = [seeds.generator(60 + port, lane=port) for port in range(N_PORTS)]
+    generator = seeds.generator(6, lane=N_PORTS)
+    after_reset = [seeds.generator(70 + port, lane=N_PORTS + 1 + port) for port in range(N_PORTS)]
+    seeds.log(dut._log)
     env = await SwitchEnv.create(dut)
     await env.start()
     await env.load_image(forward_image(IMAGE_DIR / "forward_reset.img"))
-    members = tenants()
+    members = seeds.tenants()
     senders = [
-        cocotb.start_soon(random_frames(env, port, 300, random.Random(60 + port), members[:16], 1.0, 0.5))
+        cocotb.start_soon(random_frames(env, port, 300, before_reset[port], members[:16], 1.0, 0.5))
         for port in range(N_PORTS)
     ]
     updates = ImageBuilder()
@@ -569,7 +574,6 @@ async def reset_mid_traffic(dut):
     assert leftover == 0, f"{leftover} packets left in the 100 cycles after reset"
 
     # Hold the rest of a frame on every port, a leftover record word, then frames behind them
-    generator = random.Random(6)
     for port in range(N_PORTS):
         await env.send_stray(bytes(range(100 + 20 * port)), port=port)
         env.model.stray_run()
@@ -590,16 +594,17 @@ async def reset_mid_traffic(dut):
     dut._log.info("%d packets checked before the reset", sent_before)
 
     # Restart with the image
-    await env.load_image(TENANT_IMAGE)
+    await env.load_image(seeds.image())
     for port in range(N_PORTS):
         for module in (5, 11, 17, 23):
             await env.send(frame_for(members[module], generator, 200), note="after reset", port=port)
     senders = [
-        cocotb.start_soon(random_frames(env, port, 60, random.Random(70 + port), members, 1.2)) for port in range(N_PORTS)
+        cocotb.start_soon(random_frames(env, port, 60, after_reset[port], members, 1.2)) for port in range(N_PORTS)
     ]
     for sender in senders:
         await sender
     await env.finish()
+    env.report_outcomes()
     assert env.model.counters[c.OPERATOR_MODULE][3 + c.DROP_MAC_ERROR] >= N_PORTS
 
 

@@ -174,24 +174,28 @@ async def random_traffic(dut):
 @cocotb.test()
 async def host_backpressure(dut):
     """Random host tready and a long stall, which stall only egress."""
+    seeds = TrafficSeeds(TENANT_SEED, TENANT_IMAGE, IMAGE_DIR)
+    generator = seeds.generator(3)
+    seeds.log(dut._log)
     env = await NicEnv.create(dut)
     await env.start()
-    await env.load_image(TENANT_IMAGE)
+    await env.load_image(seeds.image())
     await env.post_all_credits()
-    generator = random.Random(3)
+    members = seeds.tenants()
     env.tx.set_pause_generator(iter(lambda: generator.random() < 0.5, None))
-    await random_frames(env, 300, generator, tenants())
+    await random_frames(env, 300, generator, members)
 
     # Stall the host for 3,000 cycles under traffic
     env.tx.set_pause_generator(None)
     env.tx.pause = True
     stalled_at = len(env.tx_checked)
-    sender = cocotb.start_soon(random_frames(env, 300, generator, tenants(), gaps=False))
+    sender = cocotb.start_soon(random_frames(env, 300, generator, members, gaps=False))
     await ClockCycles(dut.clk, 3000)
     assert len(env.tx_checked) <= stalled_at + 2, "packets left while the host held tready low"
     env.tx.pause = False
     await sender
     await env.finish()
+    env.report_outcomes()
     assert env.rx_ready_low == 0, f"rx tready fell in {env.rx_ready_low} cycles under host backpressure"
 
 
@@ -521,12 +525,15 @@ async def jumbo_drops_in_last_stage(dut):
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset with frames, records and credits in flight, then a clean restart."""
+    seeds = TrafficSeeds(TENANT_SEED, TENANT_IMAGE, IMAGE_DIR)
+    generator = seeds.generator(6)
+    seeds.log(dut._log)
+    image = seeds.image()
     env = await NicEnv.create(dut)
     await env.start()
-    await env.load_image(TENANT_IMAGE)
+    await env.load_image(image)
     await env.post_all_credits()
-    generator = random.Random(6)
-    members = tenants()
+    members = seeds.tenants()
     sender = cocotb.start_soon(random_frames(env, 400, generator, members, long_share=0.3, gaps=False))
     updates = ImageBuilder()
     for _ in range(60):
@@ -563,10 +570,11 @@ async def reset_mid_traffic(dut):
     assert env.first_accept["credit"] == env.first_ready["credit"]
 
     # Restart with the image, credits posted again
-    await env.load_image(TENANT_IMAGE)
+    await env.load_image(image)
     await env.post_all_credits()
     await random_frames(env, 300, generator, members)
     await env.finish()
+    env.report_outcomes()
 
 
 @cocotb.test()
