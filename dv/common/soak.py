@@ -66,9 +66,14 @@ def run_one(build: str, module, testbench: str, test: str, seed: int) -> tuple[b
 def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("seeds", nargs="+", type=int)
-    parser.add_argument("--build", choices=[build for build, *_ in SOAK_TESTS], action="append")
+    parser.add_argument("--build", choices=sorted({entry[0] for entry in SOAK_TESTS}), action="append")
+    parser.add_argument("--test", choices=sorted({entry[3] for entry in SOAK_TESTS}), action="append")
     arguments = parser.parse_args()
-    chosen = [entry for entry in SOAK_TESTS if not arguments.build or entry[0] in arguments.build]
+    chosen = [
+        entry
+        for entry in SOAK_TESTS
+        if (not arguments.build or entry[0] in arguments.build) and (not arguments.test or entry[3] in arguments.test)
+    ]
 
     # Build each top before the first run
     for build, module in dict((build, module) for build, module, _, _ in chosen).items():

@@ -541,9 +541,11 @@ async def reset_mid_traffic(dut):
     cocotb.start_soon(env.configure(updates, wait=False))
     await ClockCycles(dut.clk, 900)
 
-    # Reset in the middle of a long frame
+    # Reset in the middle of a long frame. The sender queues all of its
+    # frames at once, so the receive source, not the sender, shows that
+    # frames are left.
     while not (env.open_frame is not None and len(env.open_frame.data) > 2 * c.WORD_BYTES):
-        assert not sender.done(), "no long frame to cut"
+        assert not env.rx.idle(), "no long frame to cut"
         await FallingEdge(dut.clk)
     sender.cancel()
     sent_before = len(env.tx_checked)
