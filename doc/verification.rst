@@ -2166,6 +2166,105 @@ is given relative source names, so a later clone on the same machine
 compiles only what changed. A new machine starts with an empty cache, and
 the run above spent about 6 minutes on the two top builds with it.
 
+Runs with other seeds
+---------------------
+
+CI runs the random-traffic tests on fixed seeds, so their results do not
+move from one run to the next. You can run them on other seeds by setting
+``MNS_SEED`` to an integer. It then replaces the tenant seed, from which
+``tenant_set`` draws the tenants' addresses and the image builder places
+the exact-match entries, and the seed of each traffic generator in the
+test. Each generator draws from a stream derived from the seed and its
+lane (the receive port on the switch build). The image of the seeded
+tenant set is written under ``build/top_nic/images`` or
+``build/top_switch/images`` and loaded in place of
+``dv/tests/cases/tenants.img``. Unset or empty, ``MNS_SEED`` leaves the
+tests as CI runs them. Each seeded test logs its seeds before it starts,
+for example ``seed MNS_SEED=11: tenant seed 11, generators lane 0 '11 0'``.
+
+The seeded tests are ``top_tb.random_traffic``,
+``top_tb.host_backpressure``, ``top_tb.reset_mid_traffic``,
+``switch_tb.random_traffic``, ``switch_tb.reset_mid_traffic`` and the
+random traffic of ``make netlist-test``. Both builds take the seed
+handling from ``dv/common/seeds.py``.
+
+``make soak SEEDS="11 12 13"`` builds both tops and runs the five
+top-level tests once per seed, one simulation at a time
+(``dv/common/soak.py``). It prints one line per run with the seed, build,
+test, outcome, frames received, packets checked at the transmit ports and
+run time, then all lines again and the count of failures. The target
+fails if any run fails, and a run also fails when its log does not show
+the chosen seed or a packet count. Each run keeps its log in
+``build/top_<build>/run/<test>_seed_<seed>``. To repeat one run, you call
+the script with ``--build`` and ``--test``, for example
+``.venv/bin/python -m dv.common.soak --build nic --test reset_mid_traffic 11``.
+A seeded run that fails on a listed design fault is entered in
+``KNOWN_FAILURES`` of ``dv/common/soak.py`` with its reason, so it is
+reported without failing the target. ``make soak`` is not part of CI.
+
+The table gives the packets checked and the frames received of each run
+of ``make soak SEEDS="11 12 13 14 15 16"`` with ``MNS_BUILD_JOBS=2``, on
+the shared machine with a layout and other builds beside it. Every run
+passed. Each one took 32 to 92 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - ``top_tb.random_traffic``
+     - ``top_tb.host_backpressure``
+     - ``top_tb.reset_mid_traffic``
+     - ``switch_tb.random_traffic``
+     - ``switch_tb.reset_mid_traffic``
+   * - 11
+     - 1,063 of 1,200
+     - 536 of 600
+     - 334 of 409
+     - 865 of 1,000
+     - 251 of 307
+   * - 12
+     - 1,062 of 1,200
+     - 531 of 600
+     - 339 of 421
+     - 870 of 1,000
+     - 261 of 352
+   * - 13
+     - 1,065 of 1,200
+     - 541 of 600
+     - 347 of 427
+     - 852 of 1,000
+     - 259 of 311
+   * - 14
+     - 1,064 of 1,200
+     - 534 of 600
+     - 368 of 447
+     - 862 of 1,000
+     - 252 of 315
+   * - 15
+     - 1,069 of 1,200
+     - 536 of 600
+     - 347 of 451
+     - 862 of 1,000
+     - 274 of 311
+   * - 16
+     - 1,063 of 1,200
+     - 535 of 600
+     - 345 of 403
+     - 876 of 1,000
+     - 256 of 303
+
+In the first run of that command ``top_tb.reset_mid_traffic`` failed on
+seeds 11 and 12 with ``no long frame to cut``, before it checked anything
+of the block. The test reset the block while the receive stream was
+inside a long frame, and it took a finished sender as the sign that no
+frame was left to cut. The sender gives its frames to the receive
+source's queue without waiting, so it finishes at once, and the test
+passed only where a long frame was open at its first look (the fixed
+seed). The testbench was wrong. The test now asks the receive source
+whether frames are left, and its runs on seeds 11 and 12 above are from
+``dv/common/soak.py --build nic --test reset_mid_traffic 11 12`` after
+that change. Seeds 13 to 16 ran with it in the first run.
+
 Model optimization level
 ------------------------
 
