@@ -2263,7 +2263,8 @@ passed only where a long frame was open at its first look (the fixed
 seed). The testbench was wrong. The test now asks the receive source
 whether frames are left, and its runs on seeds 11 and 12 above are from
 ``dv/common/soak.py --build nic --test reset_mid_traffic 11 12`` after
-that change. Seeds 13 to 16 ran with it in the first run.
+that change. Seeds 13 to 16 ran with it in the first run. The seeded
+random traffic of ``make netlist-test`` has not been run.
 
 Model optimization level
 ------------------------
