@@ -44,7 +44,7 @@ async def random_traffic(dut):
 
     # Show the work of the stage netlist's own programs and stateful ALUs
     if os.environ.get("MNS_NETLIST_UNIT") == "stage":
-        modules = {tenant.module for tenant in tenants() if tenant.stage == NETLIST_STAGE}
+        modules = {tenant.module for tenant in seeds.tenants() if tenant.stage == NETLIST_STAGE}
         sent = sum(outcome.module in modules for outcome, _ in env.tx_checked)
         updates = sum(update.stage == NETLIST_STAGE for _, update in env.model.stateful_log)
         dut._log.info("stage %d netlist: %d packets of modules %s, %d stateful updates", NETLIST_STAGE, sent,
