@@ -68,6 +68,7 @@ elapsed time of each step.
 | `make coverage-report` | merges the counter files of the tests, writes `build/coverage/report` and fails below 90% of lines or branches, on an exclusion without a reason, a stale or unreadable counter file, or a cover point missed that `dv/cover/known_misses.txt` does not list |
 | `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
 | `make synth` | every unit at full size and the paths between units, one after the other through `make unit-timing` and `make parser-timing`, then one table of cells, area, worst slack, critical path, run time and peak memory read from their result files, failing on a missing or unparsed result or a negative slack (outside CI). `SYNTH_UNITS` picks the units to run again |
+| `make soak SEEDS="11 12 13"` | the random-traffic, host backpressure and reset-under-traffic tests of both builds once per seed (`MNS_SEED`), one line per run with seed, test, outcome and packets checked, failing if any run fails (outside CI) |
 | `make synth TOP=... FLIST=...` | one block, Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=... FLIST=...` | the OpenROAD flow on one block, `PNR_SMALL=1` at reduced sizes, `PNR_TARGET=synth` to stop after synthesis (outside CI) |
 | `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, setup slack at the slow corner and hold slack at the fast corner with extracted parasitics, cells, area and utilization, failing on a missing report or a missed target (outside CI) |
@@ -216,6 +217,7 @@ work and are not part of this block.
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, one `make synth` series | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min), `parser` +207.5 ps (645,641 cells, 55.8 min, 2.8 GB). The deparser, stage and paths between units were not run in that series, so the table fails on them and their earlier figures are the rows above (`doc/pnr.rst`, Unit synthesis) | `make synth` |
+| random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser was not run, the parser's flattening was stopped for memory, and the stage cannot be run with one netlist (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
 | `bash .ci/run` on 8 cores, fresh clone, empty compiler cache (`MNS_CCACHE_DIR` set to an empty folder), empty `HOME` | at most 30 minutes | about 1,640 s (27 minutes): 12 s setup, 348 s lint, elaboration and formal (16 proof tasks, 214 s) beside the top builds, 1,270 s tests and mutants (198 passed: 36 in `dv/top` (31 NIC top simulations and 5 scoreboard tests), 31 switch top simulations, 29 mutants killed and the mutant table check, the rest unit and model tests), 10 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 425 s and `acceptance_tb.dwrr_shares` 420 s. A layout of the NIC port stage ran beside it on 2 threads. The run stopped at the coverage report on an exclusion whose line had moved, which was then corrected and the report run again on the same counters, passing in about 10 s | `bash .ci/run` |
 
@@ -230,33 +232,36 @@ ASAP7 with one configuration (`syn/orfs/config.mk`) and one SDC
 (`syn/orfs/constraints.sdc`) for every block: a 2,500 ps clock and separate
 minimum and maximum delays on every other port. A unit of more than 40,000
 cells is laid out at reduced sizes with `PNR_SMALL=1`, which defines
-`MNS_LAYOUT_SMALL`: 5 modules instead of 33, 1,024 buffer cells instead of
-8,192 and 16 VNI entries instead of 64, with the bus widths, pipeline depth
-and RAM macro mapping of the full build. `make pnr-report DESIGN=...`
-prints the figures of a finished block, with setup slack at the slow corner
-(WC) and hold slack at the fast corner (BC) after detailed routing with
-extracted parasitics. `doc/pnr.rst` has the details.
+`MNS_LAYOUT_SMALL`: 3 modules instead of 33, 1,024 buffer cells instead of
+8,192, 4 VNI entries instead of 64, one header-vector container of each
+size and two metadata containers, two parse steps, and a few entries in each
+parse, push and match table. The bus widths (1,024-bit words, the 2,048-bit
+header window, the 231-bit match key), the pipeline depth and the RAM macro
+mapping stay as in the full build. `make pnr-report DESIGN=...` prints the
+figures of a finished block, with setup slack at the slow corner (WC) and
+hold slack at the fast corner (BC) after detailed routing with extracted
+parasitics. `doc/pnr.rst` has the details.
 
 | block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | make target |
 |---|---|---|---|---|---|---|---|---|
 | `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +31.1 ps | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
 | `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | +50.9 ps | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
-| `mns_switch_port` | full | 44,754 | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=` |
-| `mns_ingress` | reduced | 47,680 (32 macros) | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
-| `mns_egress` | reduced | 57,091 (61 macros) | not laid out | | | | | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
-| `mns_buffer` | reduced | 107,552 (48 macros) | not laid out | | | | | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth` |
-| `mns_parser`, `mns_stage`, `mns_deparser` | no reduced sizes | not counted in the flow | not laid out | | | | | |
+| `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +49.8 ps | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
+| `mns_ingress` | reduced | 41,759 (32 macros) | not finished (see known issues) | | | | | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
+| `mns_egress` | reduced | 52,525 (61 macros) | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
+| `mns_buffer` | reduced | 59,412 (56 macros) | not laid out | | | | | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
+| `mns_parser` | reduced | 82,472 (12 macros) | not laid out | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
+| `mns_stage` | reduced, `STAGE_ID=0` | 79,283 (89 macros) | not laid out | | | | | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1` |
+| `mns_deparser` | reduced | 303,673 (13 macros) | not laid out | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
 
 The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
-with a peak of 15.5 GB during detailed routing. Its stages took 1 minute
-for synthesis, 2 for the floorplan and macro placement, 24 for placement,
-3 for the clock tree, 51 for global routing (22 of them hold repair, 447
-hold buffers for the 50 ps margin) and 79 for detailed routing (10,818
-violations after the first pass, 49 after the fourth and none at the end). The slacks are
-from the final database with the extracted SPEF, at the slow corner for
-setup and the fast corner for hold (setup at the fast corner +1,118.4 ps,
-hold at the slow corner +93.7 ps).
+with a peak of 15.5 GB during detailed routing. The switch port stage took
+3,821 s at 6 threads with a peak of 16.0 GB in detailed routing (9,359
+violations after the first pass, none after the fifth). The slacks are from
+the final database with the extracted SPEF, at the slow corner for setup
+and the fast corner for hold. The other corner of each is in
+`doc/pnr.rst`.
 
 Cells are counted after the flow's synthesis (`make pnr ... PNR_TARGET=synth`,
 with `PNR_SMALL=1` for the reduced sizes). The synthesized netlist of every
@@ -272,6 +277,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `mns_ingress` | full and reduced | 6,000 | pass at both, `o_init_done` 4,095 cycles after reset |
 | `mns_buffer` | full and reduced | 3,000 | pass at both, every cell free after the sweep (2,051 and 259 cycles) |
 | `mns_egress` | reduced | 500 | pass |
+| `mns_stage` | reduced | 3,000 | pass, `o_init_done` 1,030 cycles after reset |
 
 ## Known issues
 
