@@ -297,9 +297,9 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | `make synth` has not run every unit in one run | on a machine shared with a layout and other builds, one full-size unit at a time, the configuration controller, ingress, egress, buffer and parser have been run through `make synth`, and the deparser, stage and paths between units have not. The table therefore fails on those three until they are run |
 | netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser netlist was not run. The parser's (645,641 cells) was stopped while Yosys flattened it, at 5.9 GB and growing with 3 GB left on the shared machine, so it has not been built (`doc/verification.rst`, Synthesized netlists), and the stage netlist is not run because its eight instances differ in `STAGE_ID` |
-| only the configuration controller and the NIC port stage have finished `make pnr` | both meet every layout target at full size (table above). The switch port stage (44,754 cells at full size), the ingress (47,680 cells at reduced sizes), the egress (57,091 at reduced sizes), the buffer (107,552 at reduced sizes) and the parser, stage and deparser (no reduced sizes) were not started for time, because one layout at a time runs on the build machine and the configuration controller alone took 2.7 hours. No other unit has had a layout attempt, so none has a best figure yet |
-| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` cuts the modules to 5, the buffer cells to 1,024 and the VNI entries to 16, which brings the ingress from 106,564 cells to 47,680, the egress to 57,091 and the buffer from 215,687 to 107,552 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). The rest is logic on the 1,024-bit words and 2,048-bit cells, which the reduced sizes keep. The switch port stage has 44,754 cells at full size and no sized table. The parser, stage and deparser have no reduced sizes |
-| full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 8 rows and pass |
+| five units not laid out, and the ingress not finished | the configuration controller, the NIC port stage and the switch port stage meet every layout target at full size (table above). The ingress layout at reduced sizes has reached detailed routing and has not finished. The egress, buffer, parser, stage and deparser have had no layout run. Each stays above 40,000 cells at the reduced sizes (next row), and the ingress at 41,833 cells already took 22.7 GB in detailed routing at 5 threads (`make pnr DESIGN=mns_ingress ... PNR_SMALL=1`), so by that measure the larger blocks need more memory than the 24 GiB build machine holds, and one layout runs on it at a time for one to three hours. None of the five has a best figure yet |
+| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 79,283, the parser at 82,472 and the deparser at 303,673 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
+| full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
 | CI on a 2-core machine | not run. The tests and mutants used about 5.5 cores on average over their 1,270 s on 8 cores (from `/proc/stat`, less the 2 layout threads beside them), about 7,000 CPU seconds, and the top builds about 2,800 CPU seconds, so a 2-core machine would take roughly 85 to 100 minutes, inside the 120-minute limit but computed and not measured |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
