@@ -384,13 +384,52 @@ bits) as memories of up to 6,912 bits, over the flow's
 Results
 -------
 
-The blocks are laid out one at a time with ``PNR_CORES=6``, each from a
-clean work folder, and their figures come from ``make pnr-report``.
+The blocks are laid out one at a time, each from a clean work folder, and
+their figures come from ``make pnr-report``. Every slack below is from the
+final database with the extracted SPEF.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block, sizes
+     - cells, instances after layout
+     - area, utilization
+     - unrouted nets, DRC
+     - setup WC, BC
+     - hold BC, WC
+     - run
+   * - ``mns_cfg``, full
+     - 27,851, 41,076
+     - 9,903 um\ :sup:`2`, 45%
+     - 0 of 39,888, 0
+     - +701.4 ps, +1,118.4 ps
+     - +31.1 ps, +93.7 ps
+     - 9,827 s at 6 threads, 15.5 GB
+   * - ``mns_nic_port``, full, ``CORE_UTILIZATION=15``
+     - 3,668
+     - 814 um\ :sup:`2`, 20%
+     - 0 of 6,904, 0
+     - +1,194.6 ps
+     - +50.9 ps
+     -
+   * - ``mns_switch_port``, full
+     - 44,754, 48,897
+     - 7,020 um\ :sup:`2`, 43%
+     - 0 of 47,492, 0
+     - +845.9 ps, +1,094.8 ps
+     - +49.8 ps, +101.7 ps
+     - 3,821 s at 6 threads, 16.0 GB
+
+The switch port stage needed no macro and no hold buffer of note, so its
+global routing took under 10 minutes and its detailed routing 44 (9,359
+violations after the first pass, 890, 257, 3 and none after the fifth).
+The NIC port stage needs ``CORE_UTILIZATION=15``, because its 2,198 pins
+need a die perimeter of 211 um, and the first attempt at 40% stopped in pin
+placement.
 
 The configuration controller was laid out at full size with
-``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=6``
-and meets every target. The NIC port stage was started after it. The
-other blocks were not laid out for time.
+``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=6``.
+Its figures in detail:
 
 .. list-table::
    :header-rows: 1
