@@ -420,8 +420,8 @@ final database with the extracted SPEF.
      - +49.8 ps, +101.7 ps
      - 3,821 s at 6 threads, 16.0 GB
 
-The switch port stage needed no macro and no hold buffer of note, so its
-global routing took under 10 minutes and its detailed routing 44 (9,359
+The switch port stage holds no macro, and the hold repair of global
+routing found no violation, so its global routing took under 10 minutes and its detailed routing 44 (9,359
 violations after the first pass, 890, 257, 3 and none after the fifth).
 The NIC port stage needs ``CORE_UTILIZATION=15``, because its 2,198 pins
 need a die perimeter of 211 um, and the first attempt at 40% stopped in pin
