@@ -419,10 +419,28 @@ final database with the extracted SPEF.
      - +845.9 ps, +1,094.8 ps
      - +49.8 ps, +101.7 ps
      - 3,821 s at 6 threads, 16.0 GB
+   * - ``mns_ingress``, reduced
+     - 41,833, 62,590
+     - 17,706 um\ :sup:`2`, 44%
+     - 0 of 60,271, 0
+     - +396.2 ps, +1,028.2 ps
+     - +31.5 ps, +96.5 ps
+     - 6,680 s at 6 threads, detailed routing at 5, 23.4 GB
 
 The switch port stage holds no macro, and the hold repair of global
 routing found no violation, so its global routing took under 10 minutes and its detailed routing 44 (9,359
 violations after the first pass, 890, 257, 3 and none after the fifth).
+The ingress has 32 macros, and the hold repair of its global routing
+inserted 600 hold buffers for 177 endpoints in 17 minutes. Its detailed
+routing took 72 minutes at 5 threads (13,197 violations after the first
+pass, 1,622, 755, 57, 5, 5 and none after the seventh) and reached
+23.4 GB, of which 0.3 GB went to a swap file added to the 24 GiB machine
+for the run. A first detailed routing run at 6 threads was stopped by the
+kernel at 17.9 GB while other builds ran beside it, and the flow was started
+again from its global routing result. The ingress was laid out before the
+header-vector containers were cut, so its sideband is 193 bits wide instead
+of 116, and it has 41,833 cells against 41,759 at today's reduced sizes.
+
 The NIC port stage needs ``CORE_UTILIZATION=15``, because its 2,198 pins
 need a die perimeter of 211 um, and the first attempt at 40% stopped in pin
 placement.

@@ -247,7 +247,7 @@ parasitics. `doc/pnr.rst` has the details.
 | `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +31.1 ps | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
 | `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | +50.9 ps | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
 | `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +49.8 ps | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
-| `mns_ingress` | reduced | 41,759 (32 macros) | not finished (see known issues) | | | | | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
+| `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +31.5 ps | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
 | `mns_egress` | reduced | 52,525 (61 macros) | not laid out (see known issues) | | | | | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
 | `mns_buffer` | reduced | 59,412 (56 macros) | not laid out | | | | | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
 | `mns_parser` | reduced | 82,472 (12 macros) | not laid out | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1` |
@@ -258,7 +258,12 @@ The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
 with a peak of 15.5 GB during detailed routing. The switch port stage took
 3,821 s at 6 threads with a peak of 16.0 GB in detailed routing (9,359
-violations after the first pass, none after the fifth). The slacks are from
+violations after the first pass, none after the fifth). The ingress took
+6,680 s, with 600 hold buffers in global routing and a peak of 23.4 GB in
+detailed routing at 5 threads (13,197 violations after the first pass, none
+after the seventh). It was laid out before the header-vector containers
+were cut, so its sideband is 193 bits wide instead of 116 and it has 74
+cells more than at today's reduced sizes. The slacks are from
 the final database with the extracted SPEF, at the slow corner for setup
 and the fast corner for hold. The other corner of each is in
 `doc/pnr.rst`.
@@ -297,7 +302,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | `make synth` has not run every unit in one run | on a machine shared with a layout and other builds, one full-size unit at a time, the configuration controller, ingress, egress, buffer and parser have been run through `make synth`, and the deparser, stage and paths between units have not. The table therefore fails on those three until they are run |
 | netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser netlist was not run. The parser's (645,641 cells) was stopped while Yosys flattened it, at 5.9 GB and growing with 3 GB left on the shared machine, so it has not been built (`doc/verification.rst`, Synthesized netlists), and the stage netlist is not run because its eight instances differ in `STAGE_ID` |
-| five units not laid out, and the ingress not finished | the configuration controller, the NIC port stage and the switch port stage meet every layout target at full size (table above). The ingress layout at reduced sizes has reached detailed routing and has not finished. The egress, buffer, parser, stage and deparser have had no layout run. Each stays above 40,000 cells at the reduced sizes (next row), and the ingress at 41,833 cells already took 22.7 GB in detailed routing at 5 threads (`make pnr DESIGN=mns_ingress ... PNR_SMALL=1`), so by that measure the larger blocks need more memory than the 24 GiB build machine holds, and one layout runs on it at a time for one to three hours. None of the five has a best figure yet |
+| five units not laid out | the configuration controller, the NIC port stage and the switch port stage meet every layout target at full size, and the ingress at reduced sizes (table above). The egress, buffer, parser, stage and deparser have had no layout run. Each stays above 40,000 cells at the reduced sizes (next row), and the ingress at 41,833 cells already took 23.4 GB in detailed routing at 5 threads, with 0.3 GB of it in a swap file added for that run (`make pnr DESIGN=mns_ingress ... PNR_SMALL=1`). By that measure the larger blocks need more memory than the 24 GiB build machine holds, and one layout takes the machine for one to three hours. None of the five has a best figure |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 79,283, the parser at 82,472 and the deparser at 303,673 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
