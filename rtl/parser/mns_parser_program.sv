@@ -144,7 +144,7 @@ module mns_parser_program
     mns_ecc_ram #(
         .DEPTH      (PROGRAM_ROWS),
         .DATA_W     (STATE_ROW_W),
-        .FORCE_MACRO(1'b1)
+        .FORCE_MACRO(LAYOUT_SMALL)
     ) u_ram (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
@@ -178,7 +178,7 @@ module mns_parser_program
     mns_ecc_ram #(
         .DEPTH      (PROGRAM_ROWS),
         .DATA_W     (TRANSITION_ROW_W),
-        .FORCE_MACRO(1'b1)
+        .FORCE_MACRO(LAYOUT_SMALL)
     ) u_ram (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),

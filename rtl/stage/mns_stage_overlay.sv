@@ -64,7 +64,7 @@ module mns_stage_overlay
   mns_ecc_ram #(
       .DEPTH      (OVERLAY_ROWS),
       .DATA_W     (KEY_EXTRACT_W),
-      .FORCE_MACRO(1'b1)
+      .FORCE_MACRO(LAYOUT_SMALL)
   ) u_key_extract (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -90,7 +90,7 @@ module mns_stage_overlay
   mns_ecc_ram #(
       .DEPTH      (OVERLAY_ROWS),
       .DATA_W     (KEY_W),
-      .FORCE_MACRO(1'b1)
+      .FORCE_MACRO(LAYOUT_SMALL)
   ) u_key_mask (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -116,7 +116,7 @@ module mns_stage_overlay
   mns_ecc_ram #(
       .DEPTH      (OVERLAY_ROWS),
       .DATA_W     (SEGMENT_W),
-      .FORCE_MACRO(1'b1)
+      .FORCE_MACRO(LAYOUT_SMALL)
   ) u_segment (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
