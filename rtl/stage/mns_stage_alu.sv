@@ -13,31 +13,51 @@ module mns_stage_alu
 );
 
   localparam int SHIFT_W = $clog2(WIDTH);
-  localparam int HALF = WIDTH / 2;
+  localparam int LEVELS = $clog2(WIDTH);
 
   logic             shift_out;
   logic [WIDTH-1:0] addend;
   logic             carry_in;
+  logic [WIDTH-1:0] carry;
   logic [WIDTH-1:0] sum;
+  logic [WIDTH-1:0] carry_propagate[LEVELS+1];
+
+  // Keep the group generate nets, so that ABC maps the tree as written.
+  // Without them its area recovery folds the carries back into a chain that
+  // it rates inside the 2,500 ps target but that fails after buffering.
+  (* keep *)logic [WIDTH-1:0] carry_generate [LEVELS+1];
 
   // One adder for add and subtract
-  assign addend   = i_op == ALU_SUB ? ~i_b : i_b;
+  assign addend = i_op == ALU_SUB ? ~i_b : i_b;
   assign carry_in = i_op == ALU_SUB;
 
-  if (WIDTH > 32) begin : g_carry_select
-    // Add the upper half for both carries, because a 64-bit ripple adder
-    // does not fit the cycle at the slow corner
-    logic [  HALF:0] low;
-    logic [HALF-1:0] high_0;
-    logic [HALF-1:0] high_1;
+  // Bit generate and propagate, carry in folded into bit 0
+  assign carry_propagate[0] = i_a ^ addend;
+  assign carry_generate[0] = (i_a & addend) | WIDTH'(carry_propagate[0][0] & carry_in);
 
-    assign low = {1'b0, i_a[HALF-1:0]} + {1'b0, addend[HALF-1:0]} + (HALF + 1)'(carry_in);
-    assign high_0 = i_a[WIDTH-1:HALF] + addend[WIDTH-1:HALF];
-    assign high_1 = i_a[WIDTH-1:HALF] + addend[WIDTH-1:HALF] + HALF'(1);
-    assign sum = {low[HALF] ? high_1 : high_0, low[HALF-1:0]};
-  end else begin : g_ripple
-    assign sum = i_a + addend + WIDTH'(carry_in);
+  // Build the carries with a Kogge-Stone prefix tree, log2(WIDTH) levels deep
+  // with a fanout of two. A sum written with + or as a carry select is
+  // mapped to a ripple or incrementer chain that misses the slow corner at
+  // 64 bits.
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int SPAN = 1 << level;
+
+    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
+      if (bit_index >= SPAN) begin : g_merge
+        assign carry_generate[level+1][bit_index] = carry_generate[level][bit_index]
+            | (carry_propagate[level][bit_index] & carry_generate[level][bit_index-SPAN]);
+        assign carry_propagate[level+1][bit_index] = carry_propagate[level][bit_index]
+            & carry_propagate[level][bit_index-SPAN];
+      end else begin : g_pass
+        assign carry_generate[level+1][bit_index]  = carry_generate[level][bit_index];
+        assign carry_propagate[level+1][bit_index] = carry_propagate[level][bit_index];
+      end
+    end
   end
+
+  // Add the carries into the sum
+  assign carry = {carry_generate[LEVELS][WIDTH-2:0], carry_in};
+  assign sum = carry_propagate[0] ^ carry;
 
   // Shifts by the width or more give zero
   assign shift_out = i_b >= WIDTH'(WIDTH);
