@@ -13,51 +13,59 @@ module mns_stage_alu
 );
 
   localparam int SHIFT_W = $clog2(WIDTH);
+  localparam int TREE_W = WIDTH - 1;
   localparam int LEVELS = $clog2(WIDTH);
 
   logic             shift_out;
   logic [WIDTH-1:0] addend;
   logic             carry_in;
+  logic [WIDTH-1:0] bit_propagate;
   logic [WIDTH-1:0] carry;
   logic [WIDTH-1:0] sum;
-  logic [WIDTH-1:0] carry_propagate[LEVELS+1];
-
-  // Keep the group generate nets, so that ABC maps the tree as written.
-  // Without them its area recovery folds the carries back into a chain that
-  // it rates inside the 2,500 ps target but that fails after buffering.
-  (* keep *)logic [WIDTH-1:0] carry_generate [LEVELS+1];
 
   // One adder for add and subtract
   assign addend = i_op == ALU_SUB ? ~i_b : i_b;
   assign carry_in = i_op == ALU_SUB;
-
-  // Bit generate and propagate, carry in folded into bit 0
-  assign carry_propagate[0] = i_a ^ addend;
-  assign carry_generate[0] = (i_a & addend) | WIDTH'(carry_propagate[0][0] & carry_in);
+  assign bit_propagate = i_a ^ addend;
 
   // Build the carries with a Kogge-Stone prefix tree, log2(WIDTH) levels deep
   // with a fanout of two. A sum written with + or as a carry select is
   // mapped to a ripple or incrementer chain that misses the slow corner at
-  // 64 bits.
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    localparam int SPAN = 1 << level;
+  // 64 bits. The tree leaves out the top bit, whose carry out is not used,
+  // and folds the carry in into bit 0.
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    // Keep the group generate nets, so that ABC maps the tree as written.
+    // Without them its area recovery folds the carries back into a chain
+    // that it rates inside the 2,500 ps target but that fails after
+    // buffering.
+    (* keep *)logic [TREE_W-1:0] group_generate;
+    logic [TREE_W-1:0] group_propagate;
 
-    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
-      if (bit_index >= SPAN) begin : g_merge
-        assign carry_generate[level+1][bit_index] = carry_generate[level][bit_index]
-            | (carry_propagate[level][bit_index] & carry_generate[level][bit_index-SPAN]);
-        assign carry_propagate[level+1][bit_index] = carry_propagate[level][bit_index]
-            & carry_propagate[level][bit_index-SPAN];
-      end else begin : g_pass
-        assign carry_generate[level+1][bit_index]  = carry_generate[level][bit_index];
-        assign carry_propagate[level+1][bit_index] = carry_propagate[level][bit_index];
+    if (level == 0) begin : g_bits
+      assign group_propagate = bit_propagate[TREE_W-1:0];
+      assign group_generate = (i_a[TREE_W-1:0] & addend[TREE_W-1:0])
+          | TREE_W'(bit_propagate[0] & carry_in);
+    end else begin : g_merge
+      localparam int SPAN = 1 << (level - 1);
+
+      for (genvar bit_index = 0; bit_index < TREE_W; bit_index++) begin : g_bit
+        if (bit_index >= SPAN) begin : g_join
+          assign group_generate[bit_index] = g_level[level-1].group_generate[bit_index]
+              | (g_level[level-1].group_propagate[bit_index]
+                 & g_level[level-1].group_generate[bit_index-SPAN]);
+          assign group_propagate[bit_index] = g_level[level-1].group_propagate[bit_index]
+              & g_level[level-1].group_propagate[bit_index-SPAN];
+        end else begin : g_pass
+          assign group_generate[bit_index]  = g_level[level-1].group_generate[bit_index];
+          assign group_propagate[bit_index] = g_level[level-1].group_propagate[bit_index];
+        end
       end
     end
   end
 
   // Add the carries into the sum
-  assign carry = {carry_generate[LEVELS][WIDTH-2:0], carry_in};
-  assign sum = carry_propagate[0] ^ carry;
+  assign carry = {g_level[LEVELS].group_generate, carry_in};
+  assign sum = bit_propagate ^ carry;
 
   // Shifts by the width or more give zero
   assign shift_out = i_b >= WIDTH'(WIDTH);
