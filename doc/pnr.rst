@@ -703,8 +703,9 @@ largest resident memory of one process of the run.
      - -13.3
      - 37.9 min
      - 4.1 GB
-     - ``operands[2704]`` through the 64-bit add to ``hv_result[1087]``.
-       -12,963.4 ps as mapped, before buffering
+     - ``operands[2704]`` through the 64-bit carry-select add to
+       ``hv_result[1087]``. -12,963.4 ps as mapped, before buffering. Not
+       run again with the carry tree
    * - ``core`` (paths between units)
      - 507,568
      - 1,624,244
@@ -715,9 +716,15 @@ largest resident memory of one process of the run.
        ``u_ingress.u_classify.dst_port_r[10]``. -1,470.4 ps as mapped,
        before buffering
 
-The stage misses the clock by 13.3 ps on the carry chain of a 64-bit
-add, from an operand register into the vector result register, so the
-table fails on it. The path must be fixed in the RTL. The ``core`` run
+The stage row is from the RTL with a carry-select adder in the container
+ALUs. It missed the clock by 13.3 ps on the carry chain of a 64-bit add,
+from an operand register into the vector result register, so the table
+fails on it. The ALUs now add on a Kogge-Stone carry tree that ABC keeps
+as written (see the stage's timing section). Timed alone with
+``syn/unit_timing.sh`` (``TOPS=mns_stage_alu_array``), the ALU array went
+from -468.9 ps to +969.8 ps with its 600 ps input budget. The whole stage
+has not been run again with the tree, so the row keeps the failing figure
+until ``make synth SYNTH_UNITS=stage`` is repeated. The ``core`` run
 keeps only the stage's interface paths, and those meet the clock. The
 stage is synthesized with ``STAGE_ID`` 0 only. The parser was not run
 again on the later RTL. A hierarchical synthesis of the whole

@@ -428,11 +428,11 @@ unconfigured module's packets pass unchanged.
 Timing
 ------
 
-The stage meets 2,500 ps (400 MHz) at the ASAP7 slow corner before
-placement. You repeat the measurement with ``make stage-timing``, which
-runs ``syn/unit_timing.sh`` on the full-size stage (``STAGE_ID`` 0, RAMs
-as fakeregfile macros) and fails when the worst slack is negative. The
-script synthesizes with ``syn/synth_buffered.tcl`` (Yosys with the slang
+The stage is timed against 2,500 ps (400 MHz) at the ASAP7 slow corner
+before placement. You repeat the measurement with ``make stage-timing`` or
+``make synth SYNTH_UNITS=stage``. Both run ``syn/unit_timing.sh`` on the
+full-size stage (``STAGE_ID`` 0, RAMs as fakeregfile macros) and fail
+when the worst slack is negative. The script synthesizes with ``syn/synth_buffered.tcl`` (Yosys with the slang
 frontend, ABC mapping to the RVT slow-corner cells against a 2,500 ps
 target with a driving cell and load, so fanout is buffered), then
 ``syn/unit_timing.tcl`` buffers the netlist again with OpenROAD
@@ -442,24 +442,44 @@ macro pins as one gate load. A bucket address, for example, drives 120
 register file tiles from one gate, and before that pass the stage reads
 -27.5 ns of slack.
 
+The container ALUs add on a Kogge-Stone carry tree, six levels deep at 64
+bits, written out with generate loops in ``mns_stage_alu``. Its group
+generate nets carry the Yosys ``keep`` attribute. Without it, ABC's area
+recovery maps the carries back into a chain, because ABC rates the chain
+inside its 2,500 ps target, and the chain misses the clock after
+buffering. The carry-select adder on two 32-bit halves that came before
+the tree was mapped that way: an earlier run on older RTL read +88 ps, and
+the run in the table below missed the clock by 13.3 ps. The tree was
+checked equal to the carry-select adder at 16, 32 and 64 bits with a Yosys
+SAT miter (``miter -equiv`` and ``sat -prove-asserts``), run by hand.
+
+The table below gives the last whole-stage run of ``make synth
+SYNTH_UNITS=stage``, on the RTL with the carry-select adder. Its ten worst
+endpoints were all D ALU results, from -13.3 to +71.8 ps, so no 32-bit or
+16-bit ALU and no stateful ALU path came within 71.8 ps of the clock. The
+whole stage has not been timed again with the carry tree, because a run
+takes about 40 minutes and 4 GB and it could not finish on the shared
+machine. The change is measured on the ALU array alone, in the block table
+further below.
+
 .. list-table::
    :header-rows: 1
 
    * - result
      - value
    * - worst setup slack
-     - +88 ps, total negative slack 0
+     - -13.3 ps, total -13.3 ps
+   * - before buffering
+     - -12,963.4 ps
    * - worst path
-     - D2 operation register after the operand crossbar, through the
-       64-bit add, to bit 63 of D2 in the cycle 8 vector register
-   * - next worst path
-     - VLIW RAM row select through the read mux, ECC correction and
-       operand crossbar to the operand registers, +155 ps
+     - D4 operation register (``operands[2704]``) through the subtract
+       inversion, the low-half carry chain and an incrementer on the high
+       half, to bit 63 of D4 in the cycle 8 vector register
+       (``hv_result[1087]``)
    * - cells
-     - 877,520 after synthesis, plus 143,493 buffers
+     - 895,375 after synthesis (424,527 um2), plus 141,006 buffers
    * - run time and memory
-     - synthesis 48 minutes and 3.1 GB, buffering and timing 11 minutes
-       and 4.3 GB
+     - 37.9 minutes in all, 4.1 GB peak
 
 The figure includes every path of the stage, the macros' library timing
 (clock to output and setup) and the port budgets of
@@ -471,7 +491,11 @@ placement), hold and the fast corner. The macros are black boxes.
 The blocks were also timed alone with the same script (``TOPS`` set to
 the block's module). A block alone gets 600 ps at each port, while inside
 the stage the same signal starts or ends at a register, so a failing path
-through a port does not fail in the stage.
+through a port does not fail in the stage. The ALU array row is from the
+carry tree (commit b01d1a0), and the other blocks were not run again. With
+the carry-select adder the array read -468.9 ps, on a path from a D
+operation port through the 64-bit add. The tree adds 11,410 cells (54,815
+to 66,225) and 959 um2 to the array.
 
 .. list-table::
    :header-rows: 1
@@ -480,8 +504,8 @@ through a port does not fail in the stage.
      - worst slack
      - worst path
    * - ``mns_stage_alu_array``
-     - -353 ps
-     - D ALU operation port to the vector register
+     - +969.8 ps
+     - operand port through the carry tree to the vector register
    * - ``mns_stage_exact``
      - +656 ps
      - register to register
