@@ -13,31 +13,59 @@ module mns_stage_alu
 );
 
   localparam int SHIFT_W = $clog2(WIDTH);
-  localparam int HALF = WIDTH / 2;
+  localparam int TREE_W = WIDTH - 1;
+  localparam int LEVELS = $clog2(WIDTH);
 
   logic             shift_out;
   logic [WIDTH-1:0] addend;
   logic             carry_in;
+  logic [WIDTH-1:0] bit_propagate;
+  logic [WIDTH-1:0] carry;
   logic [WIDTH-1:0] sum;
 
   // One adder for add and subtract
-  assign addend   = i_op == ALU_SUB ? ~i_b : i_b;
+  assign addend = i_op == ALU_SUB ? ~i_b : i_b;
   assign carry_in = i_op == ALU_SUB;
+  assign bit_propagate = i_a ^ addend;
 
-  if (WIDTH > 32) begin : g_carry_select
-    // Add the upper half for both carries, because a 64-bit ripple adder
-    // does not fit the cycle at the slow corner
-    logic [  HALF:0] low;
-    logic [HALF-1:0] high_0;
-    logic [HALF-1:0] high_1;
+  // Build the carries with a Kogge-Stone prefix tree, log2(WIDTH) levels deep
+  // with a fanout of two. A sum written with + or as a carry select is
+  // mapped to a ripple or incrementer chain that misses the slow corner at
+  // 64 bits. The tree leaves out the top bit, whose carry out is not used,
+  // and folds the carry in into bit 0.
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    // Keep the group generate nets, so that ABC maps the tree as written.
+    // Without them its area recovery folds the carries back into a chain
+    // that it rates inside the 2,500 ps target but that fails after
+    // buffering.
+    (* keep *)logic [TREE_W-1:0] group_generate;
+    logic [TREE_W-1:0] group_propagate;
 
-    assign low = {1'b0, i_a[HALF-1:0]} + {1'b0, addend[HALF-1:0]} + (HALF + 1)'(carry_in);
-    assign high_0 = i_a[WIDTH-1:HALF] + addend[WIDTH-1:HALF];
-    assign high_1 = i_a[WIDTH-1:HALF] + addend[WIDTH-1:HALF] + HALF'(1);
-    assign sum = {low[HALF] ? high_1 : high_0, low[HALF-1:0]};
-  end else begin : g_ripple
-    assign sum = i_a + addend + WIDTH'(carry_in);
+    if (level == 0) begin : g_bits
+      assign group_propagate = bit_propagate[TREE_W-1:0];
+      assign group_generate = (i_a[TREE_W-1:0] & addend[TREE_W-1:0])
+          | TREE_W'(bit_propagate[0] & carry_in);
+    end else begin : g_merge
+      localparam int SPAN = 1 << (level - 1);
+
+      for (genvar bit_index = 0; bit_index < TREE_W; bit_index++) begin : g_bit
+        if (bit_index >= SPAN) begin : g_join
+          assign group_generate[bit_index] = g_level[level-1].group_generate[bit_index]
+              | (g_level[level-1].group_propagate[bit_index]
+                 & g_level[level-1].group_generate[bit_index-SPAN]);
+          assign group_propagate[bit_index] = g_level[level-1].group_propagate[bit_index]
+              & g_level[level-1].group_propagate[bit_index-SPAN];
+        end else begin : g_pass
+          assign group_generate[bit_index]  = g_level[level-1].group_generate[bit_index];
+          assign group_propagate[bit_index] = g_level[level-1].group_propagate[bit_index];
+        end
+      end
+    end
   end
+
+  // Add the carries into the sum
+  assign carry = {g_level[LEVELS].group_generate, carry_in};
+  assign sum = bit_propagate ^ carry;
 
   // Shifts by the width or more give zero
   assign shift_out = i_b >= WIDTH'(WIDTH);
