@@ -30,6 +30,8 @@ deparser: hierarchy -top mns_deparser
 # reads them.
 proc
 flatten
+# Drop the keep marks of the ALU carry tree, which are for the mapper only
+setattr -unset keep w:*
 delete -output
 setundef -undriven -anyseq
 opt_clean
