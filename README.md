@@ -204,7 +204,7 @@ work and are not part of this block.
 | policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top/isolation_tb.py::policers_at_line_rate`) |
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top/scrub_tb.py::scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
-| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +87.8 ps worst setup slack (64-bit D ALU add into the cycle-8 vector register) | `make stage-timing` |
+| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | -13.3 ps worst setup slack with the earlier carry-select ALU (64-bit D ALU add into the vector result), so the stage missed the clock. The ALU now builds its carries on a Kogge-Stone tree, and the ALU array alone reads +969.8 ps (-468.9 ps before). The whole stage has not been timed again with it (known issues) | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +209.7 ps (a transition row read from its macro, its SECDED syndrome and the ECC event select), -496.7 ps as mapped by ABC before buffering. 645,483 cells, 37 minutes, 2.9 GB | `make parser-timing` |
 | ingress, full size, same method | 2,500 ps | +494.9 ps (`i_word` to `u_classify.dst_port_r`), +299.2 ps before the admission request moved onto held flops | `make unit-timing UNIT=ingress` |
 | buffer, full size, same method | 2,500 ps | -562.8 ps at first, +365.1 ps after the admission sums moved beside the decision (`i_read_cell` to `o_read_ready`) | `make unit-timing UNIT=buffer` |
@@ -216,9 +216,9 @@ work and are not part of this block.
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (923 of 923) and 100.0% of branches (1,052 of 1,052) with 29 points excluded by 10 entries, each with its reason (96.2% and 98.6% in `verilator_coverage`'s own summary of the merged counters, which applies no exclusion and counts the bound checkers). 105 of 105 cover points hit, none listed as a known miss | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
-| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering, one `make synth` series | 2,500 ps, every result present | `cfg` +707.6 ps (26,476 cells, 1.8 min), `ingress` +494.9 ps (90,659 cells, 9.1 min), `egress` +582.6 ps (108,189 cells, 16.7 min), `buffer` +365.1 ps (176,618 cells, 20.7 min), `parser` +207.5 ps (645,641 cells, 55.8 min, 2.8 GB). The deparser, stage and paths between units were not run in that series, so the table fails on them and their earlier figures are the rows above (`doc/pnr.rst`, Unit synthesis) | `make synth` |
+| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | `cfg` +614.8 ps (26,667 cells, 0.8 min), `deparser` +417.0 ps (659,404 cells, 37.3 min, 3.1 GB), `core` paths between units +455.1 ps (507,568 cells, 27.9 min, 3.2 GB), `stage` -13.3 ps with the earlier ALU (895,375 cells, 37.9 min, 4.1 GB), each run alone. `ingress` +494.9 ps, `egress` +582.6 ps, `buffer` +365.1 ps and `parser` +207.5 ps are from an earlier series on older RTL. The table fails on the stage and on the four older results (`doc/pnr.rst`, Unit synthesis) | `make synth SYNTH_UNITS=<unit>` |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
-| unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser was not run, the parser's flattening was stopped for memory, and the stage cannot be run with one netlist (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
+| unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser's Verilator build was stopped at 9.1 GB after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the stage (its netlist in stage 0, the RTL in the other seven) was not run because its netlist is larger again, and the parser's flattening was stopped for memory (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
 | `bash .ci/run` on 8 cores, fresh clone, empty compiler cache (`MNS_CCACHE_DIR` set to an empty folder), empty `HOME` | at most 30 minutes | about 1,640 s (27 minutes): 12 s setup, 348 s lint, elaboration and formal (16 proof tasks, 214 s) beside the top builds, 1,270 s tests and mutants (198 passed: 36 in `dv/top` (31 NIC top simulations and 5 scoreboard tests), 31 switch top simulations, 29 mutants killed and the mutant table check, the rest unit and model tests), 10 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 425 s and `acceptance_tb.dwrr_shares` 420 s. A layout of the NIC port stage ran beside it on 2 threads. The run stopped at the coverage report on an exclusion whose line had moved, which was then corrected and the report run again on the same counters, passing in about 10 s | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
@@ -300,8 +300,8 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
-| `make synth` has not run every unit in one run | on a machine shared with a layout and other builds, one full-size unit at a time, the configuration controller, ingress, egress, buffer and parser have been run through `make synth`, and the deparser, stage and paths between units have not. The table therefore fails on those three until they are run |
-| netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser netlist was not run. The parser's (645,641 cells) was stopped while Yosys flattened it, at 5.9 GB and growing with 3 GB left on the shared machine, so it has not been built (`doc/verification.rst`, Synthesized netlists), and the stage netlist is not run because its eight instances differ in `STAGE_ID` |
+| `make synth` table not whole, stage not timed with its new ALU | the deparser, stage, core and configuration controller were run one at a time on the latest RTL but for the stage ALU, and the ingress, egress, buffer and parser only on older RTL, so the table fails on those four. The stage missed the clock by 13.3 ps on a 64-bit ALU add with the carry-select ALU. Its ALU now uses a Kogge-Stone carry tree, proved equal to the old one by a SAT miter at 16, 32 and 64 bits, and the ALU array alone meets the clock by 969.8 ps, but a whole-stage run (about 40 minutes and 4 GB) was stopped in ABC for time on the shared machine, so the stage's figure after the change is not known |
+| netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser's and the stage's Verilator builds need more than the 9 GB that was free beside a layout (the deparser's was stopped at 9.1 GB), and the parser's flattening was stopped at 5.9 GB, so those three have not run (`doc/verification.rst`, Synthesized netlists) |
 | five units not laid out | the configuration controller, the NIC port stage and the switch port stage meet every layout target at full size, and the ingress at reduced sizes (table above). The egress, buffer, parser, stage and deparser have had no layout run. Each stays above 40,000 cells at the reduced sizes (next row), and the ingress at 41,833 cells already took 23.4 GB in detailed routing at 5 threads, with 0.3 GB of it in a swap file added for that run (`make pnr DESIGN=mns_ingress ... PNR_SMALL=1`). By that measure the larger blocks need more memory than the 24 GiB build machine holds, and one layout takes the machine for one to three hours. None of the five has a best figure |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 79,283, the parser at 82,472 and the deparser at 303,673 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
