@@ -32,7 +32,8 @@ module mns_stage_alu
   // with a fanout of two. A sum written with + or as a carry select is
   // mapped to a ripple or incrementer chain that misses the slow corner at
   // 64 bits. The tree leaves out the top bit, whose carry out is not used,
-  // and folds the carry in into bit 0.
+  // and folds the carry in into bit 0. Each level is one vector expression,
+  // so that the simulation model stays small.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     // Keep the group generate nets, so that ABC maps the tree as written.
     // Without them its area recovery folds the carries back into a chain
@@ -48,18 +49,12 @@ module mns_stage_alu
     end else begin : g_merge
       localparam int SPAN = 1 << (level - 1);
 
-      for (genvar bit_index = 0; bit_index < TREE_W; bit_index++) begin : g_bit
-        if (bit_index >= SPAN) begin : g_join
-          assign group_generate[bit_index] = g_level[level-1].group_generate[bit_index]
-              | (g_level[level-1].group_propagate[bit_index]
-                 & g_level[level-1].group_generate[bit_index-SPAN]);
-          assign group_propagate[bit_index] = g_level[level-1].group_propagate[bit_index]
-              & g_level[level-1].group_propagate[bit_index-SPAN];
-        end else begin : g_pass
-          assign group_generate[bit_index]  = g_level[level-1].group_generate[bit_index];
-          assign group_propagate[bit_index] = g_level[level-1].group_propagate[bit_index];
-        end
-      end
+      // Join each bit with the group SPAN bits below it, and pass the low
+      // SPAN bits through
+      assign group_generate = g_level[level-1].group_generate
+          | (g_level[level-1].group_propagate & (g_level[level-1].group_generate << SPAN));
+      assign group_propagate = g_level[level-1].group_propagate
+          & ((g_level[level-1].group_propagate << SPAN) | TREE_W'({SPAN{1'b1}}));
     end
   end
 
