@@ -779,7 +779,7 @@ from an operand register into the vector result register, so the table
 fails on it. The ALUs now add on a Kogge-Stone carry tree that ABC keeps
 as written (see the stage's timing section). Timed alone with
 ``syn/unit_timing.sh`` (``TOPS=mns_stage_alu_array``), the ALU array went
-from -468.9 ps to +969.8 ps with its 600 ps input budget. The whole stage
+from -468.9 ps to +950.6 ps with its 600 ps input budget. The whole stage
 has not been run again with the tree, so the row keeps the failing figure
 until ``make synth SYNTH_UNITS=stage`` is repeated. The ``core`` run
 keeps only the stage's interface paths, and those meet the clock. The

@@ -443,7 +443,7 @@ register file tiles from one gate, and before that pass the stage reads
 -27.5 ns of slack.
 
 The container ALUs add on a Kogge-Stone carry tree, six levels deep at 64
-bits, written out with generate loops in ``mns_stage_alu``. Its group
+bits, in ``mns_stage_alu``, one vector expression per level. Its group
 generate nets carry the Yosys ``keep`` attribute. Without it, ABC's area
 recovery maps the carries back into a chain, because ABC rates the chain
 inside its 2,500 ps target, and the chain misses the clock after
@@ -492,10 +492,10 @@ The blocks were also timed alone with the same script (``TOPS`` set to
 the block's module). A block alone gets 600 ps at each port, while inside
 the stage the same signal starts or ends at a register, so a failing path
 through a port does not fail in the stage. The ALU array row is from the
-carry tree (commit b01d1a0), and the other blocks were not run again. With
+carry tree as it is now, and the other blocks were not run again. With
 the carry-select adder the array read -468.9 ps, on a path from a D
-operation port through the 64-bit add. The tree adds 11,410 cells (54,815
-to 66,225) and 959 um2 to the array.
+operation port through the 64-bit add. The tree adds 11,374 cells (54,815
+to 66,189) and 961 um2 to the array.
 
 .. list-table::
    :header-rows: 1
@@ -504,7 +504,7 @@ to 66,225) and 959 um2 to the array.
      - worst slack
      - worst path
    * - ``mns_stage_alu_array``
-     - +969.8 ps
+     - +950.6 ps
      - operand port through the carry tree to the vector register
    * - ``mns_stage_exact``
      - +656 ps

@@ -204,7 +204,7 @@ work and are not part of this block.
 | policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top/isolation_tb.py::policers_at_line_rate`) |
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top/scrub_tb.py::scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
-| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | -13.3 ps worst setup slack with the earlier carry-select ALU (64-bit D ALU add into the vector result), so the stage missed the clock. The ALU now builds its carries on a Kogge-Stone tree, and the ALU array alone reads +969.8 ps (-468.9 ps before). The whole stage has not been timed again with it (known issues) | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
+| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | -13.3 ps worst setup slack with the earlier carry-select ALU (64-bit D ALU add into the vector result), so the stage missed the clock. The ALU now builds its carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps (-468.9 ps before). The whole stage has not been timed again with it (known issues) | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +209.7 ps (a transition row read from its macro, its SECDED syndrome and the ECC event select), -496.7 ps as mapped by ABC before buffering. 645,483 cells, 37 minutes, 2.9 GB | `make parser-timing` |
 | ingress, full size, same method | 2,500 ps | +494.9 ps (`i_word` to `u_classify.dst_port_r`), +299.2 ps before the admission request moved onto held flops | `make unit-timing UNIT=ingress` |
 | buffer, full size, same method | 2,500 ps | -562.8 ps at first, +365.1 ps after the admission sums moved beside the decision (`i_read_cell` to `o_read_ready`) | `make unit-timing UNIT=buffer` |
@@ -300,7 +300,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
-| `make synth` table not whole, stage not timed with its new ALU | the deparser, stage, core and configuration controller were run one at a time on the RTL as it was before the stage ALU change and the reduced-size edits (which were checked to leave the full-size stage logic equal by a SAT miter, and change the parser's delay lines from unpacked to packed arrays), and the ingress, egress, buffer and parser only on older RTL, so the table fails on those four. The stage missed the clock by 13.3 ps on a 64-bit ALU add with the carry-select ALU. Its ALU now uses a Kogge-Stone carry tree, proved equal to the old one by a SAT miter at 16, 32 and 64 bits, and the ALU array alone meets the clock by 969.8 ps, but a whole-stage run (about 40 minutes and 4 GB) was stopped in ABC for time on the shared machine, so the stage's figure after the change is not known |
+| `make synth` table not whole, stage not timed with its new ALU | the deparser, stage, core and configuration controller were run one at a time on the RTL as it was before the stage ALU change and the reduced-size edits (which were checked to leave the full-size stage logic equal by a SAT miter, and change the parser's delay lines from unpacked to packed arrays), and the ingress, egress, buffer and parser only on older RTL, so the table fails on those four. The stage missed the clock by 13.3 ps on a 64-bit ALU add with the carry-select ALU. Its ALU now uses a Kogge-Stone carry tree, proved equal to the old one by a SAT miter at 16, 32 and 64 bits, and the ALU array alone meets the clock by 950.6 ps, but a whole-stage run (about 40 minutes and 4 GB) was stopped in ABC for time on the shared machine, so the stage's figure after the change is not known |
 | netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser's and the stage's Verilator builds need more than the 9 GB that was free beside a layout (the deparser's was stopped at 9.1 GB), and the parser's flattening was stopped at 5.9 GB, so those three have not run (`doc/verification.rst`, Synthesized netlists) |
 | five units not laid out | the configuration controller, the NIC port stage and the switch port stage meet every layout target at full size, and the ingress at reduced sizes (table above). The egress, buffer, parser, stage and deparser have had no layout run. Each stays above 40,000 cells at the reduced sizes (next row), and the ingress at 41,833 cells already took 23.4 GB in detailed routing at 5 threads, with 0.3 GB of it in a swap file added for that run (`make pnr DESIGN=mns_ingress ... PNR_SMALL=1`). By that measure the larger blocks need more memory than the 24 GiB build machine holds, and one layout takes the machine for one to three hours. None of the five has a best figure |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 79,283, the parser at 82,472 and the deparser at 303,673 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
