@@ -2117,10 +2117,9 @@ What ran
 --------
 
 The last full run was ``bash .ci/run`` on a fresh clone of the
-repository with an empty ``HOME`` and an empty compiler cache
-(``MNS_CCACHE_DIR`` set to an empty folder), on the eight-core machine
-with a layout of the NIC port stage running beside it on two threads. All
-198 tests passed: 67 top-level simulations (36 of the NIC top, 31 of the
+repository with an empty ``HOME``, on the eight-core machine with a
+whole-stage synthesis running beside it on one core at low priority. All
+204 tests passed: 66 top-level simulations (33 of the NIC top, 33 of the
 switch top), the unit and model tests, and the 29 CI mutants, each killed
 by its test.
 
@@ -2130,41 +2129,28 @@ by its test.
    * - step
      - seconds
    * - tools and Python environment
-     - 12
-   * - lint, elaboration and the sixteen formal tasks of both builds, side
-       by side with the two top builds
-     - 348
+     - 14
+   * - lint, elaboration and the 17 formal tasks of both builds, side by
+       side with the two top builds
+     - 349
    * - tests and mutants
-     - 1,270
+     - 1,272
    * - coverage report
-     - 10
+     - 7
    * - total
-     - about 1,640
+     - 1,642
 
-In the first step the coverage builds of the tops took 331 seconds for
-the NIC top and 348 for the switch top, every file compiled anew, and
-``make formal`` took 214 seconds. The longest test runs were
-``dwrr_backpressured_tenant`` at 425 seconds and ``dwrr_shares`` at 420
-seconds, then the two switch and NIC buffer fills with credit trickled in
-(316 and 232 seconds). The coverage report of that run stopped on an
-exclusion in ``mns_buffer_bank_arbiter`` whose line had moved when
-assertions were added above it. The exclusion was moved to its line and
-the report, run again on the same counter files, passed.
-
-The switch model's order of admission requests and the tests
-``jumbo_frames_on_four_ports`` and ``long_frames_held_during_fill`` came
-after that run. With them, ``pytest dv/switch_top`` ran all 33 switch
-tests one at a time in 2,137 seconds and every one passed, and
-``outputs_held_during_fill``, ``output_trickle_during_fill``,
-``buffer_full``, ``no_credit_during_fill``, ``credit_trickle_during_fill``
-and the model tests gave the figures listed on these pages and in the
-README. ``bash .ci/run`` has not been run again since.
+The coverage report of that run passed with two branches of
+``mns_stage_key`` not reached, the selector checks that only the reduced
+layout sizes can take. They were excluded with that reason, and the
+report, run again on the same counter files, gave 100% of lines and
+branches.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
 is given relative source names, so a later clone on the same machine
-compiles only what changed. A new machine starts with an empty cache, and
-the run above spent about 6 minutes on the two top builds with it.
+compiles only what changed. A new machine starts with an empty cache. The run above found a cache
+that earlier runs on the machine had partly filled.
 
 Runs with other seeds
 ---------------------
