@@ -233,3 +233,15 @@ says so.
        ``dv/top/top_tb.py::reset_mid_traffic`` (the rest of a frame after
        the reset dropped as one MAC error, a leftover record word not
        decoded).
+
+The review also raised two points that are not rows of their own. The
+bit-rate policer saw only the first 256 bytes of a long frame, which the
+fix of row 3 removes, because a frame is policed at its end with its whole
+length. ``dv/top/isolation_tb.py::jumbo_bit_rate_policer`` covers it. A
+configuration write that meets a lookup of the same match entry needed a
+stated order. The order is given in ``doc/interface.rst`` (Where requests
+meet): the lookup reads the old row, and software writes an action row
+before the match entry that points at it and removes them in the reverse
+order. ``dv/stage/stage_tb.py::cfg_race`` writes a bucket row, an action
+row and a stash entry in the cycles around lookups of them and checks the
+cycle from which each lookup sees the new row.
