@@ -14,6 +14,7 @@ Minas-RMT
    stage
    deparser
    egress
+   egress_pipeline
    cfg
    verification
    pnr
