@@ -74,8 +74,8 @@ Units
        stateful arrays
    * - egress deparser
      - ``mns_deparser`` with ``EGRESS = 1``
-     - egress deparser programs (separate overlays), write-back, checksums, pop
-       and push. Its output goes to the landing buffer
+     - egress deparser programs (separate overlays), write-back,
+       checksums, pop and push. Its output goes to the landing buffer
    * - landing buffer and output join
      - ``mns_landing``
      - the 128 landing slots, the deficit correction and credit give-back
@@ -122,17 +122,18 @@ to ``K``. From ``K`` on each step has a fixed latency.
      - event
    * - ``Q``
      - descriptor written to the queue and the descriptor RAM, with the
-       cycle counter as its enqueue cycle
+       cycle counter as its enqueue cycle. ``Q = L + 100`` for a packet
+       launched at ingress in ``L``
    * - ``I >= Q + 2``
      - the issue reserves a landing slot of the output and charges the
        deficit the enqueued length. On the NIC build outside drop mode it
-       spends a credit
+       spends a credit. The cycle counter and the module's buffer usage
+       are sampled for M3 and M4
    * - ``I + 1``
      - descriptor row read (earliest)
    * - ``K >= I + 2``
      - header cell 0 read taken, with release. ``o_ahead`` carries module,
-       bank and ``bypass``. Drop mode, the egress enable and the cycle
-       counter are sampled and the module's buffer usage is requested
+       bank and ``bypass``. Drop mode and the egress enable are sampled
    * - ``K + 2``
      - window, window length, sideband and metadata enter the egress
        parser
@@ -161,12 +162,12 @@ Egress header vector
 
 The window of a packet at egress is its header as the ingress deparser
 wrote it, cut at ``min(header_len, 256)`` bytes, where ``header_len`` is
-the enqueued header length (1 to 320). Window bytes at and past that length
-are zero. Header cell 1, which holds header bytes 256 to 319 after an
-ingress push, is not parsed and is sent unchanged after the egress header.
-An egress parse program therefore sees at most the first 256 bytes of the
-header, and a parsed header that crosses the window length is a parse
-error, as at ingress.
+the enqueued header length (1 to 320). Window bytes at and past that
+length are zero. Header cell 1, which holds header bytes 256 to 319 after
+an ingress push, is not parsed and is sent unchanged after the egress
+header. An egress parse program therefore sees at most the first 256 bytes
+of the header, and a parsed header that crosses the window length is a
+parse error, as at ingress.
 
 The window length is an input of the parser and of the deparser in both
 pipelines:
@@ -231,12 +232,12 @@ The egress parser fills M0, M2, M3 and M4. The other words start at zero.
      - read and write
    * - M3
      - 31:0
-     - queueing delay, ``(K - Q) mod 2^32`` from the 32-bit cycle counter
+     - queueing delay, ``(I - Q) mod 2^32`` from the 32-bit cycle counter
      - read-only
    * - M4
      - 13:0
      - buffer usage of the module (reserved plus held cells) at the start
-       of cycle ``K``. Bits 31:14 are zero
+       of the issue cycle ``I``. Bits 31:14 are zero
      - read-only
    * - M5 to M7
      - 31:0
@@ -247,7 +248,8 @@ The cycle counter is zero in the first cycle after reset, counts every
 cycle and wraps at 2^32. A read-only word is not written by an egress
 action. An ALU instruction for M3 or M4 and a stateful return to ``dst``
 19 or 20 write nothing at egress, as for M0 at ingress. M4 counts the
-packet's own cells, because header cell 0 read at ``K`` is freed later.
+packet's own cells, because header cell 0 is freed only after its read at
+``K``.
 
 Scheduler and issue
 -------------------
@@ -284,13 +286,15 @@ cannot drop its debt by running empty.
 Launch
 ------
 
-The launch takes issued packets from the outputs' issue FIFOs round robin,
-at most one per cycle over all outputs, and each output's packets in issue
-order. For each packet it reads the descriptor row at the row of header
-cell 0, then presents the read of header cell 0 with release on buffer
-read port 0, again in each cycle until the buffer takes it. The row is
-read before the cell is freed, and the fields needed later travel with the
-packet to its landing slot.
+An issued packet waits in its output's issue FIFO (4 packets) with its
+issue cycle, its usage sample and whether it spent a credit. The launch
+takes issued packets from the issue FIFOs round robin, at most one per
+cycle over all outputs, and each output's packets in issue order. For each
+packet it reads the descriptor row at the row of header cell 0, then
+presents the read of header cell 0 with release on buffer read port 0,
+again in each cycle until the buffer takes it. The row is read before the
+cell is freed, and the fields needed later travel with the packet to its
+landing slot.
 
 In the launch cycle ``K`` the packet's treatment is decided, in this
 order:
@@ -316,12 +320,12 @@ zero.
 
 The launch also inserts egress maintenance slots, which carry the egress
 stateful writes and the scrubber's egress stateful reads. A slot offered
-on ``i_egress_maint_valid`` is taken (``o_egress_maint_ready``) at most two
-cycles after the offer begins, because the launch may hold back a header
-cell 0 read to make room for it. When the slot is taken in cycle ``m``, no
-header cell 0 read is taken in ``m + 1``, ``o_ahead`` carries module 32 in
-``m + 1``, and the slot reaches the parser with ``side.valid`` clear and
-``side.maint`` set in ``m + 3``.
+on ``i_egress_maint_valid`` is taken (``o_egress_maint_ready``) at most
+two cycles after the offer begins, because the launch may hold back a
+header cell 0 read to make room for it. When the slot is taken in cycle
+``m``, no header cell 0 read is taken in ``m + 1``, ``o_ahead`` carries
+module 32 in ``m + 1``, and the slot reaches the parser with
+``side.valid`` clear and ``side.maint`` set in ``m + 3``.
 
 The buffer takes one read per cycle, shared between port 0 (the launch)
 and port 1 (the output join). When both ports ask in one cycle they
@@ -355,8 +359,8 @@ The three units run the ingress rules of :doc:`parser`, :doc:`stage` and
   deparser reads with the window.
 
 Stage sizes are parameters of ``mns_stage``. Their defaults are the
-ingress sizes, and the segment field, range and address widths follow
-from them.
+ingress sizes, and the segment field, range and address widths follow from
+them.
 
 .. list-table::
    :header-rows: 1
@@ -409,14 +413,14 @@ from them.
 
 An egress stage has the latency of an ingress stage (10 cycles) and the
 same pipeline. Its hashes are the low 8 bits of the ingress H3 functions
-with the same seeds, and the bucket is ``exact_base + (hash AND
-(exact_count - 1))`` computed on 9 bits. A bucket number of 256 or more
-drops the packet as a partition violation. A stateful index must be below
-``sfk_range``, and ``sfk_offset + index`` below 8,192. The key, the
-predicate, the VLIW rows, the precedence of exact over stash over ternary
-and the stateful operations are those of the ingress stage. Under
-``MNS_LAYOUT_SMALL`` each egress size is the smaller of its egress value
-and the reduced ingress value.
+with the same seeds, and the bucket is
+``exact_base + (hash AND (exact_count - 1))`` computed on 9 bits. A bucket
+number of 256 or more drops the packet as a partition violation. A
+stateful index must be below ``sfk_range``, and ``sfk_offset + index``
+below 8,192. The key, the predicate, the VLIW rows, the precedence of
+exact over stash over ternary and the stateful operations are those of the
+ingress stage. Under ``MNS_LAYOUT_SMALL`` each egress size is the smaller
+of its egress value and the reduced ingress value.
 
 Landing buffer and output join
 ------------------------------
@@ -465,9 +469,13 @@ byte offset into one packet:
    ``enq_header_len`` exceeds 256,
 #. the ``length - enq_header_len`` payload bytes from the payload chain.
 
-Header cell 1 and the payload cells are read with release on buffer read
-port 1, with the rules of the release 1.0 cell reader. The transmit event
-and the slot free follow the last beat.
+The join reads one slot per cycle from the landing RAM, shared round robin
+between the outputs whose next slot has landed. Header cell 1 and the
+payload cells are read with release on buffer read port 1, with the rules
+of the release 1.0 cell reader. The transmit event and the slot free
+follow the last beat. An output held by ``tready`` stops only its own
+reads, and once its slots are taken its scheduler stops issuing, while the
+other outputs go on.
 
 A dropped packet keeps its slot. When the join reaches it, it reads header
 cell 1 and the payload cells with release as for a sent packet and
@@ -478,12 +486,12 @@ of its enqueued length, which DWRR charged. The release path gets no new
 source, and one module's drops slow only that module's share.
 
 A slot whose packet's last beat is accepted, or discarded, in cycle ``t``
-is reported free in ``t + 1`` and can be reserved by a decision in ``t +
-2``. A slot lives about 70 cycles for a 60-byte packet (computed, not
-measured), so 128 slots let the NIC output issue one packet per cycle, also
-from a single queue of 60-byte packets, and 32 slots let a switch output
-issue one packet every 2.2 cycles, above the 0.19 per cycle of 64-byte
-frames at 50 Gb/s.
+is reported free in ``t + 1`` and can be reserved by a decision in
+``t + 2``. A slot lives about 70 cycles for a 60-byte packet (computed,
+not measured), so 128 slots let the NIC output issue one packet per cycle,
+also from a single queue of 60-byte packets, and 32 slots let a switch
+output issue one packet every 2.2 cycles, above the 0.19 per cycle of
+64-byte frames at 50 Gb/s.
 
 Drops, credits and counters
 ---------------------------
@@ -533,8 +541,8 @@ the landed length as the byte count, one cycle after that beat.
 
 On the NIC build a packet that spent a credit at issue and is dropped at
 egress gives its credit back. The credit is added to its queue at the end
-of the landing cycle ``K + 61``, as a return is, and saturates at 65,535. A
-packet issued in drop mode spent none and gives none back.
+of the landing cycle ``K + 61``, as a return is, and saturates at 65,535.
+A packet issued in drop mode spent none and gives none back.
 
 Every admitted packet still leaves exactly once or is counted as dropped
 with one reason, at ingress or at egress, and each module's packets leave
@@ -546,18 +554,19 @@ Banks, commit and drop mode
 A packet uses one bank in both pipelines. Ingress samples the module's
 active bank at launch as in release 1.0, the bank travels through the
 header writer and the descriptor, and the launch uses it for the egress
-overlay reads and segment entries. A commit therefore does not split a packet's
-ingress and egress passes across banks, however long the packet waits.
+overlay reads and segment entries. A commit therefore does not split a
+packet's ingress and egress passes across banks, however long the packet
+waits.
 
 ``mns_cfg`` counts, per module and bank, the packets between their ingress
 launch and their exit from the egress pipeline, in 14-bit counters that
 are zero after reset. A count rises at the ingress launch (``L``) and
 falls at the packet's ingress release request (``L + 98``) when it is
 dropped in the ingress pipeline, or at its landing write (``K + 61``).
-Packets dropped by ingress or admission are not counted. A packet that
-has landed reads no banked table and no longer counts. A counted packet
-always holds or has reserved at least one cell, which keeps a count at or
-below 8,192.
+Packets dropped by ingress or admission are not counted. A packet that has
+landed reads no banked table and no longer counts. A counted packet always
+holds or has reserved at least one cell, which keeps a count at or below
+8,192.
 
 A commit flips the active bank as in release 1.0. Commit done is posted in
 cycle
@@ -580,34 +589,35 @@ each is held at most ``BANK_HOLD_LIMIT`` cycles:
 * drop mode off, until both counts of the module are zero,
 * a sync while a commit is pending.
 
-With ``w`` the first cycle in which nothing but this hold keeps a record
-from being issued, the record is decided in each cycle ``c`` from ``w`` on
-as follows. It is issued if the condition it waits for was met in a cycle
-before ``c``. Otherwise it is refused if ``c - w >= BANK_HOLD_LIMIT``.
-Otherwise it waits. A refused record is discarded and logged like a
-malformed record with cause 12 (bank busy). ``MGMT_ERROR_COUNT`` counts
-it, its header word is logged and the record-error interrupt cause is set.
-The next record may be issued in ``c + 1``, so one module without credit
-cannot stall the management stream for the others. A refused commit does
-not flip, a refused drop mode off leaves the module in drop mode, and a
-refused sync does not count. Software that waits for a module's commit
-done, or for both of its counts to drain, before it writes does not see the
-refusal. ``BANK_HOLD_LIMIT`` is read in each cycle, and a new value also
-applies to a record that already waits.
+A count that an event empties in cycle ``X`` is seen as zero from
+``X + 2``, as for commit done. With ``w`` the first cycle in which nothing
+but this hold keeps a record from being issued, the record is decided in
+each cycle ``c`` from ``w`` on as follows. It is issued if the condition
+it waits for was met in a cycle before ``c``. Otherwise it is refused if
+``c - w >= BANK_HOLD_LIMIT``. Otherwise it waits. A refused record is
+discarded and logged like a malformed record with cause 12 (bank busy).
+``MGMT_ERROR_COUNT`` counts it, its header word is logged and the
+record-error interrupt cause is set. The next record may be issued in
+``c + 1``, so one module without credit cannot stall the management stream
+for the others. A refused commit does not flip, a refused drop mode off
+leaves the module in drop mode, and a refused sync does not count.
+Software that waits for a module's commit done, or for both of its counts
+to drain, before it writes does not see the refusal. ``BANK_HOLD_LIMIT``
+is read in each cycle, and a new value also applies to a record that
+already waits.
 
 Drop mode applies at both launches. From drop mode on, ingress drops the
 module's new packets as in release 1.0, and the egress launch drops each
 packet of the module as module reloading, including those queued before
-the reload.
-The module's queues are eligible without credit while it is in drop mode,
-and its backlog drains at its DWRR share. Later records wait ``PIPE_DRAIN``
-(105) cycles after drop mode on as in release 1.0. That also covers the
-egress pipeline, because a packet launched at egress before drop mode has
-made its last table access within 60 cycles of its launch. Drop mode off waits
-until the module has no packet counted in either bank. No packet launched
-at ingress after drop mode on is counted, so it waits exactly for the
-packets processed by the old ingress program, and none of them meets the
-reloaded egress tables.
+the reload. The module's queues are eligible without credit while it is in
+drop mode, and its backlog drains at its DWRR share. Later records wait
+``PIPE_DRAIN`` (105) cycles after drop mode on as in release 1.0. That
+also covers the egress pipeline, because a packet launched at egress
+before drop mode has made its last table access within 60 cycles of its
+launch. Drop mode off waits until the module has no packet counted in
+either bank. No packet launched at ingress after drop mode on is counted,
+so it waits exactly for the packets processed by the old ingress program,
+and none of them meets the reloaded egress tables.
 
 Management records
 ------------------
@@ -808,8 +818,8 @@ the enable into the inactive bank and commit.
 The fields are those of the ingress segment entry in the same order, each
 as wide as the egress sizes need.
 
-The configuration bus ``cfg_wr_t`` gains an ``egress`` bit (header bit 48),
-and a unit takes a record only when the bit matches its mode. Egress
+The configuration bus ``cfg_wr_t`` gains an ``egress`` bit (header bit
+48), and a unit takes a record only when the bit matches its mode. Egress
 stateful writes leave ``mns_cfg`` on a second maintenance port to
 ``mns_egress``, one outstanding at a time, with the error injection of a
 bus write. A commit also waits until each earlier egress stateful write
@@ -899,11 +909,11 @@ Offsets 0x0180 and 0x01C0 (class 0) are not in the map.
      - cause
      - adds codes 11 and 12 of `Management records`_
 
-Counter ``index`` of module ``m`` stays at ``0x1000 + m * 0x100 + index *
-8``. Indices 0 to 20 keep their meaning, except that the transmitted
-counters (2 and 3) count only packets that left an output. Indices 21 to
-26 are the egress drop counters of `Drops, credits and counters`_, and 27
-to 31 are unmapped.
+Counter ``index`` of module ``m`` stays at
+``0x1000 + m * 0x100 + index * 8``. Indices 0 to 20 keep their meaning,
+except that the transmitted counters (2 and 3) count only packets that
+left an output. Indices 21 to 26 are the egress drop counters of
+`Drops, credits and counters`_, and 27 to 31 are unmapped.
 
 ECC, scrubbing and init
 -----------------------
@@ -974,13 +984,15 @@ applies to both. ``scrub_req_t`` gains an ``egress`` bit.
      - 16,384
      - the egress segment entries of the stage
 
-The owner search reads the egress segment entries of the same egress stage
-in the order of release 1.0. Egress stateful words are scrubbed through
-egress maintenance slots, and their results arrive within
+Egress units report on ECC sources numbered after the ingress ones, so in
+a cycle with reports from both an ingress report is the one kept in
+``ECC_LOG``. The owner search reads the egress segment entries of the same
+egress stage in the order of release 1.0. Egress stateful words are
+scrubbed through egress maintenance slots, and their results arrive within
 ``SCRUB_STATEFUL_WAIT`` (112) cycles. A stateful configuration write has
 priority over a scrub slot on the egress maintenance port, as on the
-ingress one. Error injection marks an egress
-write when ``ERR_INJECT.EGRESS`` is set and resource and stage match.
+ingress one. Error injection marks an egress write when
+``ERR_INJECT.EGRESS`` is set and resource and stage match.
 
 After reset each egress unit sweeps its RAMs, and the egress stages
 take longest at 8,192 cycles. The block's sweep still ends with the
@@ -1025,9 +1037,9 @@ The new types and fields are these.
      - add ``egress``
 
 The descriptor RAM row of ``mns_egress`` adds the bank, the 32-bit enqueue
-cycle and the bridged word. The ingress deparser drives the bridged word on
-a new port, and the header writer copies it and the sideband's bank into
-``enq_t``.
+cycle and the bridged word. The ingress deparser drives the bridged word
+on a new port, and the header writer copies it and the sideband's bank
+into ``enq_t``.
 
 .. list-table:: ``mns_egress``
    :header-rows: 1
@@ -1058,9 +1070,9 @@ a new port, and the header writer copies it and the sideband's bank into
    * - ``i_read_data_valid``, ``i_read_data``
      - ``logic``, ``logic [2047:0]``
      - header cell 0, two cycles after the taken read
-   * - ``o_usage_module``, ``i_usage_cells``
-     - ``module_id_t``, ``cell_count_t``
-     - buffer usage request in ``K``, answer in ``K + 1``
+   * - ``i_module_usage``
+     - ``cell_count_t [32:0]``
+     - buffer usage of every module, sampled at issue
    * - ``i_egress_maint_valid``, ``i_egress_maint``,
        ``o_egress_maint_ready``
      - ``logic``, ``maint_t``, ``logic``
@@ -1162,9 +1174,9 @@ move to ``mns_landing``.
      - two read ports (0 launch, 1 join), one read taken per cycle.
        ``o_read_data`` and ``o_read_next`` are shared
    * - ``mns_buffer``
-     - ``i_usage_module``, ``o_usage_cells``
-     - a module's reserved plus held cells at the start of the request
-       cycle, one cycle later
+     - ``o_module_usage`` (``cell_count_t [32:0]``)
+     - each module's reserved plus held cells, registered, so it shows the
+       counts of the start of the cycle
    * - ``mns_buffer``
      - ``i_header_bridged``
      - copied to ``o_enq.bridged``. ``o_enq.bank`` is
@@ -1252,18 +1264,20 @@ Verification
 
 The reference model runs the egress pass when a packet is launched at
 egress. DWRR order between modules is not predicted. The testbench
-therefore observes each launch between ``mns_egress`` and the egress parser (the
-cycle ``K`` of ``o_ahead``, the output and module in ``o_side`` and the
-metadata in ``o_meta``) and gives the model that order. Within a queue the launch
-order is the enqueue order, so the ``n``-th launch of a module on an
-output is that queue's ``n``-th packet. The model takes M4 from the
-observed metadata and checks that it lies within the module's usage range
-that the model keeps. From this the model predicts everything else:
+therefore observes each launch between ``mns_egress`` and the egress
+parser (the cycle ``K`` of ``o_ahead``, the output and module in
+``o_side`` and the metadata in ``o_meta``) and gives the model that order.
+Within a queue the launch order is the enqueue order, so the ``n``-th
+launch of a module on an output is that queue's ``n``-th packet. The model
+also takes M3 and M4 from the observed metadata, because the issue cycle
+and the buffer frees are not visible at the ports. It checks that M3 lies
+between 2 and ``K - Q - 2`` for its predicted ``Q``, and that M4 lies
+within the range of the module's usage that the model keeps. From this the
+model predicts everything else:
 
 * the bank of each packet, the drop at launch and the pass-through,
-* each egress result (lookups, actions and M3 from ``K`` and the
-  predicted ``Q``), with egress stateful results equal to sequential
-  execution in egress launch order,
+* each egress result (lookups and actions), with egress stateful results
+  equal to sequential execution in egress launch order,
 * the output bytes, each output's packets in its launch order, and the
   landed length of each packet,
 * each egress drop with its reason and counter, the transmitted counters
@@ -1314,16 +1328,16 @@ feature is built. They will then change as follows.
    that held records are refused after ``BANK_HOLD_LIMIT`` cycles, that
    drop mode on also drops at the egress launch and that drop mode off
    waits for the module's packets. The malformed-record list gains causes
-   11 and 12. The resources section gains the egress select and the
-   egress resource table of this page. Stateful operations add the egress arrays of 8,192 words with
-   sequential execution in egress launch order. Where requests meet takes
-   the rows of this page, and its commit row says that the bank sampled at
-   ingress is used in both pipelines. Drop reasons add the egress raisers
-   and counters. Buffer admission says that header cell 0 is freed at the
-   egress launch and that the cells of a packet dropped at egress are freed
-   no later than 4 cycles after the cycle in which its last beat would have
-   left had it been sent, still behind up to 1,200 cycles of release
-   walks. ECC and scrubbing add the egress classes.
+   11 and 12. The resources section gains the egress select and the egress
+   resource table of this page. Stateful operations add the egress arrays
+   of 8,192 words with sequential execution in egress launch order. Where
+   requests meet takes the rows of this page, and its commit row says that
+   the bank sampled at ingress is used in both pipelines. Drop reasons add
+   the egress raisers and counters. Buffer admission says that header cell
+   0 is freed at the egress launch and that the cells of a packet dropped
+   at egress are freed no later than 4 cycles after the cycle in which its
+   last beat would have left had it been sent, still behind up to 1,200
+   cycles of release walks. ECC and scrubbing add the egress classes.
 
 :doc:`registers`
    The map adds ``BANK_HOLD_LIMIT``, ``SCRUB_EGRESS_SELECT``,
@@ -1337,7 +1351,7 @@ feature is built. They will then change as follows.
 :doc:`units`
    Header path timing continues with the egress timing of this page. The
    boundaries gain the window length, the bridged word, the bank in
-   ``enq_t``, the two buffer read ports, the usage request, the launch and
+   ``enq_t``, the two buffer read ports, the module usage, the launch and
    landing signals, the egress maintenance port, the bank events and the
    ``egress`` bits of ``cfg_wr_t`` and ``scrub_req_t``. The egress cell
    reader section is split into read port 0 (launch) and read port 1
@@ -1356,13 +1370,13 @@ feature is built. They will then change as follows.
 
 :doc:`buffer`
    The reader has two request ports and alternates between them, and the
-   buffer answers usage requests and passes the bridged word and the bank
-   into ``enq_t``.
+   buffer shows each module's usage to egress and passes the bridged word
+   and the bank into ``enq_t``.
 
 :doc:`parser`
-   The limit of the parse-error rules is the window length input. The
-   unit gains the ``EGRESS`` parameter, the metadata input and the egress
-   M0, accepts a dropped packet at entry in egress mode (the assertion
+   The limit of the parse-error rules is the window length input. The unit
+   gains the ``EGRESS`` parameter, the metadata input and the egress M0,
+   accepts a dropped packet at entry in egress mode (the assertion
    ``a_no_drop_at_entry`` applies at ingress only), handles ``bypass``,
    uses RAM numbers 0x90 and 0x91 at egress, and stores the window length
    in the header cache.
