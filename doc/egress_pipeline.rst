@@ -184,8 +184,8 @@ pipelines:
    * - egress
      - ``min(header_len, 256)``
      - after an ingress pop or push the header no longer ends at frame
-       byte 256. A window of 256 bytes would put the frame bytes that
-       follow the header, or zeros, between header and payload
+       byte 256. A window cut at the frame length would put zeros between
+       a popped header and its payload, or cut a pushed one short
 
 The parse-error limits of :doc:`parser` and the deparser rules that name
 the window bytes use this length. The frame length in M0 stays the
@@ -1394,8 +1394,8 @@ feature is built. They will then change as follows.
    output.
 
 :doc:`cfg`
-   The header word, causes 11 and 12, the egress maintenance port, the
-   bank counts and the counted commit done, the hold limit and its
+   The page adds the header word, causes 11 and 12, the egress
+   maintenance port, the bank counts and the counted commit done, the hold limit and its
    refusals (old-bank write, second commit, drop mode off, sync), drop
    mode at both launches, the egress drop counter RAM of 198 rows (27
    counters per module, 891 in all), the egress scrub classes and the
@@ -1403,17 +1403,19 @@ feature is built. They will then change as follows.
    in ``F + 105``" by the formula of this page.
 
 :doc:`rows/stage`, :doc:`rows/egress`, :doc:`rows/cfg`
-   The egress segment entry, the egress numbering of bucket, action and
-   stateful rows, the egress enable row, and the ``egress`` bit of
-   ``cfg_wr_t`` with the egress stateful maintenance slot.
+   These pages add the egress segment entry, the egress numbering of
+   bucket, action and stateful rows, the egress enable row, and the
+   ``egress`` bit of ``cfg_wr_t`` with the egress stateful maintenance
+   slot.
 
 :doc:`switch`
    Each output owns 32 landing slots, and the transmit ports are driven by
    ``mns_landing``.
 
 :doc:`verification`
-   The reference model gains the egress pass and takes the launch order
-   from the block, and the test plan gains the tests above.
+   The reference model gains the egress pass, takes the launch order from
+   the block and keeps 27 counters per module, and the test plan gains the
+   tests above.
 
 :doc:`design_review`
    The review of this pipeline adds its faults with their covering tests,
