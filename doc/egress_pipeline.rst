@@ -1394,13 +1394,13 @@ feature is built. They will then change as follows.
    output.
 
 :doc:`cfg`
-   The page adds the header word, causes 11 and 12, the egress
-   maintenance port, the bank counts and the counted commit done, the hold limit and its
-   refusals (old-bank write, second commit, drop mode off, sync), drop
+   The page adds the header word, causes 11 and 12, the egress maintenance
+   port, the bank counts and the counted commit done, the hold limit and
+   its refusals (old-bank write, second commit, drop mode off, sync), drop
    mode at both launches, the egress drop counter RAM of 198 rows (27
    counters per module, 891 in all), the egress scrub classes and the
-   egress bit of error injection. The timing table replaces "commit done
-   in ``F + 105``" by the formula of this page.
+   egress bit of error injection. The timing table replaces
+   "commit done in ``F + 105``" by the formula of this page.
 
 :doc:`rows/stage`, :doc:`rows/egress`, :doc:`rows/cfg`
    These pages add the egress segment entry, the egress numbering of
