@@ -308,7 +308,7 @@ order:
    * - ``o_drop_mode`` of ``mns_cfg`` is set for the module
      - dropped as module reloading (reason 3). ``ahead_t.bypass`` is set,
        ``side.drop`` is set, and no unit reads a table for it
-   * - the egress enable of the module and of the packet's bank is clear
+   * - the egress enable of the module in the packet's bank is clear
      - passed through. ``ahead_t.bypass`` and ``side.bypass`` are set
    * - otherwise
      - processed by the egress program of its module and bank
