@@ -15,12 +15,19 @@ FLOW_HOME ?= /opt/orfs/flow
 export FLOW_HOME
 
 # Builds and the tops checked in each. A build names its own top here once
-# that module exists.
-BUILDS := nic switch
+# that module exists. The _small builds are the same tops at the reduced sizes
+# of MNS_LAYOUT_SMALL.
+BUILDS := nic switch nic_small switch_small
 nic_FLIST := rtl/nic.f
 switch_FLIST := rtl/switch.f
 nic_TOPS ?= mns_nic_top
 switch_TOPS ?= mns_switch_top
+nic_small_FLIST := $(nic_FLIST)
+switch_small_FLIST := $(switch_FLIST)
+nic_small_TOPS ?= $(nic_TOPS)
+switch_small_TOPS ?= $(switch_TOPS)
+nic_small_DEFINES := -DMNS_LAYOUT_SMALL
+switch_small_DEFINES := -DMNS_LAYOUT_SMALL
 WAIVERS := rtl/lint_waivers.vlt
 
 # One block for synthesis and layout
@@ -64,10 +71,16 @@ lint-%:
 	@echo "== lint $* with Verilator: $($*_TOPS)"
 	@for top in $($*_TOPS); do \
 	  echo "   $$top"; \
-	  $(VERILATOR) --lint-only --quiet-stats -Wall --top-module $$top -F $($*_FLIST) $(WAIVERS); \
+	  $(VERILATOR) --lint-only --quiet-stats -Wall $($*_DEFINES) --top-module $$top -F $($*_FLIST) $(WAIVERS); \
 	done
 	@echo "== lint $* with slang"
-	$(SLANG) --quiet -Werror -F $($*_FLIST) $(addprefix --top ,$($*_TOPS))
+	$(SLANG) --quiet -Werror $($*_DEFINES) -F $($*_FLIST) $(addprefix --top ,$($*_TOPS))
+
+# CI names the full builds, and each of them checks its reduced sizes too
+lint-nic: lint-nic_small
+lint-switch: lint-switch_small
+elab-nic: elab-nic_small
+elab-switch: elab-switch_small
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -75,7 +88,7 @@ elab-%:
 	$(if $($*_TOPS),,$(error no tops listed for build $*))
 	@echo "== elab $*: $($*_TOPS)"
 	@mkdir -p build/elab/$*
-	FLIST=$($*_FLIST) TOPS="$($*_TOPS)" OUT_DIR=build/elab/$* \
+	FLIST=$($*_FLIST) TOPS="$($*_TOPS)" DEFINES="$($*_DEFINES)" OUT_DIR=build/elab/$* \
 	  $(YOSYS) -q -l build/elab/$*/elab.log -c syn/elab.tcl
 
 # Build each top once, shared by all its tests

@@ -111,68 +111,190 @@ so they are built with its forced-macro option and stay on
 ``fakeregfile_128x64`` tiles as at full size. The buffer keeps 256 rows
 per bank because the wrapper would map 128 rows of 2,048 bits to
 ``fakeram7_64x21`` tiles instead of ``fakeram7_256x256``. The full build
-never defines ``MNS_LAYOUT_SMALL``, and the reduced sizes are used by
-layout runs only. No test runs at them.
+never defines ``MNS_LAYOUT_SMALL``. The whole tops are also built at the
+reduced sizes (builds ``nic_small`` and ``switch_small`` of ``make lint``
+and ``make elab``), so you can simulate the block and its unit netlists
+there. Every size that the reduced build changes is listed below, and
+every size not listed is the same at both.
 
 .. list-table::
    :header-rows: 1
+   :widths: 40 18 21 21
 
-   * - parameter
+   * - size
      - package
      - full size
      - reduced size
-   * - ``N_TENANTS`` (``N_MODULES`` with the operator module)
+   * - tenant modules (``N_TENANTS``)
      - ``mns_pkg``
-     - 32 (33)
-     - 2 (3)
-   * - ``BANK_ROWS`` (``N_CELLS`` over four banks)
+     - 32
+     - 2
+   * - modules with the operator module (``N_MODULES``), and the operator
+       module ID (``OPERATOR_MODULE``)
      - ``mns_pkg``
-     - 2,048 (8,192)
-     - 256 (1,024)
-   * - ``VNI_ENTRIES``
-     - ``mns_ingress_pkg``
-     - 64
-     - 4
-   * - ``N_H``, ``N_W``, ``N_D``, ``N_M`` (containers of 2, 4, 8 bytes and
-       metadata)
+     - 33, module 32
+     - 3, module 2
+   * - rows of each of the four buffer banks (``BANK_ROWS``)
      - ``mns_pkg``
-     - 16, 16, 8, 8
-     - 1, 1, 1, 2
-   * - ``N_PARSE_STEPS``
+     - 2,048
+     - 256
+   * - buffer cells (``N_CELLS``), and the buffer quota after reset
+     - ``mns_pkg``
+     - 8,192
+     - 1,024
+   * - cell ID width
+     - ``mns_pkg``
+     - 13 bits
+     - 10 bits
+   * - 2-byte, 4-byte and 8-byte containers (``N_H``, ``N_W``, ``N_D``)
+     - ``mns_pkg``
+     - 16, 16, 8
+     - 1, 1, 1
+   * - metadata words (``N_M``)
+     - ``mns_pkg``
+     - 8 (M0 to M7)
+     - 2 (M0 and M1)
+   * - container IDs of the H, W and D containers, and word numbers of the
+       key and operand selectors for H, W, D and M
+     - ``mns_pkg``, ``mns_stage_pkg``
+     - H 0 to 15, W 16 to 31, D 32 to 39, M 40 to 47
+     - H 0, W 1, D 2, M 3 and 4
+   * - header vector width (``HV_W``)
+     - ``mns_pkg``
+     - 1,536 bits
+     - 176 bits
+   * - parse steps (``N_PARSE_STEPS``)
      - ``mns_pkg``
      - 8
      - 2
-   * - ``N_STATES``, ``N_TRANSITIONS``, ``N_EXTRACTS``
+   * - parse states of a program (``N_STATES``)
      - ``mns_parser_pkg``
-     - 16, 32, 8
-     - 2, 4, 2
-   * - ``N_FIELDS``
+     - 16
+     - 2
+   * - transitions of a program (``N_TRANSITIONS``)
+     - ``mns_parser_pkg``
+     - 32
+     - 4
+   * - extracts of a parse state (``N_EXTRACTS``)
+     - ``mns_parser_pkg``
+     - 8
+     - 2
+   * - deparser fields (``N_FIELDS``)
      - ``mns_deparser_pkg``
      - 8
      - 2
-   * - ``BUCKETS`` by ``SLOTS`` in each of two ways (exact entries)
+   * - VNI map entries (``VNI_ENTRIES``)
+     - ``mns_ingress_pkg``
+     - 64
+     - 4
+   * - policers, buffer quotas, module enables and DWRR queues of each
+       output (one per module)
+     - ``mns_pkg``
+     - 33
+     - 3
+   * - overlay rows of the parser, deparser, key extractor, key mask and
+       segment tables (``OVERLAY_ROWS``, two banks per module)
      - ``mns_stage_pkg``
-     - 1,024 by 4 (8,192)
-     - 256 by 2 (1,024)
-   * - ``STASH_DEPTH``
+     - 66
+     - 6
+   * - VLIW rows of a stage (``VLIW_ROWS``)
+     - ``mns_stage_pkg``
+     - 1,056
+     - 96
+   * - exact buckets of each of the two ways (``BUCKETS``)
+     - ``mns_stage_pkg``
+     - 1,024
+     - 256
+   * - slots of a bucket (``SLOTS``)
+     - ``mns_stage_pkg``
+     - 4
+     - 2
+   * - exact entries of a stage
+     - ``mns_stage_pkg``
+     - 8,192
+     - 1,024
+   * - stash entries (``STASH_DEPTH``)
      - ``mns_stage_pkg``
      - 16
      - 2
-   * - ``TERNARY_DEPTH``
+   * - ternary entries (``TERNARY_DEPTH``)
      - ``mns_stage_pkg``
      - 256
      - 4
-   * - ``ACTION_ROWS``
+   * - action rows (``ACTION_ROWS``), and the first stash and first ternary
+       action row
      - ``mns_stage_pkg``
-     - 8,464
-     - 1,030
-   * - ``STATEFUL_ROWS`` (words of each stateful array)
+     - 8,464, 8,192, 8,208
+     - 1,030, 1,024, 1,026
+   * - words of each stateful array (``STATEFUL_ROWS``)
      - ``mns_stage_pkg``
      - 32,768
      - 1,024
 
+A management record is checked against the depths of the reduced tables,
+and the register ranges that hold one bit or one counter block per module
+shrink with the modules. A record outside these limits is malformed with
+the same cause as at full size, and an access to an unmapped offset gets
+``SLVERR``. The register map itself, the record format and every field
+width are the same at both sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - record field or register range
+     - full size
+     - reduced size
+   * - module of a record, above it the record is malformed
+     - 0 to 32
+     - 0 to 2
+   * - index of a VNI map record
+     - 0 to 63
+     - 0 to 3
+   * - index of a parser state record
+     - 0 to 15
+     - 0 to 1
+   * - index of a parser transition record
+     - 0 to 31
+     - 0 to 3
+   * - index of an exact bucket row record (way in ``index / BUCKETS``)
+     - 0 to 2,047
+     - 0 to 511
+   * - index of a stash entry record
+     - 0 to 15
+     - 0 to 1
+   * - index of a ternary entry record
+     - 0 to 255
+     - 0 to 3
+   * - index of an action row record
+     - 0 to 8,463
+     - 0 to 1,029
+   * - index of a stateful word record (ALU in bit 15, word in 14:0)
+     - word 0 to 32,767
+     - word 0 to 1,023
+   * - ``COMMIT_DONE``, ``ECC_DOUBLE``, ``ACTIVE_BANK``, ``DROP_MODE`` and
+       ``COMMIT_PENDING``, bits of the ``_LO`` register
+     - 31:0, module 32 in bit 0 of ``_HI``
+     - 2:0, ``_HI`` reads zero and ignores writes
+   * - counters (``0x1000 + m * 0x100 + index * 8``)
+     - 0x1000 to 0x30A7
+     - 0x1000 to 0x12A7, offsets 0x1300 to 0x30A7 are unmapped
+   * - rows walked by the scrubber in the overlay classes (parser,
+       deparser, key extractor, key mask, segment)
+     - 66
+     - 6
+   * - rows walked in the VLIW, bucket and action classes
+     - 1,056, 2,048, 8,464
+     - 96, 512, 1,030
+   * - words walked in each stateful array
+     - 32,768
+     - 1,024
+
 The module ID stays 6 bits wide, so the operator module is module 2 at the
-reduced sizes. Cell IDs are 10 bits wide instead of 13. Container IDs stay
+reduced sizes. A table with one row or bit per module is indexed by the low
+``MODULE_INDEX_W`` bits of the ID (2 at the reduced sizes, 6 at full
+size), always after the ID has been checked against the operator module.
+Cell IDs are 10 bits wide instead of 13. Container IDs stay
 6 bits wide, and the state and transition numbers of the parse program keep
 their 4-bit and 5-bit fields. The parser keeps its latency of 11 cycles
 with two parse steps, because flops delay the walk result to the stage

@@ -6,6 +6,9 @@ set root [file normalize [file join [file dirname [info script]] ..]]
 set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
 set dump_file [file join $::env(OUT_DIR) buffers.il]
 
+# Macro definitions of the build, for example -DMNS_LAYOUT_SMALL
+set defines [expr {[info exists ::env(DEFINES)] ? $::env(DEFINES) : ""}]
+
 # Count buffers that carry x bits. read_slang drives a variable that is
 # never assigned from an x constant, which check does not report.
 proc count_undriven {dump_file} {
@@ -36,7 +39,7 @@ foreach top $::env(TOPS) {
 
   # read_slang defines SYNTHESIS, so arrays over 4096 bits become macro
   # instances and a large RAM is never expanded into flops.
-  yosys read_slang -F $::env(FLIST) --top $top
+  yosys read_slang {*}$defines -F $::env(FLIST) --top $top
   yosys hierarchy -check -top $top
   yosys proc
   yosys flatten

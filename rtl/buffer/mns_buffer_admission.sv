@@ -40,7 +40,7 @@ module mns_buffer_admission
 
   // Registered configuration write
   logic                          cfg_valid_r;
-  module_id_t                    cfg_module_r;
+  module_index_t                 cfg_module_r;
   quota_t                        cfg_quota_r;
 
   // Per-module quota and usage
@@ -87,7 +87,7 @@ module mns_buffer_admission
   end
 
   always_ff @(posedge i_clk) begin
-    cfg_module_r            <= i_cfg.module_id;
+    cfg_module_r            <= module_index_t'(i_cfg.module_id);
     cfg_quota_r.cells       <= i_cfg.data[QUOTA_CELLS_LSB+:CELL_COUNT_W];
     cfg_quota_r.alpha_shift <= i_cfg.data[QUOTA_ALPHA_LSB+:ALPHA_SHIFT_W];
   end
@@ -121,8 +121,8 @@ module mns_buffer_admission
 
   // Module rules: static quota and alpha times the unreserved free cells
   assign module_known = 32'(i_admit_module) < N_MODULES;
-  assign quota = module_known ? quota_r[i_admit_module] : '0;
-  assign usage = module_known ? usage_r[i_admit_module] : '0;
+  assign quota = module_known ? quota_r[module_index_t'(i_admit_module)] : '0;
+  assign usage = module_known ? usage_r[module_index_t'(i_admit_module)] : '0;
   assign unreserved = free_total_r - reserved_r;
   assign module_demand = DEMAND_W'(usage) + DEMAND_W'(i_admit_cells);
   assign fits_quota = module_known && module_demand <= DEMAND_W'(quota.cells);

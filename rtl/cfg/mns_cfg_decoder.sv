@@ -2,6 +2,7 @@
 
 module mns_cfg_decoder
   import mns_pkg::*;
+  import mns_stage_pkg::*;
   import mns_cfg_pkg::*;
 (
     input  logic                               i_clk,
@@ -61,6 +62,7 @@ module mns_cfg_decoder
   logic           [        DEPTH_W-1:0]       depth;
   logic                                       opcode_known;
   logic                                       is_write;
+  logic                                       word_missing;
 
   // Error log
   logic                                       partial_error;
@@ -98,6 +100,11 @@ module mns_cfg_decoder
   assign depth = resource_depth(in_header.res);
   assign is_write = in_header.opcode == 4'(OP_WRITE);
 
+  // Stateful rows are numbered by ALU and word, so a word that the array does
+  // not hold is checked apart from the depth
+  assign word_missing = in_header.res == RES_STATEFUL &&
+      32'(in_header.index[STATEFUL_ADDR_W-1:0]) >= STATEFUL_ROWS;
+
   always_comb begin
     case (in_header.opcode)
       4'(OP_WRITE), 4'(OP_COMMIT), 4'(OP_DROP_ON), 4'(OP_DROP_OFF), 4'(OP_SYNC): begin
@@ -123,7 +130,7 @@ module mns_cfg_decoder
     end else if (in_header.length > RECORD_LENGTH_W'(CFG_WORDS_MAX) ||
                  (!is_write && in_header.length != '0)) begin
       field_error = MGMT_BAD_LENGTH;
-    end else if (is_write && DEPTH_W'(in_header.index) >= depth) begin
+    end else if (is_write && (DEPTH_W'(in_header.index) >= depth || word_missing)) begin
       field_error = MGMT_BAD_INDEX;
     end
   end

@@ -81,7 +81,7 @@ module mns_cfg_irq
         first_double.row          = ecc_r[source].row;
         if (ecc_r[source].module_valid &&
             ecc_r[source].module_id <= module_id_t'(OPERATOR_MODULE)) begin
-          double_modules[ecc_r[source].module_id] = 1'b1;
+          double_modules[module_index_t'(ecc_r[source].module_id)] = 1'b1;
         end
       end else if (ecc_valid_r[source]) begin
         corrected = corrected + 1'b1;
@@ -93,7 +93,7 @@ module mns_cfg_irq
       corrected = corrected + 1'b1;
     end
     if (i_scrub_double && i_scrub_module <= module_id_t'(OPERATOR_MODULE)) begin
-      double_modules[i_scrub_module] = 1'b1;
+      double_modules[module_index_t'(i_scrub_module)] = 1'b1;
     end
   end
 

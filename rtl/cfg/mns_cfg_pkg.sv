@@ -3,6 +3,7 @@
 package mns_cfg_pkg;
 
   import mns_pkg::*;
+  import mns_stage_pkg::*;
 
   // Management record header word
   typedef struct packed {
@@ -44,24 +45,24 @@ package mns_cfg_pkg;
     logic [DEPTH_W-1:0] depth;
     case (res)
       RES_VLAN_MAP:      depth = DEPTH_W'(4096);
-      RES_VNI_MAP:       depth = DEPTH_W'(64);
+      RES_VNI_MAP:       depth = DEPTH_W'(N_VNI_ENTRIES);
       RES_PORT_DEFAULT:  depth = DEPTH_W'(4);
       RES_MODULE_ENABLE: depth = DEPTH_W'(1);
       RES_RESERVED_PORT: depth = DEPTH_W'(1);
       RES_POLICER:       depth = DEPTH_W'(1);
       RES_BUFFER_QUOTA:  depth = DEPTH_W'(1);
       RES_DWRR_QUANTUM:  depth = DEPTH_W'(4);
-      RES_PARSE_STATE:   depth = DEPTH_W'(16);
-      RES_PARSE_TRANS:   depth = DEPTH_W'(32);
+      RES_PARSE_STATE:   depth = DEPTH_W'(N_PARSE_STATES);
+      RES_PARSE_TRANS:   depth = DEPTH_W'(N_PARSE_TRANSITIONS);
       RES_KEY_EXTRACT:   depth = DEPTH_W'(1);
       RES_KEY_MASK:      depth = DEPTH_W'(1);
       RES_SEGMENT:       depth = DEPTH_W'(1);
-      RES_VLIW:          depth = DEPTH_W'(16);
-      RES_EXACT_BUCKET:  depth = DEPTH_W'(2048);
-      RES_STASH:         depth = DEPTH_W'(16);
-      RES_TERNARY:       depth = DEPTH_W'(256);
-      RES_ACTION:        depth = DEPTH_W'(8464);
-      RES_STATEFUL:      depth = DEPTH_W'(65536);
+      RES_VLIW:          depth = DEPTH_W'(N_ACTIONS);
+      RES_EXACT_BUCKET:  depth = DEPTH_W'(EXACT_WAYS * BUCKETS);
+      RES_STASH:         depth = DEPTH_W'(STASH_DEPTH);
+      RES_TERNARY:       depth = DEPTH_W'(TERNARY_DEPTH);
+      RES_ACTION:        depth = DEPTH_W'(ACTION_ROWS);
+      RES_STATEFUL:      depth = DEPTH_W'(N_STATEFUL * STATEFUL_WORDS);
       RES_DEPARSE:       depth = DEPTH_W'(1);
       default:           depth = '0;
     endcase

@@ -77,10 +77,16 @@ module mns_cfg_regs
     input  logic       [      COUNTER_W-1:0] i_counter_read_data
 );
 
-  localparam int HIGH_MODULES = N_MODULES - AXIL_DATA_W;
   localparam int MODULE_FIELD_W = AXIL_ADDR_W - COUNTER_MODULE_SHIFT;
 
   typedef logic [AXIL_DATA_W-1:0] word_t;
+
+  // Module flags as a low and a high register, padded with zeros
+  typedef logic [2*AXIL_DATA_W-1:0] flag_pair_t;
+
+  if (N_MODULES > 2 * AXIL_DATA_W) begin : g_bad_modules
+    $error("mns_cfg_regs holds at most 64 module flags");
+  end
 
   // Write channel holding registers
   logic                          aw_full_r;
@@ -123,6 +129,13 @@ module mns_cfg_regs
   cell_count_t                   buffer_free_r;
   cell_count_t                   buffer_reserved_r;
   cell_count_t                   buffer_held_r;
+
+  // Module flag registers
+  flag_pair_t                    commit_done_pair;
+  flag_pair_t                    ecc_double_pair;
+  flag_pair_t                    active_bank_pair;
+  flag_pair_t                    drop_mode_pair;
+  flag_pair_t                    commit_pending_pair;
 
   // Accesses are whole words, so the byte offset is ignored
   logic                          unused_byte_offset;
@@ -213,16 +226,16 @@ module mns_cfg_regs
         o_irq_enable_write = write_go;
       end
       REG_COMMIT_DONE_LO: begin
-        o_commit_done_clear[AXIL_DATA_W-1:0] = write_go ? write_bits : '0;
+        o_commit_done_clear = write_go ? N_MODULES'(write_bits) : '0;
       end
       REG_COMMIT_DONE_HI: begin
-        o_commit_done_clear[N_MODULES-1:AXIL_DATA_W] = write_go ? write_bits[HIGH_MODULES-1:0] : '0;
+        o_commit_done_clear = write_go ? N_MODULES'({write_bits, word_t'(0)}) : '0;
       end
       REG_ECC_DOUBLE_LO: begin
-        o_ecc_double_clear[AXIL_DATA_W-1:0] = write_go ? write_bits : '0;
+        o_ecc_double_clear = write_go ? N_MODULES'(write_bits) : '0;
       end
       REG_ECC_DOUBLE_HI: begin
-        o_ecc_double_clear[N_MODULES-1:AXIL_DATA_W] = write_go ? write_bits[HIGH_MODULES-1:0] : '0;
+        o_ecc_double_clear = write_go ? N_MODULES'({write_bits, word_t'(0)}) : '0;
       end
       default: begin
         write_known = counter_address(aw_addr_r[AXIL_ADDR_W-1:COUNTER_INDEX_SHIFT]) ||
@@ -314,6 +327,13 @@ module mns_cfg_regs
     end
   end
 
+  // Pad the module flags to two registers
+  assign commit_done_pair    = flag_pair_t'(i_commit_done_flags);
+  assign ecc_double_pair     = flag_pair_t'(i_ecc_double_flags);
+  assign active_bank_pair    = flag_pair_t'(i_active_bank);
+  assign drop_mode_pair      = flag_pair_t'(i_drop_mode);
+  assign commit_pending_pair = flag_pair_t'(i_commit_pending);
+
   // Select a register value
   always_comb begin
     register_value = '0;
@@ -321,36 +341,36 @@ module mns_cfg_regs
     case ({
       decode_addr_r, 2'b00
     })
-      REG_ID: register_value = ID_VALUE;
-      REG_VERSION: register_value = VERSION_VALUE;
-      REG_CONTROL: register_value[CONTROL_MGMT_PAUSE] = mgmt_pause_r;
+      REG_ID:                   register_value = ID_VALUE;
+      REG_VERSION:              register_value = VERSION_VALUE;
+      REG_CONTROL:              register_value[CONTROL_MGMT_PAUSE] = mgmt_pause_r;
       REG_STATUS: begin
         register_value[STATUS_INIT_DONE] = i_init_done;
         register_value[STATUS_BUSY]      = i_busy;
       end
-      REG_IRQ_STATUS: register_value = word_t'(i_irq_status);
-      REG_IRQ_ENABLE: register_value = word_t'(i_irq_enable);
-      REG_COMMIT_DONE_LO: register_value = i_commit_done_flags[AXIL_DATA_W-1:0];
-      REG_COMMIT_DONE_HI: register_value = word_t'(i_commit_done_flags[N_MODULES-1:AXIL_DATA_W]);
-      REG_ECC_DOUBLE_LO: register_value = i_ecc_double_flags[AXIL_DATA_W-1:0];
-      REG_ECC_DOUBLE_HI: register_value = word_t'(i_ecc_double_flags[N_MODULES-1:AXIL_DATA_W]);
-      REG_ECC_CORRECTED: register_value = i_ecc_corrected_count;
-      REG_ECC_LOG: register_value = i_ecc_log;
-      REG_ERR_INJECT: register_value = inject_word;
-      REG_MGMT_ERROR_COUNT: register_value = i_mgmt_error_count;
+      REG_IRQ_STATUS:           register_value = word_t'(i_irq_status);
+      REG_IRQ_ENABLE:           register_value = word_t'(i_irq_enable);
+      REG_COMMIT_DONE_LO:       register_value = commit_done_pair[AXIL_DATA_W-1:0];
+      REG_COMMIT_DONE_HI:       register_value = commit_done_pair[2*AXIL_DATA_W-1:AXIL_DATA_W];
+      REG_ECC_DOUBLE_LO:        register_value = ecc_double_pair[AXIL_DATA_W-1:0];
+      REG_ECC_DOUBLE_HI:        register_value = ecc_double_pair[2*AXIL_DATA_W-1:AXIL_DATA_W];
+      REG_ECC_CORRECTED:        register_value = i_ecc_corrected_count;
+      REG_ECC_LOG:              register_value = i_ecc_log;
+      REG_ERR_INJECT:           register_value = inject_word;
+      REG_MGMT_ERROR_COUNT:     register_value = i_mgmt_error_count;
       REG_MGMT_ERROR_HEADER_LO: register_value = i_mgmt_error_header[AXIL_DATA_W-1:0];
       REG_MGMT_ERROR_HEADER_HI: register_value = i_mgmt_error_header[RECORD_WORD_W-1:AXIL_DATA_W];
-      REG_MGMT_ERROR_CAUSE: register_value = word_t'(i_mgmt_error_cause);
-      REG_SYNC_COUNT: register_value = i_sync_count;
-      REG_BUFFER_FREE: register_value = word_t'(buffer_free_r);
-      REG_BUFFER_RESERVED: register_value = word_t'(buffer_reserved_r);
-      REG_BUFFER_HELD: register_value = word_t'(buffer_held_r);
-      REG_ACTIVE_BANK_LO: register_value = i_active_bank[AXIL_DATA_W-1:0];
-      REG_ACTIVE_BANK_HI: register_value = word_t'(i_active_bank[N_MODULES-1:AXIL_DATA_W]);
-      REG_DROP_MODE_LO: register_value = i_drop_mode[AXIL_DATA_W-1:0];
-      REG_DROP_MODE_HI: register_value = word_t'(i_drop_mode[N_MODULES-1:AXIL_DATA_W]);
-      REG_COMMIT_PENDING_LO: register_value = i_commit_pending[AXIL_DATA_W-1:0];
-      REG_COMMIT_PENDING_HI: register_value = word_t'(i_commit_pending[N_MODULES-1:AXIL_DATA_W]);
+      REG_MGMT_ERROR_CAUSE:     register_value = word_t'(i_mgmt_error_cause);
+      REG_SYNC_COUNT:           register_value = i_sync_count;
+      REG_BUFFER_FREE:          register_value = word_t'(buffer_free_r);
+      REG_BUFFER_RESERVED:      register_value = word_t'(buffer_reserved_r);
+      REG_BUFFER_HELD:          register_value = word_t'(buffer_held_r);
+      REG_ACTIVE_BANK_LO:       register_value = active_bank_pair[AXIL_DATA_W-1:0];
+      REG_ACTIVE_BANK_HI:       register_value = active_bank_pair[2*AXIL_DATA_W-1:AXIL_DATA_W];
+      REG_DROP_MODE_LO:         register_value = drop_mode_pair[AXIL_DATA_W-1:0];
+      REG_DROP_MODE_HI:         register_value = drop_mode_pair[2*AXIL_DATA_W-1:AXIL_DATA_W];
+      REG_COMMIT_PENDING_LO:    register_value = commit_pending_pair[AXIL_DATA_W-1:0];
+      REG_COMMIT_PENDING_HI:    register_value = commit_pending_pair[2*AXIL_DATA_W-1:AXIL_DATA_W];
       default: begin
         register_value = i_scrub_value;
         register_known = scrub_address(decode_addr_r);

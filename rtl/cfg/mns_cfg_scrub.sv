@@ -33,7 +33,7 @@ module mns_cfg_scrub
   localparam int FIRST_STAGE_CLASS = 3;
   localparam int WAIT_W = $clog2(SCRUB_STATEFUL_WAIT + 1);
   localparam logic [OVERLAY_ADDR_W-1:0] LAST_SEGMENT_ROW = OVERLAY_ADDR_W'(OVERLAY_ROWS - 1);
-  localparam logic [STATEFUL_ADDR_W-1:0] LAST_WORD = '1;
+  localparam logic [STATEFUL_ADDR_W-1:0] LAST_WORD = STATEFUL_ADDR_W'(STATEFUL_ROWS - 1);
 
   // Rows of each class, the stateful class counted per array
   localparam int CLASS_ROWS[N_SCRUB_CLASSES] = '{
@@ -46,7 +46,7 @@ module mns_cfg_scrub
       VLIW_ROWS,
       2 * BUCKETS,
       ACTION_ROWS,
-      STATEFUL_WORDS
+      STATEFUL_ROWS
   };
 
   typedef enum logic [3:0] {

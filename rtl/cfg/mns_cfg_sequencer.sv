@@ -73,8 +73,8 @@ module mns_cfg_sequencer
   assign is_sync = i_record_header.opcode == 4'(OP_SYNC);
 
   // A write to the bank that a pending commit left is held until commit done
-  assign old_bank_hold = commit_pending_r[i_record_header.module_id] &&
-      i_record_header.bank != active_bank_r[i_record_header.module_id];
+  assign old_bank_hold = commit_pending_r[module_index_t'(i_record_header.module_id)] &&
+      i_record_header.bank != active_bank_r[module_index_t'(i_record_header.module_id)];
 
   assign writes_settled = write_settle_r == '0 && !maint_valid_r && maint_settle_r == '0;
   assign maint_accept = maint_valid_r && i_maint_ready;
@@ -88,7 +88,7 @@ module mns_cfg_sequencer
       end else if (is_write) begin
         can_take = !old_bank_hold;
       end else if (is_commit) begin
-        can_take = writes_settled && !commit_pending_r[i_record_header.module_id];
+        can_take = writes_settled && !commit_pending_r[module_index_t'(i_record_header.module_id)];
       end else if (is_drop_on || is_drop_off) begin
         can_take = 1'b1;
       end else if (is_sync) begin

@@ -19,6 +19,11 @@ package mns_pkg;
   localparam int MODULE_W = 6;
   typedef logic [MODULE_W-1:0] module_id_t;
 
+  // Index of a per-module table. It is narrower than a module ID only at the
+  // reduced sizes, and every ID is range-checked before it indexes a table.
+  localparam int MODULE_INDEX_W = $clog2(N_MODULES);
+  typedef logic [MODULE_INDEX_W-1:0] module_index_t;
+
   // Pipeline shape
   localparam int N_STAGES = 8;
   localparam int STAGE_W = 3;
@@ -240,6 +245,11 @@ package mns_pkg;
     logic [N_CONTAINERS-1:0] written;
     maint_t                  maint;
   } hv_side_t;
+
+  // Table sizes that the management decoder also checks
+  localparam int N_VNI_ENTRIES = LAYOUT_SMALL ? 4 : 64;
+  localparam int N_PARSE_STATES = LAYOUT_SMALL ? 2 : 16;
+  localparam int N_PARSE_TRANSITIONS = LAYOUT_SMALL ? 4 : 32;
 
   // Configuration resources
   typedef enum logic [7:0] {

@@ -71,7 +71,7 @@ module mns_egress_dwrr
   end
 
   // Serve the current queue, or move on and add the quantum
-  assign stay = eligible[current_r] && stay_ok[current_r];
+  assign stay = eligible[module_index_t'(current_r)] && stay_ok[module_index_t'(current_r)];
 
   always_comb begin
     deficit_nxt = deficit_r;
@@ -81,19 +81,19 @@ module mns_egress_dwrr
     if (i_issue_ready) begin
       if (stay) begin
         o_deq_valid = 1'b1;
-        deficit_nxt[current_r] = DEFICIT_W'(stay_left[current_r]);
+        deficit_nxt[module_index_t'(current_r)] = DEFICIT_W'(stay_left[module_index_t'(current_r)]);
       end else begin
-        if (!eligible[current_r]) begin
-          deficit_nxt[current_r] = '0;
+        if (!eligible[module_index_t'(current_r)]) begin
+          deficit_nxt[module_index_t'(current_r)] = '0;
         end
         if (|eligible) begin
           current_nxt = next_queue;
           o_deq_queue = next_queue;
-          if (arrive_ok[next_queue]) begin
+          if (arrive_ok[module_index_t'(next_queue)]) begin
             o_deq_valid = 1'b1;
-            deficit_nxt[next_queue] = DEFICIT_W'(arrive_left[next_queue]);
+            deficit_nxt[module_index_t'(next_queue)] = DEFICIT_W'(arrive_left[module_index_t'(next_queue)]);
           end else begin
-            deficit_nxt[next_queue] = DEFICIT_W'(arrive_sum[next_queue]);
+            deficit_nxt[module_index_t'(next_queue)] = DEFICIT_W'(arrive_sum[module_index_t'(next_queue)]);
           end
         end
       end
@@ -119,7 +119,7 @@ module mns_egress_dwrr
         quantum_r[queue] <= QUANTUM_RESET;
       end
     end else if (i_quantum_wr) begin
-      quantum_r[i_quantum_queue] <= i_quantum;
+      quantum_r[module_index_t'(i_quantum_queue)] <= i_quantum;
     end
   end
 
@@ -127,14 +127,14 @@ module mns_egress_dwrr
   a_current_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) current_r < QUEUE_LIMIT);
   a_deq_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> eligible[o_deq_queue]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> eligible[module_index_t'(o_deq_queue)]);
   a_deq_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> i_issue_ready);
   a_quantum_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_quantum_wr |-> i_quantum_queue < QUEUE_LIMIT);
   a_deficit_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_issue_ready && !stay && |eligible |-> !arrive_sum[next_queue][SUM_W-1]);
+      i_issue_ready && !stay && |eligible |-> !arrive_sum[module_index_t'(next_queue)][SUM_W-1]);
 `endif
 
 endmodule

@@ -63,16 +63,16 @@ module mns_egress_queues
   end
 
   // Pick the lists of this cycle
-  assign enq_list = enq_list_r[i_enq_queue];
-  assign deq_list = deq_list_r[i_deq_queue];
-  assign enq_list_busy = alloc_r[i_enq_queue][enq_list] != '0 ||
-      stored_r[i_enq_queue][enq_list] != '0;
+  assign enq_list = enq_list_r[module_index_t'(i_enq_queue)];
+  assign deq_list = deq_list_r[module_index_t'(i_deq_queue)];
+  assign enq_list_busy = alloc_r[module_index_t'(i_enq_queue)][enq_list] != '0 ||
+      stored_r[module_index_t'(i_enq_queue)][enq_list] != '0;
 
   // Fetch the successor of a list dequeued last cycle
-  assign fetch_issue = fetch_pend_r && stored_r[fetch_queue_r][fetch_list_r] != '0;
-  assign fetch_slot = head_r[fetch_queue_r][fetch_list_r] +
-      SLOT_W'(alloc_r[fetch_queue_r][fetch_list_r]);
-  assign link_rd_addr = fetch_r[fetch_queue_r][fetch_list_r];
+  assign fetch_issue = fetch_pend_r && stored_r[module_index_t'(fetch_queue_r)][fetch_list_r] != '0;
+  assign fetch_slot = head_r[module_index_t'(fetch_queue_r)][fetch_list_r] +
+      SLOT_W'(alloc_r[module_index_t'(fetch_queue_r)][fetch_list_r]);
+  assign link_rd_addr = fetch_r[module_index_t'(fetch_queue_r)][fetch_list_r];
   assign fill_entry = entry_t'(link_rd_data);
 
   always_ff @(posedge i_clk) begin
@@ -95,7 +95,7 @@ module mns_egress_queues
 
   // Link the new entry behind the tail
   assign link_wr_en   = i_enq_valid && enq_list_busy;
-  assign link_wr_addr = tail_r[i_enq_queue][enq_list];
+  assign link_wr_addr = tail_r[module_index_t'(i_enq_queue)][enq_list];
 
   mns_ram_1r1w #(
       .DEPTH(N_CELLS),
@@ -240,7 +240,7 @@ module mns_egress_queues
 `endif
   end
 
-  assign o_deq_entry = o_head_entry[i_deq_queue];
+  assign o_deq_entry = o_head_entry[module_index_t'(i_deq_queue)];
 
 `ifndef SYNTHESIS
   a_enq_queue_range :
@@ -248,7 +248,7 @@ module mns_egress_queues
   a_deq_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> i_deq_queue < QUEUE_LIMIT);
   a_deq_head_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> o_head_valid[i_deq_queue]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> o_head_valid[module_index_t'(i_deq_queue)]);
   a_fill_follows_fetch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_issue |=> fill_valid_r);
 `endif

@@ -294,8 +294,8 @@ module mns_ingress
   // Cycle 1: checks known at the second word of a long frame. They read the
   // held classification, which is the same at that word, to keep the VNI match
   // off the admission path into the buffer.
-  assign enable1 = module_enable[held_class1.module_id];
-  assign reload1 = i_drop_mode[held_class1.module_id];
+  assign enable1 = module_enable[module_index_t'(held_class1.module_id)];
+  assign reload1 = i_drop_mode[module_index_t'(held_class1.module_id)];
   assign long_request1 = long_start1 && held_class1.reason == DROP_NONE && enable1 && !reload1 &&
       !held_class1.reserved_hit;
 
@@ -346,7 +346,7 @@ module mns_ingress
   end
 
   // Sample the bank as the module goes ahead
-  assign ahead_bank        = i_active_bank[ahead_module_r];
+  assign ahead_bank        = i_active_bank[module_index_t'(ahead_module_r)];
   assign o_ahead.valid     = ahead_valid_r;
   assign o_ahead.module_id = ahead_module_r;
   assign o_ahead.bank      = ahead_bank;
@@ -411,9 +411,9 @@ module mns_ingress
   end
 
   // Cycle 2: checks in order, the first failure names the reason
-  assign index2     = port_index(s2_port_r);
-  assign disabled2  = !module_enable[s2_module_r] || (s2_long_r && early_disabled_r[index2]);
-  assign reloading2 = i_drop_mode[s2_module_r] || (s2_long_r && early_reload_r[index2]);
+  assign index2 = port_index(s2_port_r);
+  assign disabled2  = !module_enable[module_index_t'(s2_module_r)] || (s2_long_r && early_disabled_r[index2]);
+  assign reloading2 = i_drop_mode[module_index_t'(s2_module_r)] || (s2_long_r && early_reload_r[index2]);
 
   always_comb begin
     early_reason2 = DROP_NONE;

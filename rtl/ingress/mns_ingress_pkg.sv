@@ -7,7 +7,7 @@ package mns_ingress_pkg;
   // Classification tables
   localparam int VLAN_ROWS = 4096;
   localparam int VID_W = 12;
-  localparam int VNI_ENTRIES = LAYOUT_SMALL ? 4 : 64;
+  localparam int VNI_ENTRIES = N_VNI_ENTRIES;
   localparam int VNI_W = 24;
 
   // Protocol constants

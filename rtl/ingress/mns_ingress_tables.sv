@@ -250,7 +250,7 @@ module mns_ingress_tables
         port_default_r[N_PORTS>1?port_index_t'(cfg_index_r) : '0] <= map_row;
       end
       if (enable_write) begin
-        module_enable_r[cfg_module_r] <= cfg_data_r[0];
+        module_enable_r[module_index_t'(cfg_module_r)] <= cfg_data_r[0];
       end
       if (reserved_write) begin
         reserved_r <= cfg_data_r[RESERVED_ROW_W-1:0];

@@ -5,9 +5,9 @@ package mns_parser_pkg;
   import mns_pkg::*;
 
   // Program shape
-  localparam int N_STATES = LAYOUT_SMALL ? 2 : 16;
+  localparam int N_STATES = N_PARSE_STATES;
   localparam int STATE_W = 4;
-  localparam int N_TRANSITIONS = LAYOUT_SMALL ? 4 : 32;
+  localparam int N_TRANSITIONS = N_PARSE_TRANSITIONS;
   localparam int TRANSITION_W = 5;
   localparam int N_EXTRACTS = LAYOUT_SMALL ? 2 : 8;
   localparam int LOOKAHEAD_W = 16;

@@ -122,6 +122,7 @@ module mns_stage
   action_row_t                                                action;
   stage_ecc_t                                                 action_ecc;
   logic            [ ACTION_INDEX_W-1:0]                      action_index_r;
+  logic            [    VLIW_ADDR_W-1:0]                      vliw_row;
   logic            [  ACTION_DATA_W-1:0]                      action_data_r;
   logic            [  ACTION_DATA_W-1:0]                      action_data_vliw_r;
   vliw_t                                                      vliw;
@@ -412,11 +413,13 @@ module mns_stage
   end
 
   // Cycles 6 and 7: instruction, stateful drop rule, operand crossbar
+  assign vliw_row = {module_index_t'(control_r[6].module_id), control_r[6].bank, action_index_r};
+
   mns_stage_vliw u_vliw (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_rd_en           (control_r[6].live),
-      .i_rd_row          ({control_r[6].module_id, control_r[6].bank, action_index_r}),
+      .i_rd_row          (vliw_row),
       .i_wr_en           (wr_en[TABLE_VLIW]),
       .i_wr_row          (wr_row[VLIW_ADDR_W-1:0]),
       .i_wr_data         (wr_data[VLIW_W-1:0]),
@@ -696,15 +699,16 @@ module mns_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ecc.module_valid |-> o_side.valid);
 
   // Partition checks against a copy of the segment table
-  segment_t                  check_segment_table         [OVERLAY_ROWS];
-  segment_t                  check_segment_ahead_r;
-  segment_t                  check_segment_r             [0:LAST_CYCLE];
-  logic     [  LAST_CYCLE:2] check_outside_r;
-  logic                      check_bucket_outside;
-  logic                      check_index_outside;
-  logic     [N_STATEFUL-1:0] check_stateful_write;
-  logic     [N_STATEFUL-1:0] check_stateful_write_inside;
-  logic     [N_STATEFUL-1:0] check_stateful_read_inside;
+  segment_t                      check_segment_table         [OVERLAY_ROWS];
+  logic     [OVERLAY_ADDR_W-1:0] check_ahead_row;
+  segment_t                      check_segment_ahead_r;
+  segment_t                      check_segment_r             [0:LAST_CYCLE];
+  logic     [      LAST_CYCLE:2] check_outside_r;
+  logic                          check_bucket_outside;
+  logic                          check_index_outside;
+  logic     [    N_STATEFUL-1:0] check_stateful_write;
+  logic     [    N_STATEFUL-1:0] check_stateful_write_inside;
+  logic     [    N_STATEFUL-1:0] check_stateful_read_inside;
 
   function automatic logic check_inside(int index, int base, int count);
     return index >= base && index < base + count;
@@ -736,8 +740,10 @@ module mns_stage
     end
   end
 
+  assign check_ahead_row = {module_index_t'(i_ahead.module_id), i_ahead.bank};
+
   always_ff @(posedge i_clk) begin
-    check_segment_ahead_r <= check_segment_table[{i_ahead.module_id, i_ahead.bank}];
+    check_segment_ahead_r <= check_segment_table[check_ahead_row];
     check_segment_r[0] <= check_segment_ahead_r;
     for (int cycle = 1; cycle <= LAST_CYCLE; cycle++) begin
       check_segment_r[cycle] <= check_segment_r[cycle-1];

@@ -66,7 +66,7 @@ module mns_stage_cfg
 
   // Decode the resource
   assign module_ok   = 32'(cfg_r.module_id) < N_MODULES;
-  assign overlay_row = {cfg_r.module_id, cfg_r.bank};
+  assign overlay_row = {module_index_t'(cfg_r.module_id), cfg_r.bank};
 
   always_comb begin
     cfg_table = '0;

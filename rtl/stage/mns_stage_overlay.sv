@@ -53,7 +53,7 @@ module mns_stage_overlay
 
   // Read the rows of the module and bank ahead of the vector
   assign rd_en  = i_ahead.valid && 32'(i_ahead.module_id) < N_MODULES;
-  assign rd_row = {i_ahead.module_id, i_ahead.bank};
+  assign rd_row = {module_index_t'(i_ahead.module_id), i_ahead.bank};
 
   always_ff @(posedge i_clk) begin
     rd_row_r <= rd_row;

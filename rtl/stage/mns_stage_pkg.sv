@@ -208,7 +208,7 @@ package mns_stage_pkg;
     logic [N_H-1:0][15:0]                  h_b;
   } operands_t;
   localparam int OVERLAY_ROWS = N_MODULES * 2;
-  localparam int OVERLAY_ADDR_W = MODULE_W + 1;
+  localparam int OVERLAY_ADDR_W = MODULE_INDEX_W + 1;
   localparam int VLIW_ROWS = OVERLAY_ROWS * N_ACTIONS;
   localparam int VLIW_ADDR_W = OVERLAY_ADDR_W + ACTION_INDEX_W;
 
