@@ -290,6 +290,49 @@ width are the same at both sizes.
      - 32,768
      - 1,024
 
+Rows that hold one field per container, extract, deparser field or slot
+lose the fields of the missing ones, and the segment entry narrows its base
+and count fields with the tables. Every other field keeps its width and
+order, so it moves down by the bits left out below it. The 32-bit selectors
+(``w0_sel``, ``w1_sel``, the operands of the W and M ALUs and the stateful
+destination) count the W words and then the M words, as at full size, so
+at the reduced sizes 0 is W0, 1 is M0 and 2 is M1. A selector past the last
+word reads zero, and a stateful destination past M1 writes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - row
+     - full size
+     - reduced size
+     - layout at the reduced sizes
+   * - segment entry (0x22)
+     - 125 bits
+     - 103 bits
+     - ``exact_base`` 7:0, ``exact_count`` 16:8 (up to 256), ``stash_base``
+       17, ``stash_count`` 19:18, ``ternary_base`` 21:20, ``ternary_count``
+       24:22, ``default_action`` 28:25, ``sf0_offset`` 43:29, ``sf0_range``
+       59:44, ``sf0_container`` 65:60, ``sf1_offset`` 80:66, ``sf1_range``
+       96:81, ``sf1_container`` 102:97
+   * - VLIW row (0x23)
+     - 880 bits
+     - 106 bits
+     - ALU writing H0 17:0, W0 35:18, D0 53:36, M1 71:54, stateful ALU 0
+       88:72, stateful ALU 1 105:89
+   * - exact bucket row (0x24)
+     - 928 bits
+     - 464 bits
+     - slot 0 in 231:0, slot 1 in 463:232
+   * - parser state row (0x10)
+     - 164 bits
+     - 74 bits
+     - extract 0 in 58:44, extract 1 in 73:59, bits 43:0 as at full size
+   * - deparser program (0x30)
+     - 637 bits
+     - 559 bits
+     - field 0 in 545:533, field 1 in 558:546, bits 532:0 as at full size
+
 The module ID stays 6 bits wide, so the operator module is module 2 at the
 reduced sizes. A table with one row or bit per module is indexed by the low
 ``MODULE_INDEX_W`` bits of the ID (2 at the reduced sizes, 6 at full
@@ -308,9 +351,10 @@ of four. The bucket, action, VLIW and stateful RAMs keep their macros with
 fewer rows. The key extractor, key mask and segment overlays are built with
 the forced-macro option, because their 6 rows fall under the flop limit.
 The base and count fields of the segment entry narrow with the tables. The
-stateful address stays 15 bits wide. At the reduced sizes an address of
-1,024 or more is out of range (``DROP_STATEFUL_RANGE``), and a maintenance
-slot reaches its word through the low 10 bits of ``maint.addr``.
+stateful address stays 15 bits wide. At the reduced sizes a packet address
+of 1,024 or more is out of range (``DROP_STATEFUL_RANGE``). The decoder
+refuses a stateful record for such a word, and the scrubber stops at word
+1,023, so a maintenance slot never carries one.
 
 The cells of each block after the flow's synthesis step were counted with
 ``make pnr DESIGN=<block> FLIST=<list> PARAMS= PNR_TARGET=synth``, with

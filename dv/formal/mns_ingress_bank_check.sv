@@ -24,7 +24,7 @@ module mns_ingress_bank_check
 
   // The bank goes ahead as the sequencer shows it for the module in that cycle
   assign sample_rule = !i_ahead.valid || 32'(i_ahead.module_id) >= N_MODULES ||
-      i_ahead.bank == i_active_bank[i_ahead.module_id];
+      i_ahead.bank == i_active_bank[module_index_t'(i_ahead.module_id)];
 
   // A launched packet carries the module and bank that went ahead, whatever the banks do since
   assign launch_rule = !i_side.valid || (expected_r[T_AHEAD].valid &&

@@ -14,7 +14,7 @@ bind mns_parser mns_bank_check #(
     .i_ahead      (i_ahead),
     .i_side       (i_side),
     .i_read_en    (u_program.read_en),
-    .i_read_module(u_program.read_row[mns_pkg::MODULE_W:1]),
+    .i_read_module(mns_pkg::module_id_t'(u_program.read_row[mns_parser_pkg::PROGRAM_ADDR_W-1:1])),
     .i_read_bank  (u_program.read_row[0]),
     .i_out_ahead  (o_ahead),
     .i_out_valid  (o_side.valid),

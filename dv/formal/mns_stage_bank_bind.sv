@@ -18,7 +18,8 @@ bind mns_stage mns_bank_check #(
     .i_side       (i_side),
     .i_read_en    ({1'b0, u_overlay.rd_en}),
     .i_read_module({
-      u_vliw.i_rd_row[mns_stage_pkg::ACTION_INDEX_W+1+:mns_pkg::MODULE_W], u_overlay.rd_row[mns_pkg::MODULE_W:1]
+      mns_pkg::module_id_t'(u_vliw.i_rd_row[mns_stage_pkg::VLIW_ADDR_W-1:mns_stage_pkg::ACTION_INDEX_W+1]),
+      mns_pkg::module_id_t'(u_overlay.rd_row[mns_stage_pkg::OVERLAY_ADDR_W-1:1])
     }),
     .i_read_bank  ({u_vliw.i_rd_row[mns_stage_pkg::ACTION_INDEX_W], u_overlay.rd_row[0]}),
     .i_out_ahead  (o_ahead),
