@@ -436,3 +436,36 @@ A read includes every event presented to ``mns_cfg`` at least 3 cycles
 before its address is accepted. At the ports of the block, the counting
 unit's own latency adds to this, so you wait a few cycles after traffic
 stops before you read final values.
+
+Reduced sizes
+-------------
+
+The build with ``MNS_LAYOUT_SMALL`` defined (see :doc:`pnr`, Blocks and
+sizes) keeps every offset, field and access type above. It has three
+modules, tenants 0 and 1 and the operator module 2, and only the ranges
+that hold one bit or one counter block per module change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - full size
+     - reduced sizes
+   * - ``COMMIT_DONE_LO``, ``ECC_DOUBLE_LO``, ``ACTIVE_BANK_LO``,
+       ``DROP_MODE_LO``, ``COMMIT_PENDING_LO``
+     - bit ``m`` for module ``m`` (0 to 31)
+     - bit ``m`` for module ``m`` (0 to 2), bits 31:3 read as zero
+   * - ``COMMIT_DONE_HI``, ``ECC_DOUBLE_HI``, ``ACTIVE_BANK_HI``,
+       ``DROP_MODE_HI``, ``COMMIT_PENDING_HI``
+     - bit 0 for module 32
+     - read as zero, and a write of 1 clears nothing
+   * - counters
+     - modules 0 to 32, 0x1000 to 0x30A7
+     - modules 0 to 2, 0x1000 to 0x12A7
+
+At the reduced sizes a counter offset of module 3 or above (0x1300 to
+0x30A7) is unmapped and gets ``SLVERR``. The scrubber walks the rows that
+the reduced RAMs hold, so ``SCRUB_LAST`` and the row limit name rows within
+them (6 overlay rows, 96 VLIW rows, 512 bucket rows, 1,030 action rows and
+1,024 words of each stateful array). The header ``sw/mns_regs.h`` gives the
+full-size map.
