@@ -71,13 +71,14 @@ module mns_buffer_free_list
       .WIDTH      (ROW_W),
       .FORCE_MACRO(LAYOUT_SMALL)
   ) u_ring (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_sweep_valid || ram_write),
-      .i_wr_addr(ram_wr_addr),
-      .i_wr_data(ram_wr_data),
-      .i_rd_en  (ram_read),
-      .i_rd_addr(ram_head_r),
-      .o_rd_data(ram_rd_data)
+      .i_clk         (i_clk),
+      .i_wr_en       (i_sweep_valid || ram_write),
+      .i_wr_addr     (ram_wr_addr),
+      .i_wr_data     (ram_wr_data),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (ram_read),
+      .i_rd_addr     (ram_head_r),
+      .o_rd_data     (ram_rd_data)
   );
 
   // Shift out the taken row, then append the arrival and the bypass

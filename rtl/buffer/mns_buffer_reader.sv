@@ -48,13 +48,14 @@ module mns_buffer_reader
       .DEPTH(N_CELLS),
       .WIDTH(CELL_ID_W)
   ) u_link (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_link_valid),
-      .i_wr_addr(i_link_addr),
-      .i_wr_data(i_link_data),
-      .i_rd_en  (taken),
-      .i_rd_addr(i_read_cell),
-      .o_rd_data(link_rd_data)
+      .i_clk         (i_clk),
+      .i_wr_en       (i_link_valid),
+      .i_wr_addr     (i_link_addr),
+      .i_wr_data     (i_link_data),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (taken),
+      .i_rd_addr     (i_read_cell),
+      .o_rd_data     (link_rd_data)
   );
 
   // Queue the cell for release

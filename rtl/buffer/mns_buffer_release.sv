@@ -124,13 +124,14 @@ module mns_buffer_release
       .DEPTH(N_CELLS),
       .WIDTH(CELL_ID_W)
   ) u_link (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_link_valid),
-      .i_wr_addr(i_link_addr),
-      .i_wr_data(i_link_data),
-      .i_rd_en  (link_read),
-      .i_rd_addr(walk_cell),
-      .o_rd_data(link_rd_data)
+      .i_clk         (i_clk),
+      .i_wr_en       (i_link_valid),
+      .i_wr_addr     (i_link_addr),
+      .i_wr_data     (i_link_data),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (link_read),
+      .i_rd_addr     (walk_cell),
+      .o_rd_data     (link_rd_data)
   );
 
   // Start the next chain when the walker is idle or on its last cell

@@ -93,13 +93,14 @@ module mns_cfg_counter_bank
       .DEPTH(ROWS),
       .WIDTH(DATA_W)
   ) u_update_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (write_en),
-      .i_wr_addr(write_row),
-      .i_wr_data(write_data),
-      .i_rd_en  (i_event_valid),
-      .i_rd_addr(i_event_row),
-      .o_rd_data(update_data)
+      .i_clk         (i_clk),
+      .i_wr_en       (write_en),
+      .i_wr_addr     (write_row),
+      .i_wr_data     (write_data),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (i_event_valid),
+      .i_rd_addr     (i_event_row),
+      .o_rd_data     (update_data)
   );
 
   // Copy that serves register reads, so events never delay them
@@ -107,13 +108,14 @@ module mns_cfg_counter_bank
       .DEPTH(ROWS),
       .WIDTH(DATA_W)
   ) u_read_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (write_en),
-      .i_wr_addr(write_row),
-      .i_wr_data(write_data),
-      .i_rd_en  (i_read_valid),
-      .i_rd_addr(i_read_row),
-      .o_rd_data(o_read_data)
+      .i_clk         (i_clk),
+      .i_wr_en       (write_en),
+      .i_wr_addr     (write_row),
+      .i_wr_data     (write_data),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (i_read_valid),
+      .i_rd_addr     (i_read_row),
+      .o_rd_data     (o_read_data)
   );
 
 `ifndef SYNTHESIS

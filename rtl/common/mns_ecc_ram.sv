@@ -3,7 +3,8 @@
 module mns_ecc_ram #(
     parameter int DEPTH       = 64,
     parameter int DATA_W      = 32,
-    parameter bit FORCE_MACRO = 1'b0
+    parameter bit FORCE_MACRO = 1'b0,
+    parameter bit SWEEP_TILES = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -28,7 +29,9 @@ module mns_ecc_ram #(
 
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int CODE_W = DATA_W + mns_pkg::ecc_bits(DATA_W);
-  localparam logic [ADDR_W-1:0] LAST_ROW = ADDR_W'(DEPTH - 1);
+  // A sweep of every tile at once visits the rows of one tile only
+  localparam int SWEEP_ROWS = SWEEP_TILES ? mns_pkg::ram_tile_depth(DEPTH, CODE_W) : DEPTH;
+  localparam logic [ADDR_W-1:0] LAST_ROW = ADDR_W'(SWEEP_ROWS - 1);
 
   logic              init_busy_r;
   logic [ADDR_W-1:0] sweep_row_r;
@@ -46,6 +49,7 @@ module mns_ecc_ram #(
   logic              writeback_cancel;
 
   logic              ram_wr_en;
+  logic              all_tiles;
   logic [ADDR_W-1:0] ram_wr_addr;
   logic [DATA_W-1:0] ram_wr_data;
   logic [       1:0] flip;
@@ -158,6 +162,8 @@ module mns_ecc_ram #(
       .o_code(wr_code)
   );
 
+  assign all_tiles   = SWEEP_TILES && i_rst_n && init_busy_r;
+
   // Read port: packets first, scrub reads in idle cycles
   assign ram_rd_en   = i_rd_en || scrub_read;
   assign ram_rd_addr = i_rd_en ? i_rd_addr : scrub_addr_r;
@@ -167,13 +173,14 @@ module mns_ecc_ram #(
       .WIDTH      (CODE_W),
       .FORCE_MACRO(FORCE_MACRO)
   ) u_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (ram_wr_en),
-      .i_wr_addr(ram_wr_addr),
-      .i_wr_data(wr_code ^ CODE_W'(flip)),
-      .i_rd_en  (ram_rd_en),
-      .i_rd_addr(ram_rd_addr),
-      .o_rd_data(rd_code)
+      .i_clk         (i_clk),
+      .i_wr_en       (ram_wr_en),
+      .i_wr_addr     (ram_wr_addr),
+      .i_wr_data     (wr_code ^ CODE_W'(flip)),
+      .i_wr_all_tiles(all_tiles),
+      .i_rd_en       (ram_rd_en),
+      .i_rd_addr     (ram_rd_addr),
+      .o_rd_data     (rd_code)
   );
 
   // Decode the row read last cycle

@@ -366,4 +366,37 @@ package mns_pkg;
     return p + 1;
   endfunction
 
+  // Register-file macros of the two-port RAM wrapper, area in 0.01 um2
+  localparam int N_RAM_MACROS = 3;
+  localparam int RAM_MACRO_DEPTH[N_RAM_MACROS] = '{32, 64, 128};
+  localparam int RAM_MACRO_WIDTH[N_RAM_MACROS] = '{46, 64, 64};
+  localparam int RAM_MACRO_AREA[N_RAM_MACROS] = '{10214, 23408, 28090};
+
+  // Pick the macro that tiles an array in the least area
+  function automatic int ram_macro(int depth, int width);
+    int best;
+    longint best_area;
+    longint area;
+    int tiles;
+    best = 0;
+    best_area = 0;
+    for (int macro = 0; macro < N_RAM_MACROS; macro++) begin
+      tiles = ((depth + RAM_MACRO_DEPTH[macro] - 1) / RAM_MACRO_DEPTH[macro]) *
+          ((width + RAM_MACRO_WIDTH[macro] - 1) / RAM_MACRO_WIDTH[macro]);
+      area = longint'(tiles) * longint'(RAM_MACRO_AREA[macro]);
+      if (macro == 0 || area < best_area) begin
+        best = macro;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  // Rows of one tile of an array, also when it is built from flops
+  function automatic int ram_tile_depth(int depth, int width);
+    int tile_depth;
+    tile_depth = RAM_MACRO_DEPTH[ram_macro(depth, width)];
+    return tile_depth < depth ? tile_depth : depth;
+  endfunction
+
 endpackage

@@ -9,6 +9,7 @@ module mns_ram_1r1w #(
     input  logic                     i_wr_en,
     input  logic [$clog2(DEPTH)-1:0] i_wr_addr,
     input  logic [        WIDTH-1:0] i_wr_data,
+    input  logic                     i_wr_all_tiles,
     input  logic                     i_rd_en,
     input  logic [$clog2(DEPTH)-1:0] i_rd_addr,
     output logic [        WIDTH-1:0] o_rd_data
@@ -28,38 +29,14 @@ module mns_ram_1r1w #(
   // small overlays that would otherwise add up to a large flop area.
   localparam bit USE_MACRO = MACROS_ENABLED && (FORCE_MACRO || DEPTH * WIDTH > FLOP_MAX_BITS);
 
-  // Candidate fakeregfile macros, area in units of 0.01 um2
-  localparam int N_MACROS = 3;
+  // Macro indices of the package's table
   localparam int RF_32X46 = 0;
   localparam int RF_64X64 = 1;
   localparam int RF_128X64 = 2;
-  localparam int MACRO_DEPTH[N_MACROS] = '{32, 64, 128};
-  localparam int MACRO_WIDTH[N_MACROS] = '{46, 64, 64};
-  localparam int MACRO_AREA[N_MACROS] = '{10214, 23408, 28090};
 
-  // Pick the macro that tiles the array in the least area
-  function automatic int pick_macro();
-    int best;
-    longint best_area;
-    longint area;
-    int tiles;
-    best = 0;
-    best_area = 0;
-    for (int macro = 0; macro < N_MACROS; macro++) begin
-      tiles = ((DEPTH + MACRO_DEPTH[macro] - 1) / MACRO_DEPTH[macro]) *
-          ((WIDTH + MACRO_WIDTH[macro] - 1) / MACRO_WIDTH[macro]);
-      area = longint'(tiles) * longint'(MACRO_AREA[macro]);
-      if (macro == 0 || area < best_area) begin
-        best = macro;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int MACRO = pick_macro();
-  localparam int TILE_DEPTH = MACRO_DEPTH[MACRO];
-  localparam int TILE_WIDTH = MACRO_WIDTH[MACRO];
+  localparam int MACRO = mns_pkg::ram_macro(DEPTH, WIDTH);
+  localparam int TILE_DEPTH = mns_pkg::RAM_MACRO_DEPTH[MACRO];
+  localparam int TILE_WIDTH = mns_pkg::RAM_MACRO_WIDTH[MACRO];
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -98,7 +75,7 @@ module mns_ram_1r1w #(
     assign wr_data_padded = (COLS * TILE_WIDTH)'(i_wr_data);
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign row_wr_en[row] = i_wr_en && wr_row == ROW_W'(row);
+      assign row_wr_en[row] = i_wr_en && (i_wr_all_tiles || wr_row == ROW_W'(row));
       assign row_rd_en[row] = i_rd_en && rd_row == ROW_W'(row);
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
@@ -162,8 +139,15 @@ module mns_ram_1r1w #(
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rd_data_r;
 
+    // Write one row, or the same row of every tile as the macros would
     always_ff @(posedge i_clk) begin
-      if (i_wr_en) begin
+      if (i_wr_en && i_wr_all_tiles) begin
+        for (int row = 0; row < ROWS; row++) begin
+          if (row * TILE_DEPTH + int'(i_wr_addr) < DEPTH) begin
+            mem_r[row*TILE_DEPTH+int'(i_wr_addr)] <= i_wr_data;
+          end
+        end
+      end else if (i_wr_en) begin
         mem_r[i_wr_addr] <= i_wr_data;
       end
     end
@@ -182,6 +166,8 @@ module mns_ram_1r1w #(
   // their random power-up state while reset is applied.
   a_wr_addr_range :
   assert property (@(posedge i_clk) (##1 i_wr_en) |-> 32'(i_wr_addr) < DEPTH);
+  a_all_tiles_row :
+  assert property (@(posedge i_clk) (##1 i_wr_en && i_wr_all_tiles) |-> 32'(i_wr_addr) < TILE_DEPTH);
   a_rd_addr_range :
   assert property (@(posedge i_clk) (##1 i_rd_en) |-> 32'(i_rd_addr) < DEPTH);
 `endif

@@ -101,13 +101,14 @@ module mns_egress_queues
       .DEPTH(N_CELLS),
       .WIDTH(LINK_W)
   ) u_link (
-      .i_clk    (i_clk),
-      .i_wr_en  (link_wr_en),
-      .i_wr_addr(link_wr_addr),
-      .i_wr_data(i_enq_entry),
-      .i_rd_en  (fetch_issue),
-      .i_rd_addr(link_rd_addr),
-      .o_rd_data(link_rd_data)
+      .i_clk         (i_clk),
+      .i_wr_en       (link_wr_en),
+      .i_wr_addr     (link_wr_addr),
+      .i_wr_data     (i_enq_entry),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (fetch_issue),
+      .i_rd_addr     (link_rd_addr),
+      .o_rd_data     (link_rd_data)
   );
 
   for (genvar queue = 0; queue < N_QUEUES; queue++) begin : g_queue

@@ -148,13 +148,14 @@ module mns_egress_reader
       .DEPTH(N_CELLS),
       .WIDTH(DESC_W)
   ) u_desc (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_desc_wr_valid),
-      .i_wr_addr(i_desc_wr_cell),
-      .i_wr_data(i_desc_wr_row),
-      .i_rd_en  (fetch_valid),
-      .i_rd_addr(i_issue[fetch_output].entry.first_cell),
-      .o_rd_data(desc_rd_data)
+      .i_clk         (i_clk),
+      .i_wr_en       (i_desc_wr_valid),
+      .i_wr_addr     (i_desc_wr_cell),
+      .i_wr_data     (i_desc_wr_row),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (fetch_valid),
+      .i_rd_addr     (i_issue[fetch_output].entry.first_cell),
+      .o_rd_data     (desc_rd_data)
   );
 
   // Work out the cell byte counts of the packet

@@ -129,13 +129,14 @@ module mns_egress_stream
       .DEPTH(RETURN_DEPTH),
       .WIDTH(CELL_W)
   ) u_cells (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_cell_valid),
-      .i_wr_addr(write_slot_r),
-      .i_wr_data(i_cell.data),
-      .i_rd_en  (cell_read),
-      .i_rd_addr(cell_read_slot),
-      .o_rd_data(cell_data)
+      .i_clk         (i_clk),
+      .i_wr_en       (i_cell_valid),
+      .i_wr_addr     (write_slot_r),
+      .i_wr_data     (i_cell.data),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (cell_read),
+      .i_rd_addr     (cell_read_slot),
+      .o_rd_data     (cell_data)
   );
 
   assign o_cell_pop = cell_done;

@@ -25,13 +25,14 @@ module mns_header_cache
       .DEPTH(HC_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_wr_en),
-      .i_wr_addr(i_wr_slot),
-      .i_wr_data({i_wr_record, i_wr_window}),
-      .i_rd_en  (i_rd_en),
-      .i_rd_addr(i_rd_slot),
-      .o_rd_data(rd_entry)
+      .i_clk         (i_clk),
+      .i_wr_en       (i_wr_en),
+      .i_wr_addr     (i_wr_slot),
+      .i_wr_data     ({i_wr_record, i_wr_window}),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (i_rd_en),
+      .i_rd_addr     (i_rd_slot),
+      .o_rd_data     (rd_entry)
   );
 
   assign o_rd_window = rd_entry[WINDOW_W-1:0];

@@ -471,13 +471,14 @@ module mns_stage
       .DEPTH(DELAY_DEPTH),
       .WIDTH(DELAY_W)
   ) u_delay (
-      .i_clk    (i_clk),
-      .i_wr_en  (1'b1),
-      .i_wr_addr(delay_ptr_r),
-      .i_wr_data({i_side, i_hv}),
-      .i_rd_en  (1'b1),
-      .i_rd_addr(delay_ptr_r - DELAY_PTR_W'(DELAY_READ_CYCLE)),
-      .o_rd_data(delay_out)
+      .i_clk         (i_clk),
+      .i_wr_en       (1'b1),
+      .i_wr_addr     (delay_ptr_r),
+      .i_wr_data     ({i_side, i_hv}),
+      .i_wr_all_tiles(1'b0),
+      .i_rd_en       (1'b1),
+      .i_rd_addr     (delay_ptr_r - DELAY_PTR_W'(DELAY_READ_CYCLE)),
+      .o_rd_data     (delay_out)
   );
 
   assign {side_delayed, hv_delayed} = delay_out;

@@ -32,8 +32,9 @@ module mns_stage_action
   /* verilator lint_on UNUSEDSIGNAL */
 
   mns_ecc_ram #(
-      .DEPTH (ACTION_ROWS),
-      .DATA_W(ACTION_ROW_W)
+      .DEPTH(ACTION_ROWS),
+      .DATA_W(ACTION_ROW_W),
+      .SWEEP_TILES(1'b1)
   ) u_ram (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),

@@ -67,8 +67,9 @@ module mns_stage_stateful
 
   // Cycle 1: read the word
   mns_ecc_ram #(
-      .DEPTH (STATEFUL_ROWS),
-      .DATA_W(VALUE_W)
+      .DEPTH(STATEFUL_ROWS),
+      .DATA_W(VALUE_W),
+      .SWEEP_TILES(1'b1)
   ) u_ram (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
