@@ -31,13 +31,19 @@ DESIGN ?= $(TOP)
 
 .PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
 
+# Parallel jobs, from the cores this run may use (nproc follows taskset).
+# At most five checks run beside the top builds, because two elaborations
+# take about 12 GiB and a proof up to 4 GiB.
+JOBS ?= $(shell nproc)
+CHECK_JOBS ?= $(shell echo $$(( $(JOBS) < 5 ? $(JOBS) : 5 )))
+
 # Lint, elaborate and prove while the tops build, then test on coverage
 # builds and check the coverage
 ci: export MNS_COVERAGE := 1
 ci:
 	mkdir -p build
 	$(MAKE) tops > build/tops.log 2>&1 & tops=$$!; status=0; \
-	  $(MAKE) -j5 --output-sync=target lint-format lint-nic lint-switch elab-nic elab-switch formal || status=1; \
+	  $(MAKE) -j$(CHECK_JOBS) --output-sync=target lint-format lint-nic lint-switch elab-nic elab-switch formal || status=1; \
 	  wait $$tops || status=1; cat build/tops.log; exit $$status
 	$(MAKE) test
 	$(MAKE) coverage-report
@@ -85,10 +91,10 @@ tops: venv
 
 test: venv
 	@echo "== test"
-	$(PYTHON) -m pytest -n auto --maxschedchunk 1 -v --durations=25 dv
+	$(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -v --durations=25 dv
 
 # Line, branch and cover-point coverage of every test, outside CI
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= $(JOBS)
 
 coverage: venv
 	@echo "== coverage"

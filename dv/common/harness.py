@@ -8,6 +8,7 @@ import shutil
 from pathlib import Path
 from typing import Iterable, Mapping, Sequence
 
+import cocotb_tools.runner
 from cocotb_tools.runner import Verilator, VerilatorControlFile, get_results
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
@@ -17,6 +18,10 @@ COCOTB_SEED = 20261220
 VERILATOR_SEED = 7
 
 BUILD_FAILED_MARKER = "BUILD_FAILED"
+
+# Compile a unit with up to four jobs, counted from the cores this process may
+# use. cocotb counts every core of the machine, which ignores taskset.
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = min(4, len(os.sched_getaffinity(0)))
 
 # Line, branch and cover-property counters, switched on by MNS_COVERAGE=1
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
