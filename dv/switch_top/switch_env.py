@@ -5,11 +5,12 @@ from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
-from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from dv.model.image import ImageBuilder
 from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
+from dv.top.fast_axis import BeatAxiStreamSink, BeatAxiStreamSource, reader
 from dv.top.top_env import CREDIT_MAX, NicEnv, SentFrame
 
 N_PORTS = 4
@@ -104,12 +105,12 @@ class SwitchEnv(NicEnv):
     def attach(self):
         dut = self.dut
         self.rx_ports = [
-            AxiStreamSource(AxiStreamBus.from_prefix(dut, f"rx{port}"), dut.clk, dut.rst_n, reset_active_level=False)
+            BeatAxiStreamSource(AxiStreamBus.from_prefix(dut, f"rx{port}"), dut.clk, dut.rst_n, reset_active_level=False)
             for port in range(N_PORTS)
         ]
         self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, dut.rst_n, reset_active_level=False)
         self.tx_ports = [
-            AxiStreamSink(AxiStreamBus.from_prefix(dut, f"tx{port}"), dut.clk, dut.rst_n, reset_active_level=False)
+            BeatAxiStreamSink(AxiStreamBus.from_prefix(dut, f"tx{port}"), dut.clk, dut.rst_n, reset_active_level=False)
             for port in range(N_PORTS)
         ]
         for stream in (*self.rx_ports, self.mgmt, *self.tx_ports):
@@ -188,30 +189,27 @@ class SwitchEnv(NicEnv):
     # Clocked monitor, a transfer seen at the falling edge happens at the next rising edge
     async def monitor(self):
         dut = self.dut
-        streams = {f"rx{port}": (getattr(dut, f"rx{port}_tvalid"), getattr(dut, f"rx{port}_tready")) for port in range(N_PORTS)}
-        streams["mgmt"] = (dut.mgmt_tvalid, dut.mgmt_tready)
-        rx_user = [getattr(dut, f"rx{port}_tuser") for port in range(N_PORTS)]
-        rx_last = [getattr(dut, f"rx{port}_tlast") for port in range(N_PORTS)]
-        rx_keep = [getattr(dut, f"rx{port}_tkeep") for port in range(N_PORTS)]
+        reset_n = reader(dut.rst_n)
+        streams = {f"rx{port}": (reader(getattr(dut, f"rx{port}_tvalid")), reader(getattr(dut, f"rx{port}_tready"))) for port in range(N_PORTS)}
+        streams["mgmt"] = (reader(dut.mgmt_tvalid), reader(dut.mgmt_tready))
+        mgmt_user, mgmt_data = reader(dut.mgmt_tuser), reader(dut.mgmt_tdata)
+        rx_user = [reader(getattr(dut, f"rx{port}_tuser")) for port in range(N_PORTS)]
+        rx_last = [reader(getattr(dut, f"rx{port}_tlast")) for port in range(N_PORTS)]
+        rx_keep = [reader(getattr(dut, f"rx{port}_tkeep")) for port in range(N_PORTS)]
         tx = [
-            (
-                getattr(dut, f"tx{port}_tvalid"),
-                getattr(dut, f"tx{port}_tready"),
-                getattr(dut, f"tx{port}_tlast"),
-                getattr(dut, f"tx{port}_tdest"),
-                getattr(dut, f"tx{port}_tkeep"),
-            )
+            tuple(reader(getattr(dut, f"tx{port}_{name}")) for name in ("tvalid", "tready", "tlast", "tdest", "tkeep"))
             for port in range(N_PORTS)
         ]
+        falling_edge = FallingEdge(dut.clk)
         while True:
-            await FallingEdge(dut.clk)
+            await falling_edge
             self.cycle += 1
 
             # A reset written at a falling edge is read back one edge later, so cycle 0 is the one before
-            if not dut.rst_n.value:
+            if not reset_n():
                 self.slot_origin = None
                 for name, (valid, ready) in streams.items():
-                    if valid.value and ready.value:
+                    if valid() and ready():
                         self.accepted_in_reset[name] += 1
                 continue
             if self.slot_origin is None:
@@ -219,16 +217,16 @@ class SwitchEnv(NicEnv):
 
             # Input streams, read only where a transfer is offered
             for name, (valid, ready) in streams.items():
-                if not valid.value:
+                if not valid():
                     continue
-                ready_now = bool(ready.value)
+                ready_now = bool(ready())
                 if ready_now and self.first_ready[name] is None:
                     self.first_ready[name] = self.cycle
                 if ready_now and self.first_accept[name] is None:
                     self.first_accept[name] = self.cycle
                 if name == "mgmt":
-                    if ready_now and dut.mgmt_tuser.value:
-                        self.mgmt_headers.append((self.cycle, int(dut.mgmt_tdata.value)))
+                    if ready_now and mgmt_user():
+                        self.mgmt_headers.append((self.cycle, mgmt_data()))
                     continue
                 port = int(name[2:])
                 state = self.ports[port]
@@ -236,26 +234,26 @@ class SwitchEnv(NicEnv):
                     state.ready_low += 1
                     state.waiting += 1
                     continue
-                tuser = int(rx_user[port].value)
+                tuser = rx_user[port]()
                 if tuser & 2:
                     state.start_wait_max = max(state.start_wait_max, state.waiting)
                 elif state.open_frame is not None:
                     state.frame_waits += state.waiting
                 state.waiting = 0
-                self.on_port_beat(port, tuser, bool(rx_last[port].value), int(rx_keep[port].value))
+                self.on_port_beat(port, tuser, bool(rx_last[port]()), rx_keep[port]())
             if self.handoff or self.long_frames:
                 self.hand_over()
 
             # Transmit beats
             for port, (valid, ready, last, dest, keep) in enumerate(tx):
-                if not (valid.value and ready.value):
+                if not (valid() and ready()):
                     continue
                 if self.tx_open[port] is None:
-                    self.tx_open[port] = PortTx(self.cycle, self.cycle, int(dest.value), 0, port)
+                    self.tx_open[port] = PortTx(self.cycle, self.cycle, dest(), 0, port)
                 packet = self.tx_open[port]
                 packet.beats += 1
-                if last.value:
-                    self.tx_port_bytes[port] += BEAT_BYTES * (packet.beats - 1) + bin(int(keep.value)).count("1")
+                if last():
+                    self.tx_port_bytes[port] += BEAT_BYTES * (packet.beats - 1) + bin(keep()).count("1")
                     packet.last = self.cycle
                     self.tx_queues[port].append(packet)
                     self.tx_port_count[port] += 1

@@ -5,6 +5,18 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 
+def reader(handle):
+    """A function that returns the value of a signal as an int.
+
+    handle.value wraps every read in a Logic or LogicArray object, which
+    costs several times the read itself in a monitor that samples every
+    cycle. The simulator object is read directly instead. Verilator has two
+    states, so the bit string holds only 0 and 1.
+    """
+    read_string = handle._handle.get_signal_val_binstr
+    return lambda: int(read_string(), 2)
+
+
 class BeatAxiStreamSource(AxiStreamSource):
     """AxiStreamSource that builds each beat from a slice of the frame.
 
@@ -20,12 +32,13 @@ class BeatAxiStreamSource(AxiStreamSource):
         self.active = False
         lanes = self.byte_lanes
         has_tuser = hasattr(self.bus, "tuser")
+        tready, tvalid = reader(self.bus.tready), reader(self.bus.tvalid)
         clock_edge_event = RisingEdge(self.clock)
 
         while True:
             await clock_edge_event
-            tready_sample = self.bus.tready.value
-            tvalid_sample = self.bus.tvalid.value
+            tready_sample = tready()
+            tvalid_sample = tvalid()
 
             if (tready_sample and tvalid_sample) or not tvalid_sample:
                 if not frame and not self.queue.empty():
@@ -77,28 +90,32 @@ class BeatAxiStreamSink(AxiStreamSink):
         self.active = False
         lanes = self.byte_lanes
         full_keep = (1 << lanes) - 1
+        tready, tvalid, tkeep, tdata, tdest, tlast = (
+            reader(getattr(self.bus, name)) for name in ("tready", "tvalid", "tkeep", "tdata", "tdest", "tlast")
+        )
+        ready_level = None
         clock_edge_event = RisingEdge(self.clock)
         wake_event = self.wake_event.wait()
 
         while True:
             pause_sample = bool(self.pause)
             await clock_edge_event
-            tready_sample = self.bus.tready.value
-            tvalid_sample = self.bus.tvalid.value
+            tready_sample = tready()
+            tvalid_sample = tvalid()
 
             if tready_sample and tvalid_sample:
                 if frame is None:
                     frame = AxiStreamFrame(bytearray(), [], [], [], [])
                     frame.sim_time_start = get_sim_time()
                     self.active = True
-                keep = int(self.bus.tkeep.value)
-                data = int(self.bus.tdata.value).to_bytes(lanes, "little")
+                keep = tkeep()
+                data = tdata().to_bytes(lanes, "little")
                 if keep == full_keep:
                     frame.tdata.extend(data)
                 else:
                     frame.tdata.extend(data[lane] for lane in range(lanes) if keep >> lane & 1)
-                frame.tdest.append(int(self.bus.tdest.value))
-                if self.bus.tlast.value:
+                frame.tdest.append(tdest())
+                if tlast():
                     frame.sim_time_end = get_sim_time()
                     self.queue_occupancy_bytes += len(frame)
                     self.queue_occupancy_frames += 1
@@ -108,8 +125,12 @@ class BeatAxiStreamSink(AxiStreamSink):
             else:
                 self.active = frame is not None
 
+            # Write tready only when it changes. Each write makes the simulator
+            # evaluate the whole design once more in this time step.
             paused = self.full() or pause_sample
-            self.bus.tready.value = not paused
+            if ready_level != (not paused):
+                ready_level = not paused
+                self.bus.tready.value = ready_level
             if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
                 self.wake_event.clear()
                 await wake_event

@@ -11,7 +11,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiS
 
 from dv.model.mns_model import BlockModel, read_image
 from dv.model.mns_model import constants as c
-from dv.top.fast_axis import BeatAxiStreamSink, BeatAxiStreamSource
+from dv.top.fast_axis import BeatAxiStreamSink, BeatAxiStreamSource, reader
 
 CLOCK_PS = 2500
 INIT_TIMEOUT_CYCLES = 80000
@@ -247,58 +247,74 @@ class NicEnv:
     # Clocked monitor, a transfer seen at the falling edge happens at the next rising edge
     async def monitor(self):
         dut = self.dut
-        streams = {
-            "rx": (dut.rx_tvalid, dut.rx_tready),
-            "mgmt": (dut.mgmt_tvalid, dut.mgmt_tready),
-            "credit": (dut.credit_tvalid, dut.credit_tready),
-        }
+        reset_n = reader(dut.rst_n)
+        inputs = {name: (reader(getattr(dut, f"{name}_tvalid")), reader(getattr(dut, f"{name}_tready"))) for name in ("rx", "mgmt", "credit")}
+        rx_valid, rx_ready = inputs["rx"]
+        mgmt_valid, mgmt_ready = inputs["mgmt"]
+        credit_valid, credit_ready = inputs["credit"]
+        rx_user, rx_last = reader(dut.rx_tuser), reader(dut.rx_tlast)
+        tx_valid, tx_ready, tx_dest, tx_keep, tx_last = (
+            reader(getattr(dut, f"tx_{name}")) for name in ("tvalid", "tready", "tdest", "tkeep", "tlast")
+        )
+        mgmt_user, mgmt_data, credit_data = reader(dut.mgmt_tuser), reader(dut.mgmt_tdata), reader(dut.credit_tdata)
+        falling_edge = FallingEdge(dut.clk)
         while True:
-            await FallingEdge(dut.clk)
+            await falling_edge
             self.cycle += 1
-            if not dut.rst_n.value:
-                for name, (valid, ready) in streams.items():
-                    if valid.value and ready.value:
+            if not reset_n():
+                for name, (valid, ready) in inputs.items():
+                    if valid() and ready():
                         self.accepted_in_reset[name] += 1
                 continue
 
-            # First ready cycle and first transfer of each input stream
-            handshake = {}
-            for name, (valid, ready) in streams.items():
-                ready_now = bool(ready.value)
-                handshake[name] = ready_now and bool(valid.value)
-                if ready_now and self.first_ready[name] is None:
-                    self.first_ready[name] = self.cycle
-                if handshake[name] and self.first_accept[name] is None:
-                    self.first_accept[name] = self.cycle
-            if not dut.rx_tready.value:
+            # Receive beats, with rx_tready counted in every cycle
+            rx_ready_now = rx_ready()
+            if not rx_ready_now:
                 self.rx_ready_low += 1
+            if self.input_handshake("rx", rx_valid(), rx_ready_now):
+                self.on_rx_beat(rx_user(), bool(rx_last()))
 
-            # Receive beats
-            if handshake["rx"]:
-                self.on_rx_beat(int(dut.rx_tuser.value), bool(dut.rx_tlast.value))
+            # Read the other readies only while they can change the record
+            mgmt_valid_now = mgmt_valid()
+            mgmt_ready_now = mgmt_ready() if mgmt_valid_now or self.first_ready["mgmt"] is None else 0
+            mgmt_beat = self.input_handshake("mgmt", mgmt_valid_now, mgmt_ready_now)
+            credit_valid_now = credit_valid()
+            credit_ready_now = credit_ready() if credit_valid_now or self.first_ready["credit"] is None else 0
+            credit_beat = self.input_handshake("credit", credit_valid_now, credit_ready_now)
 
             # Transmit beats
-            if dut.tx_tvalid.value and dut.tx_tready.value:
+            if tx_valid() and tx_ready():
+                tdest = tx_dest()
+                last = bool(tx_last())
                 if self.tx_first is None:
                     self.tx_first = self.cycle
-                    self.tx_module = int(dut.tx_tdest.value)
+                    self.tx_module = tdest
                 self.tx_beats += 1
                 if self.tx_beat_hook is not None:
-                    self.tx_beat_hook(self.cycle, int(dut.tx_tdest.value), int(dut.tx_tkeep.value), bool(dut.tx_tlast.value))
-                if dut.tx_tlast.value:
+                    self.tx_beat_hook(self.cycle, tdest, tx_keep(), last)
+                if last:
                     self.tx_packets.append(TxPacket(self.tx_first, self.cycle, self.tx_module, self.tx_beats))
                     self.tx_count += 1
                     self.tx_first, self.tx_beats = None, 0
 
             # Header words of management records
-            if handshake["mgmt"] and dut.mgmt_tuser.value:
-                self.mgmt_headers.append((self.cycle, int(dut.mgmt_tdata.value)))
+            if mgmt_beat and mgmt_user():
+                self.mgmt_headers.append((self.cycle, mgmt_data()))
 
             # Credit returns
-            if handshake["credit"]:
-                value = int(dut.credit_tdata.value)
+            if credit_beat:
+                value = credit_data()
                 queue, count = value & 0x3F, value >> 16
                 self.model.credit(queue, count, self.cycle)
+
+    def input_handshake(self, name: str, valid: int, ready: int) -> bool:
+        """Note the first ready cycle and the first transfer of an input stream, and return the transfer."""
+        if ready and self.first_ready[name] is None:
+            self.first_ready[name] = self.cycle
+        transfer = bool(valid and ready)
+        if transfer and self.first_accept[name] is None:
+            self.first_accept[name] = self.cycle
+        return transfer
 
     def on_rx_beat(self, tuser: int, last: bool):
         if tuser & 2:
@@ -608,10 +624,12 @@ class NicEnv:
         return scope
 
     async def enqueue_monitor(self, scope):
+        reset_n, enq_valid, enq = reader(self.dut.rst_n), reader(scope.o_enq_valid), reader(scope.o_enq)
+        falling_edge = FallingEdge(self.dut.clk)
         while True:
-            await FallingEdge(self.dut.clk)
-            if self.dut.rst_n.value and scope.o_enq_valid.value:
-                self.enqueues.append((self.cycle, int(scope.o_enq.value) >> ENQ_MODULE_LSB))
+            await falling_edge
+            if reset_n() and enq_valid():
+                self.enqueues.append((self.cycle, enq() >> ENQ_MODULE_LSB))
 
     def report_outcomes(self):
         """Frames per outcome, as a summary in the log."""
