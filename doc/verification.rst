@@ -2321,6 +2321,90 @@ Note that make does not track flags and Verilator does not rewrite
 identical output, so a build folder made before a change of level keeps
 its old objects. Remove the folder to rebuild at the new level.
 
+Testbench speed
+---------------
+
+A top-level test spends most of its CPU time in the Verilated model, not
+in Python. Sampled with ``perf`` from the end of start-up to the end of
+the run, ``switch_tb.random_traffic`` spent 81% of its samples in the
+model and 16% in the Python interpreter. The NIC top's ``random_traffic``
+splits in about the same way (78% and 19%, as measured for the
+optimization level above). The Python share holds the reference model,
+the cocotb scheduler and the testbench together. cProfile overstates the
+testbench part several times over, because it adds a fixed cost to every
+Python call and the stream drivers make many small calls. Use ``perf``
+when you need the split between the model and Python.
+
+The testbench keeps its per-cycle work small in these ways:
+
+- The monitors and the beat-wide stream drivers read a signal through its
+  simulator object (``reader`` in ``dv/top/fast_axis.py``) and take the
+  value as an integer, in place of the ``Logic`` or ``LogicArray`` object
+  that ``handle.value`` builds on every read.
+- The NIC monitor reads the ready of the management and credit streams
+  only while valid is high or before the stream's first ready cycle is
+  known. It reads ``rx_tready`` in every cycle, because ``rx_ready_low``
+  counts every cycle with it low.
+- The transmit sink writes ``tready`` only when it changes. Every write
+  makes Verilator evaluate the design once more in that time step.
+- The switch build drives and takes its eight 256-bit ports with the same
+  beat-wide drivers as the NIC build (``BeatAxiStreamSource`` and
+  ``BeatAxiStreamSink``), which handle a beat as one integer and not byte
+  lane by byte lane.
+
+No stimulus, seed, run length or check changed. Each test below was run
+from the tree before the change and from the tree after it side by side on
+the same build, pinned to cores 2 to 7 of the shared eight-core machine,
+with ``/usr/bin/time`` around pytest. Both simulator logs of every pair
+matched line for line apart from the wall-clock columns. CPU is user plus
+system time of pytest and the simulator. The machine carried a load of 25
+to 40 from other work at the time, so only the two figures of one row
+compare.
+
+.. list-table:: CPU seconds per test, before and after the change
+   :header-rows: 1
+
+   * - test
+     - before
+     - after
+   * - ``top_tb.random_traffic``
+     - 87.7
+     - 86.1
+   * - ``top_tb.first_cycle_after_reset``
+     - 72.3
+     - 71.1
+   * - ``switch_tb.random_traffic``
+     - 112.0
+     - 111.2
+   * - ``buffer_full_tb.no_credit_during_fill``
+     - 154.2
+     - 153.3
+   * - ``switch_tb.output_backpressure``
+     - 112.9
+     - 114.4
+
+The differences stay within two percent either way, inside the spread of
+the machine. ``acceptance_tb.dwrr_shares`` was run once before the change
+(375 CPU seconds) and once after it (DWRR_NEW CPU seconds) at different
+loads, with the same log. A top-level test therefore costs what its
+simulated cycles cost in the model. In the tests above, the first 33,000
+or so cycles are the initialization sweep after reset.
+
+Every job count of the CI run follows the cores that the run may use, as
+``nproc`` reports them, so ``taskset`` limits the whole run. ``make test``
+and ``make coverage`` start one pytest worker per core (``JOBS`` and
+``COVERAGE_JOBS``). The CI checks run with up to five make jobs beside the
+two top builds (``CHECK_JOBS``), because two elaborations take about
+12 GiB and a proof up to 4 GiB. Each top build compiles with half the
+cores and at least two jobs.
+
+The test order starts the longest top-level tests first, one on each
+worker. On two workers the two DWRR tests therefore start together.
+``dwrr_backpressured_tenant`` takes the run without its blocked module
+from ``dwrr_shares`` and waits for it only while a ``dwrr_shares`` of the
+same build is running, so a single worker runs the two in turn and two
+workers run them side by side.
+
 Coverage
 --------
 
@@ -2329,7 +2413,8 @@ every cover point of the test plan hit. You measure it by running the
 tests with ``MNS_COVERAGE=1`` and then merging what they wrote with
 ``python -m dv.common.coverage report``. ``make coverage`` does both in
 one go: it removes the counters of an earlier run, runs every test except
-the mutants on 4 workers (``COVERAGE_JOBS``) and reports.
+the mutants on one worker per core (``COVERAGE_JOBS``, by default the
+output of ``nproc``) and reports.
 
 With ``MNS_COVERAGE=1`` the harness adds ``--coverage-line`` and
 ``--coverage-user`` to every Verilator build, binds the cover modules of

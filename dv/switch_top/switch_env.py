@@ -190,7 +190,10 @@ class SwitchEnv(NicEnv):
     async def monitor(self):
         dut = self.dut
         reset_n = reader(dut.rst_n)
-        streams = {f"rx{port}": (reader(getattr(dut, f"rx{port}_tvalid")), reader(getattr(dut, f"rx{port}_tready"))) for port in range(N_PORTS)}
+        streams = {
+            f"rx{port}": (reader(getattr(dut, f"rx{port}_tvalid")), reader(getattr(dut, f"rx{port}_tready")))
+            for port in range(N_PORTS)
+        }
         streams["mgmt"] = (reader(dut.mgmt_tvalid), reader(dut.mgmt_tready))
         mgmt_user, mgmt_data = reader(dut.mgmt_tuser), reader(dut.mgmt_tdata)
         rx_user = [reader(getattr(dut, f"rx{port}_tuser")) for port in range(N_PORTS)]

@@ -248,7 +248,10 @@ class NicEnv:
     async def monitor(self):
         dut = self.dut
         reset_n = reader(dut.rst_n)
-        inputs = {name: (reader(getattr(dut, f"{name}_tvalid")), reader(getattr(dut, f"{name}_tready"))) for name in ("rx", "mgmt", "credit")}
+        inputs = {
+            name: (reader(getattr(dut, f"{name}_tvalid")), reader(getattr(dut, f"{name}_tready")))
+            for name in ("rx", "mgmt", "credit")
+        }
         rx_valid, rx_ready = inputs["rx"]
         mgmt_valid, mgmt_ready = inputs["mgmt"]
         credit_valid, credit_ready = inputs["credit"]
