@@ -2385,7 +2385,7 @@ compare.
 
 The differences stay within two percent either way, inside the spread of
 the machine. ``acceptance_tb.dwrr_shares`` was run once before the change
-(375 CPU seconds) and once after it (DWRR_NEW CPU seconds) at different
+(375 CPU seconds) and once after it (389 CPU seconds) at different
 loads, with the same log. A top-level test therefore costs what its
 simulated cycles cost in the model. In the tests above, the first 33,000
 or so cycles are the initialization sweep after reset.
