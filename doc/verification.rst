@@ -2382,9 +2382,15 @@ compare.
    * - ``switch_tb.output_backpressure``
      - 112.9
      - 114.4
+   * - ``top_tb.host_backpressure``
+     - 69.5
+     - 66.3
+   * - ``top_tb.latency``
+     - 69.5
+     - 71.9
 
-The differences stay within two percent either way, inside the spread of
-the machine. ``acceptance_tb.dwrr_shares`` was run once before the change
+The differences stay within five percent either way and go both ways,
+inside the spread of the machine. ``acceptance_tb.dwrr_shares`` was run once before the change
 (375 CPU seconds) and once after it (389 CPU seconds) at different
 loads, with the same log. A top-level test therefore costs what its
 simulated cycles cost in the model. In the tests above, the first 33,000
