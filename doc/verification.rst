@@ -2388,9 +2388,16 @@ compare.
    * - ``top_tb.latency``
      - 69.5
      - 71.9
+   * - ``top_tb.credits``
+     - 74.1
+     - 72.9
+   * - ``switch_tb.reset_mid_traffic``
+     - 115.6
+     - 97.6
 
-The differences stay within five percent either way and go both ways,
-inside the spread of the machine. ``acceptance_tb.dwrr_shares`` was run once before the change
+Eight of the nine pairs differ by less than five percent, in both
+directions, which is inside the spread of the machine. Only
+``switch_tb.reset_mid_traffic`` ran clearly faster, by 16%. ``acceptance_tb.dwrr_shares`` was run once before the change
 (375 CPU seconds) and once after it (389 CPU seconds) at different
 loads, with the same log. A top-level test therefore costs what its
 simulated cycles cost in the model. In the tests above, the first 33,000
