@@ -2364,43 +2364,66 @@ compare.
 .. list-table:: CPU seconds per test, before and after the change
    :header-rows: 1
 
-   * - test
+   * - build
+     - test
      - before
      - after
-   * - ``top_tb.random_traffic``
+   * - NIC
+     - ``top_tb.random_traffic``
      - 87.7
      - 86.1
-   * - ``top_tb.first_cycle_after_reset``
+   * - NIC
+     - ``top_tb.first_cycle_after_reset``
      - 72.3
      - 71.1
-   * - ``switch_tb.random_traffic``
-     - 112.0
-     - 111.2
-   * - ``buffer_full_tb.no_credit_during_fill``
-     - 154.2
-     - 153.3
-   * - ``switch_tb.output_backpressure``
-     - 112.9
-     - 114.4
-   * - ``top_tb.host_backpressure``
+   * - NIC
+     - ``top_tb.host_backpressure``
      - 69.5
      - 66.3
-   * - ``top_tb.latency``
+   * - NIC
+     - ``top_tb.latency``
      - 69.5
      - 71.9
-   * - ``top_tb.credits``
+   * - NIC
+     - ``top_tb.credits``
      - 74.1
      - 72.9
-   * - ``switch_tb.reset_mid_traffic``
+   * - NIC
+     - ``buffer_full_tb.no_credit_during_fill``
+     - 154.2
+     - 153.3
+   * - NIC
+     - ``isolation_tb.reserved_port_frames``
+     - 77.8
+     - 81.3
+   * - switch
+     - ``switch_tb.random_traffic``
+     - 112.0
+     - 111.2
+   * - switch
+     - ``switch_tb.first_cycle_after_reset``
+     - 70.8
+     - 70.4
+   * - switch
+     - ``switch_tb.output_backpressure``
+     - 112.9
+     - 114.4
+   * - switch
+     - ``switch_tb.reset_mid_traffic``
      - 115.6
      - 97.6
+   * - switch
+     - ``stateful_tb.segment_limit``
+     - 66.0
+     - 65.2
 
-Eight of the nine pairs differ by less than five percent, in both
+Eleven of the twelve pairs differ by less than five percent, in both
 directions, which is inside the spread of the machine. Only
-``switch_tb.reset_mid_traffic`` ran clearly faster, by 16%. ``acceptance_tb.dwrr_shares`` was run once before the change
-(375 CPU seconds) and once after it (389 CPU seconds) at different
-loads, with the same log. A top-level test therefore costs what its
-simulated cycles cost in the model. In the tests above, the first 33,000
+``switch_tb.reset_mid_traffic`` ran clearly faster, by 16%.
+``acceptance_tb.dwrr_shares`` was run once before the change (375 CPU
+seconds) and once after it (389 CPU seconds) at different loads, with the
+same log. A top-level test therefore costs what its simulated cycles cost
+in the model. In the tests above, the first 33,000
 or so cycles are the initialization sweep after reset.
 
 Every job count of the CI run follows the cores that the run may use, as
