@@ -2396,6 +2396,10 @@ compare.
      - ``isolation_tb.reserved_port_frames``
      - 77.8
      - 81.3
+   * - NIC
+     - ``scrub_tb.single_bit_errors_corrected``
+     - 114.7
+     - 112.5
    * - switch
      - ``switch_tb.random_traffic``
      - 112.0
@@ -2416,8 +2420,12 @@ compare.
      - ``stateful_tb.segment_limit``
      - 66.0
      - 65.2
+   * - switch
+     - ``drops_tb.cut_and_oversize_frames``
+     - 100.0
+     - 103.7
 
-Eleven of the twelve pairs differ by less than five percent, in both
+Thirteen of the fourteen pairs differ by less than five percent, in both
 directions, which is inside the spread of the machine. Only
 ``switch_tb.reset_mid_traffic`` ran clearly faster, by 16%.
 ``acceptance_tb.dwrr_shares`` was run once before the change (375 CPU
