@@ -15,7 +15,9 @@ from dv.model.mns_model import BlockModel, EgressScheduler, Outcome, RecordDecod
 from dv.model.mns_model import constants as c
 from dv.model.mns_model import records
 from dv.model.mns_model.admission import ADMIT_FULL, ADMIT_OK, ADMIT_QUOTA, BufferModel, Counts
-from dv.model.mns_model.stage import bucket_numbers
+from dv.model.mns_model import layouts as lay
+from dv.model.mns_model.config import StageTables
+from dv.model.mns_model.stage import alu_target, bucket_numbers, h3_hash_bits, slot_keys, ternary_entries, vliw_program
 from dv.model.programs import (
     ENCAP_OUTER_MAC,
     ENCAP_SOURCE_IP,
@@ -150,6 +152,56 @@ def test_h3_is_linear_and_buckets_stay_in_partition():
             assert 0 <= h3_hash(way, a) < 1024
         assert all(96 <= bucket < 112 for bucket in bucket_numbers(a, 96, 16))
     assert h3_hash(0, 1) != h3_hash(1, 1)
+
+
+# Precomputed tables and decoded rows against the rows themselves
+def test_h3_byte_tables_equal_the_bit_matrix():
+    generator = random.Random(2)
+    keys = [0, 1, 1 << (c.LOOKUP_KEY_BITS - 1), (1 << c.LOOKUP_KEY_BITS) - 1]
+    keys += [generator.getrandbits(c.LOOKUP_KEY_BITS) for _ in range(500)]
+    for key in keys:
+        for way in range(2):
+            assert h3_hash(way, key) == h3_hash_bits(way, key)
+
+
+def test_decoded_rows_equal_their_fields():
+    generator = random.Random(3)
+    for _ in range(200):
+        row = generator.getrandbits(lay.VLIW_ROW_BITS)
+        alus, stateful = vliw_program(row)
+        expected = []
+        for number in range(lay.N_ALUS):
+            instruction = lay.alu_instruction(row, number)
+            if 1 <= instruction["op"] <= 8:
+                expected.append((instruction["op"], instruction["a"], instruction["b"], *alu_target(number)))
+        assert list(alus) == expected
+        assert stateful == tuple(lay.stateful_instruction(row, index) for index in range(2))
+
+        slots = [(generator.randrange(33), generator.getrandbits(c.KEY_BITS)) for _ in range(4)]
+        slots = [entry if generator.random() < 0.7 else None for entry in slots]
+        bucket = 0
+        for position, entry in enumerate(slots):
+            if entry is not None:
+                bucket |= lay.SLOT.pack(valid=1, key=entry[1], module_id=entry[0]) << (232 * position)
+        keys = tuple(None if entry is None else entry[1] | entry[0] << c.KEY_BITS for entry in slots)
+        assert slot_keys(bucket) == keys
+
+
+def test_ternary_index_keeps_order_and_owner():
+    generator = random.Random(4)
+    tables = StageTables()
+    for index in generator.sample(range(c.TERNARY_ENTRIES), 120):
+        module = generator.randrange(4)
+        mask = generator.getrandbits(c.KEY_BITS)
+        key = generator.getrandbits(c.KEY_BITS) & mask
+        tables.ternary[index] = lay.TERNARY.pack(valid=generator.randrange(2), key=key, module_id=module, mask=mask)
+    for module in range(4):
+        expected = []
+        for index in range(c.TERNARY_ENTRIES):
+            fields = lay.TERNARY.unpack(tables.ternary.get(index, 0))
+            if fields["valid"] and fields["module_id"] == module:
+                expected.append((index, fields["key"], fields["mask"]))
+        assert ternary_entries(tables, module) == expected
 
 
 # Classification, doc/ingress.rst "Classification"

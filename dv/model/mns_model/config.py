@@ -37,6 +37,8 @@ class StageTables:
     ternary: dict = field(default_factory=dict)
     action: dict = field(default_factory=dict)
     stateful: list = field(default_factory=lambda: [dict(), dict()])
+    # Valid ternary entries of each module, rebuilt after a ternary write
+    ternary_by_module: dict = field(default_factory=dict)
 
 
 class ConfigState:
@@ -166,6 +168,7 @@ class ConfigState:
             tables.stash[index] = row
         elif res == c.RES_TERNARY:
             tables.ternary[index] = row
+            tables.ternary_by_module.clear()
         elif res == c.RES_ACTION:
             store(tables.action, index, index)
         elif res == c.RES_STATEFUL:

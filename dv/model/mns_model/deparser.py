@@ -99,7 +99,7 @@ def settle_checksums(raw: bytes, window: bytearray, limit: int, parse: ParseResu
         change = 0
         for start, end in regions:
             end = min(end, limit)
-            if start >= end:
+            if start >= end or raw[start:end] == window[start:end]:
                 continue
             old = list(words16(raw, start, end))
             new = list(words16(window, start, end))

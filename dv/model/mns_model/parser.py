@@ -10,6 +10,9 @@ N_PARSE_STEPS = 8
 N_PROGRAM_STATES = 16
 N_PROGRAM_TRANSITIONS = 32
 PROGRAM_ROW_STRIDE = 128
+EXTRACT_FIELDS = tuple(
+    (f"extract{slot}_enable", f"extract{slot}_container", f"extract{slot}_offset") for slot in range(lay.N_EXTRACTS)
+)
 
 
 def container_bytes(container: int) -> int:
@@ -91,13 +94,13 @@ def walk(window: bytes, length: int, states, transitions) -> ParseResult:
             return error
 
         # Extractions of this header, higher slots later
-        for slot in range(lay.N_EXTRACTS):
-            if not row[f"extract{slot}_enable"]:
+        for enable, container_field, offset_field in EXTRACT_FIELDS:
+            if not row[enable]:
                 continue
-            container = row[f"extract{slot}_container"]
+            container = row[container_field]
             if container >= c.N_CONTAINERS:
                 continue
-            start = position + row[f"extract{slot}_offset"]
+            start = position + row[offset_field]
             if start + container_bytes(container) > limit:
                 return error
             extractions.append((container, start))

@@ -12,6 +12,10 @@ MASK64 = (1 << 64) - 1
 HASH_BITS = 10
 WIDTH_H, WIDTH_W, WIDTH_D = 16, 32, 64
 
+DATA_SLICES = {WIDTH_H: 8, WIDTH_W: 4, WIDTH_D: 2}
+CONTAINER_BASE = {"H": 0, "W": c.FIRST_W, "D": c.FIRST_D}
+ROW_CACHE_LIMIT = 65536
+
 ALU_NONE, ALU_SET, ALU_ADD, ALU_SUB, ALU_AND, ALU_OR, ALU_XOR, ALU_SHL, ALU_SHR = range(9)
 SF_NONE, SF_ADD, SF_SAT_ADD, SF_MIN, SF_MAX, SF_COND_WRITE, SF_READ, SF_READ_ALT = range(8)
 
@@ -68,7 +72,7 @@ def h3_matrix(seed: int):
     return tuple(rows)
 
 
-def h3_hash(way: int, key: int) -> int:
+def h3_hash_bits(way: int, key: int) -> int:
     matrix = h3_matrix(c.H3_SEEDS[way])
     value, bit = 0, 0
     while key:
@@ -76,6 +80,31 @@ def h3_hash(way: int, key: int) -> int:
             value ^= matrix[bit]
         key >>= 1
         bit += 1
+    return value
+
+
+# Hash one byte at a time, which the linear hash allows: one table of 256 XOR sums per key byte
+@lru_cache(maxsize=None)
+def h3_byte_tables(way: int):
+    matrix = h3_matrix(c.H3_SEEDS[way])
+    tables = []
+    for first in range(0, len(matrix), 8):
+        rows = matrix[first : first + 8]
+        table = [0] * (1 << len(rows))
+        for byte in range(1, len(table)):
+            low = byte & -byte
+            table[byte] = table[byte ^ low] ^ rows[low.bit_length() - 1]
+        tables.append(table)
+    return tables
+
+
+def h3_hash(way: int, key: int) -> int:
+    if key >> c.LOOKUP_KEY_BITS:
+        return h3_hash_bits(way, key)
+    tables = h3_byte_tables(way)
+    value = 0
+    for table, byte in zip(tables, key.to_bytes(len(tables), "little")):
+        value ^= table[byte]
     return value
 
 
@@ -124,8 +153,7 @@ def operand(vector: Vector, code: int, width: int, action_data: int, kind: str) 
         return code & 0x3F
     number = code & 0x1F
     if code & 0x20:
-        slices = {WIDTH_H: 8, WIDTH_W: 4, WIDTH_D: 2}[width]
-        if number >= slices:
+        if number >= DATA_SLICES[width]:
             return 0
         return (action_data >> (width * number)) & ((1 << width) - 1)
     if kind == "H":
@@ -169,6 +197,54 @@ def alu_target(number: int):
     if number < 40:
         return "D", number - 32, WIDTH_D
     return "M", number - 40 + 1, WIDTH_W
+
+
+# Decoded rows, kept by row value
+vliw_cache = {}
+bucket_cache = {}
+
+
+def vliw_program(row: int):
+    """ALUs that write, as (op, a, b, kind, index, width), and both stateful instructions of a VLIW row."""
+    program = vliw_cache.get(row)
+    if program is None:
+        alus = []
+        for number in range(lay.N_ALUS):
+            instruction = lay.alu_instruction(row, number)
+            if ALU_SET <= instruction["op"] <= ALU_SHR:
+                alus.append((instruction["op"], instruction["a"], instruction["b"], *alu_target(number)))
+        stateful = tuple(lay.stateful_instruction(row, index) for index in range(2))
+        program = (tuple(alus), stateful)
+        if len(vliw_cache) < ROW_CACHE_LIMIT:
+            vliw_cache[row] = program
+    return program
+
+
+def slot_keys(row: int):
+    """Lookup key of each valid slot of a bucket row, None for an invalid one."""
+    keys = bucket_cache.get(row)
+    if keys is None:
+        keys = []
+        for slot in range(c.EXACT_SLOTS):
+            fields = lay.bucket_slot(row, slot)
+            keys.append(fields["key"] | fields["module_id"] << c.KEY_BITS if fields["valid"] else None)
+        keys = tuple(keys)
+        if len(bucket_cache) < ROW_CACHE_LIMIT:
+            bucket_cache[row] = keys
+    return keys
+
+
+def ternary_entries(tables, module: int):
+    """(index, key, mask) of the module's valid ternary entries in index order, kept until a ternary row is written."""
+    entries = tables.ternary_by_module.get(module)
+    if entries is None:
+        entries = []
+        for index in sorted(tables.ternary):
+            fields = lay.TERNARY.unpack(tables.ternary[index])
+            if fields["valid"] and fields["module_id"] == module:
+                entries.append((index, fields["key"], fields["mask"]))
+        tables.ternary_by_module[module] = entries
+    return entries
 
 
 # doc/interface.rst "Stateful operations"
@@ -252,9 +328,8 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
                 return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + 3 + way, ecc_row=bucket)
         for way, bucket in enumerate(buckets):
             row = tables.bucket.get(way * c.EXACT_BUCKETS + bucket, 0)
-            for slot in range(c.EXACT_SLOTS):
-                fields = lay.bucket_slot(row, slot)
-                if fields["valid"] and (fields["key"] | fields["module_id"] << c.KEY_BITS) == key:
+            for slot, slot_key in enumerate(slot_keys(row)):
+                if slot_key == key:
                     hit = f"exact way {way} bucket {bucket} slot {slot}"
                     action_row = way * 4096 + bucket * 4 + slot
                     break
@@ -265,8 +340,7 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     if hit is None:
         first = segment["stash_base"]
         for index in range(first, min(first + segment["stash_count"], c.STASH_ENTRIES)):
-            fields = lay.SLOT.unpack(tables.stash.get(index, 0))
-            if fields["valid"] and (fields["key"] | fields["module_id"] << c.KEY_BITS) == key:
+            if slot_keys(tables.stash.get(index, 0))[0] == key:
                 hit, action_row = f"stash {index}", c.ACTION_STASH_FIRST + index
                 break
 
@@ -274,9 +348,11 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     if hit is None:
         masked_key = key & ((1 << c.KEY_BITS) - 1)
         first = segment["ternary_base"]
-        for index in range(first, min(first + segment["ternary_count"], c.TERNARY_ENTRIES)):
-            fields = lay.TERNARY.unpack(tables.ternary.get(index, 0))
-            if fields["valid"] and fields["module_id"] == module and not (masked_key ^ fields["key"]) & fields["mask"]:
+        end = min(first + segment["ternary_count"], c.TERNARY_ENTRIES)
+        for index, entry_key, mask in ternary_entries(tables, module):
+            if index >= end:
+                break
+            if index >= first and not (masked_key ^ entry_key) & mask:
                 hit, action_row = f"ternary {index}", c.ACTION_TERNARY_FIRST + index
                 break
 
@@ -296,8 +372,7 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
         return StageResult(
             c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 6, ecc_row=vliw_row
         )
-    row = tables.vliw.get(vliw_key, 0)
-    stateful = [lay.stateful_instruction(row, index) for index in range(2)]
+    alus, stateful = vliw_program(tables.vliw.get(vliw_key, 0))
     for index in range(2):
         if stateful[index]["op"] and stateful_address[index] is None:
             return StageResult(c.DROP_STATEFUL_RANGE, hit or "miss", action_index)
@@ -311,23 +386,20 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
                 c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 7, ecc_row=stateful_row
             )
 
+    # Leave the vector alone when the row does nothing
+    if not alus and not stateful[0]["op"] and not stateful[1]["op"]:
+        return StageResult(None, hit or "miss", action_index)
+
     # ALUs read the vector as it arrived and write together
-    before = vector.copy()
-    for number in range(lay.N_ALUS):
-        # Skip an ALU without an operation, which writes nothing
-        if not (row >> (18 * number)) & 0xF:
-            continue
-        instruction = lay.alu_instruction(row, number)
-        kind, index, width = alu_target(number)
-        a = operand(before, instruction["a"], width, action_data, kind)
-        b = operand(before, instruction["b"], width, action_data, kind)
-        result = alu(instruction["op"], a, b, width)
-        if result is None:
-            continue
+    before = Vector(list(vector.h), list(vector.w), list(vector.d), list(vector.m))
+    for op, a, b, kind, index, width in alus:
+        a_value = operand(before, a, width, action_data, kind)
+        b_value = operand(before, b, width, action_data, kind)
+        result = alu(op, a_value, b_value, width)
         if kind == "M":
             vector.m[index] = result
             continue
-        container = {"H": 0, "W": c.FIRST_W, "D": c.FIRST_D}[kind] + index
+        container = CONTAINER_BASE[kind] + index
         vector.set_container(container, result)
         vector.written.add(container)
 
