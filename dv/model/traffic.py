@@ -3,12 +3,16 @@
 import random
 from dataclasses import dataclass, field
 from functools import lru_cache
+from itertools import chain
+
+from scapy.base_classes import Gen
 
 from scapy.layers.inet import IP, TCP, UDP
 from scapy.layers.inet6 import IPv6
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.layers.vxlan import VXLAN
-from scapy.packet import Raw
+from scapy.packet import NoPayload, Raw
+from scapy.volatile import VolatileValue
 
 from dv.model.image import ImageBuilder
 from dv.model.mns_model import constants as c
@@ -147,7 +151,23 @@ def padding(size: int, count: int) -> bytes:
     return random.Random(size).randbytes(count)
 
 
+def fixed(layer) -> bool:
+    """No field of the layer holds a random value or a set of values."""
+    for name, value in chain(layer.default_fields.items(), layer.overloaded_fields.items(), layer.fields.items()):
+        if isinstance(value, (VolatileValue, Gen)):
+            return False
+        if isinstance(value, (list, tuple)) and not layer.get_field(name).islist:
+            return False
+    return True
+
+
 def pad(packet, size: int) -> bytes:
+    # Mark fixed layers explicit, so that scapy builds them without first copying each layer
+    layer = packet
+    while not isinstance(layer, NoPayload):
+        if fixed(layer):
+            layer.explicit = 1
+        layer = layer.payload
     data = bytes(packet)
     if len(data) > size:
         return data
