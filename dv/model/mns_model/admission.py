@@ -311,6 +311,10 @@ class BufferModel:
         dropped. Open packets add to their module's usage at most up to its
         static quota, which no module's usage ever passes.
         """
+        return self.seen_by(module, self.tally(cutoff, optimistic), with_pending)
+
+    def tally(self, cutoff: float, optimistic: bool):
+        """Counts of every module before cutoff, with the open packets' changes apart."""
         reserved, held = self.settled_reserved, self.settled_held
         usage = list(self.settled_usage)
         released = self.settled_release or self.pending_release
@@ -371,6 +375,10 @@ class BufferModel:
             held -= freed
             usage[owner] -= freed
             open_held[owner] -= open_freed
+        return reserved, held, usage, released, open_reserved, open_held, cutoff
+
+    def seen_by(self, module: int, tally, with_pending: bool) -> Counts:
+        reserved, held, usage, released, open_reserved, open_held, cutoff = tally
 
         # Open packets as admitted, each module up to its quota
         own = usage[module]
@@ -404,10 +412,12 @@ class BufferModel:
         """Every answer the specification allows, over the open timing and the open packets."""
         answers = set()
         for cutoff in range(cycle - VISIBILITY_SLACK, cycle + VISIBILITY_SLACK + 1):
+            # Tally once for both ways of counting the open packets
+            tallies = [self.tally(cutoff + 0.5, optimistic) for optimistic in (False, True)]
             readings = []
             for with_pending in (False, True) if self.tokens else (True,):
-                for optimistic in (False, True):
-                    readings.append(self.counts(module, cutoff + 0.5, optimistic, with_pending))
+                for tally in tallies:
+                    readings.append(self.seen_by(module, tally, with_pending))
             for seen in readings:
                 answers |= self.judge(module, cells, seen)
             fewest = min(readings, key=lambda seen: (seen.held, seen.reserved))
