@@ -375,15 +375,16 @@ class BufferModel:
             held -= freed
             usage[owner] -= freed
             open_held[owner] -= open_freed
-        return reserved, held, usage, released, open_reserved, open_held, cutoff
+        owners = {token.module for token in self.tokens}
+        return reserved, held, usage, released, open_reserved, open_held, owners, cutoff
 
     def seen_by(self, module: int, tally, with_pending: bool) -> Counts:
-        reserved, held, usage, released, open_reserved, open_held, cutoff = tally
+        reserved, held, usage, released, open_reserved, open_held, owners, cutoff = tally
 
         # Open packets as admitted, each module up to its quota
         own = usage[module]
         if with_pending and self.tokens:
-            for owner in {token.module for token in self.tokens}:
+            for owner in owners:
                 room = max(0, self.quota_cells[owner] - usage[owner]) if owner <= c.OPERATOR_MODULE else 0
                 reserved += min(max(0, open_reserved[owner]), room)
                 held += min(max(0, open_held[owner]), room)

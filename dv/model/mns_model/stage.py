@@ -15,6 +15,7 @@ WIDTH_H, WIDTH_W, WIDTH_D = 16, 32, 64
 DATA_SLICES = {WIDTH_H: 8, WIDTH_W: 4, WIDTH_D: 2}
 CONTAINER_BASE = {"H": 0, "W": c.FIRST_W, "D": c.FIRST_D}
 ROW_CACHE_LIMIT = 65536
+STATEFUL_FIELDS = tuple((f"sf{index}_container", f"sf{index}_offset", f"sf{index}_range") for index in range(2))
 
 ALU_NONE, ALU_SET, ALU_ADD, ALU_SUB, ALU_AND, ALU_OR, ALU_XOR, ALU_SHL, ALU_SHR = range(9)
 SF_NONE, SF_ADD, SF_SAT_ADD, SF_MIN, SF_MAX, SF_COND_WRITE, SF_READ, SF_READ_ALT = range(8)
@@ -301,9 +302,10 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     # Overlay rows, reported as in doc/stage.rst "RAM numbers"
     ram_base = 0x40 + 8 * stage
     overlay_row = module * 2 + bank
-    for offset, resource in enumerate((c.RES_KEY_EXTRACT, c.RES_KEY_MASK, c.RES_SEGMENT)):
-        if ecc(resource, overlay):
-            return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + offset, ecc_row=overlay_row)
+    if marked:
+        for offset, resource in enumerate((c.RES_KEY_EXTRACT, c.RES_KEY_MASK, c.RES_SEGMENT)):
+            if ecc(resource, overlay):
+                return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + offset, ecc_row=overlay_row)
     extract = lay.KEY_EXTRACT.unpack(tables.key_extract.get(overlay, 0))
     key_mask = tables.key_mask.get(overlay, 0)
     segment = lay.SEGMENT.unpack(tables.segment.get(overlay, 0))
@@ -311,9 +313,9 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
 
     # Stateful address range checks, applied only if the instruction uses the ALU
     stateful_address = []
-    for index in range(2):
-        value = vector.word(segment[f"sf{index}_container"])
-        offset, limit = segment[f"sf{index}_offset"], segment[f"sf{index}_range"]
+    for container_field, offset_field, range_field in STATEFUL_FIELDS:
+        value = vector.word(segment[container_field])
+        offset, limit = segment[offset_field], segment[range_field]
         valid = value < limit and offset + value < c.STATEFUL_WORDS
         stateful_address.append(offset + value if valid else None)
 
