@@ -2321,6 +2321,90 @@ Note that make does not track flags and Verilator does not rewrite
 identical output, so a build folder made before a change of level keeps
 its old objects. Remove the folder to rebuild at the new level.
 
+Reference model speed
+---------------------
+
+The reference model and the frame builder run inside every top-level
+test, so their time adds to the Python side of each run. They were made
+faster without changing a prediction:
+
+- An H3 hash is the XOR of one table entry per key byte. The 256-entry
+  tables are built once per way from the matrix, which is exact because
+  the hash is linear.
+- VLIW, bucket and stash rows are decoded once per row value and kept. A
+  stage whose action row writes nothing leaves the vector without copying
+  it.
+- A ternary lookup walks the module's own valid entries in index order.
+  The list is rebuilt after any ternary write.
+- Buffer admission tallies the counts once for each cutoff and timing,
+  and reads the open packets both ways from that one tally.
+- The frame builder marks every scapy layer whose fields hold fixed values
+  as explicit, so scapy builds it without first copying each layer.
+
+``dv/model/test_model.py`` checks the byte tables, the decoded rows and
+the ternary index against the direct computation. To check a change of
+this kind, you run ``pytest dv/model`` and compare the simulator logs of
+top-level tests before and after it. Apart from the wall-clock columns
+they must be identical.
+
+Each test below was run as one pytest node (for example
+``pytest dv/top/test_top.py::test_top[top_tb.random_traffic]``) on the
+builds without coverage, pinned with ``taskset -c 2-7``. The before and
+after runs of a test started together, so that both saw the same load,
+and two such pairs ran at once on the shared machine. CPU is user plus
+system time of pytest and the simulator. Every pair of logs matched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - before, CPU seconds
+     - after, CPU seconds
+   * - ``top_tb.random_traffic``
+     - 87.5
+     - 85.5
+   * - ``acceptance_tb.dwrr_shares``
+     - 384.4
+     - 394.8
+   * - ``stateful_tb.same_word_line_rate``
+     - 75.9
+     - 75.9
+   * - ``switch_tb.random_traffic``
+     - 108.8
+     - 115.1
+   * - ``buffer_full_tb.no_credit_during_fill``
+     - 171.2
+     - 166.8
+
+The before and after figures of each pair differ by less than runs of
+one test vary with the load, so no top-level test got measurably faster.
+The reason shows inside the simulator. Timing wrappers around the model's
+entry points and the frame builder (not part of the repository) found
+them to be a small share of a run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test, CPU seconds of the simulator
+     - model, before and after
+     - frame builder, before and after
+     - whole simulator, before and after
+   * - ``top_tb.random_traffic``
+     - 1.95, 1.30
+     - 1.80, 0.93
+     - 76.4, 72.4
+   * - ``switch_tb.random_traffic``
+     - 1.03, 0.92
+     - 1.30, 0.84
+     - 90.9, 92.0
+
+Profiled with cProfile part way through these changes,
+``BlockModel.receive`` took about 11% of the Python time of
+``top_tb.random_traffic`` and 17% of the first 200 seconds of
+``dwrr_shares``, where up to about a thousand frames wait on an open
+buffer answer. Most of the Python time goes to the testbench's per-cycle
+monitor and cocotb's scheduler.
+
 Coverage
 --------
 
