@@ -31,7 +31,7 @@ def source(name: str) -> int:
     """Container operand of the ALU's own width: 'H3', 'W2', 'D1', 'M1'."""
     kind, number = name[0].upper(), int(name[1:])
     if kind == "M":
-        return 16 + number
+        return c.SELECT_M + number
     return number
 
 
@@ -44,16 +44,16 @@ def container_number(name: str) -> int:
 def word_number(name: str) -> int:
     """Word number 0 to 47 of the predicate and stateful index, 'M0'..'M7' included."""
     if name[0].upper() == "M":
-        return 40 + int(name[1:])
+        return c.FIRST_M + int(name[1:])
     return container_number(name)
 
 
 def alu_number(name: str) -> int:
     kind, number = name[0].upper(), int(name[1:])
     if kind == "M":
-        if not 1 <= number <= 7:
-            raise ValueError("M0 has no ALU")
-        return 40 + number - 1
+        if not 1 <= number < c.N_M:
+            raise ValueError(f"M{number} has no ALU")
+        return c.FIRST_M + number - 1
     return container_number(name)
 
 
@@ -349,7 +349,8 @@ class ExactTable:
     def emit(self, builder: ImageBuilder):
         """Action rows first, then the match entries that point at them."""
         for (way, bucket, slot), (entry, _) in sorted(self.slots.items()):
-            builder.action(self.stage, way * 4096 + bucket * 4 + slot, entry.action_index, entry.action_data)
+            row = (way * c.EXACT_BUCKETS + bucket) * c.EXACT_SLOTS + slot
+            builder.action(self.stage, row, entry.action_index, entry.action_data)
         for index, (entry, _) in sorted(self.stash.items()):
             builder.action(self.stage, c.ACTION_STASH_FIRST + index, entry.action_index, entry.action_data)
         buckets = sorted({(way, bucket) for way, bucket, _ in self.slots})

@@ -172,7 +172,8 @@ def deparse(
     limit = min(length, c.WINDOW_BYTES)
     popped = 0
     if control & c.M1_POP_EN:
-        target = (control >> c.M1_POP_HDR_SHIFT) & 0x7
+        # Only the bits that number a parse step are read
+        target = (control >> c.M1_POP_HDR_SHIFT) & (c.N_PARSE_STEPS - 1)
         if target >= len(parse.headers) or parse.headers[target].start >= limit:
             return DeparseResult(c.DROP_PROGRAM)
         popped = parse.headers[target].start

@@ -67,7 +67,7 @@ def classify(frame: bytes, config: ConfigState, port: int = 0) -> Classification
 
     # Lowest valid VNI entry first
     if vni is not None:
-        for entry in range(64):
+        for entry in range(c.VNI_ENTRIES):
             row = config.vni_map.get(entry, 0)
             fields = lay.VNI_MAP.unpack(row)
             if fields["valid"] and fields["vni"] == vni:

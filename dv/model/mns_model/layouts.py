@@ -1,5 +1,7 @@
 """Row layouts of the configuration resources"""
 
+from . import constants as c
+
 
 def bits(width: int) -> int:
     return (1 << width) - 1
@@ -66,10 +68,10 @@ BUFFER_QUOTA = Layout("buffer_quota", 19, [("cells", 0, 14), ("alpha_shift", 16,
 DWRR_QUANTUM = Layout("dwrr_quantum", 16, [("quantum", 0, 16)])
 
 # Parser rows
-N_EXTRACTS = 8
+N_EXTRACTS = c.N_EXTRACTS
 PARSE_STATE = Layout(
     "parse_state",
-    164,
+    44 + 15 * N_EXTRACTS,
     [
         ("lookahead_enable", 0, 1),
         ("lookahead_offset", 1, 8),
@@ -124,23 +126,37 @@ KEY_EXTRACT = Layout(
     ],
 )
 KEY_MASK = Layout("key_mask", 225, [("mask", 0, 225)])
-SEGMENT = Layout(
+
+
+def packed(name: str, fields) -> Layout:
+    """Fields (name, width) placed one after the other from bit 0."""
+    placed, lsb = [], 0
+    for field, width in fields:
+        placed.append((field, lsb, width))
+        lsb += width
+    return Layout(name, lsb, placed)
+
+
+# Base and count fields are as wide as their tables need
+BUCKET_BITS = (c.EXACT_BUCKETS - 1).bit_length()
+STASH_BITS = (c.STASH_ENTRIES - 1).bit_length()
+TERNARY_BITS = (c.TERNARY_ENTRIES - 1).bit_length()
+SEGMENT = packed(
     "segment",
-    125,
     [
-        ("exact_base", 0, 10),
-        ("exact_count", 10, 11),
-        ("stash_base", 21, 4),
-        ("stash_count", 25, 5),
-        ("ternary_base", 30, 8),
-        ("ternary_count", 38, 9),
-        ("default_action", 47, 4),
-        ("sf0_offset", 51, 15),
-        ("sf0_range", 66, 16),
-        ("sf0_container", 82, 6),
-        ("sf1_offset", 88, 15),
-        ("sf1_range", 103, 16),
-        ("sf1_container", 119, 6),
+        ("exact_base", BUCKET_BITS),
+        ("exact_count", BUCKET_BITS + 1),
+        ("stash_base", STASH_BITS),
+        ("stash_count", STASH_BITS + 1),
+        ("ternary_base", TERNARY_BITS),
+        ("ternary_count", TERNARY_BITS + 1),
+        ("default_action", 4),
+        ("sf0_offset", 15),
+        ("sf0_range", 16),
+        ("sf0_container", 6),
+        ("sf1_offset", 15),
+        ("sf1_range", 16),
+        ("sf1_container", 6),
     ],
 )
 ALU_INSTR = Layout("alu_instr", 18, [("op", 0, 4), ("a", 4, 7), ("b", 11, 7)])
@@ -149,11 +165,12 @@ STATEFUL_INSTR = Layout(
     17,
     [("op", 0, 3), ("operand", 3, 7), ("dst_en", 10, 1), ("dst", 11, 5), ("return_new", 16, 1)],
 )
-VLIW_ROW_BITS = 880
-N_ALUS = 47
-VLIW_STATEFUL_LSB = (846, 863)
+# One ALU per container and per M word but M0, then the two stateful ALUs
+N_ALUS = c.N_CONTAINERS + c.N_M - 1
+VLIW_STATEFUL_LSB = (18 * N_ALUS, 18 * N_ALUS + 17)
+VLIW_ROW_BITS = 18 * N_ALUS + 34
 SLOT = Layout("slot", 232, [("valid", 0, 1), ("key", 1, 225), ("module_id", 226, 6)])
-BUCKET_ROW_BITS = 928
+BUCKET_ROW_BITS = 232 * c.EXACT_SLOTS
 TERNARY = Layout(
     "ternary",
     457,
@@ -162,10 +179,10 @@ TERNARY = Layout(
 ACTION = Layout("action", 132, [("data", 0, 128), ("index", 128, 4)])
 
 # Deparser row
-N_OVERLAY_FIELDS = 8
+N_OVERLAY_FIELDS = c.N_DEPARSE_FIELDS
 DEPARSE = Layout(
     "deparse",
-    637,
+    533 + 13 * N_OVERLAY_FIELDS,
     [
         ("template", 0, 512),
         ("push_len", 512, 7),

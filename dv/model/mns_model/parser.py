@@ -6,9 +6,9 @@ from . import constants as c
 from . import layouts as lay
 from .config import ECC_DOUBLE, ConfigState
 
-N_PARSE_STEPS = 8
-N_PROGRAM_STATES = 16
-N_PROGRAM_TRANSITIONS = 32
+N_PARSE_STEPS = c.N_PARSE_STEPS
+N_PROGRAM_STATES = c.N_PARSE_STATES
+N_PROGRAM_TRANSITIONS = c.N_PARSE_TRANSITIONS
 PROGRAM_ROW_STRIDE = 128
 
 
@@ -39,8 +39,14 @@ def program(config: ConfigState, module: int, bank: int):
     """Unpacked rows of one program, kept until a row of it is written. Callers must not change them."""
     rows = config.parse_programs.get((module, bank))
     if rows is None:
-        states = [lay.PARSE_STATE.unpack(config.parse_state.get((module, bank, index), 0)) for index in range(16)]
-        transitions = [lay.PARSE_TRANS.unpack(config.parse_trans.get((module, bank, index), 0)) for index in range(32)]
+        states = [
+            lay.PARSE_STATE.unpack(config.parse_state.get((module, bank, index), 0))
+            for index in range(N_PROGRAM_STATES)
+        ]
+        transitions = [
+            lay.PARSE_TRANS.unpack(config.parse_trans.get((module, bank, index), 0))
+            for index in range(N_PROGRAM_TRANSITIONS)
+        ]
         rows = config.parse_programs[(module, bank)] = (states, transitions)
     return rows
 

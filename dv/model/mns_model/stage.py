@@ -47,10 +47,10 @@ class Vector:
 
     # doc/rows/stage.rst "Word numbers"
     def word(self, number: int) -> int:
-        if number < 40:
+        if number < c.FIRST_M:
             return self.container(number)
-        if number < 48:
-            return self.m[number - 40]
+        if number < c.N_WORDS:
+            return self.m[number - c.FIRST_M]
         return 0
 
 
@@ -80,8 +80,8 @@ def h3_hash(way: int, key: int) -> int:
 
 
 def bucket_numbers(key: int, exact_base: int, exact_count: int):
-    """Bucket of each way, on 11 bits."""
-    return [(exact_base + (h3_hash(way, key) & (exact_count - 1))) & 0x7FF for way in range(2)]
+    """Bucket of each way, one bit wider than a bucket number."""
+    return [(exact_base + (h3_hash(way, key) & (exact_count - 1))) & (2 * c.EXACT_BUCKETS - 1) for way in range(2)]
 
 
 # doc/rows/stage.rst "Key extractor"
@@ -98,21 +98,26 @@ def predicate(vector: Vector, fields: dict) -> int:
 
 
 def word_source(vector: Vector, select: int) -> int:
-    if select < 16:
+    if select < c.SELECT_M:
         return vector.w[select]
-    if select < 24:
-        return vector.m[select - 16]
+    if select < c.SELECT_M + c.N_M:
+        return vector.m[select - c.SELECT_M]
     return 0
+
+
+# A selector past the last container gives zero
+def select(containers: list, number: int) -> int:
+    return containers[number] if number < len(containers) else 0
 
 
 def build_key(vector: Vector, fields: dict, key_mask: int, module: int) -> int:
     key = (
-        vector.h[fields["h0_sel"]]
-        | vector.h[fields["h1_sel"]] << 16
+        select(vector.h, fields["h0_sel"])
+        | select(vector.h, fields["h1_sel"]) << 16
         | word_source(vector, fields["w0_sel"]) << 32
         | word_source(vector, fields["w1_sel"]) << 64
-        | vector.d[fields["d0_sel"]] << 96
-        | vector.d[fields["d1_sel"]] << 160
+        | select(vector.d, fields["d0_sel"]) << 96
+        | select(vector.d, fields["d1_sel"]) << 160
         | predicate(vector, fields) << 224
     )
     return (key & key_mask) | module << c.KEY_BITS
@@ -129,14 +134,10 @@ def operand(vector: Vector, code: int, width: int, action_data: int, kind: str) 
             return 0
         return (action_data >> (width * number)) & ((1 << width) - 1)
     if kind == "H":
-        return vector.h[number] if number < 16 else 0
+        return vector.h[number] if number < c.N_H else 0
     if kind == "D":
-        return vector.d[number] if number < 8 else 0
-    if number < 16:
-        return vector.w[number]
-    if number < 24:
-        return vector.m[number - 16]
-    return 0
+        return vector.d[number] if number < c.N_D else 0
+    return word_source(vector, number)
 
 
 def alu(op: int, a: int, b: int, width: int):
@@ -162,13 +163,13 @@ def alu(op: int, a: int, b: int, width: int):
 
 def alu_target(number: int):
     """Container kind, index and width written by ALU number 0 to 46."""
-    if number < 16:
+    if number < c.FIRST_W:
         return "H", number, WIDTH_H
-    if number < 32:
-        return "W", number - 16, WIDTH_W
-    if number < 40:
-        return "D", number - 32, WIDTH_D
-    return "M", number - 40 + 1, WIDTH_W
+    if number < c.FIRST_D:
+        return "W", number - c.FIRST_W, WIDTH_W
+    if number < c.FIRST_M:
+        return "D", number - c.FIRST_D, WIDTH_D
+    return "M", number - c.FIRST_M + 1, WIDTH_W
 
 
 # doc/interface.rst "Stateful operations"
@@ -256,7 +257,7 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
                 fields = lay.bucket_slot(row, slot)
                 if fields["valid"] and (fields["key"] | fields["module_id"] << c.KEY_BITS) == key:
                     hit = f"exact way {way} bucket {bucket} slot {slot}"
-                    action_row = way * 4096 + bucket * 4 + slot
+                    action_row = (way * c.EXACT_BUCKETS + bucket) * c.EXACT_SLOTS + slot
                     break
             if hit:
                 break
@@ -348,11 +349,11 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
         if instruction["dst_en"]:
             returned = new if instruction["return_new"] else old
             dst = instruction["dst"]
-            if dst < 16:
+            if dst < c.N_W:
                 vector.w[dst] = returned
                 vector.written.add(c.FIRST_W + dst)
-            elif 17 <= dst < 24:
-                vector.m[dst - 16] = returned
+            elif c.SELECT_M + 1 <= dst < c.SELECT_M + c.N_M:
+                vector.m[dst - c.SELECT_M] = returned
             else:
                 returned = None
         updates.append(StatefulUpdate(stage, index, address, instruction["op"], value, old, new, returned))
