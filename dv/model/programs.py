@@ -68,13 +68,18 @@ IPV4_LENGTH = (0, 0x0F, 0, 2, 0)
 TCP_LENGTH = (12, 0xF0, 4, 2, 0)
 
 
-def parse_graph(extracts: dict | None = None, vxlan: bool = False):
+def parse_graph(extracts: dict | None = None, vxlan: bool = False, tagged: bool = True):
     """States and transitions for Ethernet, VLAN tags, IPv4 or IPv6, TCP and UDP.
 
     With vxlan the walk continues through UDP port 4789 into the inner
-    Ethernet, IPv4 and TCP or UDP headers.
+    Ethernet, IPv4 and TCP or UDP headers. At the reduced sizes the graph
+    is two_step_graph() instead.
     """
     extracts = extracts or {}
+    if c.LAYOUT_SMALL:
+        if vxlan:
+            raise ValueError("two parse steps do not reach the inner headers")
+        return two_step_graph(extracts, tagged)
     states = {
         ETH: state_row(14, lookahead=12, extracts=extracts.get(ETH, ())),
         VLAN: state_row(4, lookahead=2, extracts=extracts.get(VLAN, ())),
@@ -113,6 +118,27 @@ def parse_graph(extracts: dict | None = None, vxlan: bool = False):
         ]
     # Accept after any header that no rule above continues
     transitions.append(transition_row(state_mask=0, lookahead_mask=0, accept=True))
+    return states, transitions
+
+
+def two_step_graph(extracts: dict, tagged: bool):
+    """Ethernet with one VLAN tag, or without one, and then IPv4, for two parse steps.
+
+    extracts are keyed by ETH and IPV4 as in parse_graph(), and the states
+    are numbered 0 and 1.
+    """
+    unknown = set(extracts) - {ETH, IPV4}
+    if unknown:
+        raise ValueError(f"two parse steps have no states {sorted(unknown)}")
+    ethernet = 18 if tagged else 14
+    states = {
+        0: state_row(ethernet, lookahead=ethernet - 2, extracts=extracts.get(ETH, ())),
+        1: state_row(kind=c.HDR_IPV4, length_field=IPV4_LENGTH, extracts=extracts.get(IPV4, ())),
+    }
+    transitions = [
+        transition_row(0, lookahead=0x0800, lookahead_mask=BITS_16, next_state=1),
+        transition_row(state_mask=0, lookahead_mask=0, accept=True),
+    ]
     return states, transitions
 
 
@@ -186,11 +212,16 @@ class Program:
         builder.vliw(self.stage, self.module, self.bank, ACTION_DROP, vliw_row({"M1": ("or", M1_OPERAND, imm(1))}))
 
 
+# Containers that a pass-through program extracts and leaves as they are
+PASS_CONTAINERS = ("H0", "W0") if c.LAYOUT_SMALL else ("H3", "W3")
+
+
 class PassThrough(Program):
     """Parses Ethernet to TCP or UDP and leaves every byte as it is."""
 
     def parse(self):
-        return parse_graph({ETH: (("H3", 12),), IPV4: (("W3", 12),)})
+        extracts = {ETH: ((PASS_CONTAINERS[0], 12),), IPV4: ((PASS_CONTAINERS[1], 12),)}
+        return parse_graph(extracts, tagged=self.module < c.N_TENANTS)
 
 
 class L2Forward(Program):
@@ -524,6 +555,81 @@ class FlowCounter(StatefulProgram):
         builder.action(stage, c.ACTION_TERNARY_FIRST + index, COUNT, LENGTH_MASK)
         builder.ternary(stage, index, self.module, 0, 0)
         builder.segment(stage, self.module, self.bank, ternary_base=index, ternary_count=1)
+
+
+# Stats header seen from the two steps of a tagged frame: the command, index
+# and value in D0 from the IPv4 header, the index in H0 and the value in W0
+CHAIN_EXTRACTS = {IPV4: (("D0", 28), ("H0", 30)), ETH: (("W0", 50),)}
+CHAIN_COMMAND_MASK = BITS_16 << 48
+CHAIN_VALUE = source("W0")
+CHAIN_LENGTH = source("M0")
+
+
+class StatefulChain(Program):
+    """Stats commands run by both stateful ALUs of every stage, for the reduced sizes.
+
+    With one container of each width every return lands in W0, the value,
+    so each stage sees the value that the stage before returned. Even stages
+    run the tracker's operations and odd stages the counter's, on 16 words
+    of each array per stage. A miss, and command 0, take action 0.
+    """
+
+    threshold = 0x8000_0000
+    words = (STATS_WORDS, STATS_WORDS)
+    even_commands = {
+        1: (stateful_op("sat_add", CHAIN_VALUE, 0, True), stateful_op("cond_write", CHAIN_VALUE), {}),
+        2: (stateful_op("min", CHAIN_VALUE), stateful_op("max", CHAIN_VALUE, 0, True), {}),
+        3: (stateful_op("read_alt", CHAIN_VALUE, 0), stateful_op("read", CHAIN_VALUE, 0, True), {}),
+        # Both returns and the W0 ALU meet on W0, ALU 1 last
+        4: (stateful_op("read", CHAIN_VALUE, 0), stateful_op("read", CHAIN_VALUE, 0), {"W0": ("set", imm(5), 0)}),
+    }
+    odd_commands = {
+        1: (stateful_op("add", imm(1), 0, True), stateful_op("add", CHAIN_LENGTH), {}),
+        2: (stateful_op("read", CHAIN_VALUE, 0), stateful_op("read_alt", CHAIN_VALUE), {}),
+        3: (None, stateful_op("add", CHAIN_LENGTH, 0, True), {}),
+        4: (stateful_op("add", imm(1), 0), None, {}),
+    }
+    commands = even_commands
+
+    def __init__(self, module, bank=0, initial=()):
+        super().__init__(module, 0, bank, "stateful chain", ternary=len(self.commands), words=self.words)
+        self.stateful_container = word_number("H0")
+        self.initial = list(initial)
+        self.partitions = []
+
+    def allocate(self, allocators):
+        self.partitions = [allocator.allocate(ternary=self.ternary, words=self.words) for allocator in allocators]
+
+    def parse(self):
+        return parse_graph(CHAIN_EXTRACTS, tagged=self.module < c.N_TENANTS)
+
+    def tables(self, builder, exact):
+        for stage, part in enumerate(self.partitions):
+            self.stage, self.partition = stage, part
+            builder.key_extract(
+                stage,
+                self.module,
+                self.bank,
+                d0_sel=0,
+                pred_op=5,
+                pred_a=word_number("W0"),
+                pred_b_const=1,
+                pred_const=self.threshold,
+            )
+            builder.key_mask(stage, self.module, self.bank, key_bits(d0=CHAIN_COMMAND_MASK))
+            commands = self.odd_commands if stage % 2 else self.even_commands
+            for command, (first, second, alus) in commands.items():
+                builder.vliw(stage, self.module, self.bank, command, vliw_row(alus, (first, second)))
+            for position, command in enumerate(commands):
+                index = part.ternary_base + position
+                builder.action(stage, c.ACTION_TERNARY_FIRST + index, command)
+                builder.ternary(stage, index, self.module, key_bits(d0=command << 48), key_bits(d0=CHAIN_COMMAND_MASK))
+            self.segment(builder, ACTION_NONE)
+            for array, index, value in self.initial:
+                builder.stateful_word(
+                    stage, array, part.stateful_offset[array] + index, value, module=self.module, bank=self.bank
+                )
+        self.stage, self.partition = 0, self.partitions[0]
 
 
 def build_image(programs, builder: ImageBuilder | None = None, seed: int = 1) -> ImageBuilder:

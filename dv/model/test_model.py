@@ -1,6 +1,9 @@
 """Reference model on known packets"""
 
+import os
 import random
+import subprocess
+import sys
 from pathlib import Path
 
 import pytest
@@ -47,6 +50,7 @@ from dv.model.programs import (
 from dv.model.traffic import ip_text, mac_text, pad, stats_fields, stats_frame, tenant_image
 
 TENANT_IMAGE = Path(__file__).resolve().parents[1] / "tests" / "cases" / "tenants.img"
+SMALL_TENANT_IMAGE = TENANT_IMAGE.with_name("tenants_small.img")
 
 
 def model_with(builder: ImageBuilder, **options) -> BlockModel:
@@ -840,3 +844,63 @@ def test_dwrr_rules():
     assert all(scheduler.decide() is None for _ in range(4))
     scheduler.post_credits(7, 1)
     assert scheduler.decide()[0] == 7
+
+
+# Reduced sizes, in a process of their own because the model reads MNS_LAYOUT_SMALL at import
+def run_small(code: str) -> str:
+    repository = Path(__file__).resolve().parents[2]
+    environment = dict(os.environ, MNS_LAYOUT_SMALL="1", PYTHONPATH=str(repository))
+    result = subprocess.run(
+        [sys.executable, "-c", code], cwd=repository, env=environment, capture_output=True, text=True, timeout=600
+    )
+    print(result.stdout)
+    assert result.returncode == 0, result.stderr[-4000:]
+    return result.stdout
+
+
+def test_small_tenant_image_is_current():
+    """The committed reduced-size image, regenerate it with MNS_LAYOUT_SMALL=1 python -m dv.model.traffic."""
+    text = run_small("import sys\nfrom dv.model.traffic import tenant_image\nsys.stdout.write(tenant_image())")
+    assert SMALL_TENANT_IMAGE.read_text() == text
+
+
+SMALL_TRAFFIC = """
+import random
+from collections import Counter
+from dv.model.mns_model import BlockModel, constants as c, layouts as lay
+from dv.model.mns_model.records import read_image
+from dv.model.traffic import frame_for, random_size, tenant_set
+
+# Check the sizes and row widths
+assert (c.N_MODULES, c.OPERATOR_MODULE, c.N_CELLS, c.VNI_ENTRIES) == (3, 2, 1024, 4)
+assert (c.N_H, c.N_W, c.N_D, c.N_M, c.N_PARSE_STEPS) == (1, 1, 1, 2, 2)
+assert (c.ACTION_ROWS, c.ACTION_TERNARY_FIRST, c.STATEFUL_WORDS) == (1030, 1026, 1024)
+assert (lay.VLIW_ROW_BITS, lay.BUCKET_ROW_BITS, lay.SEGMENT.width, lay.PARSE_STATE.width) == (106, 464, 103, 74)
+
+# Run random frames of the tenant set through the model
+model = BlockModel(credits_unlimited=True, instant_egress=True)
+model.load_words(read_image("dv/tests/cases/tenants_small.img"))
+assert not model.mgmt_errors
+generator = random.Random(2)
+tenants = tenant_set(1)
+outcomes = Counter()
+cycle = 100
+for _ in range(600):
+    tenant = generator.choice(tenants)
+    frame = frame_for(tenant, generator, random_size(generator), hit=generator.random() < 0.85)
+    beats = list(range(cycle, cycle + -(-len(frame) // c.WORD_BYTES)))
+    cycle = beats[-1] + 150
+    outcome = model.receive(frame, False, beats=beats)
+    outcomes[(tenant.kind, c.DROP_NAMES.get(outcome.reason, "sent"))] += 1
+print(sorted(outcomes.items()))
+
+# Every stateful ALU is used, and every kind sends packets
+used = {(update.stage, update.alu) for _, update in model.stateful_log}
+assert len(used) == 2 * c.N_STAGES, sorted(used)
+assert {kind for kind, result in outcomes if result == "sent"} == {"l2", "tracker", "pass"}
+"""
+
+
+def test_small_sizes_and_traffic():
+    """Sizes and row widths at MNS_LAYOUT_SMALL=1, and the reduced tenant set's frames through the model."""
+    run_small(SMALL_TRAFFIC)
