@@ -4,7 +4,7 @@ import os
 import random
 from pathlib import Path
 
-from dv.model.traffic import tenant_image, tenant_set
+from dv.model.traffic import TENANT_IMAGE_NAME, tenant_image, tenant_set
 
 SEED_VARIABLE = "MNS_SEED"
 
@@ -50,7 +50,7 @@ class TrafficSeeds:
         """The tenant image of the tenant seed, written to the build folder for a chosen seed."""
         if self.seed is None:
             return self.fixed_image
-        path = self.image_dir / f"tenants_seed_{self.seed}.img"
+        path = self.image_dir / f"{Path(TENANT_IMAGE_NAME).stem}_seed_{self.seed}.img"
         path.parent.mkdir(parents=True, exist_ok=True)
         path.write_text(tenant_image(self.seed))
         return path

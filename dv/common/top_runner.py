@@ -50,7 +50,16 @@ BANK_CHECKS = [
 ]
 
 # The test modules of the top-level testbenches, each with a build() of its top
-TOP_TEST_MODULES = ["dv.top.test_top", "dv.switch_top.test_switch_top"]
+TOP_TEST_MODULES = [
+    "dv.top.test_top",
+    "dv.switch_top.test_switch_top",
+    "dv.top.test_top_small",
+    "dv.switch_top.test_switch_top_small",
+]
+
+# Reduced sizes: the define for Verilator and the switch for the model in the simulation
+LAYOUT_SMALL_DEFINE = "+define+MNS_LAYOUT_SMALL"
+LAYOUT_SMALL_ENVIRONMENT = {"MNS_LAYOUT_SMALL": "1"}
 
 
 class PortsOnlyVerilator(RelativeVerilator):
@@ -76,15 +85,25 @@ def relative_name(path: Path) -> str:
     return path.name
 
 
-def build_top(toplevel: str, sources: Sequence[str], public_signals: Path, build_dir: str) -> Path:
-    """Build one top once. Parallel workers wait for the first one and share it."""
+def build_top(
+    toplevel: str,
+    sources: Sequence[str],
+    public_signals: Path,
+    build_dir: str,
+    defines: Sequence[str] = (),
+    counters: bool = True,
+) -> Path:
+    """Build one top once. Parallel workers wait for the first one and share it.
+
+    A build with counters=False has no coverage counters even under MNS_COVERAGE=1.
+    """
     target = build_root() / build_dir
     target.mkdir(parents=True, exist_ok=True)
     with open(target / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         files = expand_sources(list(sources))
-        build_args = list(BUILD_ARGS)
-        if coverage_enabled():
+        build_args = [*BUILD_ARGS, *defines]
+        if counters and coverage_enabled():
             build_args.extend(COVERAGE_ARGS)
             files.extend(cover_point_sources())
         waivers = rtl_root() / "lint_waivers.vlt"
@@ -119,11 +138,21 @@ def build_top(toplevel: str, sources: Sequence[str], public_signals: Path, build
         return target
 
 
-def run_case(target: Path, toplevel: str, test_module: str, testcase: str, run_name: str | None = None) -> Path:
+def run_case(
+    target: Path,
+    toplevel: str,
+    test_module: str,
+    testcase: str,
+    run_name: str | None = None,
+    environment: dict | None = None,
+    counters: bool = True,
+) -> Path:
     """Run one cocotb test of test_module in its own folder and fail on anything but one pass.
 
     The folder is named after the test, or after run_name, so that runs of one
-    test with other seeds keep their own logs. Returns the simulation log.
+    test with other seeds keep their own logs. environment is added to the
+    simulation's, and counters=False runs a build made without counters.
+    Returns the simulation log.
     """
     run_dir = target / "run" / (run_name or testcase)
     run_dir.mkdir(parents=True, exist_ok=True)
@@ -132,6 +161,7 @@ def run_case(target: Path, toplevel: str, test_module: str, testcase: str, run_n
     print(f"running {test_module}.{testcase} on {toplevel}", flush=True)
     coverage_name = f"{target.name}.{testcase}"
     env = {"PYTHONPATH": os.pathsep.join(filter(None, [str(REPO_ROOT), os.environ.get("PYTHONPATH")]))}
+    env.update(environment or {})
     try:
         get_runner("verilator").test(
             test_module=test_module,
@@ -144,7 +174,7 @@ def run_case(target: Path, toplevel: str, test_module: str, testcase: str, run_n
             plusargs=[
                 "+verilator+rand+reset+2",
                 f"+verilator+seed+{VERILATOR_SEED}",
-                *coverage_plusargs(coverage_name),
+                *(coverage_plusargs(coverage_name) if counters else []),
             ],
             extra_env=env,
             results_xml=str(results),
@@ -160,7 +190,8 @@ def run_case(target: Path, toplevel: str, test_module: str, testcase: str, run_n
         raise AssertionError(f"{testcase} ran {total} cocotb tests")
     if failed:
         raise AssertionError(f"{testcase} failed:\n{log[-6000:]}")
-    require_coverage_data(coverage_name)
+    if counters:
+        require_coverage_data(coverage_name)
     return run_dir / "sim.log"
 
 

@@ -14,12 +14,12 @@ from dv.model.image import ImageBuilder, imm, vliw_row
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
 from dv.model.programs import ACTION_HIT, L2Forward, PassThrough, build_image
-from dv.model.traffic import frame_for, mac_text, pad, random_size, tenant_set
+from dv.model.traffic import TENANT_IMAGE_NAME, frame_for, mac_text, pad, random_size, tenant_set
 from dv.switch_top.switch_env import BEAT_BYTES, BEATS_PER_WORD, N_PORTS, HeldQueuesEnv, SwitchEnv, wire_cycles
 from dv.top.top_env import record_frame
 
 CASES_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
-TENANT_IMAGE = CASES_DIR / "tenants.img"
+TENANT_IMAGE = CASES_DIR / TENANT_IMAGE_NAME
 IMAGE_DIR = build_root() / "top_switch" / "images"
 TENANT_SEED = 1
 

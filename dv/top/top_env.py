@@ -563,7 +563,7 @@ class NicEnv:
         held = await self.read(c.REG_BUFFER_HELD)
         self.log.info("cell audit: free %d, reserved %d, held %d", free, reserved, held)
         if (free, reserved, held) != (c.N_CELLS, 0, 0):
-            self.error(f"cell audit: free {free}, reserved {reserved}, held {held}, expected 8192, 0, 0")
+            self.error(f"cell audit: free {free}, reserved {reserved}, held {held}, expected {c.N_CELLS}, 0, 0")
 
     async def finish(self, modules=range(c.N_MODULES)):
         await self.drain()

@@ -14,11 +14,11 @@ from dv.model.image import ImageBuilder, key_bits, vliw_row
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
 from dv.model.programs import Acl, L2Forward, PassThrough, build_image, parse_graph, write_parse_graph
-from dv.model.traffic import frame_for, pad, random_size, tenant_set
+from dv.model.traffic import TENANT_IMAGE_NAME, frame_for, pad, random_size, tenant_set
 from dv.top.top_env import CREDIT_MAX, NicEnv, record_frame
 
 CASES_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
-TENANT_IMAGE = CASES_DIR / "tenants.img"
+TENANT_IMAGE = CASES_DIR / TENANT_IMAGE_NAME
 IMAGE_DIR = build_root() / "top_nic" / "images"
 TENANT_SEED = 1
 

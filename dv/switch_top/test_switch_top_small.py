@@ -1,0 +1,34 @@
+"""Switch top-level random traffic at the reduced sizes
+
+The top is built with MNS_LAYOUT_SMALL defined into its own folder, and the
+model in the simulation takes the same sizes from MNS_LAYOUT_SMALL=1. The
+build has no coverage counters (dv/coverage_exclusions.txt gives the reason).
+"""
+
+import pytest
+
+from dv.common.top_runner import LAYOUT_SMALL_DEFINE, LAYOUT_SMALL_ENVIRONMENT, build_top, run_case
+from dv.switch_top.test_switch_top import PUBLIC_SIGNALS, SOURCES, TOPLEVEL
+
+BUILD_DIR = "top_switch_small"
+
+# Cocotb tests run at the reduced sizes, and those that fail there on a listed fault
+TESTS = ["random_traffic"]
+KNOWN_FAILURES = {}
+
+
+def build():
+    return build_top(TOPLEVEL, SOURCES, PUBLIC_SIGNALS, BUILD_DIR, defines=[LAYOUT_SMALL_DEFINE], counters=False)
+
+
+def params():
+    marks = {name: [pytest.mark.xfail(reason=reason, strict=False)] for name, reason in KNOWN_FAILURES.items()}
+    return [
+        pytest.param("dv.switch_top.switch_tb", name, id=f"switch_tb.{name}", marks=marks.get(name, []))
+        for name in TESTS
+    ]
+
+
+@pytest.mark.parametrize("test_module,testcase", params())
+def test_switch_top_small(test_module, testcase):
+    run_case(build(), TOPLEVEL, test_module, testcase, environment=LAYOUT_SMALL_ENVIRONMENT, counters=False)
