@@ -281,6 +281,12 @@ Test plan
      - image text written and read back, the example of :doc:`interface`
    * - ``test_tenant_image_is_current``
      - the committed tenant image is what the builder writes
+   * - ``test_small_tenant_image_is_current``
+     - the same for ``tenants_small.img`` at the reduced sizes
+   * - ``test_small_sizes_and_traffic``
+     - the sizes and row widths at the reduced sizes, and 600 random frames
+       of the reduced tenant set through the model, using every stateful
+       ALU
    * - ``test_malformed_records``
      - every cause code of the decoder
    * - ``test_leftover_words_after_reset_are_discarded``
@@ -2251,6 +2257,112 @@ whether frames are left, and its runs on seeds 11 and 12 above are from
 ``dv/common/soak.py --build nic --test reset_mid_traffic 11 12`` after
 that change. Seeds 13 to 16 ran with it in the first run. The seeded
 random traffic of ``make netlist-test`` has not been run.
+
+Reduced sizes
+-------------
+
+The random-traffic tests also run on tops built at the reduced sizes of
+``MNS_LAYOUT_SMALL`` (:doc:`pnr`, "Blocks and sizes"), so that the logic
+laid out at those sizes is checked against the model as well.
+``dv/top/test_top_small.py`` runs ``top_tb.random_traffic`` on
+``tb_nic_top`` and ``dv/switch_top/test_switch_top_small.py`` runs
+``switch_tb.random_traffic`` on ``tb_switch_top``. They are the same cocotb
+tests as at full size, with the cell audit and every counter checked, and
+only the sizes, the tenant programs and the image change. Both run under
+``make test``, and ``make tops`` builds them beside the full-size tops.
+You run them alone with
+
+.. code-block:: sh
+
+   .venv/bin/python -m pytest dv/top/test_top_small.py dv/switch_top/test_switch_top_small.py
+
+The runner (``dv/common/top_runner.py``) gives Verilator
+``+define+MNS_LAYOUT_SMALL``, builds into ``build/top_nic_small`` and
+``build/top_switch_small``, and sets ``MNS_LAYOUT_SMALL=1`` in the
+simulation's environment. ``dv/model/mns_model/constants.py`` reads that
+variable once, at import, and every size of the model, the image builder
+and the programs follows from its constants. The pytest process itself
+keeps the full sizes, so the model tests and the full-size tests are not
+affected. The reduced tops are built without coverage counters, because
+their generate choices differ from the shipped build's and their counters
+would be merged by line into its figures.
+
+The rows keep their field order, and a field that counts or numbers
+entries of a reduced table is as wide as that table needs. Where
+:doc:`rows/stage` and :doc:`rows/parser` give the numbers of the full
+build, the model continues each numbering from the reduced counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - item
+     - full size
+     - reduced size
+   * - container numbers (extraction, deparser fields)
+     - H0 0, W0 16, D0 32
+     - H0 0, W0 1, D0 2
+   * - word numbers (predicate, stateful index)
+     - M0 40, zero from 48
+     - M0 3, M1 4, zero from 5
+   * - 32-bit select and operand, stateful ``dst``
+     - W0 0, M0 16
+     - W0 0, M0 1, M1 2
+   * - VLIW row, ALUs of H0, W0, D0 and M1 on, then the stateful ALUs
+     - 880 bits, stateful ALUs at bits 846 and 863
+     - 106 bits, stateful ALUs at bits 72 and 89
+   * - segment entry, ``exact_base`` to ``ternary_count``
+     - 125 bits, fields of 10, 11, 4, 5, 8 and 9 bits
+     - 103 bits, fields of 8, 9, 1, 2, 2 and 3 bits
+   * - exact bucket row, action row of a slot
+     - 928 bits, ``(way * 1,024 + bucket) * 4 + slot``
+     - 464 bits, ``(way * 256 + bucket) * 2 + slot``
+   * - stash and ternary action rows
+     - 8,192 and 8,208 on
+     - 1,024 and 1,026 on
+   * - parse state and deparser rows
+     - 164 and 637 bits
+     - 74 and 559 bits
+   * - header number of a pop in M1
+     - 3 bits
+     - its low bit
+
+The tenant programs of "Configuration images and tenant programs" above do
+not fit one container of each width and two parse steps, so ``tenant_set``
+puts other programs on the three modules at the reduced sizes. Their image
+is committed as ``dv/tests/cases/tenants_small.img``, and you regenerate it
+with ``MNS_LAYOUT_SMALL=1 python -m dv.model.traffic``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - module
+     - program
+     - behaviour
+   * - 0
+     - ``L2Forward``
+     - as at full size, in stage 0, with the destination MAC in H0 and W0
+   * - 1
+     - ``StatefulChain``
+     - a stats frame's command, index and value are taken into D0, H0 and
+       W0. Ternary entries on the command select the action in all eight
+       stages, and both stateful ALUs of every stage serve it. Every
+       return goes to W0, so each stage sees the value that the stage
+       before returned. Even stages run the tracker's operations and odd
+       stages the counter's, with M0 as the byte operand
+   * - 2
+     - ``PassThrough``
+     - Ethernet and IPv4 in two steps, every byte unchanged
+
+The parse graph at the reduced sizes has two states: Ethernet with one VLAN
+tag (untagged for the operator module), then IPv4, and a catch-all accept.
+The model tests check the reduced sizes in a Python process of their own
+(``test_small_tenant_image_is_current`` and
+``test_small_sizes_and_traffic``). A reduced-size test that fails on a
+listed design fault is entered in ``KNOWN_FAILURES`` of its test file,
+because the full-size run of the same cocotb test must keep its own
+result.
 
 Model optimization level
 ------------------------
