@@ -571,7 +571,8 @@ class StatefulChain(Program):
     With one container of each width every return lands in W0, the value,
     so each stage sees the value that the stage before returned. Even stages
     run the tracker's operations and odd stages the counter's, on 16 words
-    of each array per stage. A miss, and command 0, take action 0.
+    of each array per stage. A miss, and command 0, take action 0. The last
+    stage sends command c to output c % 4 of the switch build.
     """
 
     threshold = 0x8000_0000
@@ -618,11 +619,15 @@ class StatefulChain(Program):
             )
             builder.key_mask(stage, self.module, self.bank, key_bits(d0=CHAIN_COMMAND_MASK))
             commands = self.odd_commands if stage % 2 else self.even_commands
+            last = stage == c.N_STAGES - 1
             for command, (first, second, alus) in commands.items():
+                if last:
+                    alus = {**alus, "M1": ("or", M1_OPERAND, data_slice(0))}
                 builder.vliw(stage, self.module, self.bank, command, vliw_row(alus, (first, second)))
             for position, command in enumerate(commands):
                 index = part.ternary_base + position
-                builder.action(stage, c.ACTION_TERNARY_FIRST + index, command)
+                port = command % 4 << c.M1_EGRESS_PORT_SHIFT if last else 0
+                builder.action(stage, c.ACTION_TERNARY_FIRST + index, command, port)
                 builder.ternary(stage, index, self.module, key_bits(d0=command << 48), key_bits(d0=CHAIN_COMMAND_MASK))
             self.segment(builder, ACTION_NONE)
             for array, index, value in self.initial:
