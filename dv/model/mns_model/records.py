@@ -154,6 +154,9 @@ class RecordDecoder:
             return CAUSE_LENGTH
         if opcode == c.OP_WRITE and fields["index"] >= c.RESOURCE_DEPTH[fields["resource"]]:
             return CAUSE_INDEX
+        # A stateful index names the ALU in bit 15 and the word below it
+        if opcode == c.OP_WRITE and fields["resource"] == c.RES_STATEFUL and fields["index"] & 0x7FFF >= c.STATEFUL_WORDS:
+            return CAUSE_INDEX
         return None
 
     def push(self, word: int, start: bool, last: bool):
