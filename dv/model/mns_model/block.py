@@ -355,7 +355,7 @@ class BlockModel:
         bank = self.config.active_bank[module]
         outcome.bank = bank
         ecc_log = self.ecc_log
-        reason, packet_bytes = self.pipeline(frame, module, bank, outcome)
+        reason, packet_bytes = self.pipeline(frame, module, bank, outcome, port)
         if outcome.undecided and (outcome.stateful or self.ecc_log is not ecc_log):
             raise AdmissionAmbiguous(
                 f"module {module}: frame {outcome.sequence} may be dropped by the buffer, and its pipeline "
@@ -467,7 +467,7 @@ class BlockModel:
             self.ecc_double_modules.add(module)
         self.ecc_log = (ram, row, module)
 
-    def pipeline(self, frame: bytes, module: int, bank: int, outcome: Outcome):
+    def pipeline(self, frame: bytes, module: int, bank: int, outcome: Outcome, port: int = 0):
         """Parser, eight stages and deparser. Returns (reason, packet bytes)."""
         window = frame[: c.WINDOW_BYTES].ljust(c.WINDOW_BYTES, b"\0")
         length = len(frame)
@@ -486,7 +486,7 @@ class BlockModel:
         for container, value in parse.containers.items():
             vector.set_container(container, value)
             vector.extracted.add(container)
-        vector.m[0] = length | 0 << 16 | module << 24
+        vector.m[0] = length | port << 16 | module << 24
 
         # Stages, doc/stage.rst
         for stage in range(c.N_STAGES):
