@@ -31,6 +31,12 @@ KINDS = ("l2", "acl", "router", "decap", "encap", "pass")
 STATEFUL_MODULES = range(16, 32)
 # At the reduced sizes tenant 0 forwards by MAC and tenant 1 runs StatefulChain in every stage
 SMALL_KINDS = ("l2", "tracker")
+# At the reduced sizes no frame is dropped in the pipeline and none is longer
+# than 2,048 bytes. A drop leaves the time of later cell frees open for up to
+# 1,200 cycles, and with 1,024 cells the model's buffer answers would then be
+# open at line rate.
+SMALL_LONG_SIZES = (257, 300, 511, 1000, 1496, 2048)
+
 # Committed image of tenant_set(1), in dv/tests/cases
 TENANT_IMAGE_NAME = "tenants_small.img" if c.LAYOUT_SMALL else "tenants.img"
 # Array 0 words 8 to 15 of a tracker start near the top, so that the minimum and saturation show
@@ -182,6 +188,8 @@ def inner_frame(generator: random.Random, tenant: Tenant):
 
 def frame_for(tenant: Tenant, generator: random.Random, size: int, hit: bool = True) -> bytes:
     """A frame of the given stream length for the tenant, hitting its table or not."""
+    if c.LAYOUT_SMALL and tenant.kind == "l2":
+        hit = True
     tag = [Dot1Q(vlan=tenant.vlan)] if tenant.vlan is not None else []
 
     def tagged(*layers):
@@ -223,6 +231,8 @@ def frame_for(tenant: Tenant, generator: random.Random, size: int, hit: bool = T
             if hit:
                 command = generator.choice(list(program.commands))
                 index = generator.randrange(words) if generator.random() < 0.95 else words + generator.randrange(3)
+                if c.LAYOUT_SMALL:
+                    index %= words
             else:
                 command = generator.choice((COMMAND_NONE, 0x00FF, 0x7777))
                 index = generator.choice((0, words - 1, words, 0xFFFF))
@@ -268,7 +278,7 @@ def stats_fields(frame: bytes, vlan: bool = True):
 
 def random_size(generator: random.Random, long_share: float = 0.1) -> int:
     if generator.random() < long_share:
-        return generator.choice((257, 300, 511, 1000, 1496, 2048, 4000, 9212))
+        return generator.choice(SMALL_LONG_SIZES if c.LAYOUT_SMALL else (257, 300, 511, 1000, 1496, 2048, 4000, 9212))
     return generator.choice((60, 61, 64, 100, 124, 127, 128, 129, 150, 192, 193, 200, 255, 256))
 
 
