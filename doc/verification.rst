@@ -2357,6 +2357,18 @@ with ``MNS_LAYOUT_SMALL=1 python -m dv.model.traffic``.
 
 The parse graph at the reduced sizes has two states: Ethernet with one VLAN
 tag (untagged for the operator module), then IPv4, and a catch-all accept.
+
+The traffic at the reduced sizes has no frame above 2,048 bytes, and every
+frame of module 0 hits its table and every stats index of module 1 lies in
+its range, so no packet is dropped in the pipeline. A drop leaves the cell
+frees of the next 1,200 cycles open (:doc:`interface`, "Buffer
+admission"), and the lower bound of the smallest bank, ``max(0, 256 -
+H)`` at these sizes, then reaches zero with the cells that line-rate
+traffic holds. Every answer would be open, and the model stops on the
+first open frame that updates a stateful word. With drops the NIC test
+stopped at frame 228 of 1,200, and without drops but with frames of up to
+9,212 bytes at frame 840. Drops, jumbo frames and the segment limit are
+checked at full size.
 The model tests check the reduced sizes in a Python process of their own
 (``test_small_tenant_image_is_current`` and
 ``test_small_sizes_and_traffic``). A reduced-size test that fails on a
