@@ -2369,6 +2369,26 @@ first open frame that updates a stateful word. With drops the NIC test
 stopped at frame 228 of 1,200, and without drops but with frames of up to
 9,212 bytes at frame 840. Drops, jumbo frames and the segment limit are
 checked at full size.
+
+Both tests passed in a run of
+``pytest -n 2 dv/top/test_top_small.py dv/switch_top/test_switch_top_small.py``
+on the shared machine, which took 14 minutes, nearly all of it the two
+Verilator builds. The simulations took 21 and 16 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test at the reduced sizes
+     - result
+   * - ``top_tb.random_traffic``
+     - 1,200 frames, 1,200 packets checked, 4,424 stateful updates on all
+       16 stateful ALUs, every counter of the three modules equal to the
+       model, cell audit 1,024 free, 0 reserved, 0 held
+   * - ``switch_tb.random_traffic``
+     - 1,000 frames on four ports, 732 packets checked (327, 130, 135 and
+       140 on outputs 0 to 3), counters equal to the model, the same cell
+       audit
 The model tests check the reduced sizes in a Python process of their own
 (``test_small_tenant_image_is_current`` and
 ``test_small_sizes_and_traffic``). A reduced-size test that fails on a
