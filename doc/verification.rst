@@ -2287,45 +2287,14 @@ affected. The reduced tops are built without coverage counters, because
 their generate choices differ from the shipped build's and their counters
 would be merged by line into its figures.
 
-The rows keep their field order, and a field that counts or numbers
-entries of a reduced table is as wide as that table needs. Where
-:doc:`rows/stage` and :doc:`rows/parser` give the numbers of the full
-build, the model continues each numbering from the reduced counts.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - item
-     - full size
-     - reduced size
-   * - container numbers (extraction, deparser fields)
-     - H0 0, W0 16, D0 32
-     - H0 0, W0 1, D0 2
-   * - word numbers (predicate, stateful index)
-     - M0 40, zero from 48
-     - M0 3, M1 4, zero from 5
-   * - 32-bit select and operand, stateful ``dst``
-     - W0 0, M0 16
-     - W0 0, M0 1, M1 2
-   * - VLIW row, ALUs of H0, W0, D0 and M1 on, then the stateful ALUs
-     - 880 bits, stateful ALUs at bits 846 and 863
-     - 106 bits, stateful ALUs at bits 72 and 89
-   * - segment entry, ``exact_base`` to ``ternary_count``
-     - 125 bits, fields of 10, 11, 4, 5, 8 and 9 bits
-     - 103 bits, fields of 8, 9, 1, 2, 2 and 3 bits
-   * - exact bucket row, action row of a slot
-     - 928 bits, ``(way * 1,024 + bucket) * 4 + slot``
-     - 464 bits, ``(way * 256 + bucket) * 2 + slot``
-   * - stash and ternary action rows
-     - 8,192 and 8,208 on
-     - 1,024 and 1,026 on
-   * - parse state and deparser rows
-     - 164 and 637 bits
-     - 74 and 559 bits
-   * - header number of a pop in M1
-     - 3 bits
-     - its low bit
+The model follows the row layouts, container and word numbers and record
+limits of the reduced sizes given in :doc:`pnr`, "Blocks and sizes". Its
+layouts (``layouts.py``) are built from the size constants, so the VLIW
+row, the segment entry, the bucket row, the parse state row and the
+deparser program narrow as that table gives, and the stage, parser,
+deparser and ingress code take their counts from the same constants. The
+decoder refuses a stateful record for a word past the array, and a pop
+reads only the low bit of the header number in M1.
 
 The tenant programs of "Configuration images and tenant programs" above do
 not fit one container of each width and two parse steps, so ``tenant_set``
@@ -2350,7 +2319,8 @@ with ``MNS_LAYOUT_SMALL=1 python -m dv.model.traffic``.
        stages, and both stateful ALUs of every stage serve it. Every
        return goes to W0, so each stage sees the value that the stage
        before returned. Even stages run the tracker's operations and odd
-       stages the counter's, with M0 as the byte operand
+       stages the counter's, with M0 as the byte operand. The last stage
+       sends command ``c`` to output ``c % 4`` of the switch build
    * - 2
      - ``PassThrough``
      - Ethernet and IPv4 in two steps, every byte unchanged
@@ -2369,6 +2339,13 @@ first open frame that updates a stateful word. With drops the NIC test
 stopped at frame 228 of 1,200, and without drops but with frames of up to
 9,212 bytes at frame 840. Drops, jumbo frames and the segment limit are
 checked at full size.
+
+The model tests check the reduced sizes in a Python process of their own
+(``test_small_tenant_image_is_current`` and
+``test_small_sizes_and_traffic``). A reduced-size test that fails on a
+listed design fault is entered in ``KNOWN_FAILURES`` of its test file,
+because the full-size run of the same cocotb test must keep its own
+result.
 
 Both tests passed in a run of
 ``pytest -n 2 dv/top/test_top_small.py dv/switch_top/test_switch_top_small.py``
@@ -2389,12 +2366,6 @@ Verilator builds. The simulations took 21 and 16 seconds.
      - 1,000 frames on four ports, 732 packets checked (327, 130, 135 and
        140 on outputs 0 to 3), counters equal to the model, the same cell
        audit
-The model tests check the reduced sizes in a Python process of their own
-(``test_small_tenant_image_is_current`` and
-``test_small_sizes_and_traffic``). A reduced-size test that fails on a
-listed design fault is entered in ``KNOWN_FAILURES`` of its test file,
-because the full-size run of the same cocotb test must keep its own
-result.
 
 Model optimization level
 ------------------------
