@@ -2268,9 +2268,9 @@ laid out at those sizes is checked against the model as well.
 ``tb_nic_top`` and ``dv/switch_top/test_switch_top_small.py`` runs
 ``switch_tb.random_traffic`` on ``tb_switch_top``. They are the same cocotb
 tests as at full size, with the cell audit and every counter checked, and
-only the sizes, the tenant programs and the image change. Both run under
-``make test``, and ``make tops`` builds them beside the full-size tops.
-You run them alone with
+only the sizes, the tenant programs, the image and the frame mix change.
+Both run under ``make test``, and ``make tops`` builds them beside the
+full-size tops. You run them alone with
 
 .. code-block:: sh
 
