@@ -281,6 +281,12 @@ Test plan
      - image text written and read back, the example of :doc:`interface`
    * - ``test_tenant_image_is_current``
      - the committed tenant image is what the builder writes
+   * - ``test_small_tenant_image_is_current``
+     - the same for ``tenants_small.img`` at the reduced sizes
+   * - ``test_small_sizes_and_traffic``
+     - the sizes and row widths at the reduced sizes, and 600 random frames
+       of the reduced tenant set through the model, using every stateful
+       ALU
    * - ``test_malformed_records``
      - every cause code of the decoder
    * - ``test_leftover_words_after_reset_are_discarded``
@@ -2251,6 +2257,115 @@ whether frames are left, and its runs on seeds 11 and 12 above are from
 ``dv/common/soak.py --build nic --test reset_mid_traffic 11 12`` after
 that change. Seeds 13 to 16 ran with it in the first run. The seeded
 random traffic of ``make netlist-test`` has not been run.
+
+Reduced sizes
+-------------
+
+The random-traffic tests also run on tops built at the reduced sizes of
+``MNS_LAYOUT_SMALL`` (:doc:`pnr`, "Blocks and sizes"), so that the logic
+laid out at those sizes is checked against the model as well.
+``dv/top/test_top_small.py`` runs ``top_tb.random_traffic`` on
+``tb_nic_top`` and ``dv/switch_top/test_switch_top_small.py`` runs
+``switch_tb.random_traffic`` on ``tb_switch_top``. They are the same cocotb
+tests as at full size, with the cell audit and every counter checked, and
+only the sizes, the tenant programs, the image and the frame mix change.
+Both run under ``make test``, and ``make tops`` builds them beside the
+full-size tops. You run them alone with
+
+.. code-block:: sh
+
+   .venv/bin/python -m pytest dv/top/test_top_small.py dv/switch_top/test_switch_top_small.py
+
+The runner (``dv/common/top_runner.py``) gives Verilator
+``+define+MNS_LAYOUT_SMALL``, builds into ``build/top_nic_small`` and
+``build/top_switch_small``, and sets ``MNS_LAYOUT_SMALL=1`` in the
+simulation's environment. ``dv/model/mns_model/constants.py`` reads that
+variable once, at import, and every size of the model, the image builder
+and the programs follows from its constants. The pytest process itself
+keeps the full sizes, so the model tests and the full-size tests are not
+affected. The reduced tops are built without coverage counters, because
+their generate choices differ from the shipped build's and their counters
+would be merged by line into its figures.
+
+The model follows the row layouts, container and word numbers and record
+limits of the reduced sizes given in :doc:`pnr`, "Blocks and sizes". Its
+layouts (``layouts.py``) are built from the size constants, so the VLIW
+row, the segment entry, the bucket row, the parse state row and the
+deparser program narrow as that table gives, and the stage, parser,
+deparser and ingress code take their counts from the same constants. The
+decoder refuses a stateful record for a word past the array, and a pop
+reads only the low bit of the header number in M1.
+
+The tenant programs of "Configuration images and tenant programs" above do
+not fit one container of each width and two parse steps, so ``tenant_set``
+puts other programs on the three modules at the reduced sizes. Their image
+is committed as ``dv/tests/cases/tenants_small.img``, and you regenerate it
+with ``MNS_LAYOUT_SMALL=1 python -m dv.model.traffic``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - module
+     - program
+     - behaviour
+   * - 0
+     - ``L2Forward``
+     - as at full size, in stage 0, with the destination MAC in H0 and W0
+   * - 1
+     - ``StatefulChain``
+     - a stats frame's command, index and value are taken into D0, H0 and
+       W0. Ternary entries on the command select the action in all eight
+       stages, and both stateful ALUs of every stage serve it. Every
+       return goes to W0, so each stage sees the value that the stage
+       before returned. Even stages run the tracker's operations and odd
+       stages the counter's, with M0 as the byte operand. The last stage
+       sends command ``c`` to output ``c % 4`` of the switch build
+   * - 2
+     - ``PassThrough``
+     - Ethernet and IPv4 in two steps, every byte unchanged
+
+The parse graph at the reduced sizes has two states: Ethernet with one VLAN
+tag (untagged for the operator module), then IPv4, and a catch-all accept.
+
+The traffic at the reduced sizes has no frame above 2,048 bytes, and every
+frame of module 0 hits its table and every stats index of module 1 lies in
+its range, so no packet is dropped in the pipeline. A drop leaves the cell
+frees of the next 1,200 cycles open (:doc:`interface`, "Buffer
+admission"), and the lower bound of the smallest bank, ``max(0, 256 -
+H)`` at these sizes, then reaches zero with the cells that line-rate
+traffic holds. Every answer would be open, and the model stops on the
+first open frame that updates a stateful word. With drops the NIC test
+stopped at frame 228 of 1,200, and without drops but with frames of up to
+9,212 bytes at frame 840. Drops, jumbo frames and the segment limit are
+checked at full size.
+
+The model tests check the reduced sizes in a Python process of their own
+(``test_small_tenant_image_is_current`` and
+``test_small_sizes_and_traffic``). A reduced-size test that fails on a
+listed design fault is entered in ``KNOWN_FAILURES`` of its test file,
+because the full-size run of the same cocotb test must keep its own
+result.
+
+Both tests passed in a run of
+``pytest -n 2 dv/top/test_top_small.py dv/switch_top/test_switch_top_small.py``
+on the shared machine, which took 14 minutes, nearly all of it the two
+Verilator builds. The simulations took 21 and 16 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test at the reduced sizes
+     - result
+   * - ``top_tb.random_traffic``
+     - 1,200 frames, 1,200 packets checked, 4,424 stateful updates on all
+       16 stateful ALUs, every counter of the three modules equal to the
+       model, cell audit 1,024 free, 0 reserved, 0 held
+   * - ``switch_tb.random_traffic``
+     - 1,000 frames on four ports, 732 packets checked (327, 130, 135 and
+       140 on outputs 0 to 3), counters equal to the model, the same cell
+       audit
 
 Model optimization level
 ------------------------
