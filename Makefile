@@ -36,13 +36,19 @@ FLIST ?= rtl/common/common.f
 PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
 
-.PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
+.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
 
 # Parallel jobs, from the cores this run may use (nproc follows taskset).
-# At most five checks run beside the top builds, because two elaborations
+# At most four checks run beside the top builds, because two elaborations
 # take about 12 GiB and a proof up to 4 GiB.
 JOBS ?= $(shell nproc)
-CHECK_JOBS ?= $(shell echo $$(( $(JOBS) < 5 ? $(JOBS) : 5 )))
+CHECK_JOBS ?= $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
+
+# Checks of the CI run, the reduced-size elaborations last because they are
+# the smallest
+CI_CHECKS := lint-format $(addprefix lint-,$(BUILDS)) elab-nic elab-switch formal elab-nic_small elab-switch_small
+
+ci-checks: $(CI_CHECKS)
 
 # Lint, elaborate and prove while the tops build, then test on coverage
 # builds and check the coverage
@@ -50,7 +56,7 @@ ci: export MNS_COVERAGE := 1
 ci:
 	mkdir -p build
 	$(MAKE) tops > build/tops.log 2>&1 & tops=$$!; status=0; \
-	  $(MAKE) -j$(CHECK_JOBS) --output-sync=target lint-format lint-nic lint-switch elab-nic elab-switch formal || status=1; \
+	  $(MAKE) -j$(CHECK_JOBS) --output-sync=target $(CI_CHECKS) || status=1; \
 	  wait $$tops || status=1; cat build/tops.log; exit $$status
 	$(MAKE) test
 	$(MAKE) coverage-report
@@ -82,11 +88,6 @@ lint-%:
 	@echo "== lint $* with slang"
 	$(SLANG) --quiet -Werror $($*_DEFINES) -F $($*_FLIST) $(addprefix --top ,$($*_TOPS))
 
-# CI names the full builds, and each of them checks its reduced sizes too
-lint-nic: lint-nic_small
-lint-switch: lint-switch_small
-elab-nic: elab-nic_small
-elab-switch: elab-switch_small
 
 elab: $(addprefix elab-,$(BUILDS))
 
