@@ -415,10 +415,13 @@ Reset clears the control pipeline and the stash and ternary valid bits,
 so no vector, ahead or event leaves the stage in the cycles after reset.
 The contents of the table RAMs and stateful arrays are not reset. When
 reset is released, every table RAM and both stateful arrays write zero
-data with valid check bits to each of their own rows, one row per cycle,
-all starting together. The stateful arrays take longest, at 32,768
-cycles, and ``o_init_done`` rises in the cycle after they finish, because
-the stage registers the AND of the RAMs' own init flags. The stage must
+data with valid check bits to each of their own rows, all starting
+together. The action RAM and the stateful arrays write one row of each of
+their 128-row macro tiles per cycle and finish after 128 cycles (see
+``mns_ecc_ram`` in :doc:`units`). The other RAMs write one row per cycle,
+and the VLIW RAM takes longest, at 1,056 cycles. ``o_init_done`` rises in
+the cycle after the last one finishes, because the stage registers the AND
+of the RAMs' own init flags. The stage must
 see no vector and no configuration record for its stage before
 ``o_init_done``.
 A zeroed table gives every module a segment entry with no partitions and

@@ -261,6 +261,18 @@ maintenance slots, and a stage reports the result on ``o_ecc`` with
 ``module_valid`` clear, ``ram`` set to its stateful RAM number and ``row``
 to the word index, only when it finds an error.
 
+After reset ``mns_ecc_ram`` writes zero data with valid check bits to
+every row, one row per cycle, and raises ``o_init_done`` when it is done.
+A RAM built with ``SWEEP_TILES`` set writes the same row of every tile in
+each cycle instead, so its sweep takes as many cycles as one tile has rows.
+The tile is the register-file macro that covers the array in the least
+area, from ``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+``fakeregfile_128x64`` at 102.14, 234.08 and 280.90 um2 each. The same
+tile is used where the array is built from flops, so the sweep takes the
+same number of cycles in simulation and in the netlist. The stage's action
+RAM and stateful arrays set it, and their sweeps take 128 cycles instead
+of 8,464 and 32,768.
+
 ``mns_ecc_ram`` is tested alone in ``dv/common_units/test_ecc_ram.py``
 against a cycle model of this section, and the answers of each unit in
 ``test_ingress_scrub.py``, ``test_parser_scrub.py``, ``test_stage_scrub.py``

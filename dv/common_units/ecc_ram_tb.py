@@ -9,6 +9,28 @@ from dv.common.tb import parameter, reset, start_clock, value
 
 CLEAN, SINGLE, DOUBLE = 0, 1, 2
 
+# Register-file macros as (rows, width, area in 0.01 um2), doc/units.rst (RAM wrappers)
+MACROS = [(32, 46, 10214), (64, 64, 23408), (128, 64, 28090)]
+
+
+def ecc_bits(data_width: int) -> int:
+    """Check bits of the extended Hamming code."""
+    parity = 1
+    while (1 << parity) < data_width + parity + 1:
+        parity += 1
+    return parity + 1
+
+
+def tile_rows(depth: int, code_width: int) -> int:
+    """Rows of the tile that covers the array in the least area."""
+
+    def area(macro):
+        rows, width, unit_area = macro
+        return -(-depth // rows) * -(-code_width // width) * unit_area
+
+    best = min(MACROS, key=area)
+    return min(best[0], depth)
+
 
 class EccRamModel:
     """Rows hold data and an error kind. Injection flips code bit 0, or bits 0 and 1.
@@ -83,6 +105,11 @@ class EccRamBench:
         self.dut = dut
         self.depth = parameter("DEPTH")
         self.width = parameter("DATA_W")
+        # A tile sweep writes one row of every tile per cycle
+        if parameter("SWEEP_TILES", 0):
+            self.sweep_rows = tile_rows(self.depth, self.width + ecc_bits(self.width))
+        else:
+            self.sweep_rows = self.depth
         self.model = EccRamModel(self.depth)
         self.checked_reads = 0
         self.checked_scrubs = 0
@@ -105,9 +132,9 @@ class EccRamBench:
             await FallingEdge(dut.i_clk)
             if value(dut.o_init_done):
                 break
-            assert cycles <= self.depth + 2, "init sweep too long"
-        dut._log.info("init sweep of %d rows done after %d cycles", self.depth, cycles)
-        assert cycles >= self.depth - 1, f"init sweep done after {cycles} cycles"
+            assert cycles <= self.sweep_rows + 2, "init sweep too long"
+        dut._log.info("init sweep of %d rows done after %d cycles", self.sweep_rows, cycles)
+        assert cycles >= self.sweep_rows - 1, f"init sweep done after {cycles} cycles"
 
     def check_outputs(self):
         dut = self.dut

@@ -4,27 +4,30 @@ import pytest
 
 from dv.common.harness import run_unit
 
-# (depth, data width, macros): an overlay as flops, an action-sized row on tiles
+# (depth, data width, macros, sweep of every tile at once): an overlay as
+# flops, an action-sized row on tiles, and the tile sweep on both
 ECC_RAM_CASES = [
-    (16, 8, False),
-    (66, 125, True),
-    (300, 132, True),
+    (16, 8, False, False),
+    (66, 125, True, False),
+    (300, 132, True, False),
+    (300, 132, False, True),
+    (300, 132, True, True),
 ]
 
 
 def case_id(case):
-    depth, width, macros = case
-    return f"{depth}x{width}" + ("_macros" if macros else "")
+    depth, width, macros, sweep_tiles = case
+    return f"{depth}x{width}" + ("_macros" if macros else "") + ("_tile_sweep" if sweep_tiles else "")
 
 
 @pytest.mark.parametrize("case", ECC_RAM_CASES, ids=case_id)
 def test_ecc_ram(case):
-    depth, width, macros = case
+    depth, width, macros, sweep_tiles = case
     run_unit(
         toplevel="mns_ecc_ram",
         sources="rtl/common/common.f",
         test_module="dv.common_units.ecc_ram_tb",
         build_dir=f"common_units/ecc_ram_{case_id(case)}",
-        parameters={"DEPTH": depth, "DATA_W": width},
+        parameters={"DEPTH": depth, "DATA_W": width, "SWEEP_TILES": int(sweep_tiles)},
         defines={"MNS_MACROS": 1} if macros else None,
     )
