@@ -22,8 +22,11 @@ queue, clears the free lists, sets every module to bank 0 with drop mode
 off, and zeroes the counters and host credits. Table contents are not reset
 by ``i_rst_n``. When reset is released each unit sweeps its RAMs, writing
 zero data with valid check bits to every row, and the buffer refills its
-free lists. The sweep is done when ``STATUS.INIT_DONE`` reads 1 (about
-33,000 cycles, set by the largest table).
+free lists. The sweep is done when ``STATUS.INIT_DONE`` reads 1, about
+5,000 cycles after reset on the NIC build (5,038 in ``top_tb.latency``).
+The ingress VLAN map sets it, with 4,096 rows written one per cycle,
+because the stage's action RAM and stateful arrays sweep all of their
+macro tiles at once.
 
 While ``i_rst_n`` is low and until the sweep is done, ``o_rx_tready``,
 ``o_mgmt_tready`` and ``o_credit_tready`` are low, so no stream accepts a

@@ -2547,7 +2547,11 @@ directions, which is inside the spread of the machine. Only
 seconds) and once after it (389 CPU seconds) at different loads, with the
 same log. A top-level test therefore costs what its simulated cycles cost
 in the model. In the tests above, the first 33,000
-or so cycles are the initialization sweep after reset.
+or so cycles were the initialization sweep after reset. The stage's action
+RAM and stateful arrays now sweep all of their macro tiles at once, and
+the sweep ends after about 5,000 cycles (5,038 in ``top_tb.latency``),
+which took ``top_tb.first_cycle_after_reset`` from about 70 CPU seconds to
+13 seconds of wall time on the loaded machine.
 
 Every job count of the CI run follows the cores that the run may use, as
 ``nproc`` reports them, so ``taskset`` limits the whole run. ``make test``
