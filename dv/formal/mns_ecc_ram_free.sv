@@ -3,7 +3,8 @@
 module mns_ecc_ram #(
     parameter int DEPTH       = 64,
     parameter int DATA_W      = 32,
-    parameter bit FORCE_MACRO = 1'b0
+    parameter bit FORCE_MACRO = 1'b0,
+    parameter bit SWEEP_TILES = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
