@@ -9,6 +9,12 @@ dedicated management stream. One core (`mns_core`) is shipped in two
 builds: `mns_nic_top` (one 1,024-bit MAC stream in, one 1,024-bit host
 stream out with credits) and `mns_switch_top` (four 256-bit ports each way).
 
+This is release 1.0. It has every feature of the specification, listed
+below with the tests that show each one. The known issues at the end list
+the targets that it misses and the checks that were not run, with the
+reason for each. The egress match-action pipeline, the first feature after
+this release, is specified in `doc/egress_pipeline.rst` and is not built.
+
 ```
              +---------+   window    +--------+   +---------+     +---------+   +----------+
  rx ports -->| ingress |------------>| parser |-->| stage 0 |-...-| stage 7 |-->| deparser |
@@ -50,6 +56,8 @@ register header is `sw/mns_regs.h`.
 The test command is `bash .ci/run`. It installs what is missing, builds
 the Python virtual environment (`make venv`), runs `make lint`, `make
 elab` and `make formal` side by side while `make tops` builds the tops,
+with every job count taken from the cores that it may use (`nproc`, so
+`taskset` limits the whole run),
 then `make test`, which also runs the CI mutants, and `make
 coverage-report`. With `MNS_COVERAGE=1` set for the whole run, every unit
 and top is built once with coverage counters and every test writes its
@@ -58,9 +66,9 @@ elapsed time of each step.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on each build's top, waivers in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys with `read_slang` on each build, failing on latches, loops, undriven or multiply driven nets |
-| `make tops` | one Verilator build of each top, shared by all of its tests |
+| `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on each build's top, at full size and at the reduced sizes of `MNS_LAYOUT_SMALL` (builds `nic_small` and `switch_small`), waivers in `rtl/lint_waivers.vlt` |
+| `make elab` | Yosys with `read_slang` on each build, at full and reduced sizes, failing on latches, loops, undriven or multiply driven nets |
+| `make tops` | one Verilator build of each top, and of each top at the reduced sizes without coverage counters, shared by all of its tests |
 | `make test` | every unit and top-level test with pytest and cocotb on Verilator, long runs first, and the CI mutants (`dv/test_mutants.py`) |
 | `make formal` | SymbiYosys proofs and bounded checks at reduced sizes (`dv/formal`) |
 | `make mutants` | every live row of `dv/mutants.tsv`, each on a copy of `rtl/` against the one test that catches it, recording rows that no longer build or whose line is gone |
@@ -177,6 +185,8 @@ packet and counter with the reference model.
 | line, branch and cover-point coverage | `make coverage-report` after a run with `MNS_COVERAGE=1` |
 | formal proofs at reduced sizes, each checker also run in simulation | `make formal` |
 | mutants | `dv/test_mutants.py::test_mutant_is_killed` under `make test`, `make mutants` |
+| the whole block at the reduced sizes of `MNS_LAYOUT_SMALL` (3 modules, 1,024 buffer cells, one container of each width, two parse steps, small stage tables, `doc/pnr.rst`, Blocks and sizes): both tops lint, elaborate and run random traffic against the model at the same sizes | `make lint`, `make elab`, `dv/top/test_top_small.py::test_top_small[top_tb.random_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[switch_tb.random_traffic]`, `dv/model/test_model.py::test_small_sizes_and_traffic`, `dv/model/test_model.py::test_small_tenant_image_is_current` |
+| table RAMs swept after reset, the action RAM and stateful arrays one row of every macro tile per cycle | `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_tile_sweep]`, `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_macros_tile_sweep]`, `dv/top/top_tb.py::first_cycle_after_reset` |
 
 An egress match-action pipeline, longest-prefix match in SRAM, a second
 pipeline for 400 Gb/s, telemetry insertion and recirculation are later
@@ -204,6 +214,7 @@ work and are not part of this block.
 | policers at line rate, a packet bucket of 6.00 Mpps and a byte bucket of 38.4 Gb/s | within the token-bucket bound | 172 packets admitted (bound 169 to 173), 138,000 bytes admitted (bound 135,156 to 138,156), no loss in the other 31 modules | `make test` (`dv/top/isolation_tb.py::policers_at_line_rate`) |
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top/scrub_tb.py::scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
+| random traffic of both tops at the reduced sizes | every packet and counter equal to the model, every cell free after the drain | NIC 1,200 of 1,200 packets, all 16 stateful ALUs used. Switch 732 packets (327, 130, 135 and 140 per output). 1,024 cells free, none reserved or held, after each. Without pipeline drops and frames over 2,048 bytes (known issues) | `make test` (`dv/top/test_top_small.py`, `dv/switch_top/test_switch_top_small.py`) |
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | -13.3 ps worst setup slack with the earlier carry-select ALU (64-bit D ALU add into the vector result), so the stage missed the clock. The ALU now builds its carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps (-468.9 ps before). The whole stage has not been timed again with it (known issues) | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +209.7 ps (a transition row read from its macro, its SECDED syndrome and the ECC event select), -496.7 ps as mapped by ABC before buffering. 645,483 cells, 37 minutes, 2.9 GB | `make parser-timing` |
 | ingress, full size, same method | 2,500 ps | +494.9 ps (`i_word` to `u_classify.dst_port_r`), +299.2 ps before the admission request moved onto held flops | `make unit-timing UNIT=ingress` |
