@@ -206,19 +206,33 @@ netlist-reset:
 
 # NIC top with one unit's netlist from make synth or make unit-timing,
 # flattened to generic gates, under random traffic (outside CI). The
-# stage's netlist takes the instance with STAGE_ID 0.
-UNIT_NETLIST ?= $(CURDIR)/build/$(if $(filter parser,$(UNIT)),timing,unit_timing/$(UNIT))/mns_$(UNIT).v
-NETLIST_BUILD = $(CURDIR)/build/netlist_top/$(UNIT)
+# stage's netlist takes the instance with STAGE_ID 0. SMALL=1 synthesizes
+# the unit at the reduced sizes with the flow's synthesis step in its own
+# PNR_WORK and runs the NIC top at those sizes, for example
+# make netlist-test UNIT=parser SMALL=1 PNR_CORES=2
+SMALL ?= 0
 NETLIST_UNITS := cfg ingress egress buffer deparser stage parser
+
+ifeq ($(SMALL),1)
+NETLIST_BUILD = $(CURDIR)/build/netlist_top/$(UNIT)_small
+UNIT_NETLIST ?= $(NETLIST_BUILD)/pnr/results/asap7/mns_$(UNIT)/base/1_2_yosys.v
+else
+NETLIST_BUILD = $(CURDIR)/build/netlist_top/$(UNIT)
+UNIT_NETLIST ?= $(CURDIR)/build/$(if $(filter parser,$(UNIT)),timing,unit_timing/$(UNIT))/mns_$(UNIT).v
+endif
 
 netlist-test: venv
 	$(if $(filter $(UNIT),$(NETLIST_UNITS)),,$(error UNIT must be one of $(NETLIST_UNITS)))
-	@echo "== netlist test $(UNIT)"
+	@echo "== netlist test $(UNIT), reduced sizes $(SMALL)"
+ifeq ($(SMALL),1)
+	$(MAKE) pnr DESIGN=mns_$(UNIT) FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=synth PNR_WORK=$(NETLIST_BUILD)/pnr
+endif
 	@test -f $(UNIT_NETLIST) || { echo "== no netlist at $(UNIT_NETLIST), run make synth SYNTH_UNITS=$(UNIT) first"; exit 1; }
 	@mkdir -p $(NETLIST_BUILD)
 	TMPDIR=/tmp TOP=mns_$(UNIT) NETLIST=$(UNIT_NETLIST) OUT_DIR=$(NETLIST_BUILD) \
 	  $(YOSYS) -q -l $(NETLIST_BUILD)/netlist_sim.log -c syn/netlist_sim.tcl
-	MNS_BUILD_ROOT=$(NETLIST_BUILD) $(PYTHON) -m dv.netlist.netlist_top $(UNIT) $(NETLIST_BUILD)/mns_$(UNIT)_netlist.v
+	MNS_LAYOUT_SMALL=$(SMALL) MNS_BUILD_ROOT=$(NETLIST_BUILD) \
+	  $(PYTHON) -m dv.netlist.netlist_top $(UNIT) $(NETLIST_BUILD)/mns_$(UNIT)_netlist.v
 
 clean:
 	rm -rf build

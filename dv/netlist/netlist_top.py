@@ -10,7 +10,8 @@ import cocotb
 
 from dv.common.harness import REPO_ROOT, expand_sources, macro_models, rtl_root
 from dv.common.seeds import TrafficSeeds
-from dv.common.top_runner import build_top, run_case
+from dv.common.top_runner import LAYOUT_SMALL_DEFINE, LAYOUT_SMALL_ENVIRONMENT, build_top, run_case
+from dv.model.mns_model import constants as c
 from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, random_frames
 from dv.top.top_env import NicEnv
 
@@ -28,7 +29,7 @@ NETLIST_STAGE = 0
 
 @cocotb.test()
 async def random_traffic(dut):
-    """Random frames of every tenant program from all 33 modules, checked packet by packet."""
+    """Random frames of every tenant program from every module, checked packet by packet."""
     packets = int(os.environ.get("MNS_NETLIST_PACKETS", DEFAULT_PACKETS))
     seeds = TrafficSeeds(TENANT_SEED, TENANT_IMAGE, IMAGE_DIR)
     generator = seeds.generator(2)
@@ -86,14 +87,22 @@ def main() -> int:
         print(f"== no netlist at {arguments.netlist}")
         return 1
 
-    # Build the top and run the random traffic on it
-    print(f"== build the NIC top with the {arguments.unit} netlist", flush=True)
-    target = build_top(TOPLEVEL, sources(arguments.unit, arguments.netlist.resolve()), PUBLIC_SIGNALS, "top_nic")
+    # Build the top at the model's sizes, the reduced ones without coverage counters
+    sizes = "reduced" if c.LAYOUT_SMALL else "full"
+    defines = [LAYOUT_SMALL_DEFINE] if c.LAYOUT_SMALL else []
+    environment = LAYOUT_SMALL_ENVIRONMENT if c.LAYOUT_SMALL else None
+    print(f"== build the NIC top at {sizes} sizes with the {arguments.unit} netlist", flush=True)
+    netlist_sources = sources(arguments.unit, arguments.netlist.resolve())
+    target = build_top(TOPLEVEL, netlist_sources, PUBLIC_SIGNALS, "top_nic", defines=defines,
+                       counters=not c.LAYOUT_SMALL)
+
+    # Run the random traffic
     packets = os.environ.setdefault("MNS_NETLIST_PACKETS", str(DEFAULT_PACKETS))
     os.environ["MNS_NETLIST_UNIT"] = arguments.unit
     print(f"== random traffic, {packets} frames", flush=True)
     try:
-        run_case(target, TOPLEVEL, "dv.netlist.netlist_top", "random_traffic")
+        run_case(target, TOPLEVEL, "dv.netlist.netlist_top", "random_traffic", environment=environment,
+                 counters=not c.LAYOUT_SMALL)
     except AssertionError as error:
         print(error)
         print(f"== the {arguments.unit} netlist fails the random traffic test")
