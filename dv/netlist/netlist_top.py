@@ -25,6 +25,10 @@ DEFAULT_PACKETS = 300
 RTL_BESIDE_NETLIST = ["stage"]
 # The STAGE_ID of make synth's stage netlist, as dv/netlist/wrap/mns_stage.sv places it
 NETLIST_STAGE = 0
+# Split the long functions of the flattened gates, which build_top passes to
+# Verilator with the defines. Unsplit, the C++ compiler took 7.9 GB on one
+# function of 10,763 lines from the reduced parser netlist.
+SPLIT_ARGS = ["--output-split-cfuncs", "2000"]
 
 
 @cocotb.test()
@@ -90,6 +94,7 @@ def main() -> int:
     # Build the top at the model's sizes, the reduced ones without coverage counters
     sizes = "reduced" if c.LAYOUT_SMALL else "full"
     defines = [LAYOUT_SMALL_DEFINE] if c.LAYOUT_SMALL else []
+    defines.extend(SPLIT_ARGS)
     environment = LAYOUT_SMALL_ENVIRONMENT if c.LAYOUT_SMALL else None
     print(f"== build the NIC top at {sizes} sizes with the {arguments.unit} netlist", flush=True)
     netlist_sources = sources(arguments.unit, arguments.netlist.resolve())
