@@ -2936,7 +2936,7 @@ not a netlist.
      - not built. Flattening was stopped by hand
      -
      -
-     -
+     - 5.9 GB when stopped
    * - ``stage``
      - not run, its netlist is a third larger than the deparser's
      -
@@ -2976,3 +2976,82 @@ To see that the test can fail on a netlist, bit 0 of ``o_cfg`` (bit 0 of
 the configuration data) was inverted in a copy of the flattened ``cfg``
 netlist. That run failed. None of the 265 packets that the model expected
 left the top, and the drain stopped after 40,000 cycles without progress.
+
+A netlist build now splits the generated C++ functions at 2,000
+statements (``--output-split-cfuncs``). The full-size runs above were made
+before that change, without the split.
+
+Netlists at the reduced sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The parser, the deparser and the stage do not fit a full-size netlist run
+on the shared machine, so their netlists are run at the reduced sizes of
+``MNS_LAYOUT_SMALL`` (:doc:`pnr`, "Blocks and sizes"):
+
+.. code-block:: sh
+
+   MNS_BUILD_JOBS=2 make netlist-test UNIT=parser SMALL=1 PNR_CORES=2
+
+With ``SMALL=1`` the target synthesizes the unit itself with the flow's
+synthesis step (``make pnr DESIGN=mns_<unit> PNR_SMALL=1
+PNR_TARGET=synth``) in ``build/netlist_top/<unit>_small/pnr`` and takes its
+``1_2_yosys.v``, unless ``UNIT_NETLIST`` names another. The flow skips the
+synthesis when its result is newer than the RTL. ``syn/netlist_sim.tcl``
+flattens the netlist as at full size. ``netlist_top.py`` then builds the
+NIC top with ``+define+MNS_LAYOUT_SMALL`` in
+``build/netlist_top/<unit>_small/top_nic``, without coverage counters, and
+runs the random traffic of ``top_tb`` with ``MNS_LAYOUT_SMALL=1``, so the
+model, the tenant programs, the image and the frame mix are those of
+"Reduced sizes" above, with 300 frames. The stage netlist has the default
+``STAGE_ID`` of 0 and takes stage 0, which holds the L2 forward of module
+0 and the first stateful step of module 1's chain. The stage run fails
+when no packet of module 0 left the top or stage 0 made no stateful
+update.
+
+.. list-table:: Netlist runs of the 300-frame random traffic at the reduced sizes
+   :header-rows: 1
+   :widths: 11 13 34 14 14 14
+
+   * - unit
+     - netlist cells
+     - result
+     - synthesis
+     - build and run
+     - peak memory of the build and run
+   * - ``parser``
+     - 80,153
+     - passed. 300 frames transmitted and checked, 63 counters equal to
+       the model, cell audit 1,024 free, 0 reserved, 0 held
+     - 20 min, 0.5 GB
+     - 10 min, simulation 4.4 s
+     - 1.6 GB
+   * - ``stage``
+     - 81,871
+     - passed, same outcomes. 106 packets of module 0 and 140 stateful
+       updates in stage 0
+     - 17 min, 0.5 GB
+     - 6 min, simulation 4.8 s
+     - 1.2 GB
+   * - ``deparser``
+     - 323,181
+     - passed, same outcomes as the parser
+     - 45 min, 1.5 GB
+     - 21 min, simulation 8.2 s
+     - 4.8 GB
+
+The cell counts are those of the flow's synthesis report, macros
+included. Synthesis ran with ``PNR_CORES=2`` and build and run with two
+compile jobs, beside layouts and other builds at a load of 15 to 25 on 8
+cores. Build and run time includes the flattening, which took 1.8 minutes
+and 1.0 GB for the parser. The peak memory is that of the largest single
+process. The first parser build, before the C++ functions were split, was
+stopped by the kernel when one compiler process reached 7.9 GB on a
+function of 10,763 lines. The deparser's peak was Verilator's own, before
+any C++ was compiled.
+
+No frame was dropped in these runs, as the traffic at the reduced sizes
+intends (see "Reduced sizes" above). Its programs push and pop no header,
+because the encapsulation and decapsulation programs are not among them,
+so the deparser netlist's pop and push shifters only ran with no shift.
+Push, pop and drops are checked on the deparser's RTL at full size.
+
