@@ -80,7 +80,7 @@ elapsed time of each step.
 | `make synth TOP=... FLIST=...` | one block, Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=... FLIST=...` | the OpenROAD flow on one block, `PNR_SMALL=1` at reduced sizes, `PNR_TARGET=synth` to stop after synthesis (outside CI) |
 | `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, setup slack at the slow corner and hold slack at the fast corner with extracted parasitics, cells, area and utilization, failing on a missing report or a missed target (outside CI) |
-| `make netlist-test UNIT=...` | the NIC top with one unit's full-size netlist from `make synth` in place of its RTL, flattened to gates by Yosys with the ASAP7 Liberty functions and the project's macro models, under 300 frames of `top_tb`'s random traffic (outside CI) |
+| `make netlist-test UNIT=... [SMALL=1]` | the NIC top with one unit's full-size netlist from `make synth` in place of its RTL, flattened to gates by Yosys with the ASAP7 Liberty functions and the project's macro models, under 300 frames of `top_tb`'s random traffic. With `SMALL=1` the unit is synthesized at the reduced sizes by the flow's synthesis step and runs in the reduced NIC top under the reduced-size traffic (outside CI) |
 | `make netlist-reset DESIGN=...` | the block's synthesized netlist from `make pnr` started from X in Icarus with its testbench in `dv/netlist`, failing if a control output is unknown after reset (outside CI) |
 
 A top-level testbench module marks a test that fails on a listed design or
@@ -229,7 +229,7 @@ work and are not part of this block.
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | `cfg` +614.8 ps (26,667 cells, 0.8 min), `deparser` +417.0 ps (659,404 cells, 37.3 min, 3.1 GB), `core` paths between units +455.1 ps (507,568 cells, 27.9 min, 3.2 GB), `stage` -13.3 ps with the earlier ALU (895,375 cells, 37.9 min, 4.1 GB), each run alone. `ingress` +494.9 ps, `egress` +582.6 ps, `buffer` +365.1 ps and `parser` +207.5 ps are from an earlier series on older RTL. The table fails on the stage and on the four older results (`doc/pnr.rst`, Unit synthesis) | `make synth SYNTH_UNITS=<unit>` |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
-| unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. The deparser's Verilator build was stopped at 9.1 GB after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the stage (its netlist in stage 0, the RTL in the other seven) was not run because its netlist is larger again, and the parser's flattening was stopped for memory (`doc/verification.rst`, Synthesized netlists) | `make netlist-test UNIT=...` after `make synth` (outside CI) |
+| unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
 | `bash .ci/run` on 8 cores, fresh clone, empty `HOME` | at most 30 minutes | 1,642 s (27 minutes): 14 s setup, 349 s lint, elaboration and formal (17 tasks, 232 s) beside the top builds, 1,272 s tests and mutants (204 passed: 33 NIC top, 33 switch top, 29 mutants killed and the mutant table check, the rest unit and model tests), 7 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 418 s and `acceptance_tb.dwrr_shares` 397 s. The run had 2 branches of `mns_stage_key` unreached that only the reduced sizes reach. They were then excluded with their reason, and the report, run again on the same counters, passed at 100% | `bash .ci/run` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
@@ -309,13 +309,14 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit form closed in 80 s and the 16-word form, error log included, in 18 s (Bitwuzla) when run by hand and are left out of `make formal` for time. The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
-| long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle, 78% of it in the model (perf on `top_tb.random_traffic`), so a top-level test takes one to five minutes on a quiet machine and much longer on a loaded one. C++ optimization does not shorten it: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time, because Verilator finds no two-way parallelism in the design. The switch top and the unit builds were not timed at -O1 (`doc/verification.rst`, Model optimization level) |
+| long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle. About 80% of a top-level test's CPU time is spent in the Verilated model and 16 to 19% in Python, of which the reference model and the frame builder are about 3% (perf on `random_traffic` of both tops, cProfile inside the simulation, `doc/verification.rst`, Testbench speed and Reference model speed). Reading signals as integers, driving the switch ports a beat at a time and a faster model left the CPU time of each measured test within about 5%. What shortened every top-level test was the init sweep: the stage's action RAM and stateful arrays now sweep all their macro tiles at once, so the sweep after reset ends after about 5,000 cycles instead of 33,000. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | `make synth` table not whole, stage not timed with its new ALU | the deparser, stage, core and configuration controller were run one at a time on the RTL as it was before the stage ALU change and the reduced-size edits (which were checked to leave the full-size stage logic equal by a SAT miter, and change the parser's delay lines from unpacked to packed arrays), and the ingress, egress, buffer and parser only on older RTL, so the table fails on those four. The stage missed the clock by 13.3 ps on a 64-bit ALU add with the carry-select ALU. Its ALU now uses a Kogge-Stone carry tree, proved equal to the old one by a SAT miter at 16, 32 and 64 bits, and the ALU array alone meets the clock by 950.6 ps, but a whole-stage run (about 40 minutes and 4 GB) was stopped in ABC for time on the shared machine, so the stage's figure after the change is not known |
-| netlist test of four units only | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists. The deparser's and the stage's Verilator builds need more than the 9 GB that was free beside a layout (the deparser's was stopped at 9.1 GB), and the parser's flattening was stopped at 5.9 GB, so those three have not run (`doc/verification.rst`, Synthesized netlists) |
+| full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | five units not laid out | the configuration controller, the NIC port stage and the switch port stage meet every layout target at full size, and the ingress at reduced sizes (table above). The egress, buffer, parser, stage and deparser have had no layout run. Each stays above 40,000 cells at the reduced sizes (next row), and the ingress at 41,833 cells already took 23.4 GB in detailed routing at 5 threads, with 0.3 GB of it in a swap file added for that run (`make pnr DESIGN=mns_ingress ... PNR_SMALL=1`). By that measure the larger blocks need more memory than the 24 GiB build machine holds, and one layout takes the machine for one to three hours. None of the five has a best figure |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 79,283, the parser at 82,472 and the deparser at 303,673 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
 | CI on a 2-core machine | not run. The tests and mutants used about 5.5 cores on average over their 1,270 s on 8 cores (from `/proc/stat`, less the 2 layout threads beside them), about 7,000 CPU seconds, and the top builds about 2,800 CPU seconds, so a 2-core machine would take roughly 85 to 100 minutes, inside the 120-minute limit but computed and not measured |
+| reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
