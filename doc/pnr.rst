@@ -847,23 +847,24 @@ one block with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``:
 
    make synth TOP=mns_ram_1r1w FLIST=rtl/common/common.f PARAMS="DEPTH=1024 WIDTH=64"
 
-The table below gives the last ``make synth`` result of every unit, each
-run one unit at a time on a machine shared with a layout and other
-builds, so the run times are longer than on a quiet machine. The
-ingress, egress, buffer and parser rows are from ``make synth
-SYNTH_UNITS="cfg ingress egress buffer"`` and ``make synth
-SYNTH_UNITS=parser`` at a load of 16 to 27 on 8 cores. The ``cfg``,
-deparser, stage and ``core`` rows are from ``make synth SYNTH_UNITS=<unit>``
-run for each unit in turn on a later RTL, at a load of 5 to 13, so the
-``cfg`` row differs from the first series (26,476 cells, +707.6 ps).
-Cells and area are as mapped by Yosys, before buffering, with the macros
-counted. The slack is the worst setup slack at the slow corner after
-pre-placement buffering, against the 2,500 ps clock. The peak is the
-largest resident memory of one process of the run.
+The table below gives the last ``make synth`` result of every unit. Each
+unit was run with ``make synth SYNTH_UNITS=<unit>``, at most two at a
+time, on a machine shared with a layout and other builds at a load of 6
+to 40 on 8 cores, so the run times are longer than on a quiet machine.
+The RTL column names the commit that each run read. The parser and
+deparser ran on ``b7822f7``. In those two units the RTL of ``ab4ba93``
+adds only a write input to the RAM wrapper, which both tie low, and a
+Yosys equivalence check run by hand (``equiv_induct``) finds
+``mns_header_cache``, ``mns_deparser_program`` and a flop-built
+``mns_ecc_ram`` equal at the two commits. Cells and area are as mapped
+by Yosys, before buffering, with the macros counted. The slack is the
+worst setup slack at the slow corner after pre-placement buffering,
+against the 2,500 ps clock. The peak is the largest resident memory of
+one process of the run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 10 10 10 10 8 42
+   :widths: 9 9 9 8 8 7 9 41
 
    * - unit
      - cells
@@ -871,85 +872,95 @@ largest resident memory of one process of the run.
      - slack (ps)
      - run time
      - peak
+     - RTL
      - critical path
    * - ``cfg``
-     - 26,667
-     - 8,671
-     - +614.8
-     - 0.8 min
+     - 26,707
+     - 8,670
+     - +697.3
+     - 1.2 min
      - 0.3 GB
+     - ``ab4ba93``
      - ``u_counters.u_rx.add_base_r[64]`` to the write data of a counter
-       RAM macro
+       RAM macro. +726.7 ps as mapped, before buffering
    * - ``ingress``
-     - 90,659
-     - 23,622
-     - +494.9
-     - 9.1 min
+     - 90,631
+     - 23,629
+     - +411.1
+     - 4.6 min
      - 0.6 GB
-     - ``i_word[1033]`` to ``u_classify.dst_port_r[12]``
+     - ``ab4ba93``
+     - ``i_word[1032]`` to ``u_classify.vni_r[8]``. +84.8 ps as mapped,
+       before buffering
    * - ``egress``
-     - 108,189
-     - 53,194
-     - +582.6
-     - 16.7 min
+     - 108,496
+     - 53,199
+     - +541.9
+     - 5.8 min
      - 0.7 GB
-     - ``g_output[0].u_queues.deq_list_r[21]`` to
-       ``g_credits.u_credits.credit_r[26][5]``
+     - ``ab4ba93``
+     - ``g_output[0].u_queues.head_r[24][0]`` to
+       ``g_credits.u_credits.credit_r[11][7]``. -291.8 ps as mapped,
+       before buffering
    * - ``buffer``
-     - 176,618
-     - 776,372
-     - +365.1
-     - 20.7 min
+     - 177,032
+     - 776,389
+     - +259.0
+     - 8.8 min
      - 1.2 GB
-     - ``i_read_cell[12]`` to ``o_read_ready``
-   * - ``parser``
-     - 645,641
-     - 105,553
-     - +207.5
-     - 55.8 min
-     - 2.8 GB
-     - a transition row read from its ``fakeregfile_128x64`` macro
-       (``u_program.g_transition[29]``) to the ECC event flop
-       ``program_ecc[7]``. -512.3 ps as mapped, before buffering
+     - ``ab4ba93``
+     - ``i_read_cell[11]`` to ``o_read_ready``. -1,810.2 ps as mapped,
+       before buffering
    * - ``deparser``
-     - 659,404
-     - 81,186
+     - 659,800
+     - 81,243
      - +417.0
-     - 37.3 min
+     - 71.7 min
      - 3.1 GB
+     - ``b7822f7``
      - ``u_checksum.u_delta_prefix.block_sum[0]`` to
        ``u_checksum.delta_prefix[3095]``. +624.8 ps as mapped, before
        buffering
    * - ``stage``
-     - 895,375
-     - 424,527
-     - -13.3
-     - 37.9 min
-     - 4.1 GB
-     - ``operands[2704]`` through the 64-bit carry-select add to
-       ``hv_result[1087]``. -12,963.4 ps as mapped, before buffering. Not
-       run again with the carry tree
+     - 909,800
+     - 425,700
+     - +268.3
+     - 62.0 min
+     - 4.2 GB
+     - ``ab4ba93``
+     - the VLIW RAM's row register
+       (``u_vliw.u_ram.u_ram.g_macro.rd_row_r[2]``) through the operand
+       select to ``operands[582]``. -12,938.3 ps as mapped, before
+       buffering
+   * - ``parser``
+     - 1,218,843
+     - 178,205
+     - +292.0
+     - 42.9 min
+     - 4.9 GB
+     - ``b7822f7``
+     - a transition row flop (``u_program.g_transition[29]``) through
+       its SECDED syndrome to the ECC event flop ``program_ecc[7]``, the
+       same as mapped, before buffering
    * - ``core`` (paths between units)
-     - 507,568
-     - 1,624,244
-     - +455.1
-     - 27.9 min
+     - 507,532
+     - 1,624,261
+     - +447.0
+     - 42.4 min
      - 3.2 GB
-     - core input ``i_word[1034]`` to
-       ``u_ingress.u_classify.dst_port_r[10]``. -1,470.4 ps as mapped,
+     - ``ab4ba93``
+     - ``u_buffer.g_free_list[0].u_free_list.count_r[2]`` to
+       ``u_buffer.u_admission.usage_r[44]``. -1,534.9 ps as mapped,
        before buffering
 
-The stage row is from the RTL with a carry-select adder in the container
-ALUs. It missed the clock by 13.3 ps on the carry chain of a 64-bit add,
-from an operand register into the vector result register, so the table
-fails on it. The ALUs now add on a Kogge-Stone carry tree that ABC keeps
-as written (see the stage's timing section). Timed alone with
-``syn/unit_timing.sh`` (``TOPS=mns_stage_alu_array``), the ALU array went
-from -468.9 ps to +950.6 ps with its 600 ps input budget. The whole stage
-has not been run again with the tree, so the row keeps the failing figure
-until ``make synth SYNTH_UNITS=stage`` is repeated. The ``core`` run
-keeps only the stage's interface paths, and those meet the clock. The
-stage is synthesized with ``STAGE_ID`` 0 only. The parser was not run
-again on the later RTL. A hierarchical synthesis of the whole
-``mns_nic_top`` in one run has not been tried. It must run alone on the
-machine, and a layout was running on it.
+Every unit meets the clock. The stage, which missed it by 13.3 ps with a
+carry-select adder in its container ALUs, meets it with the Kogge-Stone
+carry tree, and its worst path no longer goes through an ALU. The parser
+has 186,586 flops and 48 macros, against 72,954 flops and 80 macros in
+the earlier run, because its 32 transition RAMs are forced onto
+``fakeregfile_128x64`` macros only at the reduced layout sizes, and at
+full size they hold fewer bits than the wrapper's flop limit. The
+``core`` run keeps only the interface paths of the units. The stage is
+synthesized with ``STAGE_ID`` 0 only. A hierarchical synthesis of the
+whole ``mns_nic_top`` in one run has not been tried. It must run alone
+on the machine, and a layout was running on it.
