@@ -109,13 +109,13 @@ class AcceptanceEnv(NicEnv):
         self.model_pipeline = self.model.pipeline
         self.model.pipeline = self.cached_pipeline
 
-    def cached_pipeline(self, frame: bytes, module: int, bank: int, outcome):
+    def cached_pipeline(self, frame: bytes, module: int, bank: int, outcome, port: int = 0):
         """The model's pipeline, remembered across runs that load the same image."""
         if self.pipeline_results is None:
-            return self.model_pipeline(frame, module, bank, outcome)
-        key = (frame, module, bank)
+            return self.model_pipeline(frame, module, bank, outcome, port)
+        key = (frame, module, bank, port)
         if key not in self.pipeline_results:
-            self.pipeline_results[key] = self.model_pipeline(frame, module, bank, outcome)
+            self.pipeline_results[key] = self.model_pipeline(frame, module, bank, outcome, port)
         return self.pipeline_results[key]
 
     def finish_frame(self, cut_at):

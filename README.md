@@ -215,19 +215,19 @@ work and are not part of this block.
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top/scrub_tb.py::scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
 | random traffic of both tops at the reduced sizes | every packet and counter equal to the model, every cell free after the drain | NIC 1,200 of 1,200 packets, all 16 stateful ALUs used. Switch 732 packets (327, 130, 135 and 140 per output). 1,024 cells free, none reserved or held, after each. Without pipeline drops and frames over 2,048 bytes (known issues) | `make test` (`dv/top/test_top_small.py`, `dv/switch_top/test_switch_top_small.py`) |
-| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | -13.3 ps worst setup slack with the earlier carry-select ALU (64-bit D ALU add into the vector result), so the stage missed the clock. The ALU now builds its carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps (-468.9 ps before). The whole stage has not been timed again with it (known issues) | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
-| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +209.7 ps (a transition row read from its macro, its SECDED syndrome and the ECC event select), -496.7 ps as mapped by ABC before buffering. 645,483 cells, 37 minutes, 2.9 GB | `make parser-timing` |
-| ingress, full size, same method | 2,500 ps | +494.9 ps (`i_word` to `u_classify.dst_port_r`), +299.2 ps before the admission request moved onto held flops | `make unit-timing UNIT=ingress` |
-| buffer, full size, same method | 2,500 ps | -562.8 ps at first, +365.1 ps after the admission sums moved beside the decision (`i_read_cell` to `o_read_ready`) | `make unit-timing UNIT=buffer` |
-| egress, full size, same method | 2,500 ps | -126.3 ps at first, +582.6 ps after both credit counts were formed before the schedule (`u_queues.deq_list_r` to `u_credits.credit_r`) | `make unit-timing UNIT=egress` |
-| configuration controller, same method | 2,500 ps | +729.5 ps (counter base register to the counter RAM macro) | `make unit-timing UNIT=cfg` |
-| deparser, full size, same method | 2,500 ps | +389.2 ps (`u_template.ipv4_offset_c3_r` to `u_template.ipv4_sum_c4_r`), +584.7 ps before buffering. -510.3 ps at first, -73.8 ps after the checksum prefix selects were registered one-hot, then the checksum sums moved to carry-save form. 660,041 cells, 59 minutes, 3.3 GB | `make unit-timing UNIT=deparser` |
-| paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +491.1 ps, no negative slack (core input `i_word` to `u_ingress.u_classify.dst_port_r`), -1,542.7 ps before buffering. 512,007 cells, 41 minutes, 3.4 GB. -102.9 ps before the admission request moved onto held flops | `make unit-timing UNIT=core` |
-| parser flops | as few as the macros allow | 181,567 before its 32 transition RAMs moved to `fakeregfile_128x64` macros, 72,954 after (80 macros in all) | `make parser-timing` (the figure before, from Yosys `synth -flatten -noabc` and `stat` run by hand) |
+| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +268.3 ps (the VLIW RAM row register through the operand select to `operands[582]`), -12,938.3 ps as mapped before buffering. 909,800 cells, 62.0 minutes, 4.2 GB. With the earlier carry-select ALU it missed by 13.3 ps on a 64-bit ALU add. The ALUs now build their carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
+| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +292.0 ps (a transition row read to its SECDED syndrome, `program_ecc[7]`). 1,218,843 cells, 42.9 minutes, 4.9 GB, with its 32 transition tables in flops (known issues) | `make synth SYNTH_UNITS=parser` (`make parser-timing`) |
+| ingress, full size, same method | 2,500 ps | +411.1 ps (`i_word` to `u_classify.vni_r[8]`), +84.8 ps before buffering. 90,631 cells, 4.6 minutes | `make synth SYNTH_UNITS=ingress` (`make unit-timing UNIT=ingress`) |
+| buffer, full size, same method | 2,500 ps | +259.0 ps (`i_read_cell` to `o_read_ready`), -1,810.2 ps before buffering. 177,032 cells, 8.8 minutes, 1.2 GB. It was -562.8 ps at first and met after the admission sums moved beside the decision | `make synth SYNTH_UNITS=buffer` (`make unit-timing UNIT=buffer`) |
+| egress, full size, same method | 2,500 ps | +541.9 ps (`u_queues.head_r` to `u_credits.credit_r`), -291.8 ps before buffering. 108,496 cells, 5.8 minutes. It was -126.3 ps at first and met after both credit counts were formed before the schedule | `make synth SYNTH_UNITS=egress` (`make unit-timing UNIT=egress`) |
+| configuration controller, same method | 2,500 ps | +697.3 ps (counter base register to the counter RAM macro). 26,707 cells, 1.2 minutes | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
+| deparser, full size, same method | 2,500 ps | +417.0 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +624.8 ps before buffering. 659,800 cells, 71.7 minutes, 3.1 GB. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
+| paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +447.0 ps (a buffer free-list count to the admission usage), -1,534.9 ps before buffering. 507,532 cells, 42.4 minutes, 3.2 GB | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
+| parser flops | as few as the macros allow | 186,586 flops and 48 macros at full size, because its 32 transition tables are forced onto `fakeregfile_128x64` macros only at the reduced sizes (known issues). With them on macros it held 72,954 flops and 80 macros | `make synth SYNTH_UNITS=parser` |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (926 of 926) and 100.0% of branches (1,052 of 1,052) with 33 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
-| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | `cfg` +614.8 ps (26,667 cells, 0.8 min), `deparser` +417.0 ps (659,404 cells, 37.3 min, 3.1 GB), `core` paths between units +455.1 ps (507,568 cells, 27.9 min, 3.2 GB), `stage` -13.3 ps with the earlier ALU (895,375 cells, 37.9 min, 4.1 GB), each run alone. `ingress` +494.9 ps, `egress` +582.6 ps, `buffer` +365.1 ps and `parser` +207.5 ps are from an earlier series on older RTL. The table fails on the stage and on the four older results (`doc/pnr.rst`, Unit synthesis) | `make synth SYNTH_UNITS=<unit>` |
+| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock and the table passes: `cfg` +697.3 ps, `ingress` +411.1 ps, `egress` +541.9 ps, `buffer` +259.0 ps, `stage` +268.3 ps and `core` (paths between units) +447.0 ps on the RTL of this release, `deparser` +417.0 ps and `parser` +292.0 ps on an earlier commit whose RTL of those two units differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). Run one or two at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
 | `bash .ci/run` on 8 cores, fresh clone, empty `HOME` | at most 30 minutes | 1,642 s (27 minutes): 14 s setup, 349 s lint, elaboration and formal (17 tasks, 232 s) beside the top builds, 1,272 s tests and mutants (204 passed: 33 NIC top, 33 switch top, 29 mutants killed and the mutant table check, the rest unit and model tests), 7 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 418 s and `acceptance_tb.dwrr_shares` 397 s. The run had 2 branches of `mns_stage_key` unreached that only the reduced sizes reach. They were then excluded with their reason, and the report, run again on the same counters, passed at 100% | `bash .ci/run` |
@@ -311,12 +311,12 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
 | long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle. About 80% of a top-level test's CPU time is spent in the Verilated model and 16 to 19% in Python, of which the reference model and the frame builder are about 3% (perf on `random_traffic` of both tops, cProfile inside the simulation, `doc/verification.rst`, Testbench speed and Reference model speed). Reading signals as integers, driving the switch ports a beat at a time and a faster model left the CPU time of each measured test within about 5%. What shortened every top-level test was the init sweep: the stage's action RAM and stateful arrays now sweep all their macro tiles at once, so the sweep after reset ends after about 5,000 cycles instead of 33,000. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
-| `make synth` table not whole, stage not timed with its new ALU | the deparser, stage, core and configuration controller were run one at a time on the RTL as it was before the stage ALU change and the reduced-size edits (which were checked to leave the full-size stage logic equal by a SAT miter, and change the parser's delay lines from unpacked to packed arrays), and the ingress, egress, buffer and parser only on older RTL, so the table fails on those four. The stage missed the clock by 13.3 ps on a 64-bit ALU add with the carry-select ALU. Its ALU now uses a Kogge-Stone carry tree, proved equal to the old one by a SAT miter at 16, 32 and 64 bits, and the ALU array alone meets the clock by 950.6 ps, but a whole-stage run (about 40 minutes and 4 GB) was stopped in ABC for time on the shared machine, so the stage's figure after the change is not known |
+| parser transition tables in flops at full size | the parser's 32 transition tables and the stage's three overlay RAMs are forced onto register-file macros only at the reduced layout sizes, so that the proofs at their own sizes keep flops. At full size they are below the flop limit of the RAM wrapper and are built from flops, which takes the parser to 186,586 flops and 1,218,843 cells (`make synth SYNTH_UNITS=parser`). Timing is met either way. Forcing them onto macros at full size again is an area change and has not been synthesized |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | five units not laid out | the configuration controller, the NIC port stage and the switch port stage meet every layout target at full size, and the ingress at reduced sizes (table above). The egress, buffer, parser, stage and deparser have had no layout run. Each stays above 40,000 cells at the reduced sizes (next row), and the ingress at 41,833 cells already took 23.4 GB in detailed routing at 5 threads, with 0.3 GB of it in a swap file added for that run (`make pnr DESIGN=mns_ingress ... PNR_SMALL=1`). By that measure the larger blocks need more memory than the 24 GiB build machine holds, and one layout takes the machine for one to three hours. None of the five has a best figure |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 79,283, the parser at 82,472 and the deparser at 303,673 (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
-| area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops after the macro mapping (`make parser-timing`), 19,071 of which carry its program beside the packet through the eight steps |
+| area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 186,586 flops at full size (`make synth SYNTH_UNITS=parser`), 113,632 more than with its transition tables on macros (previous row), and 19,071 of them carry its program beside the packet through the eight steps |
 | CI on a 2-core machine | not run. The tests and mutants used about 5.5 cores on average over their 1,270 s on 8 cores (from `/proc/stat`, less the 2 layout threads beside them), about 7,000 CPU seconds, and the top builds about 2,800 CPU seconds, so a 2-core machine would take roughly 85 to 100 minutes, inside the 120-minute limit but computed and not measured |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
