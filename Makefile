@@ -23,11 +23,12 @@ nic_TOPS ?= mns_nic_top
 switch_TOPS ?= mns_switch_top
 WAIVERS := rtl/lint_waivers.vlt
 
-# One block for synthesis and layout
+# One block for synthesis and layout. Only the default RAM takes the
+# default parameters, and any other block gets none unless PARAMS is given.
 TOP ?= mns_ram_1r1w
 FLIST ?= rtl/common/common.f
-PARAMS ?= DEPTH=1024 WIDTH=64
 DESIGN ?= $(TOP)
+PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 
 .PHONY: ci venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
 

@@ -13,7 +13,8 @@ export DESIGN_NICKNAME = $(DESIGN)
 FLIST ?= $(PROJECT_ROOT)/rtl/common/common.f
 expand_flist = $(foreach entry,$(shell sed -e 's#//.*##' -e 's#^[[:space:]]*-F[[:space:]]*#@#' $(1)),$(if $(filter @%,$(entry)),$(call expand_flist,$(dir $(1))$(patsubst @%,%,$(entry))),$(dir $(1))$(entry)))
 export VERILOG_FILES = $(call expand_flist,$(FLIST))
-PARAMS ?= DEPTH=1024 WIDTH=64
+# Only the default RAM takes default parameters
+PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PARAMS))
 
 # LAYOUT_SMALL=1 reads the packages at their reduced layout sizes
