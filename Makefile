@@ -175,15 +175,20 @@ pnr:
 	  LAYOUT_SMALL=$(PNR_SMALL) NUM_CORES=$(PNR_CORES) $(PNR_TARGET)
 
 # Figures of a finished block: unrouted nets, router DRC, setup slack at
-# WC and hold slack at BC with extracted parasitics, cells, area
+# WC and hold slack at BC with extracted parasitics, cells, area. With
+# PNR_TARGET=grt, the figures of a block stopped after global routing, with
+# wires estimated from its routing guides.
 OPENROAD ?= openroad
 PNR_BLOCK_DIR = asap7/$(DESIGN)/base
+PNR_REPORT_STAGE = $(if $(filter grt,$(PNR_TARGET)),5_1_grt,6_final)
+PNR_REPORT_LOG = $(if $(filter grt,$(PNR_TARGET)),5_1_grt_corner_slack.log,6_corner_slack.log)
 
 pnr-report:
-	@echo "== pnr report $(DESIGN) in $(PNR_WORK)"
-	RESULTS_DIR=$(PNR_WORK)/results/$(PNR_BLOCK_DIR) REPORTS_DIR=$(PNR_WORK)/reports/$(PNR_BLOCK_DIR) \
-	  $(OPENROAD) -no_init -exit syn/orfs/corner_slack.tcl > $(PNR_WORK)/logs/$(PNR_BLOCK_DIR)/6_corner_slack.log
-	python3 syn/orfs/pnr_report.py $(PNR_WORK) $(DESIGN)
+	$(if $(filter-out grt,$(PNR_TARGET)),$(error pnr-report reads a routed block, or with PNR_TARGET=grt a globally routed one))
+	@echo "== pnr report $(DESIGN) in $(PNR_WORK), $(PNR_REPORT_STAGE)"
+	STAGE=$(PNR_REPORT_STAGE) RESULTS_DIR=$(PNR_WORK)/results/$(PNR_BLOCK_DIR) REPORTS_DIR=$(PNR_WORK)/reports/$(PNR_BLOCK_DIR) \
+	  $(OPENROAD) -no_init -exit syn/orfs/corner_slack.tcl > $(PNR_WORK)/logs/$(PNR_BLOCK_DIR)/$(PNR_REPORT_LOG)
+	python3 syn/orfs/pnr_report.py $(PNR_WORK) $(DESIGN) --stage $(if $(filter grt,$(PNR_TARGET)),grt,route)
 
 # Synthesized netlist of one unit from X through reset in Icarus, for
 # example make netlist-reset DESIGN=mns_egress PNR_SMALL=1

@@ -19,15 +19,22 @@ foreach {corner process} {WC SS BC FF} {
   }
 }
 
-# Routed block with extracted wires, or an earlier stage with wires
+# Routed block with extracted wires, a globally routed block with wires
+# estimated from its routing guides, or an earlier stage with wires
 # estimated from its placement
 set stage [expr {[info exists ::env(STAGE)] ? $::env(STAGE) : "6_final"}]
 read_db [file join $results $stage.odb]
 read_sdc [file join $results $stage.sdc]
 set spef [file join $results $stage.spef]
+set from_guides 0
 if {[file exists $spef]} {
   set figures [list "== wires from $spef"]
   read_spef $spef
+} elseif {[grt::have_routes]} {
+  set figures [list "== wires from global routing"]
+  set from_guides 1
+  source [file join $platform setRC.tcl]
+  estimate_parasitics -global_routing
 } else {
   set figures [list "== wires estimated from the placement"]
   source [file join $platform setRC.tcl]
@@ -45,9 +52,11 @@ foreach corner {WC BC} {
   }
 }
 
-# Signal nets with two or more pins and no wire
+# Signal nets with two or more pins and no wire, and before detailed
+# routing those without a global route
 set nets 0
 set unrouted 0
+set unguided 0
 foreach net [[ord::get_db_block] getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
@@ -59,8 +68,14 @@ foreach net [[ord::get_db_block] getNets] {
   if {[$net getWire] eq "NULL"} {
     incr unrouted
   }
+  if {[llength [$net getGuides]] == 0} {
+    incr unguided
+  }
 }
 lappend figures "unrouted nets $unrouted of $nets"
+if {$from_guides} {
+  lappend figures "nets without a global route $unguided of $nets"
+}
 
 # Figures on the console and, with REPORTS_DIR set, in a report
 foreach line $figures {

@@ -50,40 +50,105 @@ def drc_count(report_path, metrics_path):
     return count
 
 
-def corner_figures(path):
+def corner_figures(path, wires):
     lines = read_text(path).splitlines()
-    if not lines or not re.fullmatch(r"== wires from \S+\.spef", lines[0]):
-        raise ReportError(f"{path} was not timed with extracted parasitics")
+    if not lines or not re.fullmatch(wires, lines[0]):
+        raise ReportError(f"{path} was not timed from {wires}")
     figures = {}
     for line in lines[1:]:
         match = re.fullmatch(r"corner (WC|BC) (setup|hold) worst slack (\S+) tns (\S+)", line)
         if match:
             figures[(match.group(1), match.group(2))] = float(match.group(3))
             continue
-        match = re.fullmatch(r"unrouted nets (\d+) of (\d+)", line)
+        match = re.fullmatch(r"(unrouted nets|nets without a global route) (\d+) of (\d+)", line)
         if match:
-            figures["unrouted"] = int(match.group(1))
-            figures["nets"] = int(match.group(2))
+            figures[match.group(1)] = int(match.group(2))
+            figures["nets"] = int(match.group(3))
             continue
         raise ReportError(f"unparsed line in {path}: {line}")
-    for key in [("WC", "setup"), ("BC", "hold"), "unrouted"]:
-        if key not in figures:
-            raise ReportError(f"no {key} figure in {path}")
     return figures
 
 
+def require(figures, keys, path):
+    for key in keys:
+        if key not in figures:
+            raise ReportError(f"no {key} figure in {path}")
+
+
 def design_area(path):
-    match = re.search(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$", read_text(path),
-                      re.MULTILINE)
-    if not match:
+    # The last report of the log, after every repair
+    matches = re.findall(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$", read_text(path),
+                         re.MULTILINE)
+    if not matches:
         raise ReportError(f"no design area in {path}")
-    return float(match.group(1)), float(match.group(2))
+    return float(matches[-1][0]), float(matches[-1][1])
+
+
+def print_rows(rows):
+    width = max(len(name) for name, _ in rows)
+    for name, value in rows:
+        print(f"{name:<{width}}  {value}")
+
+
+def routed_report(logs, reports):
+    cells = synth_cells(reports / "synth_stat.txt")
+    drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
+    slack_path = reports / "6_final_corner_slack.rpt"
+    corners = corner_figures(slack_path, r"== wires from \S+\.spef")
+    require(corners, [("WC", "setup"), ("BC", "hold"), "unrouted nets"], slack_path)
+    area, utilization = design_area(logs / "6_report.log")
+    final = read_metrics(logs / "6_report.json", ["finish__design__instance__count"])
+
+    print_rows([
+        ("cells after synthesis", f"{cells}"),
+        ("instances after layout", f"{final['finish__design__instance__count']}"),
+        ("area (um2)", f"{area:.0f}"),
+        ("utilization (%)", f"{utilization:.0f}"),
+        ("unrouted nets", f"{corners['unrouted nets']} of {corners['nets']}"),
+        ("router DRC violations", f"{drc}"),
+        ("setup worst slack, WC (ps)", f"{corners[('WC', 'setup')]:+.1f}"),
+        ("hold worst slack, BC (ps)", f"{corners[('BC', 'hold')]:+.1f}"),
+    ])
+    met = (corners["unrouted nets"] == 0 and drc == 0 and corners[("WC", "setup")] >= 0
+           and corners[("BC", "hold")] >= 0)
+    print("PASS" if met else "FAIL figures miss their targets")
+    return met
+
+
+def global_route_report(logs, reports):
+    cells = synth_cells(reports / "synth_stat.txt")
+    slack_path = reports / "5_1_grt_corner_slack.rpt"
+    corners = corner_figures(slack_path, r"== wires from global routing")
+    require(corners, [("WC", "setup"), ("BC", "hold"), "nets without a global route"], slack_path)
+    area, utilization = design_area(logs / "5_1_grt.log")
+    grt = read_metrics(logs / "5_1_grt.json", ["globalroute__design__instance__count"])
+
+    print("global-route figures, wires estimated from the routing guides")
+    print_rows([
+        ("cells after synthesis", f"{cells}"),
+        ("instances after global routing", f"{grt['globalroute__design__instance__count']}"),
+        ("area (um2)", f"{area:.0f}"),
+        ("utilization (%)", f"{utilization:.0f}"),
+        ("nets without a global route",
+         f"{corners['nets without a global route']} of {corners['nets']}"),
+        ("setup worst slack, WC, global routing (ps)", f"{corners[('WC', 'setup')]:+.1f}"),
+        ("hold worst slack, BC, global routing (ps)", f"{corners[('BC', 'hold')]:+.1f}"),
+    ])
+    met = (corners["nets without a global route"] == 0 and corners[("WC", "setup")] >= 0
+           and corners[("BC", "hold")] >= 0)
+    if met:
+        print("global-route figures met, the block is not detail-routed or extracted")
+    else:
+        print("FAIL figures miss their targets")
+    return met
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=pathlib.Path, help="flow work folder (PNR_WORK)")
     parser.add_argument("design", help="block name (DESIGN)")
+    parser.add_argument("--stage", choices=["route", "grt"], default="route",
+                        help="last flow stage of the block")
     args = parser.parse_args()
 
     logs = args.work / "logs" / "asap7" / args.design / "base"
@@ -91,32 +156,13 @@ def main():
     print(f"== layout figures of {args.design} in {args.work}")
 
     try:
-        cells = synth_cells(reports / "synth_stat.txt")
-        drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
-        corners = corner_figures(reports / "6_final_corner_slack.rpt")
-        area, utilization = design_area(logs / "6_report.log")
-        final = read_metrics(logs / "6_report.json", ["finish__design__instance__count"])
+        if args.stage == "grt":
+            met = global_route_report(logs, reports)
+        else:
+            met = routed_report(logs, reports)
     except ReportError as error:
         print(f"FAIL {error}")
         return 1
-
-    rows = [
-        ("cells after synthesis", f"{cells}"),
-        ("instances after layout", f"{final['finish__design__instance__count']}"),
-        ("area (um2)", f"{area:.0f}"),
-        ("utilization (%)", f"{utilization:.0f}"),
-        ("unrouted nets", f"{corners['unrouted']} of {corners['nets']}"),
-        ("router DRC violations", f"{drc}"),
-        ("setup worst slack, WC (ps)", f"{corners[('WC', 'setup')]:+.1f}"),
-        ("hold worst slack, BC (ps)", f"{corners[('BC', 'hold')]:+.1f}"),
-    ]
-    width = max(len(name) for name, _ in rows)
-    for name, value in rows:
-        print(f"{name:<{width}}  {value}")
-
-    met = (corners["unrouted"] == 0 and drc == 0 and corners[("WC", "setup")] >= 0
-           and corners[("BC", "hold")] >= 0)
-    print("PASS" if met else "FAIL figures miss their targets")
     return 0 if met else 1
 
 
