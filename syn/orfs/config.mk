@@ -45,5 +45,12 @@ export ADDER_MAP_FILE :=
 # slack into the macros' data pins by a few tens of picoseconds
 export HOLD_SLACK_MARGIN ?= 50
 
+# Let legalization move a cell up to 1,000 um across and 200 um up or down.
+# The egress places macros along the die edge, and twelve of its port
+# buffers sat boxed in between them, beyond the default reach of 500 sites
+# and 100 rows (27 um), so legalization failed there. Its largest move with
+# these limits was 49 um.
+export DETAIL_PLACEMENT_ARGS ?= -max_displacement {1000 200}
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
