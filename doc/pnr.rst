@@ -18,7 +18,10 @@ its logs, reports and results below that folder, in
 ``results/asap7/<block>/base``. ``PNR_SMALL=1`` lays the block out at its
 reduced sizes (see Blocks and sizes), and ``PNR_TARGET`` stops the flow at
 one of its own targets, for example ``PNR_TARGET=synth`` to count the cells
-of a block before you lay it out.
+of a block before you lay it out, or ``PNR_TARGET=grt`` to stop after global
+routing. A block gets only the parameters that you give in ``PARAMS``. The
+default block, ``mns_ram_1r1w``, is the only one with default parameters
+(``DEPTH=1024 WIDTH=64``).
 
 Only one layout should run on a build machine at a time. The
 configuration controller (27,851 cells) held 14.1 GB in detailed routing.
@@ -69,6 +72,12 @@ and liberty views of every macro that has a model in
    * - ``ADDER_MAP_FILE``
      - empty
      - adders take the generic mapping
+   * - ``DETAIL_PLACEMENT_ARGS``
+     - ``-max_displacement {1000 200}``
+     - the egress places macros along the die edge, and twelve of its port
+       buffers were boxed in between them, beyond the default reach of
+       27 um, so detailed placement failed. The limits are in microns, and
+       the largest move of the egress was 49 um
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros have no GDS view
@@ -500,6 +509,116 @@ without a margin). Hold is therefore repaired to 50 ps
 (``HOLD_SLACK_MARGIN``), which took 447 hold buffers and 22 minutes in the
 global routing stage of the run above.
 
+Global-route figures
+--------------------
+
+The egress, buffer, stage, parser and deparser do not fit detailed routing
+in the 24 GiB of a build machine at any reduced size that keeps their bus
+widths (see Blocks and sizes). Their best figures come from the same flow
+stopped after global routing, at the reduced sizes, one block at a time at
+4 threads:
+
+.. code-block:: sh
+
+   make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_TARGET=grt
+   make pnr-report DESIGN=mns_egress PNR_TARGET=grt
+
+These are global-route figures. Setup slack is taken at the slow corner
+and hold slack at the fast corner, with wires estimated from the routing
+guides, and no block here is detail-routed or extracted. A block that did
+not reach the end of global routing is listed with its last finished flow
+step and the figures of that step, timed by the slack script with wires
+estimated from the placement. Run time and peak memory are from
+``/usr/bin/time -v`` and the flow's step logs, on a machine shared with two
+unit syntheses and other builds at a load of 5 to 30.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 12 14 10 10 18
+
+   * - block, sizes
+     - last finished step
+     - cells after synthesis
+     - area, utilization
+     - setup WC
+     - hold BC
+     - run time, peak memory
+   * - ``mns_egress``, reduced, ``HOLD_SLACK_MARGIN=-1000``
+     - clock tree synthesis (``4_cts``), placement parasitics. Global
+       routing ended with congestion (below)
+     - 52,525 (61 macros), 59,206 instances
+     - 15,979 um\ :sup:`2`, 41%
+     - +419.4 ps
+     - -180.1 ps
+     - 39 minutes of flow steps through clock tree synthesis and 91 of
+       global routing, 1.8 GB in global routing
+   * - ``mns_buffer``, reduced
+     - pin placement (``3_2_place_iop``). Global placement was stopped
+       (below). Slacks from the flow's floorplan report, both corners
+       together, ideal clock and no wires
+     - 59,412 (56 macros)
+     - 104,590 um\ :sup:`2`, 40%
+     - +527.8 ps
+     - +1.9 ps
+     - 19 minutes of flow steps, 0.8 GB
+   * - ``mns_stage``, reduced, ``STAGE_ID=0``
+     - floorplan (``2_1_floorplan``). Macro placement was stopped (below).
+       Slacks as for the buffer
+     - 80,724 (89 macros)
+     - 34,801 um\ :sup:`2`, 40%
+     - +579.1 ps
+     - +23.6 ps
+     - 7 minutes of flow steps, 0.7 GB
+   * - ``mns_parser``, reduced
+     - not started
+     - 82,472 (12 macros), from Blocks and sizes
+     -
+     -
+     -
+     -
+   * - ``mns_deparser``, reduced
+     - not started
+     - 303,673 (13 macros), from Blocks and sizes
+     -
+     -
+     -
+     -
+
+The egress first stopped in detailed placement, because twelve of its port
+buffers were boxed in between macros at the die edge (see
+``DETAIL_PLACEMENT_ARGS`` under Flow settings). With the wider reach, the
+stock flow then stopped in the hold repair of clock tree synthesis. The
+output stream writes ``i_read_data`` into its 45 ``fakeregfile_32x46``
+cell macros through the port buffers alone. The macro clock tree spans
+the die edge, so the macro clock arrives long after the 300 ps minimum
+input delay of the SDC, and 2,912 write data pins failed hold by up to
+279.2 ps at the slow corner. The repair inserted 11,842 hold buffers, the
+most it may insert, and stopped with the worst pin at -108.9 ps
+(``RSZ-0060``). The run in the table skips hold repair with
+``HOLD_SLACK_MARGIN=-1000``, so that setup repair, global routing and the
+hold slack itself can be measured. Its hold slack is that of the
+unrepaired input paths, -279.2 ps at the slow corner and -180.1 ps at the
+fast corner. The input delay of the SDC stands for a neighbouring flop
+clocked with no insertion delay, which these paths cannot meet in this
+block.
+
+Global routing of the egress ran for 91 minutes, of which 959 s went to
+pin access. After its 30 extra iterations the router still had an
+overflow of 1,317 (at most 6 horizontal and 12 vertical on one edge, most
+of it on M3, M5 and M7) over 60,738 nets and 1,065,296 um of wire, and the
+flow stopped with ``GRT-0116`` and wrote ``5_1_grt-failed.odb``. No
+global-route slack of the egress exists. Detailed routing of the egress
+at 2 threads, which continues from ``5_1_grt.odb``, was not tried for the
+same reason.
+
+The buffer was held in global placement while the egress ran, to keep
+one layout on the machine at a time. Both were stopped when other builds
+left 1.2 GB of memory free, and only the egress was started again, from
+its clock tree. The stage, which started in the meantime, was held in
+macro placement and not resumed. The parser and the deparser were not
+started. The stage counted 80,724 cells in this run, against 79,283 on
+the earlier RTL of Blocks and sizes.
+
 Checking a run
 --------------
 
@@ -550,13 +669,54 @@ the synthesis statistics (``synth_stat.txt``), the final report log
 
 The script fails on a missing file or figure, a line of the slack report
 that it cannot parse, a slack report that was not timed from the extracted
-parasitics, or a figure that misses its target. The slack script can also
-time an earlier stage, with wires estimated from the placement, for
-example after global routing:
+parasitics, or a figure that misses its target.
+
+A block stopped after global routing (``PNR_TARGET=grt``) is read with the
+same target:
 
 .. code-block:: sh
 
-   STAGE=5_1_grt RESULTS_DIR=build/pnr/results/asap7/mns_cfg/base openroad -no_init -exit syn/orfs/corner_slack.tcl
+   make pnr-report DESIGN=mns_egress PNR_TARGET=grt
+
+The slack script then times ``5_1_grt.odb`` with wires estimated from its
+routing guides (``estimate_parasitics -global_routing``), as the flow's
+own global routing step does, and writes ``5_1_grt_corner_slack.rpt``
+with the worst slacks of each corner and the count of signal nets that
+have no global route. The report is headed as global-route figures and
+prints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - source
+   * - cells after synthesis
+     - ``synth_stat.txt``
+   * - instances after global routing
+     - ``5_1_grt.json``
+   * - area and utilization
+     - the last ``report_design_area`` in ``5_1_grt.log``
+   * - nets without a global route
+     - ``5_1_grt_corner_slack.rpt``
+   * - worst setup slack at WC and worst hold slack at BC, from the
+       routing guides
+     - ``5_1_grt_corner_slack.rpt``
+
+It fails in the same way on a missing file, figure or line, on a slack
+report that was not timed from the routing guides, on a net without a
+global route and on a negative slack. When every figure is met, it ends
+by saying that the block is not detail-routed or extracted, and never
+prints ``PASS``, because unrouted nets and router violations are not
+measured. Without ``PNR_TARGET``, a block stopped after global routing
+fails on its missing final database.
+
+The slack script can also time an earlier stage without routing guides,
+with wires estimated from the placement, for example after clock tree
+synthesis:
+
+.. code-block:: sh
+
+   STAGE=4_cts RESULTS_DIR=build/pnr/results/asap7/mns_cfg/base openroad -no_init -exit syn/orfs/corner_slack.tcl
 
 On the configuration controller after clock tree synthesis it counted
 every one of 37,606 nets unrouted, as it must before routing.
