@@ -520,7 +520,9 @@ stopped after global routing, at the reduced sizes, one block at a time at
 
 .. code-block:: sh
 
-   make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_TARGET=grt
+   make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000
+   make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_TARGET=grt
+   make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_TARGET=grt
    make pnr-report DESIGN=mns_egress PNR_TARGET=grt
 
 These are global-route figures. Setup slack is taken at the slow corner
