@@ -13,7 +13,8 @@ export DESIGN_NICKNAME = $(DESIGN)
 FLIST ?= $(PROJECT_ROOT)/rtl/common/common.f
 expand_flist = $(foreach entry,$(shell sed -e 's#//.*##' -e 's#^[[:space:]]*-F[[:space:]]*#@#' $(1)),$(if $(filter @%,$(entry)),$(call expand_flist,$(dir $(1))$(patsubst @%,%,$(entry))),$(dir $(1))$(entry)))
 export VERILOG_FILES = $(call expand_flist,$(FLIST))
-PARAMS ?= DEPTH=1024 WIDTH=64
+# Only the default RAM takes default parameters
+PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PARAMS))
 
 # LAYOUT_SMALL=1 reads the packages at their reduced layout sizes
@@ -43,6 +44,13 @@ export ADDER_MAP_FILE :=
 # Repair hold to 50 ps, because the routes after each repair move the
 # slack into the macros' data pins by a few tens of picoseconds
 export HOLD_SLACK_MARGIN ?= 50
+
+# Let legalization move a cell up to 1,000 um across and 200 um up or down.
+# The egress places macros along the die edge, and twelve of its port
+# buffers sat boxed in between them, beyond the default reach of 500 sites
+# and 100 rows (27 um), so legalization failed there. Its largest move with
+# these limits was 49 um.
+export DETAIL_PLACEMENT_ARGS ?= -max_displacement {1000 200}
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
