@@ -413,6 +413,11 @@ The cells of each block after the flow's synthesis step were counted with
      - not counted, too large for a shared build machine
      - 79,283, 89 macros
 
+The counts above were taken on earlier RTL. On the RTL of release 1.0 the
+flow's synthesis gives 80,153 cells for the parser and 323,181 for the
+deparser (``make netlist-test UNIT=... SMALL=1``) and 80,724 for the stage
+(``make pnr ... PNR_TARGET=grt``, see Global-route figures).
+
 The ingress comes to about 40,000 cells at the reduced sizes, 1,759 above.
 The switch port stage, the egress and the buffer stay above 40,000 cells,
 because most of their logic is on the 1,024-bit words and 2,048-bit cells,
