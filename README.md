@@ -224,13 +224,13 @@ work and are not part of this block.
 | deparser, full size, same method | 2,500 ps | +417.0 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +624.8 ps before buffering. 659,800 cells, 71.7 minutes, 3.1 GB. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +447.0 ps (a buffer free-list count to the admission usage), -1,534.9 ps before buffering. 507,532 cells, 42.4 minutes, 3.2 GB | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
 | parser flops | as few as the macros allow | 186,586 flops and 48 macros at full size, because its 32 transition tables are forced onto `fakeregfile_128x64` macros only at the reduced sizes (known issues). With them on macros it held 72,954 flops and 80 macros | `make synth SYNTH_UNITS=parser` |
-| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (926 of 926) and 100.0% of branches (1,052 of 1,052) with 33 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
+| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (929 of 929) and 100.0% of branches (1,056 of 1,056) with 31 points excluded by 13 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the 6-core CI run below, whose report first failed on an exclusion that still named the RAM wrapper's old macro function and passed on the same counters once it was fixed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock and the table passes: `cfg` +697.3 ps, `ingress` +411.1 ps, `egress` +541.9 ps, `buffer` +259.0 ps, `stage` +268.3 ps and `core` (paths between units) +447.0 ps on the RTL of this release, `deparser` +417.0 ps and `parser` +292.0 ps on an earlier commit whose RTL of those two units differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). Run one or two at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
-| `bash .ci/run` on 8 cores, fresh clone, empty `HOME` | at most 30 minutes | 1,642 s (27 minutes): 14 s setup, 349 s lint, elaboration and formal (17 tasks, 232 s) beside the top builds, 1,272 s tests and mutants (204 passed: 33 NIC top, 33 switch top, 29 mutants killed and the mutant table check, the rest unit and model tests), 7 s coverage report. Longest tests `acceptance_tb.dwrr_backpressured_tenant` 418 s and `acceptance_tb.dwrr_shares` 397 s. The run had 2 branches of `mns_stage_key` unreached that only the reduced sizes reach. They were then excluded with their reason, and the report, run again on the same counters, passed at 100% | `bash .ci/run` |
+| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 2 cores (`taskset -c 0,1`): 6,353 s (106 minutes), 7 s tools, 13 s Python environment, 2,014 s lint, elaboration and formal beside the four top builds (the full-size tops took 1,927 and 2,013 s), 4,318 s tests and mutants. The four `acceptance_tb` tests failed in that run on a testbench slip (the cached model pipeline lacked the ingress port argument), which was fixed and the four passed alone afterwards, so the run stopped before the coverage step. 6 cores (`taskset -c 2-7`, beside the 2-core run): 2,483 s (41 minutes), 907 s checks and top builds (17 proof tasks in 413 s), 1,551 s tests and mutants (213 passed: 33 NIC top, 33 switch top, the 2 reduced-size top tests, 29 mutants killed and the mutant table check, the rest unit and model tests). 8 cores alone were not measured. Longest tests `acceptance_tb.dwrr_shares` and `acceptance_tb.dwrr_backpressured_tenant`, about 350 s each. The 2-core figure misses its target (known issues) | `bash .ci/run` under `taskset` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
@@ -293,7 +293,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `mns_ingress` | full and reduced | 6,000 | pass at both, `o_init_done` 4,095 cycles after reset |
 | `mns_buffer` | full and reduced | 3,000 | pass at both, every cell free after the sweep (2,051 and 259 cycles) |
 | `mns_egress` | reduced | 500 | pass |
-| `mns_stage` | reduced | 3,000 | pass, `o_init_done` 1,030 cycles after reset |
+| `mns_stage` | reduced | 3,000 | pass, `o_init_done` 1,030 cycles after reset, run before the action RAM and stateful arrays swept all their tiles at once |
 
 ## Known issues
 
@@ -317,6 +317,6 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 186,586 flops at full size (`make synth SYNTH_UNITS=parser`), 113,632 more than with its transition tables on macros (previous row), and 19,071 of them carry its program beside the packet through the eight steps |
-| CI on a 2-core machine | not run. The tests and mutants used about 5.5 cores on average over their 1,270 s on 8 cores (from `/proc/stat`, less the 2 layout threads beside them), about 7,000 CPU seconds, and the top builds about 2,800 CPU seconds, so a 2-core machine would take roughly 85 to 100 minutes, inside the 120-minute limit but computed and not measured |
+| CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the checks step takes 2,014 s, almost all of it the two full-size top builds with coverage counters (about 1,950 s each, beside the two reduced-size builds, the four elaborations and the proofs), and the tests 4,318 s. Two attempts were made: a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The next steps are cheaper top builds (the reduced-size tops at a lower optimization level, fewer counters) and the longest tests, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
