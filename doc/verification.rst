@@ -2122,41 +2122,50 @@ port, and the switch test on the four ports, each at 50 Gb/s.
 What ran
 --------
 
-The last full run was ``bash .ci/run`` on a fresh clone of the
-repository with an empty ``HOME``, on the eight-core machine with a
-whole-stage synthesis running beside it on one core at low priority. All
-204 tests passed: 66 top-level simulations (33 of the NIC top, 33 of the
-switch top), the unit and model tests, and the 29 CI mutants, each killed
-by its test.
+The last full runs were two runs of ``bash .ci/run`` side by side, each
+on a fresh clone with an empty ``HOME`` and an empty compiler cache: one
+limited to two cores (``taskset -c 0,1``) and one to the other six
+(``taskset -c 2-7``). The six-core run passed all 213 tests: 66 top-level
+simulations (33 of the NIC top, 33 of the switch top), the two
+reduced-size top tests, the unit and model tests, and the 29 CI mutants,
+each killed by its test. The two-core run was made from an earlier
+commit, on which the four ``acceptance_tb`` tests failed on a testbench
+slip that was then fixed, so it stopped after the tests.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - seconds
+     - two cores, seconds
+     - six cores, seconds
    * - tools and Python environment
-     - 14
-   * - lint, elaboration and the 17 formal tasks of both builds, side by
-       side with the two top builds
-     - 349
+     - 20
+     - 13
+   * - lint, elaboration and the 17 formal tasks of both builds at both
+       sizes, side by side with the four top builds
+     - 2,014
+     - 907
    * - tests and mutants
-     - 1,272
+     - 4,318
+     - 1,551
    * - coverage report
-     - 7
+     - not reached
+     - 12
    * - total
-     - 1,642
+     - 6,353
+     - 2,483
 
-The coverage report of that run passed with two branches of
-``mns_stage_key`` not reached, the selector checks that only the reduced
-layout sizes can take. They were excluded with that reason, and the
-report, run again on the same counter files, gave 100% of lines and
-branches.
+The coverage report of the six-core run failed because an exclusion still
+named the RAM wrapper's macro function, which had moved to ``mns_pkg``.
+The exclusion was renamed, and the report, run again on the same counter
+files, gave 100% of lines and branches and every cover point. Eight cores
+alone were not measured.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
 is given relative source names, so a later clone on the same machine
-compiles only what changed. A new machine starts with an empty cache. The run above found a cache
-that earlier runs on the machine had partly filled.
+compiles only what changed. A new machine starts with an empty cache, as
+both runs above did.
 
 Runs with other seeds
 ---------------------
