@@ -2150,7 +2150,7 @@ slip that was then fixed, so it stopped after the tests.
      - 1,551
    * - coverage report
      - not reached
-     - 12
+     - failed in a few seconds, see below
    * - total
      - 6,353
      - 2,483
