@@ -12,7 +12,7 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top mns_cfg_decoder mns_pkg.sv mns_stage_pkg.sv mns_cfg_pkg.sv mns_cfg_decoder.sv mns_cfg_decoder_check.sv mns_cfg_decoder_bind.sv
+read_slang -D FORMAL -D MNS_FLOP_TABLES -D SYNTHESIS --top mns_cfg_decoder mns_pkg.sv mns_stage_pkg.sv mns_cfg_pkg.sv mns_cfg_decoder.sv mns_cfg_decoder_check.sv mns_cfg_decoder_bind.sv
 prep -top mns_cfg_decoder
 # Map the resource depth ROM to logic, because induction treats a memory's contents as free
 memory_map

@@ -10,7 +10,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top mns_cfg_sequencer mns_pkg.sv mns_stage_pkg.sv mns_cfg_pkg.sv mns_cfg_sequencer.sv mns_cfg_sequencer_check.sv mns_cfg_sequencer_bind.sv
+read_slang -D FORMAL -D MNS_FLOP_TABLES -D SYNTHESIS --top mns_cfg_sequencer mns_pkg.sv mns_stage_pkg.sv mns_cfg_pkg.sv mns_cfg_sequencer.sv mns_cfg_sequencer_check.sv mns_cfg_sequencer_bind.sv
 prep -top mns_cfg_sequencer
 setundef -undriven -anyseq
 

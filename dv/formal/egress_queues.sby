@@ -9,7 +9,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top mns_egress_queues mns_pkg.sv mns_ram_1r1w.sv mns_egress_pkg.sv mns_egress_queues.sv mns_egress_queues_check.sv mns_egress_queues_bind.sv
+read_slang -D FORMAL -D MNS_FLOP_TABLES -D SYNTHESIS --top mns_egress_queues mns_pkg.sv mns_ram_1r1w.sv mns_egress_pkg.sv mns_egress_queues.sv mns_egress_queues_check.sv mns_egress_queues_bind.sv
 prep -top mns_egress_queues
 setundef -undriven -anyseq
 memory_map

@@ -9,7 +9,7 @@ depth 2
 smtbmc boolector
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top mns_buffer_free_list mns_pkg.sv mns_ram_1r1w.sv mns_buffer_pkg.sv mns_buffer_free_list.sv mns_buffer_free_list_check.sv mns_buffer_free_list_bind.sv
+read_slang -D FORMAL -D MNS_FLOP_TABLES -D SYNTHESIS --top mns_buffer_free_list mns_pkg.sv mns_ram_1r1w.sv mns_buffer_pkg.sv mns_buffer_free_list.sv mns_buffer_free_list_check.sv mns_buffer_free_list_bind.sv
 prep -top mns_buffer_free_list
 
 [files]

@@ -9,7 +9,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top mns_stage_stateful mns_pkg.sv mns_secded_enc.sv mns_secded_dec.sv mns_ram_1r1w.sv mns_ecc_ram.sv mns_stage_pkg.sv mns_stage_stateful.sv mns_stage_stateful_check.sv mns_stage_stateful_bind.sv
+read_slang -D FORMAL -D MNS_FLOP_TABLES -D SYNTHESIS --top mns_stage_stateful mns_pkg.sv mns_secded_enc.sv mns_secded_dec.sv mns_ram_1r1w.sv mns_ecc_ram.sv mns_stage_pkg.sv mns_stage_stateful.sv mns_stage_stateful_check.sv mns_stage_stateful_bind.sv
 prep -top mns_stage_stateful
 setundef -undriven -anyseq
 

@@ -64,12 +64,12 @@ module mns_buffer_free_list
   assign ram_wr_addr = i_sweep_valid ? i_sweep_row : ram_tail_r;
   assign ram_wr_data = i_sweep_valid ? i_sweep_row : i_put_row;
 
-  // Force the macro at the reduced layout sizes, which bring the ring under
-  // the flop limit, so that it stays on the same macros as at full size
+  // Force the macro, because the reduced layout sizes bring the ring under
+  // the flop limit and it must stay on the same macros as at full size
   mns_ram_1r1w #(
       .DEPTH      (BANK_ROWS),
       .WIDTH      (ROW_W),
-      .FORCE_MACRO(LAYOUT_SMALL)
+      .FORCE_MACRO(1'b1)
   ) u_ring (
       .i_clk         (i_clk),
       .i_wr_en       (i_sweep_valid || ram_write),

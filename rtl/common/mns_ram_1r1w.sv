@@ -26,8 +26,16 @@ module mns_ram_1r1w #(
   localparam bit MACROS_ENABLED = 1'b0;
 `endif
   // Arrays under the flop limit can still ask for a macro, such as many
-  // small overlays that would otherwise add up to a large flop area.
-  localparam bit USE_MACRO = MACROS_ENABLED && (FORCE_MACRO || DEPTH * WIDTH > FLOP_MAX_BITS);
+  // small overlays that would otherwise add up to a large flop area. The
+  // proofs define MNS_FLOP_TABLES to keep such arrays in flops, because
+  // their checkers read the rows.
+`ifdef MNS_FLOP_TABLES
+  localparam bit FORCE_ALLOWED = 1'b0;
+`else
+  localparam bit FORCE_ALLOWED = 1'b1;
+`endif
+  localparam bit USE_MACRO = MACROS_ENABLED &&
+      ((FORCE_ALLOWED && FORCE_MACRO) || DEPTH * WIDTH > FLOP_MAX_BITS);
 
   // Macro indices of the package's table
   localparam int RF_32X46 = 0;

@@ -138,13 +138,13 @@ module mns_parser_program
     return CFG_INDEX_W'({entry, read_module_r, read_bank_r});
   endfunction
 
-  // State rows, on macros also at the reduced sizes, where a row array is
+  // State rows, forced onto macros because the reduced sizes bring them
   // under the flop limit
   for (genvar state = 0; state < N_STATES; state++) begin : g_state
     mns_ecc_ram #(
         .DEPTH      (PROGRAM_ROWS),
         .DATA_W     (STATE_ROW_W),
-        .FORCE_MACRO(LAYOUT_SMALL)
+        .FORCE_MACRO(1'b1)
     ) u_ram (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
@@ -178,7 +178,7 @@ module mns_parser_program
     mns_ecc_ram #(
         .DEPTH      (PROGRAM_ROWS),
         .DATA_W     (TRANSITION_ROW_W),
-        .FORCE_MACRO(LAYOUT_SMALL)
+        .FORCE_MACRO(1'b1)
     ) u_ram (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),

@@ -59,12 +59,12 @@ module mns_stage_overlay
     rd_row_r <= rd_row;
   end
 
-  // The overlays ask for macros, because at the reduced layout sizes their
-  // rows fall under the flop limit of the RAM wrapper.
+  // Force the overlays onto macros, because at the reduced layout sizes
+  // their rows fall under the flop limit of the RAM wrapper
   mns_ecc_ram #(
       .DEPTH      (OVERLAY_ROWS),
       .DATA_W     (KEY_EXTRACT_W),
-      .FORCE_MACRO(LAYOUT_SMALL)
+      .FORCE_MACRO(1'b1)
   ) u_key_extract (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -90,7 +90,7 @@ module mns_stage_overlay
   mns_ecc_ram #(
       .DEPTH      (OVERLAY_ROWS),
       .DATA_W     (KEY_W),
-      .FORCE_MACRO(LAYOUT_SMALL)
+      .FORCE_MACRO(1'b1)
   ) u_key_mask (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -116,7 +116,7 @@ module mns_stage_overlay
   mns_ecc_ram #(
       .DEPTH      (OVERLAY_ROWS),
       .DATA_W     (SEGMENT_W),
-      .FORCE_MACRO(LAYOUT_SMALL)
+      .FORCE_MACRO(1'b1)
   ) u_segment (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
