@@ -298,6 +298,10 @@ async def scrub_waits_for_idle_read_port(dut):
 
 @cocotb.test()
 async def random_traffic_with_scrubs(dut):
+    # Check that a forced array is built on macro tiles
+    if parameter("FORCE_MACRO", 0):
+        dut._log.info("checking that the forced rows are on macro tiles")
+        assert hasattr(dut.u_ram, "g_macro") and not hasattr(dut.u_ram, "g_array")
     bench = await run_random(dut, cycles=3000, write_rate=0.4, read_rate=0.5, rows_used=12)
     assert bench.checked_scrubs > 200
     assert bench.scrub_errors[SINGLE] > 10 and bench.scrub_errors[DOUBLE] > 10

@@ -31,3 +31,15 @@ def test_ecc_ram(case):
         parameters={"DEPTH": depth, "DATA_W": width, "SWEEP_TILES": int(sweep_tiles)},
         defines={"MNS_MACROS": 1} if macros else None,
     )
+
+
+def test_ecc_ram_forced_macro():
+    """A parser transition table (66 x 46) under the flop limit, forced onto one register file tile."""
+    run_unit(
+        toplevel="mns_ecc_ram",
+        sources="rtl/common/common.f",
+        test_module="dv.common_units.ecc_ram_tb",
+        build_dir="common_units/ecc_ram_66x46_forced_macro",
+        parameters={"DEPTH": 66, "DATA_W": 46, "FORCE_MACRO": 1},
+        defines={"MNS_MACROS": 1},
+    )
