@@ -37,7 +37,7 @@ FLIST ?= rtl/common/common.f
 DESIGN ?= $(TOP)
 PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 
-.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
+.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset macro-inputs clean
 
 # Parallel jobs, from the cores this run may use (nproc follows taskset).
 # At most four checks run beside the top builds, because two elaborations
@@ -98,6 +98,12 @@ elab-%:
 	@mkdir -p build/elab/$*
 	FLIST=$($*_FLIST) TOPS="$($*_TOPS)" DEFINES="$($*_DEFINES)" OUT_DIR=build/elab/$* \
 	  $(YOSYS) -q -l build/elab/$*/elab.log -c syn/elab.tcl
+
+# Unit inputs that reach a RAM macro pin without a flop, every unit of
+# both builds at full and reduced sizes (outside CI)
+macro-inputs:
+	@echo "== unit inputs to macro pins"
+	OUT_DIR=$(CURDIR)/build/macro_inputs YOSYS=$(YOSYS) syn/macro_inputs.sh
 
 # Build each top once, shared by all its tests
 tops: venv
