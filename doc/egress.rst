@@ -113,7 +113,7 @@ RAM.
 
 A descriptor presented in cycle ``t`` can be scheduled from cycle ``t+2``.
 On the NIC build a 60-byte packet enqueued into idle egress leaves its last
-beat 12 cycles after ``i_enq_valid``, and 13 on the switch build.
+beat 13 cycles after ``i_enq_valid``, and 14 on the switch build.
 
 Scheduling
 ----------
@@ -212,6 +212,12 @@ An output reads a cell only when its return buffer (8 cells on the NIC, 4
 on the switch) has a place for it, counting the reads still in flight, so
 the data coming back is never refused. A stalled output stops its own
 reads, its packet FIFO and its scheduler, and the other outputs go on.
+
+Every returned cell is registered with its byte count and output in the
+cycle it arrives, and the output stream takes it one cycle later. The output
+streams keep their cells in macros, and ``i_read_data`` comes from a port, so
+the register keeps the port off the macro pins (see :doc:`pnr`, Ports and
+macros). The link ``i_read_next`` is not delayed.
 
 Header cells of consecutive packets are read back to back. A payload cell
 waits for the link of the previous one, so one packet's payload is read at

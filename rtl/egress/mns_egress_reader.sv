@@ -89,6 +89,11 @@ module mns_egress_reader
   read_tag_t                                tag_out;
   logic                                     tag_out_valid;
 
+  // Returned cells
+  logic                                     cell_valid_r;
+  port_t                                    cell_port_r;
+  cell_data_t                               cell_r;
+
   // Round robin pick of the first requester at or after a pointer
   function automatic output_t pick(input logic [N_OUTPUTS-1:0] request, input output_t pointer);
     output_t choice;
@@ -280,10 +285,27 @@ module mns_egress_reader
   assign tag_out = tag_q[BUFFER_READ_LATENCY-1];
   assign tag_out_valid = tag_valid_q[BUFFER_READ_LATENCY-1];
 
-  assign o_cell.module_id = tag_out.module_id;
-  assign o_cell.bytes = tag_out.bytes;
-  assign o_cell.last = tag_out.last;
-  assign o_cell.data = i_read_data;
+  // Register each returned cell with its tag before the output streams,
+  // because their cell RAMs are macros and i_read_data comes from a port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cell_valid_r <= 1'b0;
+    end else begin
+      cell_valid_r <= tag_out_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tag_out_valid) begin
+      cell_port_r      <= tag_out.output_port;
+      cell_r.module_id <= tag_out.module_id;
+      cell_r.bytes     <= tag_out.bytes;
+      cell_r.last      <= tag_out.last;
+      cell_r.data      <= i_read_data;
+    end
+  end
+
+  assign o_cell = cell_r;
 
   // Advance each context
   for (genvar out = 0; out < N_OUTPUTS; out++) begin : g_context
@@ -297,7 +319,7 @@ module mns_egress_reader
     assign chain_here = tag_out_valid && tag_out.chain && tag_out.output_port == PORT_W'(out);
     assign load = !packet_empty[out] && (!context_valid_r[out] || done_here);
     assign packet_pop[out] = load;
-    assign o_cell_valid[out] = tag_out_valid && tag_out.output_port == PORT_W'(out);
+    assign o_cell_valid[out] = cell_valid_r && cell_port_r == PORT_W'(out);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
