@@ -262,7 +262,10 @@ maintenance slots, and a stage reports the result on ``o_ecc`` with
 to the word index, only when it finds an error.
 
 After reset ``mns_ecc_ram`` writes zero data with valid check bits to
-every row, one row per cycle, and raises ``o_init_done`` when it is done.
+every row, one row per cycle from the second cycle after reset, and raises
+``o_init_done`` when it is done. Its sweep and scrub accesses are gated by
+a registered copy of ``i_rst_n``, so the reset input reaches no RAM pin
+without a flop.
 A RAM built with ``SWEEP_TILES`` set writes the same row of every tile in
 each cycle instead, so its sweep takes as many cycles as one tile has rows.
 The tile is the register-file macro that covers the array in the least

@@ -33,6 +33,7 @@ module mns_ecc_ram #(
   localparam int SWEEP_ROWS = SWEEP_TILES ? mns_pkg::ram_tile_depth(DEPTH, CODE_W) : DEPTH;
   localparam logic [ADDR_W-1:0] LAST_ROW = ADDR_W'(SWEEP_ROWS - 1);
 
+  logic              reset_r;
   logic              init_busy_r;
   logic [ADDR_W-1:0] sweep_row_r;
 
@@ -62,12 +63,22 @@ module mns_ecc_ram #(
   logic              rd_double;
   logic              rd_valid_r;
 
+  // Register reset for the RAM pins, so the reset input reaches no macro
+  // pin without a flop. The sweep waits for the registered copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_r <= 1'b1;
+    end else begin
+      reset_r <= 1'b0;
+    end
+  end
+
   // Sweep every row with zero data after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_busy_r <= 1'b1;
       sweep_row_r <= '0;
-    end else if (init_busy_r) begin
+    end else if (init_busy_r && !reset_r) begin
       sweep_row_r <= sweep_row_r + ADDR_W'(1);
       if (sweep_row_r == LAST_ROW) begin
         init_busy_r <= 1'b0;
@@ -76,7 +87,7 @@ module mns_ecc_ram #(
   end
 
   // Hold a scrub request until the read port is free
-  assign scrub_read = i_rst_n && scrub_pending_r && !i_rd_en && !init_busy_r &&
+  assign scrub_read = !reset_r && scrub_pending_r && !i_rd_en && !init_busy_r &&
       !writeback_pending_r;
 
   always_ff @(posedge i_clk) begin
@@ -130,9 +141,10 @@ module mns_ecc_ram #(
 
   // Write port: sweep, then configuration, then write-back. Reset gates the
   // sweep and the scrub accesses because their flops hold power-up values
-  // until the first edge with reset applied.
+  // until the first edge with reset applied. A write before that edge is
+  // harmless, since the sweep rewrites every row.
   always_comb begin
-    if (!i_rst_n) begin
+    if (reset_r) begin
       ram_wr_en   = 1'b0;
       ram_wr_addr = sweep_row_r;
       ram_wr_data = '0;
@@ -162,7 +174,7 @@ module mns_ecc_ram #(
       .o_code(wr_code)
   );
 
-  assign all_tiles   = SWEEP_TILES && i_rst_n && init_busy_r;
+  assign all_tiles   = SWEEP_TILES && !reset_r && init_busy_r;
 
   // Read port: packets first, scrub reads in idle cycles
   assign ram_rd_en   = i_rd_en || scrub_read;

@@ -162,14 +162,15 @@ module mns_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  // The first edge is skipped because the driving flops may still hold
-  // their random power-up state while reset is applied.
+  // The first two edges are skipped because the driving flops may still
+  // hold their random power-up state while reset is applied, and the table
+  // RAMs gate their sweep and scrub accesses with a registered reset.
   a_wr_addr_range :
-  assert property (@(posedge i_clk) (##1 i_wr_en) |-> 32'(i_wr_addr) < DEPTH);
+  assert property (@(posedge i_clk) (##2 i_wr_en) |-> 32'(i_wr_addr) < DEPTH);
   a_all_tiles_row :
-  assert property (@(posedge i_clk) (##1 i_wr_en && i_wr_all_tiles) |-> 32'(i_wr_addr) < TILE_DEPTH);
+  assert property (@(posedge i_clk) (##2 i_wr_en && i_wr_all_tiles) |-> 32'(i_wr_addr) < TILE_DEPTH);
   a_rd_addr_range :
-  assert property (@(posedge i_clk) (##1 i_rd_en) |-> 32'(i_rd_addr) < DEPTH);
+  assert property (@(posedge i_clk) (##2 i_rd_en) |-> 32'(i_rd_addr) < DEPTH);
 `endif
 
 endmodule
