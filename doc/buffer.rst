@@ -149,8 +149,10 @@ Timing
 ------
 
 Cycle ``t`` below is the cycle in which a request is on the inputs. Every
-input is registered before use, and every count reflects the events of
-earlier cycles only.
+input but the read request is registered before use, and every count
+reflects the events of earlier cycles only. The read request is answered
+on ``o_read_ready`` in its own cycle and registered before it reaches a
+bank.
 
 .. list-table::
    :header-rows: 1
@@ -163,12 +165,12 @@ earlier cycles only.
        ``o_admit_result`` in ``t + 1`` and a granted reservation is
        counted from ``t + 1``
    * - payload word that completes a cell
-     - the cell is taken and written in ``t + 1``
+     - the cell is taken in ``t + 1`` and written in ``t + 2``
    * - end request
      - ``o_end_payload_head`` and ``o_end_payload_cells`` in ``t + 1``,
        the unused reservation returned in ``t + 1``
    * - header
-     - its cells are taken and written in ``t + 1``, the spare
+     - its cells are taken in ``t + 1`` and written in ``t + 2``, the spare
        reservation is returned in ``t + 1``, and ``o_enq_valid`` is high
        in ``t + 2``
    * - release request
@@ -260,18 +262,29 @@ Writers and bank choice
 -----------------------
 
 There are no write queues. A writer takes the head of a bank's free list
-and writes its cell in the same cycle, so no read can meet a pending write.
+in the cycle it needs a cell and writes the cell in the next cycle, and a
+taken read is made in the cycle after it is taken as well. Every bank pin
+is driven from flops, because the read request comes from a port and no
+port may reach a macro pin without a flop (see :doc:`pnr`, Ports and
+macros). Reads and writes move by the same cycle, so no read can meet a
+pending write and every order between them is kept. The bank outputs and
+the reader's link copy drive ``o_read_data`` and ``o_read_next`` directly,
+so the data still comes two cycles after the read is taken.
 Each cycle needs at most three writes: one payload cell (the payload writer
 gets at most one word per cycle) and one or two header cells (a header over
 256 bytes is written whole in one cycle). The three go to three different
 banks.
 
 The banks are ranked by free count, most free first. A tie is broken
-against the bank the reader asks for in that cycle (``i_read_cell.bank``
-while ``i_read_valid`` is high), then by the lower bank number. The first
-header cell takes rank 0, the second rank 1, and the payload cell the next
-rank. A less-free bank is never chosen to avoid the reader. A reader whose
-bank is written in that cycle sees ``o_read_ready`` low and retries.
+against the bank the reader asked for in the cycle before
+(``i_read_cell.bank`` while ``i_read_valid`` was high), then by the lower
+bank number. A refused read is presented again, so it meets the tie-break
+on its retry. The read of the same cycle is not used, because the ranks
+choose the free list that is popped, and the free lists are macros. The
+first header cell takes rank 0, the second rank 1, and the payload cell
+the next rank. A less-free bank is never chosen to avoid the reader. A
+reader whose bank is written in that cycle sees ``o_read_ready`` low and
+retries.
 
 The payload writer keeps, per port, the first word of the cell being built
 and the chain so far. A cell is written on its second word, or on the last

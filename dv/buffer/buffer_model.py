@@ -79,7 +79,7 @@ class StepResult:
 
 
 def rank_banks(free, reader_bank):
-    """Most free first, ties away from the reader's bank, then lowest index."""
+    """Most free first, ties away from the bank of last cycle's read, then lowest index."""
     return sorted(range(N_BANKS), key=lambda bank: (-free[bank], bank == reader_bank, bank))
 
 
@@ -93,6 +93,7 @@ class BufferModel:
         self.quota = [N_CELLS] * N_MODULES
         self.alpha_shift = [(1 << QUOTA_ALPHA_W) - 1] * N_MODULES
         self.cycle = 0
+        self.last_read_bank = None
 
         # Registered stages
         self.cfg_stage = None
@@ -225,8 +226,8 @@ class BufferModel:
             port, last = self.word_stage
             payload_cell = (self.half[port] or last) and len(self.chain[port]) < MAX_PAYLOAD_CELLS
 
-        reader_bank = cell_bank(inputs.read[0]) if inputs.read is not None else None
-        order = rank_banks(self.free, reader_bank)
+        order = rank_banks(self.free, self.last_read_bank)
+        self.last_read_bank = cell_bank(inputs.read[0]) if inputs.read is not None else None
         writes = header_cells + int(payload_cell)
         written = order[:writes]
         for bank in written:

@@ -695,7 +695,7 @@ async def admission_at_the_limit(dut):
     dut._log.info("trickle traffic while the banks are almost empty")
     bench.knobs = Knobs(header_delay=(1, 2), egress_stall=0.7)
     bench.egress_enabled = True
-    for index in range(800):
+    for index in range(1200):
         length = bench.rng.choice([64, 64, 128, 200, 600])
         bench.add(bench.packet(length, module=32 if index % 2 else 2 + index % 30, push=0))
     await bench.run(until=lambda: not any(bench.port_queues), limit=40000)

@@ -85,6 +85,8 @@ module mns_buffer
   cell_t                                           link_data;
 
   // Reader
+  logic                                            last_read_valid_r;
+  logic         [          BANK_W-1:0]             last_read_bank_r;
   logic                                            read_clear;
   logic                                            store_read;
   logic         [          CELL_W-1:0]             store_data;
@@ -148,17 +150,31 @@ module mns_buffer
   assign write_data[WRITER_HEADER1] = header_cell_data[1];
   assign write_data[WRITER_PAYLOAD] = payload_cell_data;
 
+  // Keep the read request of last cycle for the bank choice
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_read_valid_r <= 1'b0;
+    end else begin
+      last_read_valid_r <= i_read_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_read_bank_r <= i_read_cell.bank;
+  end
+
   // Choose a bank for each writer
   mns_buffer_bank_arbiter u_bank_arbiter (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_count       (bank_count),
-      .i_want        (write_want),
-      .i_read_valid  (i_read_valid),
-      .i_read_bank   (i_read_cell.bank),
-      .o_bank        (write_bank),
-      .o_bank_written(bank_take),
-      .o_read_clear  (read_clear)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_count          (bank_count),
+      .i_want           (write_want),
+      .i_read_bank      (i_read_cell.bank),
+      .i_last_read_valid(last_read_valid_r),
+      .i_last_read_bank (last_read_bank_r),
+      .o_bank           (write_bank),
+      .o_bank_written   (bank_take),
+      .o_read_clear     (read_clear)
   );
 
   // Hand each writer the head of its bank's free list

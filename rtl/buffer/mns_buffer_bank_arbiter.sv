@@ -10,9 +10,10 @@ module mns_buffer_bank_arbiter
     input  bank_count_t [  N_BANKS-1:0]             i_count,
     // Cells wanted this cycle, by writer
     input  logic        [N_WRITERS-1:0]             i_want,
-    // Bank the reader wants
-    input  logic                                    i_read_valid,
+    // Bank the reader wants, this cycle and last cycle
     input  logic        [   BANK_W-1:0]             i_read_bank,
+    input  logic                                    i_last_read_valid,
+    input  logic        [   BANK_W-1:0]             i_last_read_bank,
     // Bank of each writer
     output logic        [N_WRITERS-1:0][BANK_W-1:0] o_bank,
     output logic        [  N_BANKS-1:0]             o_bank_written,
@@ -26,10 +27,12 @@ module mns_buffer_bank_arbiter
   logic [N_WRITERS-1:0][ RANK_W-1:0] writer_rank;
   logic [N_WRITERS-1:0][N_BANKS-1:0] writer_onehot;
 
-  // Mark the reader's bank
+  // Mark the bank of last cycle's read. A refused read comes again, so the
+  // writers avoid it on a tie. The read of this cycle comes from a port and
+  // would reach the free-list macros through the ranks.
   always_comb begin
     for (int bank = 0; bank < N_BANKS; bank++) begin
-      reader_on[bank] = i_read_valid && i_read_bank == BANK_W'(bank);
+      reader_on[bank] = i_last_read_valid && i_last_read_bank == BANK_W'(bank);
     end
   end
 

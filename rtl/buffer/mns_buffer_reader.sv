@@ -16,7 +16,7 @@ module mns_buffer_reader
     // Bank not written this cycle, release queue full
     input  logic                    i_bank_clear,
     input  logic                    i_release_full,
-    // Cell store read, data in the next cycle
+    // Cell store read, data in the second cycle after
     output logic                    o_store_read,
     input  logic       [CELL_W-1:0] i_store_data,
     // Payload links, for the reader's copy
@@ -32,12 +32,10 @@ module mns_buffer_reader
     output cell_t                   o_read_next
 );
 
-  logic               taken;
-  logic               taken_r;
-  cell_t              link_rd_data;
-  logic               data_valid_r;
-  logic  [CELL_W-1:0] data_r;
-  cell_t              next_r;
+  logic  taken;
+  logic  taken_r;
+  cell_t read_cell_r;
+  logic  data_valid_r;
 
   // Take the read unless a writer holds the bank or the release queue is full
   assign taken = i_read_valid && i_init_done && i_bank_clear && !(i_read_release && i_release_full);
@@ -53,9 +51,9 @@ module mns_buffer_reader
       .i_wr_addr     (i_link_addr),
       .i_wr_data     (i_link_data),
       .i_wr_all_tiles(1'b0),
-      .i_rd_en       (taken),
-      .i_rd_addr     (i_read_cell),
-      .o_rd_data     (link_rd_data)
+      .i_rd_en       (taken_r),
+      .i_rd_addr     (read_cell_r),
+      .o_rd_data     (o_read_next)
   );
 
   // Queue the cell for release
@@ -63,7 +61,8 @@ module mns_buffer_reader
   assign o_release.cell_id   = i_read_cell;
   assign o_release.module_id = i_read_module;
 
-  // Register the RAM outputs
+  // Read the link in the next cycle, as the cell store does, and pass both
+  // RAM outputs on in the cycle after
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       taken_r      <= 1'b0;
@@ -75,15 +74,11 @@ module mns_buffer_reader
   end
 
   always_ff @(posedge i_clk) begin
-    if (taken_r) begin
-      data_r <= i_store_data;
-      next_r <= link_rd_data;
-    end
+    read_cell_r <= i_read_cell;
   end
 
   assign o_read_data_valid = data_valid_r;
-  assign o_read_data = data_r;
-  assign o_read_next = next_r;
+  assign o_read_data = i_store_data;
 
 `ifndef SYNTHESIS
   a_ready_only_with_valid :
@@ -96,7 +91,7 @@ module mns_buffer_reader
       o_release_valid |-> 32'(i_read_module) < N_MODULES);
   a_no_link_race :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      taken && i_link_valid |-> i_link_addr != i_read_cell);
+      taken_r && i_link_valid |-> i_link_addr != read_cell_r);
 `endif
 
 endmodule
