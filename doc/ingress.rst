@@ -69,6 +69,12 @@ Ports
    * - ``o_word``
      - out
      - ``rx_word_t`` to the core, one cycle after acceptance
+   * - ``o_next_head``
+     - out
+     - ``rx_head_t``, the head of the word that ``o_word`` carries in the
+       next cycle: ``valid``, ``start``, ``bytes`` and bytes 12 to 15 of
+       the beat in ``tag``. It is formed from the stream inputs of the
+       accepting cycle
 
 ``mns_ingress`` (parameter ``N_PORTS``, 1 or 4):
 
@@ -81,6 +87,12 @@ Ports
    * - ``i_word``
      - in
      - ``rx_word_t``, at most one word per cycle
+   * - ``i_next_head``
+     - in
+     - ``rx_head_t``, the head of the word on ``i_word`` in the next cycle.
+       Ingress registers it and reads the VLAN map with the registered
+       copy, because the VLAN map is a macro and no input may reach its
+       pins without a flop
    * - ``i_cfg``
      - in
      - configuration bus (``cfg_wr_t``)
@@ -126,8 +138,12 @@ Every figure below is fixed and does not depend on other traffic.
 
    * - cycle
      - event
+   * - ``A``
+     - the port stage passes the head of the word on ``o_next_head``, and
+       ingress registers it
    * - ``A + 1``
-     - first word: the VLAN map is read with the outer VID
+     - first word: the VLAN map is read with the outer VID of the
+       registered head
    * - ``A + 2``
      - first word: the VNI map, port default and reserved port are applied
    * - ``A + 2``
@@ -351,7 +367,10 @@ are built with scapy. A small buffer stub answers admission by a fixed
 policy per module, collects payload per port and answers end requests. Every
 output is compared with ``dv/ingress/ingress_model.py``, written from this
 page: launch cycle and content, ahead, admission, payload and end requests,
-receive, drop and ECC events. The whole run takes about 30 seconds.
+receive, drop and ECC events. The whole run takes about 30 seconds. The
+assertion ``a_vlan_read_from_head`` of ``mns_ingress_classify`` checks in
+every run, the top-level ones included, that the VLAN read made from the
+registered head equals the read that the first word itself asks for.
 
 .. list-table::
    :header-rows: 1

@@ -54,6 +54,10 @@ Ports
    * - ``o_word``
      - out
      - ``rx_word_t`` to ``mns_ingress``, registered
+   * - ``o_next_head``
+     - out
+     - ``rx_head_t``, the head of the word that ``o_word`` carries in the
+       next cycle (see :doc:`ingress`), from the word being loaded
 
 ``mns_switch_top`` has the ports of the switch build listed in
 :doc:`interface`. It ties the core's credit inputs to zero, because the

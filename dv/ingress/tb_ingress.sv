@@ -50,6 +50,7 @@ module tb_ingress
 );
 
   rx_word_t word;
+  rx_head_t next_head;
 
   mns_nic_port u_port (
       .i_clk      (i_clk),
@@ -61,7 +62,8 @@ module tb_ingress
       .i_rx_tkeep (i_rx_tkeep),
       .i_rx_tlast (i_rx_tlast),
       .i_rx_tuser (i_rx_tuser),
-      .o_word     (word)
+      .o_word     (word),
+      .o_next_head(next_head)
   );
 
   mns_ingress #(
@@ -70,6 +72,7 @@ module tb_ingress
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_word             (word),
+      .i_next_head        (next_head),
       .i_cfg              (i_cfg),
       .i_scrub            (i_scrub),
       .o_scrub            (o_scrub),

@@ -40,6 +40,7 @@ module mns_ingress_reset_tb;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_word             (1038'd0),
+      .i_next_head        (42'd0),
       .i_cfg              (1061'd0),
       .i_scrub            (24'd0),
       .o_scrub            (scrub_rsp),

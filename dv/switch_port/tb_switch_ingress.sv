@@ -52,6 +52,7 @@ module tb_switch_ingress
 );
 
   rx_word_t word;
+  rx_head_t next_head;
 
   mns_switch_port u_port (
       .i_clk      (i_clk),
@@ -63,7 +64,8 @@ module tb_switch_ingress
       .i_rx_tkeep (i_rx_tkeep),
       .i_rx_tlast (i_rx_tlast),
       .i_rx_tuser (i_rx_tuser),
-      .o_word     (word)
+      .o_word     (word),
+      .o_next_head(next_head)
   );
 
   assign o_word = word;
@@ -74,6 +76,7 @@ module tb_switch_ingress
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_word             (word),
+      .i_next_head        (next_head),
       .i_cfg              (i_cfg),
       .i_scrub            (i_scrub),
       .o_scrub            (o_scrub),

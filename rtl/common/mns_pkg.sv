@@ -67,6 +67,18 @@ package mns_pkg;
     logic [WORD_W-1:0]       data;
   } rx_word_t;
 
+  // Bytes 12 to 15 of the word that a port stage passes on in the next
+  // cycle, where an outer VLAN tag sits
+  localparam int RX_TAG_POS = 12;
+  localparam int RX_TAG_BYTES = 4;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      start;
+    logic [WORD_COUNT_W-1:0]   bytes;
+    logic [RX_TAG_BYTES*8-1:0] tag;
+  } rx_head_t;
+
   // Header vector containers
   localparam int N_H = LAYOUT_SMALL ? 1 : 16;
   localparam int N_W = LAYOUT_SMALL ? 1 : 16;

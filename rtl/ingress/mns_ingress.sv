@@ -9,6 +9,7 @@ module mns_ingress
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  rx_word_t                         i_word,
+    input  rx_head_t                         i_next_head,
     input  cfg_wr_t                          i_cfg,
     input  scrub_req_t                       i_scrub,
     output scrub_rsp_t                       o_scrub,
@@ -255,6 +256,8 @@ module mns_ingress
   ) u_classify (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_enable       (init_done),
+      .i_next_head    (i_next_head),
       .i_first        (first0),
       .i_data         (data0),
       .i_bytes        (bytes0),

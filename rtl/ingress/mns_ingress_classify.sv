@@ -9,6 +9,9 @@ module mns_ingress_classify
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    // Init done, and the head of the word of cycle 0 a cycle early
+    input  logic                        i_enable,
+    input  rx_head_t                    i_next_head,
     // First word, cycle 0
     input  logic                        i_first,
     input  logic     [      WORD_W-1:0] i_data,
@@ -30,39 +33,44 @@ module mns_ingress_classify
 
   localparam module_id_t OPERATOR_ID = module_id_t'(OPERATOR_MODULE);
 
-  logic       [            15:0] ethertype_outer;
-  logic       [            15:0] ethertype_inner;
-  logic       [            15:0] ethertype_last;
-  logic                          tag_outer;
-  logic                          tag_inner;
-  logic       [            15:0] l3_type;
-  logic       [             7:0] l3_version_ihl;
-  logic       [             7:0] l3_byte6;
-  logic       [             7:0] l3_byte7;
-  logic       [             7:0] l3_byte9;
-  logic       [             3:0] ihl;
-  logic                          ipv4_udp;
-  logic                          ipv6_udp;
-  logic       [  L4_INDEX_W-1:0] l4_index;
-  logic       [    N_L4_POS-1:0] l4_select;
-  logic       [            15:0] dst_port;
-  logic       [       VNI_W-1:0] vni;
-  logic                          udp_fits;
-  logic                          tunnel_fits;
+  logic       [            15:0]      ethertype_outer;
+  logic       [            15:0]      ethertype_inner;
+  logic       [            15:0]      ethertype_last;
+  logic                               tag_outer;
+  logic                               tag_inner;
+  logic       [            15:0]      l3_type;
+  logic       [             7:0]      l3_version_ihl;
+  logic       [             7:0]      l3_byte6;
+  logic       [             7:0]      l3_byte7;
+  logic       [             7:0]      l3_byte9;
+  logic       [             3:0]      ihl;
+  logic                               ipv4_udp;
+  logic                               ipv6_udp;
+  logic       [  L4_INDEX_W-1:0]      l4_index;
+  logic       [    N_L4_POS-1:0]      l4_select;
+  logic       [            15:0]      dst_port;
+  logic       [       VNI_W-1:0]      vni;
+  logic                               udp_fits;
+  logic                               tunnel_fits;
 
-  logic                          first_r;
-  logic                          tagged_r;
-  logic                          udp_r;
-  logic                          tunnel_fits_r;
-  logic       [            15:0] dst_port_r;
-  logic       [       VNI_W-1:0] vni_r;
-  logic       [PORT_INDEX_W-1:0] port_r;
+  logic                               head_start_r;
+  logic       [WORD_COUNT_W-1:0]      head_bytes_r;
+  logic       [RX_TAG_BYTES-1:0][7:0] head_tag_r;
+  logic       [RX_TAG_BYTES-1:0][7:0] head_tag;
 
-  logic                          tunnel;
-  logic       [ VNI_ENTRIES-1:0] vni_hit;
-  logic       [ VNI_ENTRIES-1:0] vni_first_hit;
-  module_id_t                    vni_module;
-  map_row_t                      port_default;
+  logic                               first_r;
+  logic                               tagged_r;
+  logic                               udp_r;
+  logic                               tunnel_fits_r;
+  logic       [            15:0]      dst_port_r;
+  logic       [       VNI_W-1:0]      vni_r;
+  logic       [PORT_INDEX_W-1:0]      port_r;
+
+  logic                               tunnel;
+  logic       [ VNI_ENTRIES-1:0]      vni_hit;
+  logic       [ VNI_ENTRIES-1:0]      vni_first_hit;
+  module_id_t                         vni_module;
+  map_row_t                           port_default;
 
   // Byte i of the first word
   function automatic logic [7:0] header_byte(input logic [WORD_W-1:0] data, input int position);
@@ -84,9 +92,30 @@ module mns_ingress_classify
   assign tag_outer = is_tpid(ethertype_outer);
   assign tag_inner = tag_outer && is_tpid(ethertype_inner);
 
+  // Register the head of the next word. The VLAN map is a macro, and no
+  // input may reach its pins without a flop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_start_r <= 1'b0;
+    end else begin
+      head_start_r <= i_next_head.valid && i_next_head.start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_bytes_r <= i_next_head.bytes;
+    head_tag_r   <= i_next_head.tag;
+  end
+
+  // Zero the tag bytes past the word's count, as for the word itself
+  for (genvar index = 0; index < RX_TAG_BYTES; index++) begin : g_head_keep
+    assign head_tag[index] =
+        WORD_COUNT_W'(RX_TAG_POS + index) < head_bytes_r ? head_tag_r[index] : 8'h00;
+  end
+
   // Read the VLAN map with the outer VID
-  assign o_vlan_rd_en = i_first && tag_outer;
-  assign o_vlan_vid = {i_data[8*ETH_HEADER_BYTES+:4], header_byte(i_data, ETH_HEADER_BYTES + 1)};
+  assign o_vlan_rd_en = i_enable && head_start_r && is_tpid({head_tag[0], head_tag[1]});
+  assign o_vlan_vid   = {head_tag[2][3:0], head_tag[3]};
 
   // Select the network header fields
   always_comb begin
@@ -219,6 +248,12 @@ module mns_ingress_classify
 `ifndef SYNTHESIS
   a_vlan_read_on_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vlan_rd_en |-> i_first);
+  a_vlan_read_from_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_vlan_rd_en == (i_first && tag_outer) &&
+      (!o_vlan_rd_en || o_vlan_vid == {i_data[8*ETH_HEADER_BYTES+:4], header_byte(
+      i_data, ETH_HEADER_BYTES + 1
+  )}));
   a_module_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       first_r |-> o_class.module_id <= OPERATOR_ID);

@@ -12,7 +12,8 @@ module mns_nic_port
     input  logic     [WORD_BYTES-1:0] i_rx_tkeep,
     input  logic                      i_rx_tlast,
     input  logic     [           1:0] i_rx_tuser,
-    output rx_word_t                  o_word
+    output rx_word_t                  o_word,
+    output rx_head_t                  o_next_head
 );
 
   localparam int USER_ERROR = 0;
@@ -57,6 +58,13 @@ module mns_nic_port
   end
 
   assign o_word = word_r;
+
+  // Pass the head of the next word on a cycle early, so that ingress can
+  // register its VLAN read
+  assign o_next_head.valid = accept;
+  assign o_next_head.start = i_rx_tuser[USER_START];
+  assign o_next_head.bytes = keep_bytes;
+  assign o_next_head.tag = i_rx_tdata[8*RX_TAG_POS+:8*RX_TAG_BYTES];
 
 `ifndef SYNTHESIS
   a_keep_contiguous :

@@ -13,7 +13,8 @@ module mns_switch_port
     input  logic     [SWITCH_PORTS*BEAT_BYTES-1:0] i_rx_tkeep,
     input  logic     [           SWITCH_PORTS-1:0] i_rx_tlast,
     input  logic     [    SWITCH_PORTS*USER_W-1:0] i_rx_tuser,
-    output rx_word_t                               o_word
+    output rx_word_t                               o_word,
+    output rx_head_t                               o_next_head
 );
 
   localparam logic [BEAT_COUNT_W-1:0] FULL_BEAT = BEAT_COUNT_W'(BEAT_BYTES);
@@ -210,6 +211,13 @@ module mns_switch_port
   end
 
   assign o_word = word_r;
+
+  // Pass the head of the next word on a cycle early, so that ingress can
+  // register its VLAN read
+  assign o_next_head.valid = offer[next_slot].valid;
+  assign o_next_head.start = offer[next_slot].start;
+  assign o_next_head.bytes = offer[next_slot].bytes;
+  assign o_next_head.tag = offer[next_slot].data[8*RX_TAG_POS+:8*RX_TAG_BYTES];
 
 `ifndef SYNTHESIS
   a_word_in_own_slot :

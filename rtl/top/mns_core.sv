@@ -11,6 +11,7 @@ module mns_core
     input  logic                                   i_rst_n,
     // Receive words from the port stage
     input  rx_word_t                               i_word,
+    input  rx_head_t                               i_next_head,
     output logic                                   o_init_done,
     // Transmit streams
     output logic       [            N_OUTPUTS-1:0] o_tx_tvalid,
@@ -150,6 +151,7 @@ module mns_core
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_word             (i_word),
+      .i_next_head        (i_next_head),
       .i_cfg              (cfg_bus),
       .i_scrub            (scrub_req_r),
       .o_scrub            (scrub_rsp[0]),

@@ -53,6 +53,7 @@ module mns_nic_top
 );
 
   rx_word_t rx_word;
+  rx_head_t rx_next_head;
   logic     init_done;
   logic     unused_credit_bits;
 
@@ -70,7 +71,8 @@ module mns_nic_top
       .i_rx_tkeep (i_rx_tkeep),
       .i_rx_tlast (i_rx_tlast),
       .i_rx_tuser (i_rx_tuser),
-      .o_word     (rx_word)
+      .o_word     (rx_word),
+      .o_next_head(rx_next_head)
   );
 
   // Core
@@ -82,6 +84,7 @@ module mns_nic_top
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_word        (rx_word),
+      .i_next_head   (rx_next_head),
       .o_init_done   (init_done),
       .o_tx_tvalid   (o_tx_tvalid),
       .i_tx_tready   (i_tx_tready),

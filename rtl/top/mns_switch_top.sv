@@ -50,6 +50,7 @@ module mns_switch_top
 );
 
   rx_word_t rx_word;
+  rx_head_t rx_next_head;
   logic     init_done;
   logic     credit_ready_unused;
 
@@ -64,7 +65,8 @@ module mns_switch_top
       .i_rx_tkeep (i_rx_tkeep),
       .i_rx_tlast (i_rx_tlast),
       .i_rx_tuser (i_rx_tuser),
-      .o_word     (rx_word)
+      .o_word     (rx_word),
+      .o_next_head(rx_next_head)
   );
 
   // Core, with no host credits on the switch build
@@ -76,6 +78,7 @@ module mns_switch_top
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_word        (rx_word),
+      .i_next_head   (rx_next_head),
       .o_init_done   (init_done),
       .o_tx_tvalid   (o_tx_tvalid),
       .i_tx_tready   (i_tx_tready),

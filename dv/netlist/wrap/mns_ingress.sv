@@ -9,6 +9,7 @@ module mns_ingress
     input  logic                             i_clk,
     input  logic                             i_rst_n,
     input  rx_word_t                         i_word,
+    input  rx_head_t                         i_next_head,
     input  cfg_wr_t                          i_cfg,
     input  scrub_req_t                       i_scrub,
     output scrub_rsp_t                       o_scrub,
