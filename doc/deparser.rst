@@ -28,7 +28,7 @@ Ports
      - synchronous reset, active low
    * - ``i_ahead``
      - ``ahead_t``
-     - module and bank, ``T_AHEAD`` (2) cycles before the vector
+     - module and bank, ``T_AHEAD_STAGE`` (3) cycles before the vector
    * - ``i_hv``
      - ``hv_t``
      - header vector from stage 7
@@ -92,8 +92,10 @@ build.
 Pipeline
 --------
 
-Cycle 0 is the cycle in which the vector arrives. The program row was read
-with ``i_ahead`` two cycles earlier and is corrected by then.
+Cycle 0 is the cycle in which the vector arrives. ``i_ahead`` is
+registered in cycle -3, the program row is read with the registered copy
+in cycle -2 and is corrected by cycle 0. The program RAM is a macro, so
+``i_ahead`` reaches it only through the register.
 
 .. list-table::
    :header-rows: 1

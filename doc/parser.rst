@@ -41,7 +41,8 @@ Ports
      - sideband from ingress, with ``desc.length`` and ``desc.in_port``
    * - ``o_ahead``
      - ``ahead_t``
-     - ``i_ahead`` delayed by 11 cycles
+     - ``i_ahead`` delayed by 10 cycles, so ``T_AHEAD_STAGE`` (3) cycles
+       before the vector
    * - ``o_hv``
      - ``hv_t``
      - header vector, 11 cycles after the window
@@ -128,7 +129,7 @@ Cycle ``L`` is the cycle in which the window is on ``i_window``.
    * - ``L + 10``
      - header cache write, zeroing of idle slots
    * - ``L + 11``
-     - ``o_hv`` and ``o_side`` valid, ``o_ahead`` two cycles earlier
+     - ``o_hv`` and ``o_side`` valid, ``o_ahead`` three cycles earlier
 
 The ECC event of a packet is driven on ``o_ecc`` in cycle ``L + 2``.
 

@@ -31,7 +31,7 @@ Ports
      - synchronous reset, active low
    * - ``i_ahead``
      - ``ahead_t``
-     - module and bank, ``T_AHEAD`` (2) cycles before the vector
+     - module and bank, ``T_AHEAD_STAGE`` (3) cycles before the vector
    * - ``i_hv``
      - ``hv_t``
      - header vector
@@ -49,7 +49,7 @@ Ports
      - scrub bus answer
    * - ``o_ahead``
      - ``ahead_t``
-     - ``i_ahead`` delayed by 10 cycles
+     - ``i_ahead`` delayed by 10 cycles, so three cycles before ``o_hv``
    * - ``o_hv``
      - ``hv_t``
      - vector, 10 cycles after ``i_hv``
@@ -154,8 +154,11 @@ Cycle 0 is the cycle in which the vector is on ``i_hv``. The vector is on
 
    * - cycle
      - work
+   * - -3
+     - ``i_ahead`` registered
    * - -2
-     - key extractor, key mask and segment rows read with ``i_ahead``
+     - key extractor, key mask and segment rows read with the registered
+       ``i_ahead``
    * - -1
      - ECC correction of the overlay rows
    * - 0
@@ -180,8 +183,11 @@ Cycle 0 is the cycle in which the vector is on ``i_hv``. The vector is on
    * - 9
      - stateful write-back, vector registered to the outputs
 
-The vector and its sideband wait in an eight-row ``mns_ram_1r1w`` from
-cycle 0 to cycle 7, where the crossbar reads them.
+The vector and its sideband are registered in cycle 0 and wait in an
+eight-row ``mns_ram_1r1w`` from cycle 1 to cycle 7, where the crossbar
+reads them. The RAM is a macro, and the register keeps ``i_hv`` and
+``i_side`` off its pins, as ``ahead_t`` is kept off the overlay pins (see
+:doc:`pnr`, Ports and macros).
 
 A record on ``i_cfg`` in cycle ``t`` is registered in cycle ``t`` and
 written to its table in cycle ``t + 1``. A read issued in cycle ``t + 2``
@@ -532,8 +538,8 @@ Partition assertions
 ~~~~~~~~~~~~~~~~~~~~
 
 ``mns_stage`` keeps a simulation copy of the segment table, written by the
-same row writes as the segment RAM and read with ``i_ahead`` like the
-overlay, and checks each packet's table accesses against the copy of its
+same row writes as the segment RAM and read with the registered
+``i_ahead`` like the overlay, and checks each packet's table accesses against the copy of its
 own module and bank. The assertions are built into every Verilator run
 with ``--assert``, so they run in the unit tests and in every top-level
 test.

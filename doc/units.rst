@@ -28,12 +28,12 @@ Header path timing
      - ingress drives ``ahead_t`` (module and bank, bank sampled here)
    * - ``L = A + 5``
      - window and sideband enter the parser (64-byte packet)
-   * - ``L + 9``
+   * - ``L + 8``
      - parser drives ``ahead_t`` to stage 0
    * - ``L + 11``
      - vector enters stage 0
    * - ``L + 11 + 10 * k``
-     - vector enters stage ``k``, its ``ahead_t`` two cycles earlier
+     - vector enters stage ``k``, its ``ahead_t`` three cycles earlier
    * - ``L + 91``
      - vector enters the deparser
    * - ``L + 98``
@@ -44,7 +44,11 @@ Header path timing
 Every unit on the header path has a constant latency and no stall input.
 A vector whose sideband has ``valid`` set, or whose ``maint.op`` is not
 ``MAINT_NONE``, is always preceded by an ``ahead_t`` with ``valid`` set
-exactly ``T_AHEAD`` cycles earlier. Ingress sends ``ahead_t`` before the
+exactly ``T_AHEAD`` (2) cycles earlier at the parser input and exactly
+``T_AHEAD_STAGE`` (3) cycles earlier at the input of a stage and of the
+deparser. The stages and the deparser register ``ahead_t`` before their
+overlay reads, which therefore still come two cycles before the vector.
+Ingress sends ``ahead_t`` before the
 admission answer is known, so an ``ahead_t`` can be followed by an idle
 vector. Units use ``ahead_t`` only to read overlays and never count it. A
 cycle with an idle vector is ignored by every unit.
@@ -79,7 +83,9 @@ Parser, stages and deparser
 
 The parser, each stage and the deparser take ``i_ahead``, ``i_hv``
 (``hv_t``) and ``i_side`` (``hv_side_t``) and drive ``o_ahead``, ``o_hv``
-and ``o_side`` with the latencies of the table above. The parser drives a
+and ``o_side`` with the latencies of the table above. The parser delays
+``ahead_t`` by 10 cycles and the vector by 11, and a stage delays both by
+10. The parser drives a
 zeroed vector with its extracted containers and M0 filled. A stage passes
 ``drop`` and ``reason`` on unchanged once set, and sets them only when
 ``drop`` is clear, so the first reason stands. A dropped packet still

@@ -1368,24 +1368,26 @@ with ``{module, bank}``:
        parse step as the vector comes in
    * - ``mns_stage``
      - key extractor, key mask and segment rows
-     - 0, ``i_ahead`` (``u_overlay.rd_row``)
+     - 1, ``ahead_r[0]`` (``u_overlay.rd_row``)
    * - ``mns_stage``
      - VLIW instruction row, ``{module, bank, action index}``
-     - 8, the packet state of cycle 6 (``control_r[6]``), whose bank came
+     - 9, the packet state of cycle 6 (``control_r[6]``), whose bank came
        with ``i_side``
    * - ``mns_deparser``
      - deparse program row
-     - 0, ``i_ahead`` (``u_program.read_row``)
+     - 1, ``ahead_r`` (``u_program.read_row``)
 
 The proof goes unit by unit, because the units joined are far beyond the
 solver, and the units meet at the ahead and sideband ports. The ingress
 proof shows that every module sent ahead carries the bank of
 ``i_active_bank`` in that cycle and that every launched packet carries
 the module and bank sent ahead ``T_AHEAD`` cycles before it. Each of the
-parser, stage and deparser proofs assumes that rule at its input and
+parser, stage and deparser proofs assumes that rule at its input, with
+``T_AHEAD_STAGE`` in place of ``T_AHEAD`` at a stage and the deparser, and
 shows that each overlay read in the cycle of a packet (table above) uses
 the module and bank that came ahead of it, that its ``o_ahead`` is its
-``i_ahead`` delayed by the unit latency, and that a packet leaves (on
+``i_ahead`` delayed by the stage latency (one cycle less in the parser),
+and that a packet leaves (on
 ``o_side``, or ``o_header_side`` of the deparser) with the module and
 bank that came ahead of it. That is the rule that the next unit assumes,
 so along ingress, parser, the stages and the deparser every overlay read
@@ -1418,15 +1420,16 @@ The rules, by assertion of the simulation form:
        ``T_AHEAD`` cycles earlier
    * - ``a_entry_follows_ahead``
      - parser, stage, deparser: a packet coming in carries the module and
-       bank that came ahead ``T_AHEAD`` cycles earlier. The proof assumes
-       it
+       bank that came ahead ``T_AHEAD`` cycles earlier (``T_AHEAD_STAGE``
+       at a stage and the deparser). The proof assumes it
    * - ``a_read_own_bank``
      - each overlay read of the table above, in its cycle, is addressed
        with the module and bank of the packet, and a read enabled on the
        ahead path is made only for a module that came ahead
    * - ``a_ahead_carried``
-     - parser and stage: ``o_ahead`` is ``i_ahead`` delayed by the unit
-       latency
+     - parser and stage: ``o_ahead`` is ``i_ahead`` delayed by 10 cycles,
+       the stage latency, which brings it ``T_AHEAD_STAGE`` cycles before
+       the vector
    * - ``a_side_keeps_bank``
      - a packet leaving carries the module and bank that came ahead of it
 
@@ -1531,7 +1534,8 @@ asserts them:
        included
    * - ``overlay_bank``
      - a packet coming in carries the module and bank that came ahead
-       ``T_AHEAD`` cycles earlier (parser, stage and deparser), and reset
+       ``T_AHEAD`` cycles earlier (parser) or ``T_AHEAD_STAGE`` cycles
+       earlier (stage and deparser), and reset
        is held for two cycles at least. Every other input is free, also
        the bank vector of ingress
 

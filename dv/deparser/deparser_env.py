@@ -86,7 +86,7 @@ class DeparserEnv:
         self.n_outputs = n_outputs
         self.cycle = 0
         self.items = collections.deque()
-        self.ahead = collections.deque([None, None])
+        self.ahead = collections.deque([None] * t.T_AHEAD_STAGE)
         self.cache = {}
         self.hc_pending = None
         self.expected = {}
@@ -175,7 +175,7 @@ class DeparserEnv:
 
     def flush(self):
         self.items.clear()
-        self.ahead = collections.deque([None, None])
+        self.ahead = collections.deque([None] * t.T_AHEAD_STAGE)
         self.expected.clear()
         self.hc_pending = None
 
@@ -207,7 +207,7 @@ class DeparserEnv:
             dut.i_hv.value = 0
             return
 
-        # The item two cycles ahead announces itself now
+        # The item T_AHEAD_STAGE cycles ahead announces itself now
         upcoming = self.items.popleft() if self.items else None
         self.ahead.append(upcoming)
         current = self.ahead.popleft()

@@ -4,6 +4,8 @@ module mns_bank_check
   import mns_pkg::*;
 #(
     parameter int                   N_READS        = 1,
+    // Cycles from the module going ahead to its vector at the unit input
+    parameter int                   AHEAD_IN       = T_AHEAD,
     // Cycle of each overlay read after the module goes ahead, 8 bits each
     parameter logic [N_READS*8-1:0] READ_CYCLE     = '0,
     parameter bit                   AHEAD_OUT      = 1'b1,
@@ -29,7 +31,7 @@ module mns_bank_check
   // Deepest cycle the rules look at
   function automatic int last_cycle();
     int last;
-    last = SIDE_OUT_CYCLE > T_AHEAD ? SIDE_OUT_CYCLE : T_AHEAD;
+    last = SIDE_OUT_CYCLE > AHEAD_IN ? SIDE_OUT_CYCLE : AHEAD_IN;
     if (AHEAD_OUT && AHEAD_OUT_CYCLE > last) begin
       last = AHEAD_OUT_CYCLE;
     end
@@ -44,11 +46,11 @@ module mns_bank_check
   localparam int LAST = last_cycle();
 
   // Module and bank of every packet, by cycles since it went ahead, and
-  // whether its vector came in T_AHEAD cycles after it
+  // whether its vector came in AHEAD_IN cycles after it
   ahead_t                   expected_r [1:LAST];
   ahead_t                   expected   [0:LAST];
-  logic     [LAST:T_AHEAD+1] entered_r;
-  logic     [LAST:T_AHEAD]  entered;
+  logic     [LAST:AHEAD_IN+1] entered_r;
+  logic     [LAST:AHEAD_IN]  entered;
   logic     [N_READS-1:0]   read_rule;
   logic                     entry_rule;
   logic                     ahead_rule;
@@ -67,17 +69,17 @@ module mns_bank_check
     end
   end
 
-  assign entered = {entered_r[LAST:T_AHEAD+1], i_side.valid};
+  assign entered = {entered_r[LAST:AHEAD_IN+1], i_side.valid};
 
   always_ff @(posedge i_clk) begin
-    for (int cycle = T_AHEAD + 1; cycle <= LAST; cycle++) begin
+    for (int cycle = AHEAD_IN + 1; cycle <= LAST; cycle++) begin
       entered_r[cycle] <= i_rst_n && entered[cycle-1];
     end
   end
 
-  // Packet at the unit input, T_AHEAD cycles after its module
-  assign entry_rule = !i_side.valid || (expected[T_AHEAD].valid &&
-      i_side.module_id == expected[T_AHEAD].module_id && i_side.bank == expected[T_AHEAD].bank);
+  // Packet at the unit input, AHEAD_IN cycles after its module
+  assign entry_rule = !i_side.valid || (expected[AHEAD_IN].valid &&
+      i_side.module_id == expected[AHEAD_IN].module_id && i_side.bank == expected[AHEAD_IN].bank);
 
   // Each overlay read in the cycle of its packet uses the module and bank
   // that went ahead. A read after the vector came in is made only for a
@@ -87,7 +89,7 @@ module mns_bank_check
     logic   present;
 
     assign packet = expected[read_cycle(read)];
-    assign present = packet.valid && (read_cycle(read) < T_AHEAD || entered[read_cycle(read)]);
+    assign present = packet.valid && (read_cycle(read) < AHEAD_IN || entered[read_cycle(read)]);
     assign read_rule[read] = (!i_read_en[read] || packet.valid) && (!present ||
         (i_read_module[read] == packet.module_id && i_read_bank[read] == packet.bank));
   end

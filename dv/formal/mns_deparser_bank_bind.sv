@@ -1,13 +1,14 @@
 // Deparser overlay bank checker binding
 
-// The program row is read as the module arrives, and the header leaves
-// DEPARSER_LATENCY cycles after the vector came in
+// The program row is read one cycle after the module arrives, and the
+// header leaves DEPARSER_LATENCY cycles after the vector came in
 bind mns_deparser mns_bank_check #(
     .N_READS        (1),
-    .READ_CYCLE     (8'(0)),
+    .AHEAD_IN       (mns_pkg::T_AHEAD_STAGE),
+    .READ_CYCLE     (8'(1)),
     .AHEAD_OUT      (1'b0),
     .AHEAD_OUT_CYCLE(0),
-    .SIDE_OUT_CYCLE (mns_pkg::DEPARSER_LATENCY + mns_pkg::T_AHEAD)
+    .SIDE_OUT_CYCLE (mns_pkg::DEPARSER_LATENCY + mns_pkg::T_AHEAD_STAGE)
 ) u_bank_check (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),

@@ -1,12 +1,13 @@
 // Parser overlay bank checker binding
 
-// The program row is read one cycle after the module arrives, and the vector
-// leaves PARSER_LATENCY cycles after it came in
+// The program row is read one cycle after the module arrives, the module
+// goes on to stage 0 one cycle earlier than it came, and the vector leaves
+// PARSER_LATENCY cycles after it came in
 bind mns_parser mns_bank_check #(
     .N_READS        (1),
     .READ_CYCLE     (8'(1)),
     .AHEAD_OUT      (1'b1),
-    .AHEAD_OUT_CYCLE(mns_pkg::PARSER_LATENCY),
+    .AHEAD_OUT_CYCLE(mns_pkg::PARSER_LATENCY + mns_pkg::T_AHEAD - mns_pkg::T_AHEAD_STAGE),
     .SIDE_OUT_CYCLE (mns_pkg::PARSER_LATENCY + mns_pkg::T_AHEAD)
 ) u_bank_check (
     .i_clk        (i_clk),

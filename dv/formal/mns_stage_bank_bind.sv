@@ -1,16 +1,17 @@
 // Stage overlay bank checker binding
 
-// Key extractor, key mask and segment rows are read as the module arrives,
-// the instruction row when the vector is in cycle 6. The instruction read
+// Key extractor, key mask and segment rows are read one cycle after the
+// module arrives, the instruction row when the vector is in cycle 6. The instruction read
 // enable is left out because it follows the match result, which would pull
 // the match tables into the proof, so its row is checked in every cycle that
 // holds a packet.
 bind mns_stage mns_bank_check #(
     .N_READS        (2),
-    .READ_CYCLE     ({8'(mns_pkg::T_AHEAD + 6), 8'(0)}),
+    .AHEAD_IN       (mns_pkg::T_AHEAD_STAGE),
+    .READ_CYCLE     ({8'(mns_pkg::T_AHEAD_STAGE + 6), 8'(1)}),
     .AHEAD_OUT      (1'b1),
     .AHEAD_OUT_CYCLE(mns_pkg::STAGE_LATENCY),
-    .SIDE_OUT_CYCLE (mns_pkg::STAGE_LATENCY + mns_pkg::T_AHEAD)
+    .SIDE_OUT_CYCLE (mns_pkg::STAGE_LATENCY + mns_pkg::T_AHEAD_STAGE)
 ) u_bank_check (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),

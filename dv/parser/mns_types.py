@@ -73,6 +73,8 @@ WINDOW_BYTES = 256
 N_PARSE_STEPS = 8
 PARSER_LATENCY = 11
 T_AHEAD = 2
+# The module reaches the stages and the deparser one cycle earlier than the parser
+T_AHEAD_STAGE = T_AHEAD + 1
 HC_DEPTH = 128
 
 M0_LEN_LSB = 0

@@ -279,8 +279,9 @@ class ParserEnv:
             self.inflight.pop(cycle - t.PARSER_LATENCY, None)
             return
 
-        # Module ID ahead, PARSER_LATENCY after its input
-        sent = self.ahead_sent.pop(cycle - t.PARSER_LATENCY, 0)
+        # Module ID ahead, one cycle sooner than the vector because it
+        # reaches stage 0 T_AHEAD_STAGE cycles before it
+        sent = self.ahead_sent.pop(cycle - (t.PARSER_LATENCY + t.T_AHEAD - t.T_AHEAD_STAGE), 0)
         assert ahead_word == sent, f"cycle {cycle}: o_ahead {ahead_word:#x} expected {sent:#x}"
 
         # ECC events

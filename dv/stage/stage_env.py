@@ -95,7 +95,7 @@ class Stimulus:
             raise ValueError(f"two vectors in cycle {cycle}")
         self.packets[cycle] = (copy_hv(hv), dict(side))
         if side["valid"] or side["maint"]:
-            self.ahead[cycle - sm.T_AHEAD] = sm.AHEAD.pack(
+            self.ahead[cycle - sm.T_AHEAD_STAGE] = sm.AHEAD.pack(
                 valid=1, module_id=side["module_id"], bank=side["bank"]
             )
 

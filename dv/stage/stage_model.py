@@ -14,6 +14,8 @@ N_MODULES = 33
 MODULE_W = 6
 STAGE_LATENCY = 10
 T_AHEAD = 2
+# The module reaches a stage one cycle earlier than it reaches the parser
+T_AHEAD_STAGE = T_AHEAD + 1
 
 # Key and tables
 KEY_W = 225

@@ -125,7 +125,7 @@ async def random_traffic(dut):
         stim.packet(cycle, hv, side)
         if rng.random() < 0.05:
             cycle += 1
-            stim.spurious_ahead(cycle - 2, rng.choice([3, 9]), rng.getrandbits(1))
+            stim.spurious_ahead(cycle - sm.T_AHEAD_STAGE, rng.choice([3, 9]), rng.getrandbits(1))
         cycle += 1
     results = await bench.run(stim, model, "random traffic")
     counts = hits(results)
@@ -656,7 +656,7 @@ async def reset_in_traffic(dut):
     tables = TableBuilder(model, stim, rng, STAGE_ID)
     tables.module(module_id, bank, segment(exact_base=0, exact_count=16, default_action=2))
     tables.vliw(module_id, bank, 2, MARKER_VLIW)
-    for cycle in range(2, 40):
+    for cycle in range(sm.T_AHEAD_STAGE, 40):
         stim.packet(cycle, hv, packet_side(module_id, bank, rng))
     results = await bench.run(stim, model, "after reset")
     late = [results[cycle].hv["h"][0] for cycle in range(30, 40)]

@@ -28,6 +28,9 @@ package mns_pkg;
   localparam int N_STAGES = 8;
   localparam int STAGE_W = 3;
   localparam int T_AHEAD = 2;
+  // The module reaches a stage or the deparser one cycle earlier than it
+  // reaches the parser, so they can register it before their overlay reads
+  localparam int T_AHEAD_STAGE = T_AHEAD + 1;
   localparam int INGRESS_LATENCY = 5;
   localparam int PARSER_LATENCY = 11;
   localparam int STAGE_LATENCY = 10;
@@ -217,7 +220,7 @@ package mns_pkg;
     header_kind_t [N_PARSE_STEPS-1:0]            header_kind;
   } parse_record_t;
 
-  // Module and bank sent T_AHEAD cycles before the vector
+  // Module and bank sent T_AHEAD or T_AHEAD_STAGE cycles before the vector
   typedef struct packed {
     logic       valid;
     module_id_t module_id;

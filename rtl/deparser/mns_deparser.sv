@@ -48,6 +48,7 @@ module mns_deparser
   end
 
   program_t                                   program_c0;
+  ahead_t                                     ahead_r;
   logic                                       program_double;
   logic          [ CONTAINER_BYTES-1:0][ 7:0] container_bytes;
   logic          [    N_CONTAINERS-1:0]       container_valid;
@@ -92,11 +93,20 @@ module mns_deparser
   port_t                                      header_port_r;
   drop_ev_t                                   drop_event_r;
 
-  // Program overlay, read with the module ahead
+  // Register the module ahead, which comes from a port, before the
+  // program overlay reads with it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      ahead_r <= i_ahead;
+    end
+  end
+
   mns_deparser_program u_program (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_read     (i_ahead),
+      .i_read     (ahead_r),
       .i_cfg      (i_cfg),
       .i_scrub    (i_scrub),
       .o_scrub    (o_scrub),
@@ -290,23 +300,23 @@ module mns_deparser
   assign o_drop_event     = drop_event_r;
 
 `ifndef SYNTHESIS
-  ahead_t ahead_d1_r;
   ahead_t ahead_d2_r;
+  ahead_t ahead_d3_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ahead_d1_r <= '0;
       ahead_d2_r <= '0;
+      ahead_d3_r <= '0;
     end else begin
-      ahead_d1_r <= i_ahead;
-      ahead_d2_r <= ahead_d1_r;
+      ahead_d2_r <= ahead_r;
+      ahead_d3_r <= ahead_d2_r;
     end
   end
 
   a_ahead_before_vector :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_side.valid |-> ahead_d2_r.valid && ahead_d2_r.module_id == i_side.module_id &&
-          ahead_d2_r.bank == i_side.bank);
+      i_side.valid |-> ahead_d3_r.valid && ahead_d3_r.module_id == i_side.module_id &&
+          ahead_d3_r.bank == i_side.bank);
   a_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_side.valid |-> ##DEPARSER_LATENCY o_header_valid);

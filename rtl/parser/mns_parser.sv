@@ -26,7 +26,7 @@ module mns_parser
   // Pipeline positions, stage 0 is the cycle after the window arrives. With
   // fewer parse steps than extraction stages, the walk result is delayed to
   // the extraction stage, so the latency stays the same.
-  localparam int AHEAD_DEPTH = PARSER_LATENCY;
+  localparam int AHEAD_DEPTH = PARSER_LATENCY + T_AHEAD - T_AHEAD_STAGE;
   localparam int EXTRACT_STAGE = PARSER_LATENCY - 3;
   localparam int SIDE_DEPTH = EXTRACT_STAGE + 1;
 
@@ -340,9 +340,9 @@ module mns_parser
 
   a_ahead_before_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_side.valid |-> $past(
-      o_ahead.valid, T_AHEAD
+      o_ahead.valid, T_AHEAD_STAGE
   ) && $past(
-      o_ahead.module_id, T_AHEAD
+      o_ahead.module_id, T_AHEAD_STAGE
   ) == o_side.module_id);
 
   a_drop_clears_extracted :

@@ -24,7 +24,7 @@ module mns_stage
   localparam int AHEAD_DELAY = STAGE_LATENCY;
   localparam int DELAY_DEPTH = 8;
   localparam int DELAY_PTR_W = 3;
-  localparam int DELAY_READ_CYCLE = 6;
+  localparam int DELAY_READ_CYCLE = 5;
   localparam int DELAY_W = $bits(hv_side_t) + HV_W;
   localparam int LAST_CYCLE = STAGE_LATENCY - 1;
 
@@ -132,6 +132,7 @@ module mns_stage
 
   // Vector delay line and output
   logic            [    DELAY_PTR_W-1:0]                      delay_ptr_r;
+  logic            [        DELAY_W-1:0]                      delay_in_r;
   logic            [        DELAY_W-1:0]                      delay_out;
   hv_side_t                                                   side_delayed;
   hv_t                                                        hv_delayed;
@@ -219,7 +220,7 @@ module mns_stage
   mns_stage_overlay u_overlay (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_ahead           (i_ahead),
+      .i_ahead           (ahead_r[0]),
       .i_wr_key_extract  (wr_en[TABLE_KEY_EXTRACT]),
       .i_wr_key_mask     (wr_en[TABLE_KEY_MASK]),
       .i_wr_segment      (wr_en[TABLE_SEGMENT]),
@@ -458,7 +459,12 @@ module mns_stage
       .o_stateful_operands(stateful_operands)
   );
 
-  // Vector and sideband wait in a RAM until the crossbar needs them
+  // Vector and sideband wait in a RAM until the crossbar needs them. They
+  // are registered first, because the RAM is a macro.
+  always_ff @(posedge i_clk) begin
+    delay_in_r <= {i_side, i_hv};
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       delay_ptr_r <= '0;
@@ -474,7 +480,7 @@ module mns_stage
       .i_clk         (i_clk),
       .i_wr_en       (1'b1),
       .i_wr_addr     (delay_ptr_r),
-      .i_wr_data     ({i_side, i_hv}),
+      .i_wr_data     (delay_in_r),
       .i_wr_all_tiles(1'b0),
       .i_rd_en       (1'b1),
       .i_rd_addr     (delay_ptr_r - DELAY_PTR_W'(DELAY_READ_CYCLE)),
@@ -638,7 +644,8 @@ module mns_stage
     end
   end
 
-  // ID ahead, two cycles before the vector
+  // ID ahead, three cycles before the vector. The overlays read the
+  // registered copy two cycles before it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int cycle = 0; cycle < AHEAD_DELAY; cycle++) begin
@@ -660,9 +667,9 @@ module mns_stage
 `ifndef SYNTHESIS
   a_ahead_before_vector :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_side.valid |-> ahead_r[T_AHEAD-1].valid &&
-                   ahead_r[T_AHEAD-1].module_id == i_side.module_id &&
-                   ahead_r[T_AHEAD-1].bank == i_side.bank);
+                   i_side.valid |-> ahead_r[T_AHEAD_STAGE-1].valid &&
+                   ahead_r[T_AHEAD_STAGE-1].module_id == i_side.module_id &&
+                   ahead_r[T_AHEAD_STAGE-1].bank == i_side.bank);
   a_no_traffic_during_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.valid |-> o_init_done);
   a_live_is_valid :
@@ -741,7 +748,7 @@ module mns_stage
     end
   end
 
-  assign check_ahead_row = {module_index_t'(i_ahead.module_id), i_ahead.bank};
+  assign check_ahead_row = {module_index_t'(ahead_r[0].module_id), ahead_r[0].bank};
 
   always_ff @(posedge i_clk) begin
     check_segment_ahead_r <= check_segment_table[check_ahead_row];
