@@ -377,7 +377,7 @@ these tests also make module 32 the default of the other three ports.
        idle and between 60-byte frames of all other modules at 50 Gb/s on
        every port
      - first beat accepted to ``o_enq_valid`` of the buffer, constant and
-       equal to 109 (linked one cycle later, at most 110), and 122 to the
+       equal to 109 (linked one cycle later, at most 110), and 123 to the
        last transmit beat when idle
    * - ``line_rate``
      - the sizes of the NIC ``line_rate`` test at 50 Gb/s on each port,
@@ -638,7 +638,7 @@ and logs each figure as it is measured.
      - 109
      - 109
      - 110
-     - 122
+     - 123
 
 .. list-table:: Line rate, ``line_rate`` and ``line_rate_one_port``
    :header-rows: 1
@@ -710,6 +710,11 @@ at the rate of the port stage, which is above 50 Gb/s for every size.
      - 122 to 158
      - 122 to 170
      - 99.6%
+
+The latencies of ``output_backpressure`` were measured before the egress
+registered the cells returned by the buffer, which moves every transmit
+beat one cycle later, and that test has not been run again since. The
+latency table above was measured on today's RTL.
 
 .. list-table:: Byte shares from the restore until the first queue runs empty, ``dwrr_per_output``
    :header-rows: 1

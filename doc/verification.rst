@@ -1965,9 +1965,9 @@ The figures below come from ``make test``, which runs the ``latency`` and
      - 106
      - 106
    * - first beat accepted to first transmit beat
-     - 117 idle
-     - 117
-     - 117 or 118
+     - 118 idle
+     - 118
+     - 118 or 119
 
 The descriptor is seen on the ``o_enq_valid`` and ``o_enq`` ports of
 ``mns_buffer``, which ``dv/top/tb_nic_top.vlt`` makes visible to the
@@ -2056,7 +2056,11 @@ egress scheduling does not add to the figure.
 No frame was dropped, ``rx_tready`` stayed high and every packet matched
 the model. The rates are taken between the first beats of the first and
 last frame, so a short run shows a little above 200 Gb/s where the
-schedule rounds start cycles down.
+schedule rounds start cycles down. The line rate was measured before the
+egress registered the cells returned by the buffer, which moves every
+transmit beat one cycle later, and it has not been run again since. The
+transmit column is therefore one cycle short of today's RTL, and the
+latency table above was measured on today's RTL.
 
 The acceptance figures below come from ``dv/top/acceptance_tb.py`` under
 ``make test``.

@@ -25,7 +25,7 @@ TENANT_SEED = 1
 
 # NIC header path, doc/units.rst "Header path timing", behind the port stage, doc/switch.rst "Latency"
 ENQUEUE_VALID_AFTER_FIRST_BEAT = 105 + 4
-EGRESS_IDLE_LAST_BEAT = 13
+EGRESS_IDLE_LAST_BEAT = 14
 LATENCY_LIMIT = 110
 # Probe module of each port, two pass-through and two ACL tenants that no rule denies
 LATENCY_PROBES = (5, 11, 1, 7)

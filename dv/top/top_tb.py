@@ -26,7 +26,7 @@ TENANT_SEED = 1
 WIRE_BITS_PER_CYCLE = 500
 # Header path, doc/units.rst "Header path timing", and idle egress, doc/egress.rst "Queues"
 ENQUEUE_VALID_AFTER_FIRST_BEAT = 105
-EGRESS_IDLE_LAST_BEAT = 12
+EGRESS_IDLE_LAST_BEAT = 13
 LATENCY_LIMIT = 110
 # Longer than the model's bound on a freed cell's wait in the release path
 RELEASE_SETTLE_CYCLES = 1300
