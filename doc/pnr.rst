@@ -104,6 +104,91 @@ clock-to-q, so the hold repair does not pad every input path.
 
 The reset input is timed like any other input. No path is excepted.
 
+Ports and macros
+----------------
+
+No input port of a unit reaches a data, address or enable pin of a RAM
+macro without a flop in between. The macros' clock arrives late after
+clock tree synthesis, so a path from a port with the SDC's 300 ps minimum
+input delay to a macro pin cannot meet hold, and the egress layout failed
+there (see Global-route figures). Logic between the port and the pin, such
+as an ECC encoder or an address mux, does not count as a flop. The rule
+covers the seven units and the two port stages, with every RAM that is a
+macro at full size or at the reduced sizes. The reset counts as an input.
+The parser's transition tables and the stage's overlays are forced onto
+macros at the reduced sizes, so the check sees their pins there even where
+they are flops at full size.
+
+``make macro-inputs`` checks the rule with Yosys (``syn/macro_inputs.sh``
+and ``syn/macro_inputs.tcl``). It reads each unit of each build at both
+sizes with the macros as black boxes and every other array as flops,
+follows every input but the clock through logic until it meets a flop or
+a macro, and fails if it reaches a macro input pin or if a unit cannot be
+read. On today's RTL it passes, with no path in any of its 26 runs, in
+about 2 minutes on a shared machine. The paths it found on the release
+1.0 RTL, and what removed each, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
+
+   * - unit
+     - inputs and the macro pins they reached
+     - register added
+   * - ``mns_egress``
+     - ``i_read_data`` to the write data of the 45 cell macros of each
+       output stream
+     - the returned cell, its byte count and its output, in the reader.
+       A 60-byte packet now leaves 13 cycles after ``i_enq_valid`` on the
+       NIC build and 14 on the switch build, one more than before
+   * - ``mns_buffer``
+     - ``i_read_valid``, ``i_read_cell`` and ``i_read_release`` to every
+       pin of the four bank RAMs, to the read enable and address of the
+       reader's link RAM, and through the writers' bank choice to the
+       read and write enables of the four free-list rings
+     - every bank access and the link read, made one cycle later. The
+       bank choice breaks ties with the read of the cycle before. The
+       data register behind the banks was removed, so the read data still
+       comes two cycles after the read is taken
+   * - ``mns_ingress``
+     - ``i_word`` to the read address and enable of the VLAN map, and
+       ``i_rst_n`` to its write pins and read enable
+     - the head of the next word, which the port stage now passes on a
+       cycle early (``o_next_head``), and the reset of the table RAM. The
+       VLAN map is read in the same cycle as before
+   * - ``mns_parser``
+     - ``i_rst_n`` to the write pins and read enables of the program RAMs
+     - the reset of the table RAM
+   * - ``mns_stage``
+     - ``i_ahead`` to the read address and enable of the key extractor,
+       key mask and segment overlays, ``i_hv`` and ``i_side`` to the write
+       data of the vector delay RAM, and ``i_rst_n`` to every table RAM
+     - ``i_ahead``, which now arrives three cycles before the vector
+       instead of two, so the overlays are read in the same cycle as
+       before. The vector and sideband before the delay RAM. The reset of
+       the table RAMs. The stage latency stays 10 cycles
+   * - ``mns_deparser``
+     - ``i_ahead`` to the read address and enable of the program RAM, and
+       ``i_rst_n`` to its pins
+     - ``i_ahead``, three cycles before the vector as at a stage, and the
+       reset of the table RAM
+   * - ``mns_cfg``, ``mns_nic_port``, ``mns_switch_port``
+     - none
+     -
+
+The table RAM (``mns_ecc_ram``) gates its init sweep and scrub accesses
+with a registered copy of the reset, so its sweep starts one cycle later
+and every unit's ``o_init_done`` rises one cycle later than before. The
+parser sends ``ahead_t`` to stage 0 ten cycles after it came in instead of
+eleven, so that every stage and the deparser get it ``T_AHEAD_STAGE`` (3)
+cycles ahead. The latency from first beat to enqueue does not change.
+
+The header cache sits in ``mns_core`` between the parser and the deparser
+and is not a unit of its own. Its read enable and slot are the deparser's
+``i_side`` passed through, so in the core a flop of the last stage drives
+them with no logic between. It is not laid out alone, and the check does
+not cover it.
+
 Blocks and sizes
 ----------------
 
@@ -773,7 +858,8 @@ hold slack itself can be measured. Its hold slack is that of the
 unrepaired input paths, -279.2 ps at the slow corner and -180.1 ps at the
 fast corner. The input delay of the SDC stands for a neighbouring flop
 clocked with no insertion delay, which these paths cannot meet in this
-block.
+block. The egress has since registered ``i_read_data`` before the cell
+macros (see Ports and macros), and it has not been laid out again.
 
 Global routing of the egress ran for 91 minutes, of which 959 s went to
 pin access. After its 30 extra iterations the router still had an

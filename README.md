@@ -314,7 +314,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | parser transition tables in flops at full size | the parser's 32 transition tables and the stage's three overlay RAMs are forced onto register-file macros only at the reduced layout sizes, so that the proofs at their own sizes keep flops. At full size they are below the flop limit of the RAM wrapper and are built from flops, which takes the parser to 186,586 flops and 1,218,843 cells (`make synth SYNTH_UNITS=parser`). Timing is met either way. Forcing them onto macros at full size again is an area change and has not been synthesized |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
-| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes (the ingress at 41,833 cells already took 23.4 GB), so each was to get its best figure through global routing instead (`make pnr ... PNR_TARGET=grt`, then `make pnr-report ... PNR_TARGET=grt`). None reached a global-route figure on the shared machine. The egress stops in the hold repair of clock tree synthesis: its output stream writes `i_read_data` from the port buffers straight into 45 RAM macros whose clock arrives long after the SDC's 300 ps minimum input delay (2,912 pins, up to -279.2 ps, 11,842 buffers at the repair's limit). Registering `i_read_data` in the egress or a minimum input delay that allows for the clock tree would remove it, and neither has been tried. With hold repair skipped, its global routing ended after 91 minutes with overflow 1,317, so a lower utilization is the next step. The buffer and stage were stopped in placement to leave the machine to other runs, and the parser and deparser were not started. Detailed routing of the egress at two threads was not tried. The table above gives the best figure of each at its last finished step (`doc/pnr.rst`, Global-route figures) |
+| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes (the ingress at 41,833 cells already took 23.4 GB), so each was to get its best figure through global routing instead (`make pnr ... PNR_TARGET=grt`, then `make pnr-report ... PNR_TARGET=grt`). None reached a global-route figure on the shared machine. The egress stopped in the hold repair of clock tree synthesis: its output stream wrote `i_read_data` from the port buffers straight into 45 RAM macros whose clock arrives long after the SDC's 300 ps minimum input delay (2,912 pins, up to -279.2 ps, 11,842 buffers at the repair's limit). The egress now registers `i_read_data` before those macros, and no input of any unit reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but the egress has not been laid out again since. With hold repair skipped, its global routing ended after 91 minutes with overflow 1,317, so a lower utilization is the next step. The buffer and stage were stopped in placement to leave the machine to other runs, and the parser and deparser were not started. Detailed routing of the egress at two threads was not tried. The table above gives the best figure of each at its last finished step (`doc/pnr.rst`, Global-route figures) |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 186,586 flops at full size (`make synth SYNTH_UNITS=parser`), 113,632 more than with its transition tables on macros (previous row), and 19,071 of them carry its program beside the packet through the eight steps |
