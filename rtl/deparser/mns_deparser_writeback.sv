@@ -24,11 +24,6 @@ module mns_deparser_writeback
 
   typedef logic [LANES-1:0][7:0] lanes_t;
 
-  typedef struct packed {
-    logic       valid;
-    logic [7:0] data;
-  } pick_t;
-
   logic   [N_CONTAINERS-1:0][    OFFSET_W-1:0] offset_r;
   logic   [N_CONTAINERS-1:0]                   enable_r;
   logic   [WINDOW_BYTES-1:0][             7:0] window_c2_r;
@@ -36,6 +31,7 @@ module mns_deparser_writeback
   logic   [WINDOW_BYTES-1:0]                   in_frame_r;
 
   logic   [N_CONTAINERS-1:0][WINDOW_BYTES-1:0] covered;
+  logic   [WINDOW_BYTES-1:0][             7:0] covered_bytes[N_CONTAINERS];
   lanes_t [N_CONTAINERS-1:0]                   rotated;
   logic   [WINDOW_BYTES-1:0]                   select_valid;
   logic   [WINDOW_BYTES-1:0][             7:0] select_data;
@@ -65,23 +61,32 @@ module mns_deparser_writeback
     end
   end
 
-  // Mark the bytes each container covers
+  // Mark the bytes each container covers, as bits and as byte masks
   for (genvar container = 0; container < N_CONTAINERS; container++) begin : g_cover
-    logic [ DECODE_SIZE-1:0] low;
-    logic [ DECODE_SIZE-1:0] high;
-    logic [WINDOW_BYTES-1:0] start;
+    logic [ DECODE_SIZE-1:0]      low;
+    logic [ DECODE_SIZE-1:0]      high;
+    logic [ DECODE_SIZE-1:0][7:0] low_bytes;
+    logic [WINDOW_BYTES-1:0]      start;
+    logic [WINDOW_BYTES-1:0][7:0] start_bytes;
 
     assign low  = DECODE_SIZE'(1) << offset_r[container][DECODE_W-1:0];
     assign high = DECODE_SIZE'(enable_r[container]) << offset_r[container][OFFSET_W-1:DECODE_W];
 
-    for (genvar position = 0; position < WINDOW_BYTES; position++) begin : g_start
-      assign start[position] = high[position/DECODE_SIZE] & low[position%DECODE_SIZE];
+    for (genvar column = 0; column < DECODE_SIZE; column++) begin : g_low_bytes
+      assign low_bytes[column] = {8{low[column]}};
+    end
+
+    for (genvar row = 0; row < DECODE_SIZE; row++) begin : g_start
+      assign start[row*DECODE_SIZE+:DECODE_SIZE] = {DECODE_SIZE{high[row]}} & low;
+      assign start_bytes[row*DECODE_SIZE+:DECODE_SIZE] = {(DECODE_SIZE * 8) {high[row]}} & low_bytes;
     end
 
     always_comb begin
       covered[container] = start;
+      covered_bytes[container] = start_bytes;
       for (int step = 1; step < container_width(container); step = step * 2) begin
         covered[container] = covered[container] | (covered[container] << step);
+        covered_bytes[container] = covered_bytes[container] | (covered_bytes[container] << (8 * step));
       end
     end
   end
@@ -102,25 +107,31 @@ module mns_deparser_writeback
     end
   end
 
-  // Pick one container byte per window byte, the highest container wins
-  for (genvar position = 0; position < WINDOW_BYTES; position++) begin : g_select
-    always_comb begin
-      pick_t [PICK_LEAVES-1:0] level;
-      level = '0;
-      for (int container = 0; container < N_CONTAINERS; container++) begin
-        level[container].valid = covered[container][position];
-        level[container].data  = rotated[container][position%LANES];
-      end
-      for (int span = 1; span < PICK_LEAVES; span = span * 2) begin
-        for (int node = 0; node < PICK_LEAVES; node = node + 2 * span) begin
-          if (level[node+span].valid) begin
-            level[node] = level[node+span];
-          end
-        end
-      end
-      select_valid[position] = level[0].valid;
-      select_data[position]  = level[0].data;
+  // Pick one container byte per window byte, the highest container wins.
+  // Each node of the tree selects for the whole window at once through the
+  // byte masks of its right branch, because a tree per window byte costs the
+  // simulator some two hundred statements per byte in every cycle. A node
+  // whose right branch holds no container is left out, as it passes its
+  // left branch through.
+  always_comb begin
+    logic [WINDOW_BYTES-1:0]      node_valid[N_CONTAINERS];
+    logic [WINDOW_BYTES-1:0][7:0] node_mask [N_CONTAINERS];
+    logic [WINDOW_BYTES-1:0][7:0] node_data [N_CONTAINERS];
+    for (int container = 0; container < N_CONTAINERS; container++) begin
+      node_valid[container] = covered[container];
+      node_mask[container]  = covered_bytes[container];
+      node_data[container]  = {(WINDOW_BYTES / LANES) {rotated[container]}};
     end
+    for (int span = 1; span < PICK_LEAVES; span = span * 2) begin
+      for (int node = 0; node + span < N_CONTAINERS; node = node + 2 * span) begin
+        node_data[node] = (node_data[node] & ~node_mask[node+span]) |
+            (node_data[node+span] & node_mask[node+span]);
+        node_valid[node] = node_valid[node] | node_valid[node+span];
+        node_mask[node] = node_mask[node] | node_mask[node+span];
+      end
+    end
+    select_valid = node_valid[0];
+    select_data  = node_data[0];
   end
 
   // Write the selected bytes and clear the bytes past the frame
