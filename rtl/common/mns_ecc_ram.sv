@@ -48,6 +48,7 @@ module mns_ecc_ram #(
   logic              writeback_go;
   logic              writeback_cancel;
 
+  logic              write_request;
   logic              ram_wr_en;
   logic              all_tiles;
   logic [ADDR_W-1:0] ram_wr_addr;
@@ -128,32 +129,31 @@ module mns_ecc_ram #(
     end
   end
 
-  // Write port: sweep, then configuration, then write-back. Reset gates the
-  // sweep and the scrub accesses because their flops hold power-up values
-  // until the first edge with reset applied.
+  // Write port: sweep, then configuration, then write-back
   always_comb begin
-    if (!i_rst_n) begin
-      ram_wr_en   = 1'b0;
-      ram_wr_addr = sweep_row_r;
-      ram_wr_data = '0;
-      flip        = '0;
-    end else if (init_busy_r) begin
-      ram_wr_en   = 1'b1;
-      ram_wr_addr = sweep_row_r;
-      ram_wr_data = '0;
-      flip        = '0;
+    if (init_busy_r) begin
+      write_request = 1'b1;
+      ram_wr_addr   = sweep_row_r;
+      ram_wr_data   = '0;
+      flip          = '0;
     end else if (i_wr_en) begin
-      ram_wr_en   = 1'b1;
-      ram_wr_addr = i_wr_addr;
-      ram_wr_data = i_wr_data;
-      flip        = {i_wr_inject_double, i_wr_inject_single || i_wr_inject_double};
+      write_request = 1'b1;
+      ram_wr_addr   = i_wr_addr;
+      ram_wr_data   = i_wr_data;
+      flip          = {i_wr_inject_double, i_wr_inject_single || i_wr_inject_double};
     end else begin
-      ram_wr_en   = writeback_go;
-      ram_wr_addr = writeback_addr_r;
-      ram_wr_data = writeback_data_r;
-      flip        = '0;
+      write_request = writeback_go;
+      ram_wr_addr   = writeback_addr_r;
+      ram_wr_data   = writeback_data_r;
+      flip          = '0;
     end
   end
+
+  // Gate the write with reset, because the sweep and scrub flops hold
+  // power-up values until the first edge with reset applied. Only the
+  // enable sees reset, so the simulator does not evaluate the data path
+  // again on every change of the reset input.
+  assign ram_wr_en = i_rst_n && write_request;
 
   mns_secded_enc #(
       .DATA_W(DATA_W)
