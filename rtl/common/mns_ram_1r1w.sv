@@ -163,13 +163,20 @@ module mns_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // The first edge is skipped because the driving flops may still hold
-  // their random power-up state while reset is applied.
-  a_wr_addr_range :
-  assert property (@(posedge i_clk) (##1 i_wr_en) |-> 32'(i_wr_addr) < DEPTH);
-  a_all_tiles_row :
-  assert property (@(posedge i_clk) (##1 i_wr_en && i_wr_all_tiles) |-> 32'(i_wr_addr) < TILE_DEPTH);
-  a_rd_addr_range :
-  assert property (@(posedge i_clk) (##1 i_rd_en) |-> 32'(i_rd_addr) < DEPTH);
+  // their random power-up state while reset is applied. An address check is
+  // built only where the address can reach past its limit, because every
+  // assertion costs the simulator a call in each cycle.
+  if (DEPTH < 2 ** ADDR_W) begin : g_address_checks
+    a_wr_addr_range :
+    assert property (@(posedge i_clk) (##1 i_wr_en) |-> 32'(i_wr_addr) < DEPTH);
+    a_rd_addr_range :
+    assert property (@(posedge i_clk) (##1 i_rd_en) |-> 32'(i_rd_addr) < DEPTH);
+  end
+
+  if (TILE_DEPTH < 2 ** ADDR_W) begin : g_tile_check
+    a_all_tiles_row :
+    assert property (@(posedge i_clk) (##1 i_wr_en && i_wr_all_tiles) |-> 32'(i_wr_addr) < TILE_DEPTH);
+  end
 `endif
 
 endmodule

@@ -170,9 +170,12 @@ module mns_ram_sp #(
 
 `ifndef SYNTHESIS
   // The first edge is skipped because the driving flops may still hold
-  // their random power-up state while reset is applied.
-  a_addr_range :
-  assert property (@(posedge i_clk) (##1 i_en) |-> 32'(i_addr) < DEPTH);
+  // their random power-up state while reset is applied. The check is built
+  // only where the address can reach past the last row.
+  if (DEPTH < 2 ** ADDR_W) begin : g_address_check
+    a_addr_range :
+    assert property (@(posedge i_clk) (##1 i_en) |-> 32'(i_addr) < DEPTH);
+  end
 `endif
 
 endmodule

@@ -59,8 +59,10 @@ module mns_tcam #(
   assign o_hit = hit_r;
 
 `ifndef SYNTHESIS
-  a_wr_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> 32'(i_wr_addr) < DEPTH);
+  if (DEPTH < 2 ** $clog2(DEPTH)) begin : g_address_check
+    a_wr_addr_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> 32'(i_wr_addr) < DEPTH);
+  end
   a_hit_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit_nxt & ~valid_r) == '0);
 `endif
