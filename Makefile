@@ -37,7 +37,7 @@ FLIST ?= rtl/common/common.f
 DESIGN ?= $(TOP)
 PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 
-.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
+.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report formal mutants soak model-profile synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
 
 # Parallel jobs, from the cores this run may use (nproc follows taskset).
 # At most four checks run beside the top builds, because two elaborations
@@ -128,6 +128,13 @@ formal: venv
 mutants: venv
 	@echo "== mutants"
 	$(PYTHON) scripts/mutants.py run $(MUTANTS_ARGS)
+
+# Profile of the Verilated NIC top with perf and the phase split of a short
+# test, outside CI
+model-profile: venv
+	@echo "== model profile"
+	$(PYTHON) scripts/model_profile.py record random_traffic
+	$(PYTHON) scripts/model_profile.py phases latency
 
 # Random-traffic tests of both tops once per seed, outside CI, for example
 # make soak SEEDS="11 12 13"

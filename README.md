@@ -49,7 +49,7 @@ register header is `sw/mns_regs.h`.
 | `doc/` | user guide and specification |
 | `syn/` | Yosys elaboration and synthesis scripts, timing scripts, OpenROAD flow configuration |
 | `sw/` | register header |
-| `scripts/` | mutant draw and run, H3 constant table generator |
+| `scripts/` | mutant draw and run, H3 constant table generator, profile of the Verilated NIC top |
 
 ## Running
 
@@ -76,6 +76,7 @@ elapsed time of each step.
 | `make coverage-report` | merges the counter files of the tests, writes `build/coverage/report` and fails below 90% of lines or branches, on an exclusion without a reason, a stale or unreadable counter file, or a cover point missed that `dv/cover/known_misses.txt` does not list |
 | `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
 | `make synth` | every unit at full size and the paths between units, one after the other through `make unit-timing` and `make parser-timing`, then one table of cells, area, worst slack, critical path, run time and peak memory read from their result files, failing on a missing or unparsed result or a negative slack (outside CI). `SYNTH_UNITS` picks the units to run again |
+| `make model-profile` | the NIC top built with Verilator's `--prof-cfuncs` and `top_tb.random_traffic` sampled with perf, its model time charged to RTL modules, lines and Verilator functions, then `top_tb.latency` split into phases by CPU seconds and cycles (`scripts/model_profile.py`, outside CI) |
 | `make soak SEEDS="11 12 13"` | the random-traffic, host backpressure and reset-under-traffic tests of both builds once per seed (`MNS_SEED`), one line per run with seed, test, outcome and packets checked, failing if any run fails (outside CI) |
 | `make synth TOP=... FLIST=...` | one block, Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=... FLIST=...` | the OpenROAD flow on one block, `PNR_SMALL=1` at reduced sizes, `PNR_TARGET=synth` to stop after synthesis (outside CI) |
