@@ -2661,6 +2661,173 @@ Profiled with cProfile part way through these changes,
 buffer answer. Most of the Python time goes to the testbench's per-cycle
 monitor and cocotb's scheduler.
 
+Model profile
+-------------
+
+The Verilated NIC top was profiled by function to find where its CPU time
+goes. ``make model-profile`` runs the two steps below, which you can also
+run one at a time with ``scripts/model_profile.py``:
+
+- ``python scripts/model_profile.py record random_traffic`` builds
+  ``tb_nic_top`` as ``dv/common/top_runner.py`` does, without coverage
+  counters and with Verilator's ``--prof-cfuncs`` added, in
+  ``build/profile/top_nic``. It runs ``top_tb.random_traffic`` on that
+  build under ``perf record`` on the CPU clock, because the virtual CPUs
+  of the machine have no hardware counters. It then charges every sample
+  of the simulator executable to the RTL module and line that Verilator
+  writes into each function name (``__PROF__<module>__l<line>``), or to
+  Verilator's own function, and writes perf's report, a flat profile and
+  the report of ``verilator_profcfunc`` to ``build/profile``. With
+  ``--ordinary`` it samples the ordinary build instead.
+- ``python scripts/model_profile.py phases latency`` runs ``top_tb.latency``
+  on the ordinary build through ``dv/top/profile_phases.py``, which wraps
+  the environment's start, init wait and image load and logs the CPU
+  seconds of the simulator process and the simulated cycles of each
+  phase. The wrappers are not part of ``top_tb`` and do not slow the
+  ordinary runs.
+
+The Verilator of this machine builds with an empty
+``CFG_CXXFLAGS_PROFILE``, so ``--prof-cfuncs`` adds no ``-pg`` and the
+figures come from perf and not from gprof. Note that ``--prof-cfuncs``
+also puts every statement into a function of its own. The profiled build
+ran ``random_traffic`` in about 30% more CPU time than the ordinary build,
+and each assertion there asks Verilator for its assertion controls on its
+own, where the ordinary build asks once for a group. Assertion control
+took 14.2% of the model in the profiled build and 3.1% in the ordinary
+build (``record --ordinary``), so read that row as an upper bound.
+
+.. list-table:: Share of the model's samples in ``top_tb.random_traffic``, profiled build, before the changes below
+   :header-rows: 1
+
+   * - module or function
+     - share
+     - where it goes
+   * - ``mns_deparser_writeback``
+     - 20.5%
+     - the byte select of 256 window bytes (17.9%), each a tree of 64
+       packed structs that Verilator repacks word by word
+   * - ``mns_ecc_ram``
+     - 11.1%
+     - the write port mux (4.5%), which read the reset input and so ran in
+       Verilator's input region on every input change, and the
+       assertions of 122 instances
+   * - ``VerilatedContext::assertOnMask``
+     - 7.7%
+     - assertion control, called from every concurrent assertion
+   * - ``VerilatedContext::assertCtlGet``
+     - 6.5%
+     - the same
+   * - ``mns_egress_queues``
+     - 5.0%
+     - the slot arrays of 33 queues, two lists and their prefetch slots,
+       each written through its own delayed-assignment flag
+   * - ``mns_tcam``
+     - 4.1%
+     - the compare of 256 entries in each of eight stages
+   * - ``mns_secded_dec``
+     - 4.0%
+     - the check and flip vectors of 122 decoders
+   * - ``mns_stage_alu``
+     - 3.3%
+     - the Kogge-Stone carries of 320 ALUs
+   * - ``mns_deparser_checksum``
+     - 3.2%
+     - the one-hot reads of the prefix sums at the region edges of eight
+       headers (2.0%)
+   * - ``mns_parser_step``
+     - 3.1%
+     - the AND-OR select of the lookahead and length bytes in eight steps
+
+The simulator process spent 83.3% of its samples in the model and 14.1%
+in the Python interpreter. Within the model, 68.7% went to the
+non-blocking region (logic after the clock edge), 8.7% to the input
+region, 14.2% to assertion control and 8.4% to Verilator's scheduler and
+sampling. No single module other than the deparser's byte select held
+more than about 5%, so the remaining time is spread thinly over the whole
+design.
+
+``top_tb.latency`` was split into phases on the ordinary build of the
+same RTL, on the shared machine at a load of about 17. CPU is that of the
+simulator process, which also runs Python:
+
+.. list-table:: ``top_tb.latency`` by phase, before the changes below
+   :header-rows: 1
+
+   * - phase
+     - CPU seconds
+     - cycles
+     - CPU ms per cycle
+   * - model construction, random initial state and Python start-up
+     - 0.56
+     - 0
+     -
+   * - testbench imports
+     - 1.96
+     - 0
+     -
+   * - reset and init sweep
+     - 5.91
+     - 5,038
+     - 1.17
+   * - image load (6,211 management words)
+     - 7.79
+     - 6,220
+     - 1.25
+   * - the test itself
+     - 18.42
+     - 13,235
+     - 1.39
+   * - whole run
+     - 34.67
+     - 24,493
+     - 1.42
+
+Model construction and random initial state take well under a second, so
+a test costs what its cycles cost. The init sweep and the image load are
+46% of the cycles of ``latency`` and are repeated by every top-level
+test. The image load is bound by the management stream, which takes one
+64-bit word per cycle, so only a saved model state after the load would
+remove it, and that was not tried. A cycle costs about the same in every
+phase, because Verilator evaluates all logic behind a clock edge in every
+cycle whether or not a packet is in flight.
+
+What was not measured: the switch top, the unit builds, a call graph
+(``-O1`` leaves no frame pointers), cache and branch counters, and the
+Python side, which is covered above.
+
+Rewrites for the model
+~~~~~~~~~~~~~~~~~~~~~~
+
+The largest costs were removed by writing the same hardware in a form
+that Verilator evaluates cheaply. No test, seed, run length or check
+changed.
+
+- The deparser's byte select (``mns_deparser_writeback``) builds its tree
+  once for the whole window. Each node takes the bytes of its right
+  branch through that branch's byte mask, where before each of the 256
+  window bytes had a tree of its own over a packed array of structs. The
+  coverage of each container is formed as bits and as byte masks, and
+  nodes whose right branch holds no container, which only passed their
+  left branch through, are left out. The tree, its order and its
+  registers are unchanged.
+- The write port mux of ``mns_ecc_ram`` no longer reads the reset input.
+  In reset it selected the sweep row and zero data with the write
+  disabled, so reset now gates the write enable alone. Logic that reads a
+  top-level input runs in Verilator's input region on every input change,
+  so before the change 122 write muxes and encoders ran there at least
+  twice per cycle, once for each clock edge.
+- The address range assertions of ``mns_ram_1r1w``, ``mns_ram_sp`` and
+  ``mns_tcam`` are built only where the address can reach past the last
+  row, that is where the depth is not a power of two (or, for the tile
+  row, where the tile is shallower than the address space). Elsewhere the
+  assertion could not fail, and each one cost an assertion-control call in
+  every cycle.
+
+A Yosys equivalence check of the old and new ``mns_deparser_writeback``
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``) and of the old and
+new ``mns_ecc_ram`` at 8 rows of 8 bits with its RAM mapped to flops
+found every output and register equal, as listed under the results below.
+
 Coverage
 --------
 
