@@ -7,7 +7,7 @@ from pathlib import Path
 from dv.model.mns_model import constants as c
 from dv.model.mns_model import layouts as lay
 from dv.model.mns_model.records import Record, row_words, write_image
-from dv.model.mns_model.stage import bucket_numbers
+from dv.model.mns_model.stage import EGRESS, INGRESS, bucket_numbers
 
 CASES_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
@@ -82,16 +82,30 @@ class ImageBuilder:
 
     def __init__(self):
         self.records = []
+        self.pipe = INGRESS
+
+    @property
+    def egress(self) -> bool:
+        return self.pipe.egress
+
+    def egress_view(self) -> "ImageBuilder":
+        """A builder whose parser, stage and deparser writes set the egress select, adding to the same records."""
+        view = ImageBuilder()
+        view.records = self.records
+        view.pipe = EGRESS
+        return view
 
     def add(self, record: Record) -> Record:
         self.records.append(record)
         return record
 
     def write(self, resource, row, module=0, bank=0, index=0, stage=0, comment=""):
-        width = lay.ROW_BITS[resource]
+        width = (lay.EGRESS_ROW_BITS if self.egress else lay.ROW_BITS)[resource]
         if row >> width:
             raise ValueError(f"row of resource {resource:#x} is wider than {width} bits")
-        return self.add(Record(c.OP_WRITE, resource, stage, module, bank, index, row_words(row, width), comment))
+        record = Record(c.OP_WRITE, resource, stage, module, bank, index, row_words(row, width), comment)
+        record.egress = int(self.egress)
+        return self.add(record)
 
     # Control records
     def commit(self, module: int):
@@ -117,7 +131,14 @@ class ImageBuilder:
         return self.write(c.RES_PORT_DEFAULT, row, index=port, comment=f"port {port} default module {module}")
 
     def module_enable(self, module: int, enable: bool = True):
+        if self.egress:
+            raise ValueError("code 0x04 under the egress select is the egress enable")
         return self.write(c.RES_MODULE_ENABLE, int(enable), module=module, comment=f"enable module {module}")
+
+    # doc/egress_pipeline.rst "Management records"
+    def egress_enable(self, module: int, bank: int, enable: bool = True):
+        comment = f"egress program of module {module} bank {bank} {'on' if enable else 'off'}"
+        return self.egress_view().write(c.RES_EGRESS_ENABLE, int(enable), module=module, bank=bank, comment=comment)
 
     def classify_modules(self, modules):
         """Tenant m on VLAN 100 + m, the operator module on port 0, each enabled."""
@@ -167,7 +188,8 @@ class ImageBuilder:
         return self.write(c.RES_KEY_MASK, mask, module=module, bank=bank, stage=stage)
 
     def segment(self, stage: int, module: int, bank: int, **fields):
-        return self.write(c.RES_SEGMENT, lay.SEGMENT.pack(**fields), module=module, bank=bank, stage=stage)
+        row = self.pipe.segment.pack(**fields)
+        return self.write(c.RES_SEGMENT, row, module=module, bank=bank, stage=stage)
 
     def vliw(self, stage: int, module: int, bank: int, index: int, row: int):
         return self.write(c.RES_VLIW, row, module=module, bank=bank, index=index, stage=stage)
@@ -179,7 +201,7 @@ class ImageBuilder:
             if entry is not None:
                 module, key = entry
                 row |= lay.SLOT.pack(valid=1, key=key, module_id=module) << (232 * position)
-        return self.write(c.RES_EXACT_BUCKET, row, stage=stage, index=way * c.EXACT_BUCKETS + bucket)
+        return self.write(c.RES_EXACT_BUCKET, row, stage=stage, index=way * self.pipe.sizes.exact_buckets + bucket)
 
     def stash(self, stage: int, index: int, module: int, key: int, valid: bool = True):
         row = lay.SLOT.pack(valid=int(valid), key=key, module_id=module)
@@ -193,9 +215,9 @@ class ImageBuilder:
         return self.write(c.RES_ACTION, lay.ACTION.pack(data=data, index=index), stage=stage, index=row)
 
     def stateful_word(self, stage: int, alu: int, address: int, value: int, module: int = 0, bank: int = 0):
-        return self.write(
-            c.RES_STATEFUL, value, module=module, bank=bank, stage=stage, index=alu << 15 | address
-        )
+        """The ALU is index bit 15, or bit 13 at egress."""
+        index = alu << (13 if self.egress else 15) | address
+        return self.write(c.RES_STATEFUL, value, module=module, bank=bank, stage=stage, index=index)
 
     # Deparser, doc/rows/deparser.rst
     def deparse(self, module, bank, template=b"", push_len=0, ipv4_offset=None, udp_offset=None, fields=()):
@@ -248,7 +270,8 @@ class Partition:
 class StageAllocator:
     """Space partitions of one stage: exact buckets, stash, ternary entries and stateful words."""
 
-    def __init__(self):
+    def __init__(self, sizes: c.StageSizes = c.INGRESS_SIZES):
+        self.sizes = sizes
         self.next_bucket = 0
         self.next_stash = 0
         self.next_ternary = 0
@@ -260,7 +283,7 @@ class StageAllocator:
         # Stateful words of each array
         offsets = []
         for array, count in enumerate(words):
-            if self.next_word[array] + count > c.STATEFUL_WORDS:
+            if self.next_word[array] + count > self.sizes.stateful_words:
                 raise ValueError(f"stateful array {array} is full")
             offsets.append(self.next_word[array] if count else 0)
             self.next_word[array] += count
@@ -269,17 +292,17 @@ class StageAllocator:
             if buckets & (buckets - 1):
                 raise ValueError("the exact bucket count is a power of two")
             base = -(-self.next_bucket // buckets) * buckets
-            if base + buckets > c.EXACT_BUCKETS:
+            if base + buckets > self.sizes.exact_buckets:
                 raise ValueError("exact table is full")
             partition.exact_base, partition.exact_count = base, buckets
             self.next_bucket = base + buckets
         if stash:
-            if self.next_stash + stash > c.STASH_ENTRIES:
+            if self.next_stash + stash > self.sizes.stash_entries:
                 raise ValueError("stash is full")
             partition.stash_base, partition.stash_count = self.next_stash, stash
             self.next_stash += stash
         if ternary:
-            if self.next_ternary + ternary > c.TERNARY_ENTRIES:
+            if self.next_ternary + ternary > self.sizes.ternary_entries:
                 raise ValueError("ternary table is full")
             partition.ternary_base, partition.ternary_count = self.next_ternary, ternary
             self.next_ternary += ternary
@@ -296,15 +319,16 @@ class ExactTable:
 
     MAX_MOVES = 64
 
-    def __init__(self, stage: int, seed: int = 1):
+    def __init__(self, stage: int, seed: int = 1, pipe=INGRESS):
         self.stage = stage
+        self.pipe = pipe
         self.slots = {}
         self.stash = {}
         self.random = random.Random(seed)
 
     def candidates(self, entry: ExactEntry, partition: Partition):
         key = entry.key | entry.module << c.KEY_BITS
-        return list(enumerate(bucket_numbers(key, partition.exact_base, partition.exact_count)))
+        return list(enumerate(bucket_numbers(key, partition.exact_base, partition.exact_count, self.pipe)))
 
     def free_slot(self, way, bucket):
         for slot in range(c.EXACT_SLOTS):
@@ -348,11 +372,12 @@ class ExactTable:
 
     def emit(self, builder: ImageBuilder):
         """Action rows first, then the match entries that point at them."""
+        sizes = self.pipe.sizes
         for (way, bucket, slot), (entry, _) in sorted(self.slots.items()):
-            row = (way * c.EXACT_BUCKETS + bucket) * c.EXACT_SLOTS + slot
+            row = (way * sizes.exact_buckets + bucket) * sizes.exact_slots + slot
             builder.action(self.stage, row, entry.action_index, entry.action_data)
         for index, (entry, _) in sorted(self.stash.items()):
-            builder.action(self.stage, c.ACTION_STASH_FIRST + index, entry.action_index, entry.action_data)
+            builder.action(self.stage, sizes.action_stash_first + index, entry.action_index, entry.action_data)
         buckets = sorted({(way, bucket) for way, bucket, _ in self.slots})
         for way, bucket in buckets:
             slots = []

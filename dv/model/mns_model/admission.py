@@ -88,6 +88,8 @@ class BufferPacket:
     token: Token | None = None
     # Undecided packets of the module queued ahead of this one
     position_slack: int = 0
+    # Issued in drop mode, which spends no credit
+    credit_free: bool = False
 
 
 @dataclass

@@ -22,6 +22,7 @@ from .admission import (
 )
 from .config import ConfigState
 from .deparser import deparse
+from .egress_pass import EgressResult, commit_done_cycle, egress_pass
 from .ingress import Policers, classify, early_checks
 from .parser import program, program_ecc_double, walk
 from .records import RecordDecoder, read_image
@@ -51,10 +52,21 @@ class Outcome:
     # Drop reasons still possible while the buffer's answer is open
     choices: set | None = None
     token: object = None
+    # Egress side: M7 into the ingress deparser, enqueued header length, ingress launch and the egress pass
+    bridged: int = 0
+    header_length: int = 0
+    launch: int = 0
+    count_fall: float | None = None
+    egress: EgressResult | None = None
 
     @property
     def dropped(self) -> bool:
         return self.reason is not None
+
+    @property
+    def sent(self) -> bytes | None:
+        """Bytes expected on the output, after the egress pass once the packet is launched."""
+        return self.packet if self.egress is None else self.egress.packet
 
     @property
     def undecided(self) -> bool:
@@ -109,7 +121,7 @@ class BlockModel:
         self.config = ConfigState()
         self.decoder = RecordDecoder()
         self.policers = Policers()
-        self.counters = [[0] * c.N_COUNTERS for _ in range(c.N_MODULES)]
+        self.counters = [[0] * c.N_ALL_COUNTERS for _ in range(c.N_MODULES)]
         self.expected = [deque() for _ in range(c.N_MODULES)]
         self.queued = [0] * c.N_MODULES
         self.credit_log = [[] for _ in range(c.N_MODULES)]
@@ -122,6 +134,9 @@ class BlockModel:
         self.ecc_log = None
         self.stateful_log = []
         self.last_request = -NEVER
+        self.egress_stateful_log = []
+        self.counted = [([], []) for _ in range(c.N_MODULES)]
+        self.discarding = [[] for _ in range(self.outputs)]
 
     # Configuration, doc/interface.rst "Management records"
     def push_word(self, word: int, start: bool, last: bool):
@@ -163,7 +178,7 @@ class BlockModel:
             self.credit_totals[module].append(total)
 
     def credit_cycle(self, packet: BufferPacket):
-        if self.credits_unlimited:
+        if self.credits_unlimited or packet.credit_free:
             return 0
         entry = bisect_left(self.credit_totals[packet.module], packet.queue_position - packet.position_slack + 1)
         if entry < len(self.credit_log[packet.module]):
@@ -354,6 +369,8 @@ class BlockModel:
         # Pipeline on the bank sampled at launch
         bank = self.config.active_bank[module]
         outcome.bank = bank
+        outcome.launch = last + c.LAUNCH_DELAY
+        self.counted[module][bank].append(outcome)
         ecc_log = self.ecc_log
         reason, packet_bytes = self.pipeline(frame, module, bank, outcome, port)
         if outcome.undecided and (outcome.stateful or self.ecc_log is not ecc_log):
@@ -363,6 +380,7 @@ class BlockModel:
             )
         header_cycle = last + c.HEADER_OUT_DELAY + 1
         if reason is not None:
+            outcome.count_fall = outcome.launch + c.INGRESS_RELEASE_DELAY
             self.buffer.add(Change(header_cycle, header_cycle, module, reserved=-header_cells, token=token))
             self.release_chain(module, payload, header_cycle + 4, token)
             if outcome.undecided:
@@ -386,6 +404,7 @@ class BlockModel:
             Change(NEVER, NEVER, module, held=-packet.cells, release=True, packet=packet, token=token)
         )
         outcome.packet = packet_bytes
+        outcome.header_length = header_length
         outcome.buffer = packet
         self.expected[module].append(outcome)
         return outcome
@@ -502,6 +521,8 @@ class BlockModel:
                 return result.drop, None
 
         # Deparser, doc/deparser.rst
+        if c.N_M > 7:
+            outcome.bridged = vector.m[7]
         result = deparse(window, length, vector, parse, module, bank, self.config, self.outputs)
         outcome.trace.append(("deparser", result.popped, result.pushed, result.drop))
         if result.ecc_double:
@@ -520,6 +541,8 @@ class BlockModel:
         Undecided packets ahead of the first decided one are candidates. The
         one whose bytes equal data left, and those ahead of it were dropped.
         """
+        if cycle is not None and self.discarding[port or 0]:
+            self.discard(port or 0, cycle)
         queue = self.expected[module]
         candidates = []
         for outcome in queue:
@@ -530,7 +553,7 @@ class BlockModel:
         if not candidates:
             where = "" if port is None else f" on output {port}"
             raise AssertionError(f"module {module} sent a packet{where} that the model does not expect")
-        outcome = next((other for other in candidates if other.packet == data), None) if data is not None else None
+        outcome = next((other for other in candidates if other.sent == data), None) if data is not None else None
         if outcome is None:
             outcome = candidates[0] if data is None or candidates[-1].undecided else candidates[-1]
         for skipped in candidates[: candidates.index(outcome)]:
@@ -542,7 +565,7 @@ class BlockModel:
         position = queue.index(outcome)
         del queue[position]
         self.count(module, c.COUNTER_TX_PACKETS)
-        self.count(module, c.COUNTER_TX_BYTES, len(outcome.packet))
+        self.count(module, c.COUNTER_TX_BYTES, len(outcome.sent))
         if outcome.buffer is not None:
             self.buffer.transmitted(outcome.buffer, self.clock if cycle is None else cycle)
         return outcome
@@ -552,7 +575,195 @@ class BlockModel:
         for module in range(c.N_MODULES):
             while self.expected[module]:
                 self.transmitted(module)
+        for output in range(self.outputs):
+            self.discard(output, self.clock)
 
     def pending(self) -> int:
         """Packets expected to leave. Undecided packets are left out, because they may have been dropped."""
         return sum(1 for queue in self.expected for outcome in queue if not outcome.undecided)
+
+    # Egress pass, doc/egress_pipeline.rst
+    def launch(
+        self,
+        module: int,
+        cycle: int,
+        output: int = 0,
+        delay: int | None = None,
+        usage: int | None = None,
+        credit_spent: bool | None = None,
+        window: bytes | None = None,
+    ) -> Outcome:
+        """The block launched the next packet of the module's queue on the output at egress in cycle K.
+
+        delay and usage are M3 and M4 as observed at the launch. Without
+        them the model takes an idle egress (I = K - 2) and its own usage
+        bound. credit_spent is the issue's credit, taken from drop mode at
+        the launch when not given. window, the observed egress window,
+        picks among packets whose admission is still open. Records and
+        launches must be given in the order in which the block meets them.
+        """
+        outcome = self.next_launched(module, output, window)
+        packet = outcome.buffer
+        enqueue = packet.enqueue if packet is not None else cycle - 4
+        if delay is None:
+            delay = cycle - 2 - enqueue
+        if not 2 <= delay <= cycle - enqueue - 2:
+            raise AssertionError(
+                f"module {module}: launch in {cycle} shows a queueing delay of {delay}, "
+                f"outside 2 to {cycle - enqueue - 2} for its enqueue in {enqueue}"
+            )
+        low, high = self.usage_bounds(module, enqueue + delay)
+        if usage is None:
+            usage = high
+        elif not low <= usage <= high:
+            raise AssertionError(f"module {module}: launch in {cycle} shows usage {usage}, outside {low} to {high}")
+        drop_mode = self.config.drop_mode[module]
+        if credit_spent is None:
+            credit_spent = not drop_mode
+        credit_spent = credit_spent and not self.credits_unlimited
+
+        # Egress pipeline on the bank sampled at ingress
+        result = egress_pass(
+            self.config,
+            outcome.packet,
+            outcome.header_length,
+            module,
+            outcome.bank,
+            output,
+            outcome.bridged,
+            delay,
+            usage,
+            cycle,
+        )
+        result.credit_spent = credit_spent
+        outcome.egress = result
+        outcome.count_fall = result.landing
+        for update in result.stateful:
+            self.egress_stateful_log.append((outcome.sequence, update))
+        if result.ecc is not None:
+            self.ecc_report(*result.ecc, module)
+        if not credit_spent and not self.credits_unlimited:
+            self.shift_credits(outcome)
+        if not result.dropped:
+            return outcome
+
+        # Dropped packets are counted and discarded at their turn on the output
+        self.count(module, c.EGRESS_DROP_COUNTER[result.reason])
+        self.expected[module].remove(outcome)
+        self.discarding[output].append(outcome)
+        if credit_spent:
+            self.give_back(module, result.landing)
+        return outcome
+
+    def next_launched(self, module: int, output: int, window: bytes | None) -> Outcome:
+        """The n-th launch of a module on an output is that queue's n-th packet."""
+        candidates = []
+        for outcome in self.expected[module]:
+            if outcome.egress is None and (self.outputs == 1 or outcome.port == output):
+                candidates.append(outcome)
+                if not outcome.undecided:
+                    break
+        if not candidates:
+            raise AssertionError(f"module {module} launched a packet on output {output} that the model does not expect")
+        chosen = candidates[0]
+        if window is not None:
+            for outcome in candidates:
+                expected_window = outcome.packet[: min(outcome.header_length, c.WINDOW_BYTES)]
+                if bytes(window[: len(expected_window)]) == expected_window:
+                    chosen = outcome
+                    break
+        elif len(candidates) > 1:
+            chosen = candidates[-1] if not candidates[-1].undecided else candidates[0]
+        for skipped in candidates[: candidates.index(chosen)]:
+            self.open_after(skipped)
+            self.settle_outcome(skipped, delivered=False)
+        if chosen.undecided:
+            self.open_after(chosen)
+            self.settle_outcome(chosen, delivered=True)
+        return chosen
+
+    def usage_bounds(self, module: int, issue: int):
+        """Fewest and most cells of the module that the buffer model allows at the start of the issue cycle."""
+        readings = [
+            self.buffer.counts(module, cutoff + 0.5, optimistic, with_pending).usage
+            for cutoff in (issue - 2, issue - 1, issue)
+            for optimistic in (False, True)
+            for with_pending in (False, True)
+        ]
+        return max(0, min(readings)), max(readings)
+
+    def shift_credits(self, outcome: Outcome):
+        """A packet issued in drop mode spent no credit, so the later packets of its queue need one fewer."""
+        packet = outcome.buffer
+        if packet is None:
+            return
+        packet.credit_free = True
+        for later in self.expected[outcome.module]:
+            if later.buffer is not None and later.sequence > outcome.sequence:
+                later.buffer.queue_position -= 1
+                later.buffer.credit = None
+
+    def give_back(self, module: int, cycle: int):
+        """A credit returned at landing, placed among the host's returns by cycle."""
+        log = self.credit_log[module]
+        position = len(log)
+        while position and log[position - 1][0] > cycle:
+            position -= 1
+        before = log[position - 1][1] if position else 0
+        log.insert(position, (cycle, before + 1))
+        for later in range(position + 1, len(log)):
+            log[later] = (log[later][0], log[later][1] + 1)
+        self.credit_totals[module] = [total for _, total in log]
+        for outcome in self.expected[module]:
+            if outcome.buffer is not None:
+                outcome.buffer.credit = None
+
+    def discard(self, output: int, cycle: int):
+        """Dropped packets ahead of a packet that left have been passed by the join, which frees their cells."""
+        for outcome in self.discarding[output]:
+            if outcome.buffer is not None:
+                self.buffer.transmitted(outcome.buffer, cycle)
+        self.discarding[output].clear()
+
+    def egress_bank_counts(self, module: int, cycle: int):
+        """Packets of each bank counted in cycle, None for a bank with a packet whose exit is not known yet."""
+        counts = []
+        for outcomes in self.counted[module]:
+            count = 0
+            for outcome in outcomes:
+                if outcome.undecided or outcome.reason in (c.DROP_BUFFER_QUOTA, c.DROP_BUFFER_FULL):
+                    continue
+                if outcome.launch <= cycle and (outcome.count_fall is None or outcome.count_fall > cycle):
+                    count += 1
+            counts.append(count)
+        return counts
+
+    def bank_empty_event(self, module: int, bank: int):
+        """Cycle X of the event that empties the bank's count, -inf if it never counted, None if not known yet."""
+        last = -NEVER
+        for outcome in self.counted[module][bank]:
+            if outcome.reason in (c.DROP_BUFFER_QUOTA, c.DROP_BUFFER_FULL):
+                continue
+            if outcome.undecided or outcome.count_fall is None:
+                return None
+            last = max(last, outcome.count_fall)
+        return last
+
+    def commit_done(self, module: int, flip: int, old_bank: int | None = None):
+        """Cycle of commit done for a flip in cycle flip, or None while an old-bank packet has not left.
+
+        old_bank is the bank active before the flip, the inactive one now
+        unless given.
+        """
+        bank = 1 - self.config.active_bank[module] if old_bank is None else old_bank
+        event = self.bank_empty_event(module, bank)
+        if event is None:
+            return None
+        return commit_done_cycle(flip, event if event > -NEVER else None)
+
+    def counts_zero(self, module: int):
+        """First cycle in which both of the module's counts are seen as zero, or None if not known yet."""
+        events = [self.bank_empty_event(module, bank) for bank in range(2)]
+        if None in events:
+            return None
+        return max(events) + c.COUNT_ZERO_SEEN

@@ -41,6 +41,18 @@ class StageTables:
     ternary_by_module: dict = field(default_factory=dict)
 
 
+class EgressTables:
+    """Overlays and partitions read by the egress parser, stages and deparser."""
+
+    def __init__(self):
+        self.enable = {}
+        self.parse_state = {}
+        self.parse_trans = {}
+        self.parse_programs = {}
+        self.deparse = {}
+        self.stages = [StageTables() for _ in range(c.N_EGRESS_STAGES)]
+
+
 class ConfigState:
     """Every table after the init sweep, and the records applied since."""
 
@@ -61,6 +73,7 @@ class ConfigState:
         self.parse_programs = {}
         self.deparse = {}
         self.stages = [StageTables() for _ in range(c.N_STAGES)]
+        self.egress = EgressTables()
         # Rows written with a flipped check bit, and nothing for clean rows
         self.ecc = {}
         self.active_bank = [0] * c.N_MODULES
@@ -71,8 +84,9 @@ class ConfigState:
         self.injection = None
 
     # Error injection, doc/cfg.rst "Error injection"
-    def arm_injection(self, resource: int, stage: int, single: bool, double: bool):
-        self.injection = (resource, stage, ECC_DOUBLE if double else ECC_SINGLE if single else ECC_NONE)
+    def arm_injection(self, resource: int, stage: int, single: bool, double: bool, egress: bool = False):
+        flag = c.EGRESS_RAM_FLAG if egress else 0
+        self.injection = (resource | flag, stage, ECC_DOUBLE if double else ECC_SINGLE if single else ECC_NONE)
 
     def ecc_of(self, resource, stage, key) -> int:
         return self.ecc.get((resource, stage, key), ECC_NONE)
@@ -98,6 +112,9 @@ class ConfigState:
             self.sync_count += 1
 
     def write(self, record: Record):
+        if record.egress:
+            self.write_egress(record)
+            return
         res, stage, module, bank, index = record.resource, record.stage, record.module, record.bank, record.index
         width = lay.ROW_BITS[res]
         row = record.row() & lay.bits(width)
@@ -181,6 +198,70 @@ class ConfigState:
         elif res == c.RES_DEPARSE:
             if index == 0:
                 store(self.deparse, overlay, overlay)
+
+
+    def write_egress(self, record: Record):
+        """A write with the egress select. ECC marks carry the RAM flag in the resource."""
+        res, stage, module, bank, index = record.resource, record.stage, record.module, record.bank, record.index
+        row = record.row() & lay.bits(lay.EGRESS_ROW_BITS[res])
+        flagged = res | c.EGRESS_RAM_FLAG
+
+        # Mark the first write that matches an armed injection
+        mark = ECC_NONE
+        if self.injection is not None and self.injection[0] == flagged and self.injection[1] == stage:
+            mark = self.injection[2]
+            self.injection = None
+
+        def store(table, key):
+            table[key] = row
+            if res in ECC_RESOURCES:
+                self.mark(flagged, stage, key, mark)
+
+        egress = self.egress
+        overlay = (module, bank)
+        if res == c.RES_EGRESS_ENABLE:
+            egress.enable[overlay] = row & 1
+        elif res == c.RES_PARSE_STATE:
+            store(egress.parse_state, (module, bank, index))
+            egress.parse_programs.pop(overlay, None)
+        elif res == c.RES_PARSE_TRANS:
+            store(egress.parse_trans, (module, bank, index))
+            egress.parse_programs.pop(overlay, None)
+        elif res == c.RES_DEPARSE:
+            store(egress.deparse, overlay)
+        else:
+            self.write_stage(egress.stages[stage], res, stage, module, bank, index, row, flagged, mark)
+
+    def write_stage(self, tables, res, stage, module, bank, index, row, flagged, mark):
+        overlay = (module, bank)
+
+        def store(table, key):
+            table[key] = row
+            if res in ECC_RESOURCES:
+                self.mark(flagged, stage, key, mark)
+
+        if res == c.RES_KEY_EXTRACT:
+            store(tables.key_extract, overlay)
+        elif res == c.RES_KEY_MASK:
+            store(tables.key_mask, overlay)
+        elif res == c.RES_SEGMENT:
+            store(tables.segment, overlay)
+        elif res == c.RES_VLIW:
+            store(tables.vliw, (module, bank, index))
+        elif res == c.RES_EXACT_BUCKET:
+            store(tables.bucket, index)
+        elif res == c.RES_STASH:
+            tables.stash[index] = row
+        elif res == c.RES_TERNARY:
+            tables.ternary[index] = row
+            tables.ternary_by_module.clear()
+        elif res == c.RES_ACTION:
+            store(tables.action, index)
+        elif res == c.RES_STATEFUL:
+            # Index bit 13 selects the ALU of an egress stage
+            alu, address = (index >> 13) & 1, index & 0x1FFF
+            tables.stateful[alu][address] = row & 0xFFFFFFFF
+            self.mark(flagged, stage, (alu, address), mark)
 
 
 def clear_invalid_module(layout, row: int) -> int:

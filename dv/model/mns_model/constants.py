@@ -179,12 +179,21 @@ STAGE_RESOURCES = {
     RES_STATEFUL,
 }
 
-# Counter indices
+# Counter indices. The release 1.0 map ends at index 20, the egress drop counters follow
 COUNTER_RX_PACKETS = 0
 COUNTER_RX_BYTES = 1
 COUNTER_TX_PACKETS = 2
 COUNTER_TX_BYTES = 3
 N_COUNTERS = 21
+EGRESS_DROP_COUNTER = {
+    DROP_MODULE_RELOAD: 21,
+    DROP_PARSE_ERROR: 22,
+    DROP_PARTITION: 23,
+    DROP_STATEFUL_RANGE: 24,
+    DROP_ECC: 25,
+    DROP_PROGRAM: 26,
+}
+N_ALL_COUNTERS = 27
 
 # Header kinds of the parse state row
 HDR_OTHER = 0
@@ -260,3 +269,58 @@ ERR_INJECT_ARM = 1 << 31
 
 def counter_address(module: int, index: int) -> int:
     return 0x1000 + module * 0x100 + index * 8
+
+
+class StageSizes:
+    """Table sizes of a match-action stage, ingress or egress."""
+
+    def __init__(self, exact_buckets, exact_slots, stash_entries, ternary_entries, stateful_words):
+        self.exact_buckets = exact_buckets
+        self.exact_slots = exact_slots
+        self.stash_entries = stash_entries
+        self.ternary_entries = ternary_entries
+        self.stateful_words = stateful_words
+        self.action_stash_first = 2 * exact_buckets * exact_slots
+        self.action_ternary_first = self.action_stash_first + stash_entries
+        self.action_rows = self.action_ternary_first + ternary_entries
+        self.bucket_bits = (exact_buckets - 1).bit_length()
+        self.stash_bits = (stash_entries - 1).bit_length()
+        self.ternary_bits = (ternary_entries - 1).bit_length()
+        self.stateful_bits = (stateful_words - 1).bit_length()
+
+
+INGRESS_SIZES = StageSizes(EXACT_BUCKETS, EXACT_SLOTS, STASH_ENTRIES, TERNARY_ENTRIES, STATEFUL_WORDS)
+
+# Egress pipeline, specified for the next release
+N_EGRESS_STAGES = 4
+EGRESS_SELECT_BIT = 48
+EGRESS_RAM_FLAG = 0x80
+EGRESS_LANDING_LATENCY = 61
+EGRESS_HEADER_OUT_DELAY = 60
+INGRESS_RELEASE_DELAY = PARSER_LATENCY + N_STAGES * STAGE_LATENCY + DEPARSER_LATENCY
+BANK_HOLD_LIMIT_RESET = 4096
+COUNT_ZERO_SEEN = 2
+REG_BANK_HOLD_LIMIT = 0x006C
+RES_EGRESS_ENABLE = RES_MODULE_ENABLE
+# Egress table sizes, each the smaller of its own and the reduced ingress size under MNS_LAYOUT_SMALL
+EGRESS_SIZES = StageSizes(
+    min(256, EXACT_BUCKETS), EXACT_SLOTS, min(16, STASH_ENTRIES), min(64, TERNARY_ENTRIES), min(8192, STATEFUL_WORDS)
+)
+# Word numbers of the M words that an egress action does not write
+EGRESS_READ_ONLY_M = (3, 4)
+
+EGRESS_RESOURCE_DEPTH = {
+    RES_EGRESS_ENABLE: 1,
+    RES_PARSE_STATE: N_PARSE_STATES,
+    RES_PARSE_TRANS: N_PARSE_TRANSITIONS,
+    RES_KEY_EXTRACT: 1,
+    RES_KEY_MASK: 1,
+    RES_SEGMENT: 1,
+    RES_VLIW: 16,
+    RES_EXACT_BUCKET: 2 * EGRESS_SIZES.exact_buckets,
+    RES_STASH: EGRESS_SIZES.stash_entries,
+    RES_TERNARY: EGRESS_SIZES.ternary_entries,
+    RES_ACTION: EGRESS_SIZES.action_rows,
+    RES_STATEFUL: 2 * 8192,
+    RES_DEPARSE: 1,
+}

@@ -159,17 +159,26 @@ def deparse(
     bank: int,
     config: ConfigState,
     outputs: int = 1,
+    window_length: int | None = None,
+    egress: bool = False,
 ) -> DeparseResult:
-    """doc/deparser.rst "Header", "Pop and push" and "Drops". outputs is 1 on the NIC build, 4 on the switch."""
-    row = lay.DEPARSE.unpack(config.deparse.get((module, bank), 0))
+    """doc/deparser.rst "Header", "Pop and push" and "Drops". outputs is 1 on the NIC build, 4 on the switch.
+
+    length is the frame length that pushed length fields are computed from,
+    and window_length the header bytes in the window, min(length, 256)
+    unless given. The egress deparser has one output and its own programs.
+    """
+    tables = config.egress if egress else config
+    row = lay.DEPARSE.unpack(tables.deparse.get((module, bank), 0))
     control = vector.m[1]
 
     # Drops in order
     if control & c.M1_DROP:
         return DeparseResult(c.DROP_PROGRAM)
-    if config.ecc_of(c.RES_DEPARSE, 0, (module, bank)) == ECC_DOUBLE:
+    flag = c.EGRESS_RAM_FLAG if egress else 0
+    if config.ecc_of(c.RES_DEPARSE | flag, 0, (module, bank)) == ECC_DOUBLE:
         return DeparseResult(c.DROP_ECC, ecc_double=True)
-    limit = min(length, c.WINDOW_BYTES)
+    limit = min(length, c.WINDOW_BYTES) if window_length is None else window_length
     popped = 0
     if control & c.M1_POP_EN:
         # Only the bits that number a parse step are read

@@ -141,24 +141,32 @@ def packed(name: str, fields) -> Layout:
 BUCKET_BITS = (c.EXACT_BUCKETS - 1).bit_length()
 STASH_BITS = (c.STASH_ENTRIES - 1).bit_length()
 TERNARY_BITS = (c.TERNARY_ENTRIES - 1).bit_length()
-SEGMENT = packed(
-    "segment",
-    [
-        ("exact_base", BUCKET_BITS),
-        ("exact_count", BUCKET_BITS + 1),
-        ("stash_base", STASH_BITS),
-        ("stash_count", STASH_BITS + 1),
-        ("ternary_base", TERNARY_BITS),
-        ("ternary_count", TERNARY_BITS + 1),
-        ("default_action", 4),
-        ("sf0_offset", 15),
-        ("sf0_range", 16),
-        ("sf0_container", 6),
-        ("sf1_offset", 15),
-        ("sf1_range", 16),
-        ("sf1_container", 6),
-    ],
-)
+
+
+def segment_layout(name: str, sizes: c.StageSizes, stateful_bits: int) -> Layout:
+    return packed(
+        name,
+        [
+            ("exact_base", sizes.bucket_bits),
+            ("exact_count", sizes.bucket_bits + 1),
+            ("stash_base", sizes.stash_bits),
+            ("stash_count", sizes.stash_bits + 1),
+            ("ternary_base", sizes.ternary_bits),
+            ("ternary_count", sizes.ternary_bits + 1),
+            ("default_action", 4),
+            ("sf0_offset", stateful_bits),
+            ("sf0_range", stateful_bits + 1),
+            ("sf0_container", 6),
+            ("sf1_offset", stateful_bits),
+            ("sf1_range", stateful_bits + 1),
+            ("sf1_container", 6),
+        ],
+    )
+
+
+# The ingress stateful fields keep their full-size width at the reduced sizes
+SEGMENT = segment_layout("segment", c.INGRESS_SIZES, 15)
+EGRESS_SEGMENT = segment_layout("egress_segment", c.EGRESS_SIZES, c.EGRESS_SIZES.stateful_bits)
 ALU_INSTR = Layout("alu_instr", 18, [("op", 0, 4), ("a", 4, 7), ("b", 11, 7)])
 STATEFUL_INSTR = Layout(
     "stateful_instr",
@@ -225,6 +233,11 @@ ROW_BITS = {
     0x28: 32,
     0x30: DEPARSE.width,
 }
+
+# Rows under the egress select, where code 0x04 is the egress enable
+EGRESS_ROW_BITS = {res: ROW_BITS[res] for res in c.EGRESS_RESOURCE_DEPTH}
+EGRESS_ROW_BITS[0x04] = 1
+EGRESS_ROW_BITS[0x22] = EGRESS_SEGMENT.width
 
 
 def alu_instruction(row: int, alu: int) -> dict:

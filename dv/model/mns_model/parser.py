@@ -38,29 +38,31 @@ class ParseResult:
     headers: list = field(default_factory=list)
 
 
-def program(config: ConfigState, module: int, bank: int):
+def program(config: ConfigState, module: int, bank: int, egress: bool = False):
     """Unpacked rows of one program, kept until a row of it is written. Callers must not change them."""
-    rows = config.parse_programs.get((module, bank))
+    tables = config.egress if egress else config
+    rows = tables.parse_programs.get((module, bank))
     if rows is None:
         states = [
-            lay.PARSE_STATE.unpack(config.parse_state.get((module, bank, index), 0))
+            lay.PARSE_STATE.unpack(tables.parse_state.get((module, bank, index), 0))
             for index in range(N_PROGRAM_STATES)
         ]
         transitions = [
-            lay.PARSE_TRANS.unpack(config.parse_trans.get((module, bank, index), 0))
+            lay.PARSE_TRANS.unpack(tables.parse_trans.get((module, bank, index), 0))
             for index in range(N_PROGRAM_TRANSITIONS)
         ]
-        rows = config.parse_programs[(module, bank)] = (states, transitions)
+        rows = tables.parse_programs[(module, bank)] = (states, transitions)
     return rows
 
 
 # doc/parser.rst "ECC": state rows before transition rows, lowest index first
-def program_ecc_double(config: ConfigState, module: int, bank: int):
-    """RAM and row of the first program row with a double-bit error, or None."""
+def program_ecc_double(config: ConfigState, module: int, bank: int, egress: bool = False):
+    """RAM and row of the first program row with a double-bit error, or None. Egress RAMs have bit 7 set."""
     if not config.ecc:
         return None
-    keys = [(c.RES_PARSE_STATE, index) for index in range(N_PROGRAM_STATES)]
-    keys += [(c.RES_PARSE_TRANS, index) for index in range(N_PROGRAM_TRANSITIONS)]
+    flag = c.EGRESS_RAM_FLAG if egress else 0
+    keys = [(c.RES_PARSE_STATE | flag, index) for index in range(N_PROGRAM_STATES)]
+    keys += [(c.RES_PARSE_TRANS | flag, index) for index in range(N_PROGRAM_TRANSITIONS)]
     for res, index in keys:
         if config.ecc_of(res, 0, (module, bank, index)) == ECC_DOUBLE:
             return res, index * PROGRAM_ROW_STRIDE + module * 2 + bank

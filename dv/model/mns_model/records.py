@@ -18,8 +18,11 @@ CAUSE_EARLY_LAST = 7
 CAUSE_MISSING_LAST = 8
 CAUSE_START_INSIDE = 9
 CAUSE_NO_START = 10
+CAUSE_EGRESS_STAGE = 11
+CAUSE_BANK_BUSY = 12
 
-ZERO_FIELDS_MASK = (0xF << 48) | (0x3F << 32) | (0x7FF << 5)
+# Bit 48 is the egress select, a zero field in release 1.0
+ZERO_FIELDS_MASK = (0x7 << 49) | (0x3F << 32) | (0x7FF << 5)
 
 
 @dataclass
@@ -32,13 +35,16 @@ class Record:
     index: int = 0
     data: list = field(default_factory=list)
     comment: str = ""
+    egress: int = 0
 
     @property
     def length(self) -> int:
         return len(self.data)
 
     def header(self) -> int:
-        return encode_header(self.opcode, self.resource, self.stage, self.module, self.bank, self.index, self.length)
+        return encode_header(
+            self.opcode, self.resource, self.stage, self.module, self.bank, self.index, self.length, self.egress
+        )
 
     def row(self) -> int:
         value = 0
@@ -52,10 +58,11 @@ class Record:
         return [(word, position == 0, position == len(words) - 1) for position, word in enumerate(words)]
 
 
-def encode_header(opcode, resource, stage, module, bank, index, length) -> int:
+def encode_header(opcode, resource, stage, module, bank, index, length, egress=0) -> int:
     return (
         (opcode & 0xF) << 60
         | (resource & 0xFF) << 52
+        | (egress & 1) << c.EGRESS_SELECT_BIT
         | (stage & 0x7) << 45
         | (module & 0x3F) << 39
         | (bank & 1) << 38
@@ -68,6 +75,7 @@ def decode_header(word: int) -> dict:
     return {
         "opcode": (word >> 60) & 0xF,
         "resource": (word >> 52) & 0xFF,
+        "egress": (word >> c.EGRESS_SELECT_BIT) & 1,
         "stage": (word >> 45) & 0x7,
         "module": (word >> 39) & 0x3F,
         "bank": (word >> 38) & 1,
@@ -148,15 +156,21 @@ class RecordDecoder:
             return CAUSE_ZERO_FIELD
         if fields["module"] > c.OPERATOR_MODULE:
             return CAUSE_MODULE
-        if opcode == c.OP_WRITE and fields["resource"] not in c.RESOURCE_DEPTH:
+        egress = opcode == c.OP_WRITE and fields["egress"]
+        depths = c.EGRESS_RESOURCE_DEPTH if egress else c.RESOURCE_DEPTH
+        if opcode == c.OP_WRITE and fields["resource"] not in depths:
             return CAUSE_RESOURCE
         if length > MAX_DATA_WORDS or (opcode != c.OP_WRITE and length != 0):
             return CAUSE_LENGTH
-        if opcode == c.OP_WRITE and fields["index"] >= c.RESOURCE_DEPTH[fields["resource"]]:
+        if opcode == c.OP_WRITE and fields["index"] >= depths[fields["resource"]]:
             return CAUSE_INDEX
-        # A stateful index names the ALU in bit 15 and the word below it
-        if opcode == c.OP_WRITE and fields["resource"] == c.RES_STATEFUL and fields["index"] & 0x7FFF >= c.STATEFUL_WORDS:
-            return CAUSE_INDEX
+        # A stateful index names the ALU in bit 15 and the word below it, bit 13 at egress
+        if opcode == c.OP_WRITE and fields["resource"] == c.RES_STATEFUL:
+            words = c.EGRESS_SIZES.stateful_words if egress else c.STATEFUL_WORDS
+            if fields["index"] & (0x1FFF if egress else 0x7FFF) >= words:
+                return CAUSE_INDEX
+        if egress and fields["resource"] in c.STAGE_RESOURCES and fields["stage"] >= c.N_EGRESS_STAGES:
+            return CAUSE_EGRESS_STAGE
         return None
 
     def push(self, word: int, start: bool, last: bool):
@@ -167,7 +181,8 @@ class RecordDecoder:
             self.header = None
             self.discarding = False
             cause = self.header_cause(word)
-            if cause is None:
+            # The framing causes are lower than the egress stage cause, so they win over it
+            if cause is None or cause == CAUSE_EGRESS_STAGE:
                 fields = decode_header(word)
                 if fields["length"] > 0 and last:
                     cause = CAUSE_EARLY_LAST
@@ -218,4 +233,5 @@ class RecordDecoder:
             bank=fields["bank"],
             index=fields["index"],
             data=list(words),
+            egress=fields["egress"],
         )

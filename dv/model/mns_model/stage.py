@@ -109,9 +109,32 @@ def h3_hash(way: int, key: int) -> int:
     return value
 
 
-def bucket_numbers(key: int, exact_base: int, exact_count: int):
+class Pipe:
+    """Sizes, segment layout and RAM numbers of the stages of one pipeline."""
+
+    def __init__(self, egress: bool, sizes: c.StageSizes, segment: lay.Layout, ram_base: int, hash_bits: int):
+        self.egress = egress
+        self.sizes = sizes
+        self.segment = segment
+        self.ram_base = ram_base
+        self.ram_flag = c.EGRESS_RAM_FLAG if egress else 0
+        self.hash_mask = (1 << hash_bits) - 1
+        self.bucket_mask = 2 * sizes.exact_buckets - 1
+        self.read_only_m = c.EGRESS_READ_ONLY_M if egress else ()
+
+    def tables(self, config: ConfigState, stage: int):
+        return (config.egress.stages if self.egress else config.stages)[stage]
+
+
+# doc/egress_pipeline.rst "Egress parser, stages and deparser": the low 8 bits of the same hashes
+INGRESS = Pipe(False, c.INGRESS_SIZES, lay.SEGMENT, 0x40, HASH_BITS)
+EGRESS = Pipe(True, c.EGRESS_SIZES, lay.EGRESS_SEGMENT, 0xC0, c.EGRESS_SIZES.bucket_bits)
+
+
+def bucket_numbers(key: int, exact_base: int, exact_count: int, pipe: Pipe = INGRESS):
     """Bucket of each way, one bit wider than a bucket number."""
-    return [(exact_base + (h3_hash(way, key) & (exact_count - 1))) & (2 * c.EXACT_BUCKETS - 1) for way in range(2)]
+    mask = pipe.hash_mask & (exact_count - 1)
+    return [(exact_base + (h3_hash(way, key) & mask)) & pipe.bucket_mask for way in range(2)]
 
 
 # doc/rows/stage.rst "Key extractor"
@@ -223,7 +246,7 @@ def vliw_program(row: int):
 
 
 def slot_keys(row: int):
-    """Lookup key of each valid slot of a bucket row, None for an invalid one."""
+    """Lookup key of each valid slot of a bucket row, None for an invalid one. Both pipelines have the same slots."""
     keys = bucket_cache.get(row)
     if keys is None:
         keys = []
@@ -291,17 +314,19 @@ class StageResult:
 
 
 # doc/stage.rst "Lookup", "Drops and range checks" and "Result and action"
-def run_stage(stage: int, vector: Vector, module: int, bank: int, config: ConfigState) -> StageResult:
-    tables = config.stages[stage]
+def run_stage(stage: int, vector: Vector, module: int, bank: int, config: ConfigState, pipe: Pipe = INGRESS) -> StageResult:
+    tables = pipe.tables(config, stage)
+    sizes = pipe.sizes
     overlay = (module, bank)
 
     marked = bool(config.ecc)
+    flag = pipe.ram_flag
 
     def ecc(resource, key):
-        return marked and config.ecc_of(resource, stage, key) == ECC_DOUBLE
+        return marked and config.ecc_of(resource | flag, stage, key) == ECC_DOUBLE
 
     # Overlay rows, reported as in doc/stage.rst "RAM numbers"
-    ram_base = 0x40 + 8 * stage
+    ram_base = pipe.ram_base + 8 * stage
     overlay_row = module * 2 + bank
     if marked:
         for offset, resource in enumerate((c.RES_KEY_EXTRACT, c.RES_KEY_MASK, c.RES_SEGMENT)):
@@ -309,7 +334,7 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
                 return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + offset, ecc_row=overlay_row)
     extract = lay.KEY_EXTRACT.unpack(tables.key_extract.get(overlay, 0))
     key_mask = tables.key_mask.get(overlay, 0)
-    segment = lay.SEGMENT.unpack(tables.segment.get(overlay, 0))
+    segment = pipe.segment.unpack(tables.segment.get(overlay, 0))
     key = build_key(vector, extract, key_mask, module)
 
     # Stateful address range checks, applied only if the instruction uses the ALU
@@ -317,24 +342,25 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     for container_field, offset_field, range_field in STATEFUL_FIELDS:
         value = vector.word(segment[container_field])
         offset, limit = segment[offset_field], segment[range_field]
-        valid = value < limit and offset + value < c.STATEFUL_WORDS
+        valid = value < limit and offset + value < sizes.stateful_words
         stateful_address.append(offset + value if valid else None)
 
     # Exact match over both ways
     hit, action_row = None, None
     if segment["exact_count"]:
-        buckets = bucket_numbers(key, segment["exact_base"], segment["exact_count"])
-        if any(bucket >= c.EXACT_BUCKETS for bucket in buckets):
+        exact_buckets = sizes.exact_buckets
+        buckets = bucket_numbers(key, segment["exact_base"], segment["exact_count"], pipe)
+        if any(bucket >= exact_buckets for bucket in buckets):
             return StageResult(c.DROP_PARTITION)
         for way, bucket in enumerate(buckets):
-            if ecc(c.RES_EXACT_BUCKET, way * c.EXACT_BUCKETS + bucket):
+            if ecc(c.RES_EXACT_BUCKET, way * exact_buckets + bucket):
                 return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + 3 + way, ecc_row=bucket)
         for way, bucket in enumerate(buckets):
-            row = tables.bucket.get(way * c.EXACT_BUCKETS + bucket, 0)
+            row = tables.bucket.get(way * exact_buckets + bucket, 0)
             for slot, slot_key in enumerate(slot_keys(row)):
                 if slot_key == key:
                     hit = f"exact way {way} bucket {bucket} slot {slot}"
-                    action_row = (way * c.EXACT_BUCKETS + bucket) * c.EXACT_SLOTS + slot
+                    action_row = (way * exact_buckets + bucket) * sizes.exact_slots + slot
                     break
             if hit:
                 break
@@ -342,21 +368,21 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     # Stash, masked with the packet's own range
     if hit is None:
         first = segment["stash_base"]
-        for index in range(first, min(first + segment["stash_count"], c.STASH_ENTRIES)):
+        for index in range(first, min(first + segment["stash_count"], sizes.stash_entries)):
             if slot_keys(tables.stash.get(index, 0))[0] == key:
-                hit, action_row = f"stash {index}", c.ACTION_STASH_FIRST + index
+                hit, action_row = f"stash {index}", sizes.action_stash_first + index
                 break
 
     # Ternary, masked with the packet's own range
     if hit is None:
         masked_key = key & ((1 << c.KEY_BITS) - 1)
         first = segment["ternary_base"]
-        end = min(first + segment["ternary_count"], c.TERNARY_ENTRIES)
+        end = min(first + segment["ternary_count"], sizes.ternary_entries)
         for index, entry_key, mask in ternary_entries(tables, module):
             if index >= end:
                 break
             if index >= first and not (masked_key ^ entry_key) & mask:
-                hit, action_row = f"ternary {index}", c.ACTION_TERNARY_FIRST + index
+                hit, action_row = f"ternary {index}", sizes.action_ternary_first + index
                 break
 
     # Action row, or the default action with zero data on a miss
@@ -384,7 +410,7 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     for index in range(2):
         address = stateful_address[index]
         if stateful[index]["op"] and ecc(c.RES_STATEFUL, (index, address)):
-            stateful_row = index * c.STATEFUL_WORDS + address
+            stateful_row = index * (8192 if pipe.egress else c.STATEFUL_WORDS) + address
             return StageResult(
                 c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 7, ecc_row=stateful_row
             )
@@ -393,14 +419,16 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
     if not alus and not stateful[0]["op"] and not stateful[1]["op"]:
         return StageResult(None, hit or "miss", action_index)
 
-    # ALUs read the vector as it arrived and write together
+    # ALUs read the vector as it arrived and write together, never a read-only M word
     before = Vector(list(vector.h), list(vector.w), list(vector.d), list(vector.m))
+    read_only = pipe.read_only_m
     for op, a, b, kind, index, width in alus:
         a_value = operand(before, a, width, action_data, kind)
         b_value = operand(before, b, width, action_data, kind)
         result = alu(op, a_value, b_value, width)
         if kind == "M":
-            vector.m[index] = result
+            if index not in read_only:
+                vector.m[index] = result
             continue
         container = CONTAINER_BASE[kind] + index
         vector.set_container(container, result)
@@ -426,7 +454,7 @@ def run_stage(stage: int, vector: Vector, module: int, bank: int, config: Config
             if dst < c.N_W:
                 vector.w[dst] = returned
                 vector.written.add(c.FIRST_W + dst)
-            elif c.SELECT_M + 1 <= dst < c.SELECT_M + c.N_M:
+            elif c.SELECT_M + 1 <= dst < c.SELECT_M + c.N_M and dst - c.SELECT_M not in read_only:
                 vector.m[dst - c.SELECT_M] = returned
             else:
                 returned = None
