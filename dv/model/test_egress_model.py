@@ -1,0 +1,640 @@
+"""Reference model of the egress pass on known packets"""
+
+import pytest
+from scapy.layers.inet import IP, TCP, UDP
+from scapy.layers.l2 import Dot1Q, Ether
+from scapy.layers.vxlan import VXLAN
+
+from dv.model.image import ImageBuilder, data_slice, imm, key_bits, source, vliw_row, word_number
+from dv.model.mns_model import BlockModel, EgressScheduler, RecordDecoder, records
+from dv.model.mns_model import constants as c
+from dv.model.mns_model.egress_pass import held_record
+from dv.model.mns_model.stage import h3_hash_bits
+from dv.model.programs import (
+    ENCAP_OUTER_MAC,
+    ENCAP_SOURCE_IP,
+    ENCAP_SOURCE_MAC,
+    ENCAP_TEMPLATE,
+    IPV4,
+    TCP as TCP_STATE,
+    PassThrough,
+    VxlanDecap,
+    VxlanEncap,
+    build_image,
+    parse_graph,
+    stats_parse_graph,
+    write_parse_graph,
+)
+from dv.model.test_model import checksums_hold
+from dv.model.traffic import ip_text, mac_text, pad, stats_fields, stats_frame
+
+# Egress rows worked out from the egress resource table: 256 buckets of four slots in two ways, 16 stash entries
+EGRESS_TERNARY_ROW = 2064
+EGRESS_STATEFUL_ALU1 = 8192
+ACTION_DROP, ACTION_EDIT = 1, 2
+M1 = source("M1")
+ALL_BITS_32 = 0xFFFFFFFF
+
+
+def ingress_image(modules, builder=None) -> ImageBuilder:
+    """Tenant m on VLAN 100 + m with a pass-through ingress program in stage 0."""
+    builder = builder or ImageBuilder()
+    for module in modules:
+        builder.vlan_map(100 + module, module)
+        builder.module_enable(module)
+    build_image([PassThrough(module, 0) for module in modules], builder)
+    return builder
+
+
+def match_all(egress: ImageBuilder, stage: int, module: int, row: int, data: int = 0, bank: int = 0, index: int = 0):
+    """One ternary entry that every packet of the module hits, with its action row and VLIW row."""
+    egress.vliw(stage, module, bank, ACTION_EDIT, row)
+    egress.action(stage, EGRESS_TERNARY_ROW + index, ACTION_EDIT, data)
+    egress.ternary(stage, index, module, 0, 0)
+
+
+def model_of(builder: ImageBuilder, **options) -> BlockModel:
+    model = BlockModel(**options)
+    model.apply_records(builder.records)
+    assert not model.mgmt_errors, model.mgmt_errors
+    return model
+
+
+def enqueue(model: BlockModel, frame: bytes):
+    outcome = model.receive(frame)
+    assert outcome.reason is None, c.DROP_NAMES[outcome.reason]
+    return outcome
+
+
+def launch(model: BlockModel, outcome, delay: int = 2, usage=None, wait: int = 0):
+    """Launch the packet with the given queueing delay, wait cycles after its issue allows."""
+    cycle = outcome.buffer.enqueue + delay + 2 + wait
+    model.launch(outcome.module, cycle, delay=delay, usage=usage)
+    print(f"module {outcome.module}: launched in {cycle}, {outcome.egress.treatment}, reason {outcome.egress.reason}")
+    return outcome.egress
+
+
+def tagged_frame(vlan: int, *layers, size: int = 60, dst="02:00:00:00:00:01") -> bytes:
+    packet = Ether(dst=dst, src="02:00:00:00:00:02") / Dot1Q(vlan=vlan)
+    for layer in layers:
+        packet = packet / layer
+    return pad(packet, size)
+
+
+# Records under the egress select, doc/egress_pipeline.rst "Management records"
+def test_egress_record_encoding():
+    builder = ImageBuilder()
+    builder.egress_enable(3, 1)
+    builder.egress_view().stateful_word(2, 1, 5, 0x1234, module=3, bank=1)
+    builder.egress_view().exact_bucket(1, 1, 7, [None] * 4)
+    # Opcode 1, resource 0x04, egress select, module 3, bank 1, one data word
+    assert builder.records[0].header() == 0x1041_01C0_0000_0001
+    # Stage 2, index 8192 + 5 names word 5 of ALU 1
+    assert builder.records[1].header() == 0x1281_41C0_2005_0001
+    # Way 1 starts at index 256
+    assert builder.records[2].index == 256 + 7
+    model = model_of(builder)
+    assert model.config.egress.enable == {(3, 1): 1}
+    assert model.config.module_enable[3] == 0
+    assert model.config.egress.stages[2].stateful[1] == {5: 0x1234}
+    assert model.config.stages[2].stateful[1] == {}
+
+
+def header(resource, stage=0, index=0, length=1, egress=1, opcode=c.OP_WRITE):
+    return records.encode_header(opcode, resource, stage, 0, 0, index, length, egress)
+
+
+@pytest.mark.parametrize(
+    "word, cause",
+    [
+        (header(c.RES_SEGMENT) | 1 << 49, records.CAUSE_ZERO_FIELD),
+        (header(c.RES_VLAN_MAP), records.CAUSE_RESOURCE),
+        (header(c.RES_POLICER), records.CAUSE_RESOURCE),
+        (header(c.RES_EXACT_BUCKET, index=512), records.CAUSE_INDEX),
+        (header(c.RES_ACTION, index=2128), records.CAUSE_INDEX),
+        (header(c.RES_TERNARY, index=64), records.CAUSE_INDEX),
+        (header(c.RES_STATEFUL, index=16384), records.CAUSE_INDEX),
+        (header(c.RES_DEPARSE, index=1), records.CAUSE_INDEX),
+        (header(c.RES_SEGMENT, stage=4), records.CAUSE_EGRESS_STAGE),
+        (header(c.RES_SEGMENT, stage=4, index=1), records.CAUSE_INDEX),
+    ],
+)
+def test_egress_malformed_records(word, cause):
+    decoder = RecordDecoder()
+    decoder.push(word, True, False)
+    decoder.push(0, False, True)
+    assert [error.cause for error in decoder.errors] == [cause]
+
+
+def test_egress_select_ignored_by_control_records():
+    decoder = RecordDecoder()
+    record = decoder.push(header(0, stage=7, length=0, opcode=c.OP_COMMIT), True, True)
+    assert record is not None and not decoder.errors
+    # A stage above 3 is legal for an ingress record and for a resource outside the stages
+    assert decoder.push(header(c.RES_SEGMENT, stage=7, egress=0), True, False) is None
+    assert decoder.push(0, False, True) is not None
+    assert decoder.push(header(c.RES_DEPARSE, stage=7), True, False) is None
+    assert decoder.push(0, False, True) is not None
+    assert not decoder.errors
+    # Framing causes are lower than cause 11 and win
+    decoder.push(header(c.RES_SEGMENT, stage=5), True, True)
+    assert decoder.errors[-1].cause == records.CAUSE_EARLY_LAST
+
+
+# Pass-through and the egress enable
+def test_release_image_passes_every_packet_unchanged():
+    """With every egress enable clear the packet leaves as enqueued, also with egress tables loaded."""
+    builder = ingress_image([4])
+    egress = builder.egress_view()
+    write_parse_graph(egress, 4, 0, *parse_graph())
+    match_all(egress, 0, 4, vliw_row({"M1": ("or", M1, imm(c.M1_DROP))}))
+    egress.segment(0, 4, 0, ternary_count=1)
+    model = model_of(builder, credits_unlimited=True)
+    for size in (60, 256, 257, 1500):
+        frame = tagged_frame(104, IP(src="10.0.0.1", dst="10.0.0.2"), TCP(), size=size)
+        outcome = enqueue(model, frame)
+        result = launch(model, outcome)
+        assert (result.treatment, result.reason, result.packet) == ("passed through", None, frame)
+        assert result.correction == 0
+        model.transmitted(4, data=frame)
+    assert model.counters[4][c.COUNTER_TX_PACKETS] == 4
+    assert model.counters[4][c.COUNTER_TX_BYTES] == 60 + 256 + 257 + 1500
+    assert model.counters[4][21:27] == [0] * 6
+
+
+def ecn_program(egress: ImageBuilder, module: int, word: str, threshold: int, bank: int = 0):
+    """Mark CE (both ECN bits) when the metadata word is at or above the threshold."""
+    write_parse_graph(egress, module, bank, *parse_graph({IPV4: (("H2", 0),)}))
+    egress.key_extract(0, module, bank, pred_op=4, pred_a=word_number(word), pred_b_const=1, pred_const=threshold)
+    egress.key_mask(0, module, bank, key_bits(predicate=1))
+    egress.vliw(0, module, bank, ACTION_EDIT, vliw_row({"H2": ("or", source("H2"), imm(3))}))
+    egress.action(0, EGRESS_TERNARY_ROW + module, ACTION_EDIT)
+    egress.ternary(0, module, module, key_bits(predicate=1), key_bits(predicate=1))
+    egress.segment(0, module, bank, ternary_base=module, ternary_count=1)
+
+
+def ecn_frame(vlan: int, size: int = 100) -> bytes:
+    return tagged_frame(vlan, IP(src="10.1.0.1", dst="10.1.0.2", tos=0x28), TCP(sport=7, dport=8), size=size)
+
+
+def marked(frame: bytes) -> bytes:
+    """The frame with ECN set to CE and its IPv4 checksum recomputed by scapy."""
+    packet = Ether(frame)
+    packet[IP].tos |= 3
+    del packet[IP].chksum
+    return bytes(packet)
+
+
+def test_ecn_by_queueing_delay():
+    builder = ingress_image([5])
+    ecn_program(builder.egress_view(), 5, "M3", 400)
+    builder.egress_enable(5, 0)
+    model = model_of(builder, credits_unlimited=True)
+    frame = ecn_frame(105)
+    for delay, expected in ((2, frame), (399, frame), (400, marked(frame)), (100000, marked(frame))):
+        result = launch(model, enqueue(model, frame), delay=delay)
+        assert result.metadata[2] == delay
+        assert result.packet == expected
+        assert checksums_hold(result.packet)
+        model.transmitted(5, data=expected)
+
+    # The delay must lie between 2 and K - Q - 2
+    outcome = enqueue(model, frame)
+    with pytest.raises(AssertionError, match="queueing delay"):
+        model.launch(5, outcome.buffer.enqueue + 10, delay=9)
+
+
+def test_ecn_by_buffer_usage():
+    """Three 100-byte packets hold one cell each, so the first launch may see 3 and not 4."""
+    builder = ingress_image([6])
+    ecn_program(builder.egress_view(), 6, "M4", 3)
+    builder.egress_enable(6, 0)
+    model = model_of(builder, credits_unlimited=True)
+    frame = ecn_frame(106)
+    outcomes = [enqueue(model, frame) for _ in range(3)]
+    last = outcomes[2].buffer.enqueue
+
+    # Issued after the third enqueue, the first packet may see its module at 3 cells
+    delay = last + 2 - outcomes[0].buffer.enqueue
+    with pytest.raises(AssertionError, match="usage 4"):
+        launch(model, outcomes[0], delay=delay, usage=4)
+    assert outcomes[0].egress is None
+    first = launch(model, outcomes[0], delay=delay, usage=3)
+    assert first.metadata[3] == 3 and first.packet == marked(frame)
+
+    # The first one has left and its cells are back
+    model.transmitted(6, data=marked(frame))
+    second = launch(model, outcomes[1], delay=last + 10 - outcomes[1].buffer.enqueue, usage=2)
+    assert second.packet == frame
+
+
+def test_egress_acl_drop_and_counters():
+    """A deny rule on the destination drops as a program drop, counted at index 26, and gives the credit back."""
+    builder = ingress_image([7])
+    egress = builder.egress_view()
+    write_parse_graph(egress, 7, 0, *parse_graph({IPV4: (("W1", 16),)}))
+    egress.key_extract(0, 7, 0, w1_sel=1)
+    egress.key_mask(0, 7, 0, key_bits(w1=ALL_BITS_32))
+    egress.vliw(0, 7, 0, ACTION_DROP, vliw_row({"M1": ("or", M1, imm(c.M1_DROP))}))
+    egress.action(0, EGRESS_TERNARY_ROW, ACTION_DROP)
+    egress.ternary(0, 0, 7, key_bits(w1=0x0A_00_00_09), key_bits(w1=ALL_BITS_32))
+    egress.segment(0, 7, 0, ternary_count=1)
+    builder.egress_enable(7, 0)
+    model = model_of(builder)
+    model.credit(7, 2, 0)
+
+    denied = tagged_frame(107, IP(src="10.0.0.1", dst="10.0.0.9"), UDP(), size=80)
+    allowed = tagged_frame(107, IP(src="10.0.0.1", dst="10.0.0.8"), UDP(), size=90)
+    first, second = enqueue(model, denied), enqueue(model, allowed)
+    result = launch(model, first)
+    assert (result.reason, result.packet, result.correction) == (c.DROP_PROGRAM, None, 0)
+    assert result.landed_length == 80
+    assert model.counters[7][26] == 1 and model.counters[7][3 + c.DROP_PROGRAM] == 0
+    # The credit comes back at the landing, K + 61
+    assert model.credit_log[7][-1] == (result.launch + 61, 3)
+    assert launch(model, second).packet == allowed
+    model.transmitted(7, data=allowed)
+    assert model.counters[7][c.COUNTER_TX_PACKETS] == 1 and model.counters[7][c.COUNTER_TX_BYTES] == 90
+    assert model.pending() == 0
+
+
+def test_drop_mode_at_the_egress_launch():
+    """A packet queued before drop mode on is dropped at its launch as module reloading, counted at 21."""
+    builder = ingress_image([8])
+    model = model_of(builder)
+    model.credit(8, 1, 0)
+    frame = tagged_frame(108, IP(), UDP())
+    first, second = enqueue(model, frame), enqueue(model, frame)
+    model.apply_records([records.Record(c.OP_DROP_ON, module=8)])
+    assert enqueue_refused(model, frame) == c.DROP_MODULE_RELOAD
+
+    # Issued before drop mode, so its credit was spent and comes back at landing
+    model.launch(8, second.buffer.enqueue + 4, credit_spent=True)
+    result = first.egress
+    assert (result.treatment, result.reason) == ("dropped", c.DROP_MODULE_RELOAD)
+    assert model.counters[8][21] == 1 and model.counters[8][3 + c.DROP_MODULE_RELOAD] == 1
+    assert model.credit_log[8][-1] == (result.launch + 61, 2)
+
+    # Issued in drop mode, so no credit was spent and none comes back
+    model.launch(8, second.buffer.enqueue + 5)
+    assert second.egress.reason == c.DROP_MODULE_RELOAD and not second.egress.credit_spent
+    assert model.counters[8][21] == 2 and len(model.credit_log[8]) == 2
+    assert model.pending() == 0
+
+
+def enqueue_refused(model: BlockModel, frame: bytes):
+    return model.receive(frame).reason
+
+
+def encap_template_packet(remote: int, vni: int, inner: bytes) -> bytes:
+    outer = (
+        Ether(dst=mac_text(ENCAP_OUTER_MAC), src=mac_text(ENCAP_SOURCE_MAC))
+        / IP(src=ip_text(ENCAP_SOURCE_IP), dst=ip_text(remote), ttl=64, flags="DF", id=0)
+        / UDP(sport=0xC000, dport=4789, chksum=0)
+        / VXLAN(vni=vni, flags=0x08)
+    )
+    return bytes(outer / inner)
+
+
+def egress_encap(egress: ImageBuilder, module: int, remote: int, vni: int):
+    """A 50-byte VXLAN push on every packet, the remote address and VNI from the action data."""
+    write_parse_graph(egress, module, 0, *parse_graph())
+    row = vliw_row(
+        {
+            "W5": ("set", data_slice(0), 0),
+            "W6": ("set", data_slice(1), 0),
+            "M1": ("or", M1, imm(c.M1_PUSH_EN)),
+        }
+    )
+    match_all(egress, 0, module, row, remote | (vni << 8) << 32)
+    egress.segment(0, module, 0, ternary_count=1)
+    egress.deparse(module, 0, ENCAP_TEMPLATE, push_len=50, ipv4_offset=14, udp_offset=34, fields=(("W5", 30), ("W6", 46)))
+
+
+def test_vxlan_push_at_egress_after_an_ingress_pop():
+    builder = ImageBuilder()
+    builder.vni_map(0, 0x4321, 9)
+    builder.module_enable(9)
+    build_image([VxlanDecap(9, 1, [0x4321])], builder)
+    egress_encap(builder.egress_view(), 9, 0xC0A80105, 0x777)
+    builder.egress_enable(9, 0)
+    model = model_of(builder, credits_unlimited=True)
+    for size in (60, 200, 300, 1500):
+        inner = pad(Ether(dst="02:00:00:00:00:05") / IP(src="1.1.1.1", dst="2.2.2.2") / TCP(dport=80), size)
+        outer = Ether() / IP(src="9.9.9.9", dst="8.8.8.8") / UDP(sport=5555, dport=4789, chksum=0) / VXLAN(vni=0x4321)
+        outcome = enqueue(model, bytes(outer / inner))
+        assert outcome.packet == inner and outcome.header_length == min(size + 50, 256) - 50
+        result = launch(model, outcome)
+        expected = encap_template_packet(0xC0A80105, 0x777, inner)
+        assert result.packet == expected
+        assert result.landed_length == size + 50 and result.correction == 50
+        assert checksums_hold(result.packet)
+        model.transmitted(9, data=expected)
+    assert model.counters[9][c.COUNTER_TX_BYTES] == 60 + 200 + 300 + 1500 + 4 * 50
+
+
+def test_pop_at_egress_after_an_ingress_push():
+    """The ingress pushes VXLAN, the egress pops to the inner Ethernet header, and the frame comes back."""
+    tunnels = {0x020000000077: (0xC0A80009, 0xABCDE)}
+    builder = ImageBuilder()
+    builder.vlan_map(110, 10)
+    builder.module_enable(10)
+    build_image([VxlanEncap(10, 0, tunnels)], builder)
+    egress = builder.egress_view()
+    write_parse_graph(egress, 10, 0, *parse_graph(vxlan=True))
+    match_all(egress, 2, 10, vliw_row({"M1": ("or", M1, imm(c.M1_POP_EN | 4 << c.M1_POP_HDR_SHIFT))}))
+    egress.segment(2, 10, 0, ternary_count=1)
+    builder.egress_enable(10, 0)
+    model = model_of(builder, credits_unlimited=True)
+    for size in (60, 206, 207, 256, 1000):
+        frame = tagged_frame(110, IP(src="10.1.1.1", dst="10.2.2.2"), TCP(), size=size, dst="02:00:00:00:00:77")
+        outcome = enqueue(model, frame)
+        assert len(outcome.packet) == size + 50
+        result = launch(model, outcome)
+        assert result.packet == frame and result.correction == -50
+        model.transmitted(10, data=frame)
+
+    # A pop to a header that was not parsed is a program drop
+    builder = ImageBuilder()
+    match_all(builder.egress_view(), 2, 10, vliw_row({"M1": ("or", M1, imm(c.M1_POP_EN | 6 << c.M1_POP_HDR_SHIFT))}))
+    model.apply_records(builder.records)
+    result = launch(model, enqueue(model, tagged_frame(110, IP(), TCP(), dst="02:00:00:00:00:77")))
+    assert result.reason == c.DROP_PROGRAM and model.counters[10][26] == 1
+
+
+def test_bridged_word_from_ingress_to_egress():
+    """M7 set at ingress is M2 at egress, written into the IPv4 destination."""
+    builder = ImageBuilder()
+    builder.vlan_map(111, 11)
+    builder.module_enable(11)
+    write_parse_graph(builder, 11, 0, *parse_graph())
+    builder.vliw(0, 11, 0, ACTION_EDIT, vliw_row({"M7": ("set", data_slice(0), 0)}))
+    builder.action(0, c.ACTION_TERNARY_FIRST, ACTION_EDIT, 0x0A0B0C0D)
+    builder.ternary(0, 0, 11, 0, 0)
+    builder.segment(0, 11, 0, ternary_count=1)
+    egress = builder.egress_view()
+    write_parse_graph(egress, 11, 0, *parse_graph({IPV4: (("W1", 16),)}))
+    match_all(egress, 3, 11, vliw_row({"W1": ("set", source("M2"), 0)}))
+    egress.segment(3, 11, 0, ternary_count=1)
+    builder.egress_enable(11, 0)
+    model = model_of(builder, credits_unlimited=True)
+
+    frame = tagged_frame(111, IP(src="10.0.0.1", dst="10.0.0.2"), TCP(sport=1, dport=2), size=120)
+    outcome = enqueue(model, frame)
+    assert outcome.packet == frame and outcome.bridged == 0x0A0B0C0D
+    result = launch(model, outcome)
+    assert result.metadata[1] == 0x0A0B0C0D
+    expected = Ether(frame)
+    expected[IP].dst = "10.11.12.13"
+    del expected[IP].chksum
+    del expected[TCP].chksum
+    assert result.packet == bytes(expected)
+
+
+def stateful_model(offset: int = 100, word_range: int = 16, initial=((0, 5, 1000),)):
+    """Egress stage 1: array 0 adds the stats value, array 1 keeps the maximum, both return the new word."""
+    builder = ingress_image([12])
+    egress = builder.egress_view()
+    write_parse_graph(egress, 12, 0, *stats_parse_graph())
+    stateful = (
+        {"op": "add", "operand": source("W9"), "dst_en": 1, "dst": 9, "return_new": 1},
+        {"op": "max", "operand": source("W9"), "dst_en": 1, "dst": 10, "return_new": 1},
+    )
+    match_all(egress, 1, 12, vliw_row({}, stateful))
+    index_word = word_number("H9")
+    egress.segment(
+        1,
+        12,
+        0,
+        ternary_count=1,
+        sf0_offset=offset,
+        sf0_range=word_range,
+        sf0_container=index_word,
+        sf1_offset=offset,
+        sf1_range=word_range,
+        sf1_container=index_word,
+    )
+    for alu, index, value in initial:
+        egress.stateful_word(1, alu, offset + index, value, module=12)
+    builder.egress_enable(12, 0)
+    return model_of(builder, credits_unlimited=True)
+
+
+def test_egress_stateful_counter_on_consecutive_launches():
+    """Three packets on one word launched in consecutive cycles see each other's updates in launch order."""
+    model = stateful_model()
+    values = (7, 3, 20)
+    outcomes = [enqueue(model, stats_frame(112, 1, 5, value)) for value in values]
+    first = outcomes[-1].buffer.enqueue + 4
+    for position, outcome in enumerate(outcomes):
+        model.launch(12, first + position)
+    total, largest = 1000, 0
+    for value, outcome in zip(values, outcomes):
+        total, largest = total + value, max(largest, value)
+        assert stats_fields(outcome.egress.packet)[2:] == (total, largest)
+        assert checksums_hold(outcome.egress.packet)
+    assert model.config.egress.stages[1].stateful[0][105] == 1030
+    assert model.config.egress.stages[1].stateful[1][105] == 20
+    assert model.config.stages[1].stateful[0] == {}
+    assert [(update.old, update.new) for _, update in model.egress_stateful_log][::2] == [
+        (1000, 1007),
+        (1007, 1010),
+        (1010, 1030),
+    ]
+
+
+def test_egress_stateful_index_on_the_segment_limit():
+    model = stateful_model(initial=())
+    assert stats_fields(launch(model, enqueue(model, stats_frame(112, 1, 15, 4))).packet)[2:] == (4, 4)
+    result = launch(model, enqueue(model, stats_frame(112, 1, 16, 4)))
+    assert result.reason == c.DROP_STATEFUL_RANGE and model.counters[12][24] == 1
+
+    # Offset plus index must stay below 8,192 even inside the range
+    model = stateful_model(offset=8190, initial=())
+    assert stats_fields(launch(model, enqueue(model, stats_frame(112, 1, 1, 9))).packet)[2:] == (9, 9)
+    assert model.config.egress.stages[1].stateful[0] == {8191: 9}
+    assert launch(model, enqueue(model, stats_frame(112, 1, 2, 9))).reason == c.DROP_STATEFUL_RANGE
+
+
+def test_egress_program_off_beside_one_on():
+    builder = ingress_image([13, 14])
+    build_image([PassThrough(14, 0, bank=1)], builder)
+    egress = builder.egress_view()
+    for module in (13, 14):
+        write_parse_graph(egress, module, 0, *parse_graph({IPV4: (("H2", 0),)}))
+        match_all(egress, 0, module, vliw_row({"H2": ("or", source("H2"), imm(3))}), index=module)
+        egress.segment(0, module, 0, ternary_base=module, ternary_count=1)
+    builder.egress_enable(13, 0)
+    builder.egress_enable(14, 0, enable=False)
+    model = model_of(builder, credits_unlimited=True)
+    on, off = ecn_frame(113), ecn_frame(114)
+    assert launch(model, enqueue(model, on)).packet == marked(on)
+    assert launch(model, enqueue(model, off)).packet == off
+
+    # The enable is per bank, and the packet keeps the bank it had at ingress
+    builder = ImageBuilder()
+    builder.egress_enable(14, 1)
+    model.apply_records(builder.records)
+    queued = enqueue(model, off)
+    model.apply_records([records.Record(c.OP_COMMIT, module=14)])
+    assert launch(model, queued).treatment == "passed through"
+    result = launch(model, enqueue(model, off))
+    assert result.bank == 1 and result.reason == c.DROP_PARSE_ERROR and model.counters[14][22] == 1
+
+
+def test_egress_partition_violation():
+    """Base 255 and 256 buckets reach bucket 256 and up unless a way's low hash byte is zero."""
+    builder = ingress_image([15])
+    egress = builder.egress_view()
+    write_parse_graph(egress, 15, 0, *parse_graph({TCP_STATE: (("H0", 2),)}))
+    egress.key_extract(0, 15, 0, h0_sel=0)
+    egress.key_mask(0, 15, 0, key_bits(h0=0xFFFF))
+    egress.segment(0, 15, 0, exact_base=255, exact_count=256)
+    builder.egress_enable(15, 0)
+    model = model_of(builder, credits_unlimited=True)
+    key = 80 | 15 << c.KEY_BITS
+    assert all(h3_hash_bits(way, key) & 0xFF for way in range(2))
+    frame = tagged_frame(115, IP(), TCP(dport=80))
+    assert launch(model, enqueue(model, frame)).reason == c.DROP_PARTITION
+    assert model.counters[15][23] == 1
+
+    # The whole egress table from bucket 0 is in range, and a miss takes the default action
+    builder = ImageBuilder()
+    builder.egress_view().segment(0, 15, 0, exact_base=0, exact_count=256)
+    model.apply_records(builder.records)
+    assert launch(model, enqueue(model, frame)).packet == frame
+
+
+def test_egress_double_bit_error_in_a_vliw_row():
+    builder = ingress_image([16])
+    egress = builder.egress_view()
+    write_parse_graph(egress, 16, 0, *parse_graph())
+    egress.segment(1, 16, 0, default_action=3)
+    builder.egress_enable(16, 0)
+    model = model_of(builder, credits_unlimited=True)
+    model.config.arm_injection(c.RES_VLIW, 1, single=False, double=True, egress=True)
+    row = ImageBuilder()
+    row.egress_view().vliw(1, 16, 0, 3, 0)
+    model.apply_records(row.records)
+    frame = tagged_frame(116, IP(), UDP())
+    assert launch(model, enqueue(model, frame)).reason == c.DROP_ECC
+    assert model.counters[16][25] == 1
+    # RAM 0xC0 + 8 * stage + 6, row (module * 2 + bank) * 16 + action
+    assert model.ecc_log == (0xC0 + 8 + 6, (16 * 2) * 16 + 3, 16)
+
+
+@pytest.mark.parametrize("size", [257, 300, 511, 1000, 1500])
+def test_window_length_through_a_pass_through_egress_program(size):
+    """Ingress pops and pushes move the header end off byte 256, every byte must still arrive."""
+    tunnels = {0x020000000077: (0xC0A80009, 0xABCDE)}
+    builder = ImageBuilder()
+    builder.vni_map(0, 0x4321, 17)
+    builder.vlan_map(118, 18)
+    for module in (17, 18):
+        builder.module_enable(module)
+    build_image([VxlanDecap(17, 1, [0x4321]), VxlanEncap(18, 0, tunnels)], builder)
+    egress = builder.egress_view()
+    for module in (17, 18):
+        write_parse_graph(egress, module, 0, *parse_graph())
+        builder.egress_enable(module, 0)
+    model = model_of(builder, credits_unlimited=True)
+
+    # Pop at ingress: header of 256 - 50 bytes, then the payload
+    inner = pad(Ether(dst="02:00:00:00:00:05") / IP(src="1.1.1.1", dst="2.2.2.2") / TCP(dport=80), size - 50)
+    outer = Ether() / IP(src="9.9.9.9", dst="8.8.8.8") / UDP(sport=5555, dport=4789, chksum=0) / VXLAN(vni=0x4321)
+    outcome = enqueue(model, bytes(outer / inner))
+    assert outcome.header_length == 206
+    result = launch(model, outcome)
+    assert result.window_length == 206 and result.packet == inner
+
+    # Push at ingress: header of 306 bytes, the last 50 in header cell 1
+    frame = tagged_frame(118, IP(src="10.1.1.1", dst="10.2.2.2"), TCP(), size=size, dst="02:00:00:00:00:77")
+    outcome = enqueue(model, frame)
+    assert outcome.header_length == 306
+    result = launch(model, outcome)
+    expected = encap_template_packet(0xC0A80009, 0xABCDE, frame)
+    assert result.window_length == 256 and result.packet == expected
+    assert result.landed_length == size + 50 and result.correction == 0
+
+
+def test_dwrr_deficit_correction_at_landing():
+    """Worked by hand from doc/egress_pipeline.rst "Scheduler and issue"."""
+    scheduler = EgressScheduler(use_credits=False)
+    scheduler.quantum[1] = 1000
+    scheduler.quantum[2] = 1000
+    for _ in range(3):
+        scheduler.enqueue(1, 600)
+        scheduler.enqueue(2, 600)
+    # Module 1 becomes current with 1000, sends 600 and keeps 400
+    assert scheduler.decide()[0] == 1 and scheduler.deficit[1] == 400
+    # A push of 64 bytes lands: 400 - 64
+    scheduler.land(1, 64)
+    assert scheduler.deficit[1] == 336
+    # 336 is short of 600, so module 2 takes over with 1000 and sends
+    assert scheduler.decide()[0] == 2 and scheduler.deficit[2] == 400
+    # A pop of 255 bytes lands: 400 + 255 pays for the next packet in this turn
+    scheduler.land(2, -255)
+    assert scheduler.decide()[0] == 2 and scheduler.deficit[2] == 55
+    # Module 1 again: 336 + 1000 - 600
+    assert scheduler.decide()[0] == 1 and scheduler.deficit[1] == 736
+    assert scheduler.decide()[0] == 1 and scheduler.deficit[1] == 136
+
+    # A queue that runs empty with a debt keeps it, a positive deficit is cleared
+    scheduler.land(1, 200)
+    assert scheduler.deficit[1] == -64
+    assert scheduler.decide()[0] == 2 and scheduler.deficit[2] == 455
+    assert scheduler.decide() is None
+    assert scheduler.deficit[2] == 0
+    assert scheduler.deficit[1] == -64
+    # Back with a packet, module 1 starts its turn from -64 + 1000
+    scheduler.enqueue(1, 600)
+    assert scheduler.decide()[0] == 1 and scheduler.deficit[1] == 336
+
+
+def test_drop_mode_queue_needs_no_credit():
+    scheduler = EgressScheduler()
+    scheduler.enqueue(3, 60)
+    assert scheduler.decide() is None
+    scheduler.drop_mode[3] = True
+    assert scheduler.decide()[0] == 3 and scheduler.credits[3] == 0
+
+
+def test_counted_commit_done():
+    """D = max(F + 105, X + 2), with X the landing K + 61 of the last old-bank packet."""
+    builder = ingress_image([19])
+    model = model_of(builder, credits_unlimited=True)
+    frame = tagged_frame(119, IP(), UDP())
+    first, second = enqueue(model, frame), enqueue(model, frame)
+    model.apply_records([records.Record(c.OP_COMMIT, module=19)])
+    flip = second.launch + 10
+    build_image([PassThrough(19, 0, bank=1)], model_builder := ImageBuilder())
+    model.apply_records(model_builder.records)
+    third = enqueue(model, frame)
+    assert (first.bank, second.bank, third.bank) == (0, 0, 1)
+
+    # Not decided while an old-bank packet waits in its queue
+    assert model.commit_done(19, flip) is None
+    model.launch(19, first.buffer.enqueue + 4)
+    assert model.commit_done(19, flip) is None
+    launch_cycle = third.buffer.enqueue + 50
+    model.launch(19, launch_cycle)
+    assert model.commit_done(19, flip) == max(flip + 105, launch_cycle + 61 + 2)
+    assert model.commit_done(19, launch_cycle + 1000) == launch_cycle + 1000 + 105
+    assert model.egress_bank_counts(19, launch_cycle + 60) == [1, 1]
+    assert model.egress_bank_counts(19, launch_cycle + 61) == [0, 1]
+
+    # A packet dropped in the ingress pipeline leaves the count at its release request, L + 98
+    model.apply_records([records.Record(c.OP_DROP_ON, module=19)])
+    assert model.counts_zero(19) is None
+    model.launch(19, launch_cycle + 1)
+    assert third.egress.reason == c.DROP_MODULE_RELOAD
+    assert model.counts_zero(19) == launch_cycle + 1 + 61 + 2
+
+
+def test_bank_hold_limit():
+    """Commit done in w + LIMIT - 1 issues the held record, in w + LIMIT it comes too late."""
+    assert held_record(1000, 1000 + 4095) == ("issued", 1000 + 4096)
+    assert held_record(1000, 1000 + 4096) == ("refused", 1000 + 4096)
+    assert held_record(1000, 500) == ("issued", 1000)
+    assert held_record(1000, None, limit=10) == ("refused", 1010)
+    assert held_record(1000, 1009, limit=10) == ("issued", 1010)
