@@ -638,3 +638,25 @@ def test_bank_hold_limit():
     assert held_record(1000, 500) == ("issued", 1000)
     assert held_record(1000, None, limit=10) == ("refused", 1010)
     assert held_record(1000, 1009, limit=10) == ("issued", 1010)
+
+
+def test_metadata_words_at_egress():
+    """M0 holds the enqueued length and the module, and an ALU for M3 or M4 writes nothing."""
+    builder = ingress_image([20])
+    egress = builder.egress_view()
+    write_parse_graph(egress, 20, 0, *parse_graph({IPV4: (("W0", 12), ("W1", 16))}))
+    match_all(egress, 0, 20, vliw_row({"M3": ("set", imm(1), 0), "M4": ("set", imm(1), 0), "M5": ("set", imm(9), 0)}))
+    egress.segment(0, 20, 0, ternary_count=1)
+    match_all(egress, 1, 20, vliw_row({"W0": ("add", source("M4"), source("M0")), "W1": ("add", source("M3"), source("M5"))}))
+    egress.segment(1, 20, 0, ternary_count=1)
+    builder.egress_enable(20, 0)
+    model = model_of(builder, credits_unlimited=True)
+    frame = tagged_frame(120, IP(src="10.0.0.1", dst="10.0.0.2"), UDP(sport=3, dport=4), size=80)
+    result = launch(model, enqueue(model, frame), delay=1000, usage=1)
+    expected = Ether(frame)
+    # M0 is 80 bytes, output 0 and module 20 in bits 29:24, plus a usage of 1
+    expected[IP].src = "20.0.0.81"
+    expected[IP].dst = ip_text(1000 + 9)
+    del expected[IP].chksum
+    del expected[UDP].chksum
+    assert result.packet == bytes(expected)
