@@ -1,12 +1,14 @@
 """Reference model of the egress pass on known packets"""
 
+import random
+
 import pytest
 from scapy.layers.inet import IP, TCP, UDP
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.layers.vxlan import VXLAN
 
 from dv.model.image import ImageBuilder, data_slice, imm, key_bits, source, vliw_row, word_number
-from dv.model.mns_model import BlockModel, EgressScheduler, RecordDecoder, records
+from dv.model.mns_model import BlockModel, EgressScheduler, Launch, RecordDecoder, records
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.egress_pass import held_record
 from dv.model.mns_model.stage import h3_hash_bits
@@ -17,6 +19,7 @@ from dv.model.programs import (
     ENCAP_TEMPLATE,
     IPV4,
     TCP as TCP_STATE,
+    L2Forward,
     PassThrough,
     VxlanDecap,
     VxlanEncap,
@@ -25,8 +28,8 @@ from dv.model.programs import (
     stats_parse_graph,
     write_parse_graph,
 )
-from dv.model.test_model import checksums_hold
-from dv.model.traffic import ip_text, mac_text, pad, stats_fields, stats_frame
+from dv.model.test_model import TENANT_IMAGE, checksums_hold
+from dv.model.traffic import frame_for, ip_text, mac_text, pad, random_size, stats_fields, stats_frame, tenant_set
 
 # Egress rows worked out from the egress resource table: 256 buckets of four slots in two ways, 16 stash entries
 EGRESS_TERNARY_ROW = 2064
@@ -308,7 +311,8 @@ def egress_encap(egress: ImageBuilder, module: int, remote: int, vni: int):
     )
     match_all(egress, 0, module, row, remote | (vni << 8) << 32)
     egress.segment(0, module, 0, ternary_count=1)
-    egress.deparse(module, 0, ENCAP_TEMPLATE, push_len=50, ipv4_offset=14, udp_offset=34, fields=(("W5", 30), ("W6", 46)))
+    fields = (("W5", 30), ("W6", 46))
+    egress.deparse(module, 0, ENCAP_TEMPLATE, push_len=50, ipv4_offset=14, udp_offset=34, fields=fields)
 
 
 def test_vxlan_push_at_egress_after_an_ingress_pop():
@@ -426,8 +430,7 @@ def test_egress_stateful_counter_on_consecutive_launches():
     values = (7, 3, 20)
     outcomes = [enqueue(model, stats_frame(112, 1, 5, value)) for value in values]
     first = outcomes[-1].buffer.enqueue + 4
-    for position, outcome in enumerate(outcomes):
-        model.launch(12, first + position)
+    model.run_launches(Launch(12, first + position) for position in range(3))
     total, largest = 1000, 0
     for value, outcome in zip(values, outcomes):
         total, largest = total + value, max(largest, value)
@@ -647,7 +650,8 @@ def test_metadata_words_at_egress():
     write_parse_graph(egress, 20, 0, *parse_graph({IPV4: (("W0", 12), ("W1", 16))}))
     match_all(egress, 0, 20, vliw_row({"M3": ("set", imm(1), 0), "M4": ("set", imm(1), 0), "M5": ("set", imm(9), 0)}))
     egress.segment(0, 20, 0, ternary_count=1)
-    match_all(egress, 1, 20, vliw_row({"W0": ("add", source("M4"), source("M0")), "W1": ("add", source("M3"), source("M5"))}))
+    readers = {"W0": ("add", source("M4"), source("M0")), "W1": ("add", source("M3"), source("M5"))}
+    match_all(egress, 1, 20, vliw_row(readers))
     egress.segment(1, 20, 0, ternary_count=1)
     builder.egress_enable(20, 0)
     model = model_of(builder, credits_unlimited=True)
@@ -660,3 +664,75 @@ def test_metadata_words_at_egress():
     del expected[IP].chksum
     del expected[UDP].chksum
     assert result.packet == bytes(expected)
+
+
+def test_ingress_pipeline_drop_leaves_the_count_at_its_release():
+    """A packet dropped in the ingress pipeline falls at L + 98, so commit done is max(F + 105, L + 100)."""
+    builder = ImageBuilder()
+    builder.vlan_map(121, 21)
+    builder.module_enable(21)
+    write_parse_graph(builder, 21, 0, *parse_graph())
+    builder.segment(0, 21, 0, default_action=ACTION_DROP)
+    builder.vliw(0, 21, 0, ACTION_DROP, vliw_row({"M1": ("or", M1, imm(c.M1_DROP))}))
+    model = model_of(builder, credits_unlimited=True)
+    outcome = model.receive(tagged_frame(121, IP(), UDP()), beats=[1000])
+    assert outcome.reason == c.DROP_PROGRAM
+    model.apply_records([records.Record(c.OP_COMMIT, module=21)])
+    # Launched at ingress in 1005, released in 1103, seen as zero from 1105
+    assert model.commit_done(21, 990) == 1105
+    assert model.commit_done(21, 1001) == 1106
+    assert model.counts_zero(21) == 1105
+
+
+def test_switch_output_port_in_egress_metadata():
+    """On the switch build M0 carries the output that the ingress program chose, and launches are per output."""
+    macs = {0x020000000031: 2, 0x020000000032: 3}
+    builder = ImageBuilder()
+    builder.vlan_map(122, 22)
+    builder.module_enable(22)
+    build_image([L2Forward(22, 0, macs)], builder)
+    egress = builder.egress_view()
+    write_parse_graph(egress, 22, 0, *parse_graph({IPV4: (("W0", 12),)}))
+    match_all(egress, 0, 22, vliw_row({"W0": ("set", source("M0"), 0)}))
+    egress.segment(0, 22, 0, ternary_count=1)
+    builder.egress_enable(22, 0)
+    model = model_of(builder, outputs=4)
+    to_two = tagged_frame(122, IP(src="10.0.0.1", dst="10.0.0.2"), UDP(), size=70, dst="02:00:00:00:00:31")
+    to_three = tagged_frame(122, IP(src="10.0.0.1", dst="10.0.0.2"), UDP(), size=64, dst="02:00:00:00:00:32")
+    first, second = enqueue(model, to_two), enqueue(model, to_three)
+    assert (first.port, second.port) == (2, 3)
+    with pytest.raises(AssertionError, match="output 1"):
+        model.launch(22, second.buffer.enqueue + 4, output=1)
+
+    # The packet to output 3 is launched first, which the order between outputs allows
+    model.launch(22, second.buffer.enqueue + 4, output=3)
+    model.launch(22, second.buffer.enqueue + 5, output=2)
+    for outcome, frame, source_address in ((first, to_two, "22.2.0.70"), (second, to_three, "22.3.0.64")):
+        expected = Ether(frame)
+        expected[IP].src = source_address
+        del expected[IP].chksum
+        del expected[UDP].chksum
+        assert outcome.egress.packet == bytes(expected)
+
+
+def test_launches_with_every_enable_clear_change_nothing():
+    """The tenant image through launches and without them: the same bytes, drops and release 1.0 counters."""
+    tenants = tenant_set(1)
+    generator = random.Random(5)
+    frames = [frame_for(tenant, generator, random_size(generator)) for tenant in generator.choices(tenants, k=400)]
+    runs = []
+    for launched in (False, True):
+        model = BlockModel(credits_unlimited=True)
+        model.load_image(TENANT_IMAGE)
+        sent = []
+        for frame in frames:
+            outcome = model.receive(frame)
+            if outcome.reason is None and launched:
+                model.launch(outcome.module, model.clock + 200)
+                assert outcome.egress.treatment == "passed through"
+            if outcome.reason is None:
+                sent.append(model.transmitted(outcome.module).sent)
+        runs.append((sent, [row[: c.N_COUNTERS] for row in model.counters], model.stateful_log))
+        print(f"launched {launched}: {len(sent)} packets left")
+    assert runs[0] == runs[1]
+    assert all(row[c.N_COUNTERS :] == [0] * 6 for row in model.counters)

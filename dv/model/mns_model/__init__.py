@@ -2,7 +2,7 @@
 
 from . import constants
 from .admission import ADMIT_FULL, ADMIT_OK, ADMIT_QUOTA, AdmissionAmbiguous
-from .block import BlockModel, Outcome
+from .block import BlockModel, Launch, Outcome
 from .egress import EgressScheduler
 from .records import Record, RecordDecoder, format_image, parse_image, read_image, write_image
 from .stage import StatefulUpdate, h3_hash
@@ -14,6 +14,7 @@ __all__ = [
     "AdmissionAmbiguous",
     "BlockModel",
     "EgressScheduler",
+    "Launch",
     "Outcome",
     "Record",
     "StatefulUpdate",

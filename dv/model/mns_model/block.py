@@ -92,6 +92,19 @@ class LongStart:
         return ADMIT_OK in self.answers
 
 
+@dataclass
+class Launch:
+    """One egress launch as the testbench sees it between mns_egress and the egress parser."""
+
+    module: int
+    cycle: int
+    output: int = 0
+    delay: int | None = None
+    usage: int | None = None
+    credit_spent: bool | None = None
+    window: bytes | None = None
+
+
 def payload_words(length: int, words: int) -> list:
     """Words of a long frame that write a payload cell: every second one from word 3, and the last one sent."""
     sent = [
@@ -655,6 +668,21 @@ class BlockModel:
             self.give_back(module, result.landing)
         return outcome
 
+    def run_launches(self, launches) -> list:
+        """Launches in the block's order, from a list or a generator that the testbench feeds."""
+        return [
+            self.launch(
+                launch.module,
+                launch.cycle,
+                launch.output,
+                launch.delay,
+                launch.usage,
+                launch.credit_spent,
+                launch.window,
+            )
+            for launch in launches
+        ]
+
     def next_launched(self, module: int, output: int, window: bytes | None) -> Outcome:
         """The n-th launch of a module on an output is that queue's n-th packet."""
         candidates = []
@@ -684,10 +712,14 @@ class BlockModel:
 
     def usage_bounds(self, module: int, issue: int):
         """Fewest and most cells of the module that the buffer model allows at the start of the issue cycle."""
-        readings = [
-            self.buffer.counts(module, cutoff + 0.5, optimistic, with_pending).usage
+        tallies = [
+            self.buffer.tally(cutoff + 0.5, optimistic)
             for cutoff in (issue - 2, issue - 1, issue)
             for optimistic in (False, True)
+        ]
+        readings = [
+            self.buffer.seen_by(module, tally, with_pending).usage
+            for tally in tallies
             for with_pending in (False, True)
         ]
         return max(0, min(readings)), max(readings)

@@ -122,9 +122,6 @@ class Pipe:
         self.bucket_mask = 2 * sizes.exact_buckets - 1
         self.read_only_m = c.EGRESS_READ_ONLY_M if egress else ()
 
-    def tables(self, config: ConfigState, stage: int):
-        return (config.egress.stages if self.egress else config.stages)[stage]
-
 
 # doc/egress_pipeline.rst "Egress parser, stages and deparser": the low 8 bits of the same hashes
 INGRESS = Pipe(False, c.INGRESS_SIZES, lay.SEGMENT, 0x40, HASH_BITS)
@@ -314,8 +311,10 @@ class StageResult:
 
 
 # doc/stage.rst "Lookup", "Drops and range checks" and "Result and action"
-def run_stage(stage: int, vector: Vector, module: int, bank: int, config: ConfigState, pipe: Pipe = INGRESS) -> StageResult:
-    tables = pipe.tables(config, stage)
+def run_stage(
+    stage: int, vector: Vector, module: int, bank: int, config: ConfigState, pipe: Pipe = INGRESS
+) -> StageResult:
+    tables = (config.egress.stages if pipe.egress else config.stages)[stage]
     sizes = pipe.sizes
     overlay = (module, bank)
 
