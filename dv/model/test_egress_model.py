@@ -7,16 +7,28 @@ from scapy.layers.inet import IP, TCP, UDP
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.layers.vxlan import VXLAN
 
-from dv.model.image import ImageBuilder, data_slice, imm, key_bits, source, vliw_row, word_number
+from dv.model.image import (
+    ExactEntry,
+    ExactTable,
+    ImageBuilder,
+    StageAllocator,
+    data_slice,
+    imm,
+    key_bits,
+    source,
+    vliw_row,
+    word_number,
+)
 from dv.model.mns_model import BlockModel, EgressScheduler, Launch, RecordDecoder, records
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.egress_pass import held_record
-from dv.model.mns_model.stage import h3_hash_bits
+from dv.model.mns_model.stage import EGRESS, h3_hash_bits
 from dv.model.programs import (
     ENCAP_OUTER_MAC,
     ENCAP_SOURCE_IP,
     ENCAP_SOURCE_MAC,
     ENCAP_TEMPLATE,
+    ETH as ETH_STATE,
     IPV4,
     TCP as TCP_STATE,
     L2Forward,
@@ -515,7 +527,7 @@ def test_egress_double_bit_error_in_a_vliw_row():
     egress.segment(1, 16, 0, default_action=3)
     builder.egress_enable(16, 0)
     model = model_of(builder, credits_unlimited=True)
-    model.config.arm_injection(c.RES_VLIW, 1, single=False, double=True, egress=True)
+    model.arm_injection(c.RES_VLIW, 1, double=True, egress=True)
     row = ImageBuilder()
     row.egress_view().vliw(1, 16, 0, 3, 0)
     model.apply_records(row.records)
@@ -736,3 +748,32 @@ def test_launches_with_every_enable_clear_change_nothing():
         print(f"launched {launched}: {len(sent)} packets left")
     assert runs[0] == runs[1]
     assert all(row[c.N_COUNTERS :] == [0] * 6 for row in model.counters)
+
+
+def test_egress_exact_match_placed_in_software():
+    """Entries placed by the cuckoo placer in an egress partition, found by their MAC, missed otherwise."""
+    allocator = StageAllocator(c.EGRESS_SIZES)
+    partition = allocator.allocate(buckets=8, stash=2)
+    assert (partition.exact_base, partition.exact_count) == (0, 8)
+    table = ExactTable(3, pipe=EGRESS)
+    macs = [0x020000000100 + index for index in range(40)]
+    for mac in macs:
+        table.place(ExactEntry(23, key_bits(h0=mac >> 32, w0=mac & ALL_BITS_32), ACTION_EDIT), partition)
+
+    builder = ingress_image([23])
+    egress = builder.egress_view()
+    write_parse_graph(egress, 23, 0, *parse_graph({ETH_STATE: (("H0", 0), ("W0", 2)), IPV4: (("H2", 0),)}))
+    egress.key_extract(3, 23, 0, h0_sel=0, w0_sel=0)
+    egress.key_mask(3, 23, 0, key_bits(h0=0xFFFF, w0=ALL_BITS_32))
+    egress.vliw(3, 23, 0, ACTION_EDIT, vliw_row({"H2": ("or", source("H2"), imm(3))}))
+    egress.segment(3, 23, 0, exact_base=0, exact_count=8, stash_base=0, stash_count=2)
+    table.emit(egress)
+    # Slot rows are way * 1,024 + bucket * 4 + slot with buckets 0 to 7, stash rows 2,048 and 2,049
+    rows = [record.index for record in builder.records if record.egress and record.resource == c.RES_ACTION]
+    assert len(rows) == 40 and all(row % 1024 < 32 if row < 2048 else row in (2048, 2049) for row in rows)
+    builder.egress_enable(23, 0)
+    model = model_of(builder, credits_unlimited=True)
+    for mac in macs[:10] + [0x020000000999]:
+        frame = tagged_frame(123, IP(src="10.0.0.1", dst="10.0.0.2", tos=0x28), TCP(), size=100, dst=mac_text(mac))
+        expected = frame if mac == 0x020000000999 else marked(frame)
+        assert launch(model, enqueue(model, frame)).packet == expected

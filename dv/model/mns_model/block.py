@@ -176,8 +176,10 @@ class BlockModel:
             for word, start, last in record.words():
                 self.push_word(word, start, last)
 
-    def arm_injection(self, resource: int, stage: int = 0, single: bool = False, double: bool = False):
-        self.config.arm_injection(resource, stage, single, double)
+    def arm_injection(
+        self, resource: int, stage: int = 0, single: bool = False, double: bool = False, egress: bool = False
+    ):
+        self.config.arm_injection(resource, stage, single, double, egress)
 
     @property
     def mgmt_errors(self):
