@@ -37,7 +37,7 @@ FLIST ?= rtl/common/common.f
 DESIGN ?= $(TOP)
 PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 
-.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
+.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report model-speed formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
 
 # Parallel jobs, from the cores this run may use (nproc follows taskset).
 # At most four checks run beside the top builds, because two elaborations
@@ -119,6 +119,11 @@ coverage: venv
 coverage-report: venv
 	@echo "== coverage report"
 	MNS_COVERAGE=1 $(PYTHON) -m dv.common.coverage report
+
+# CPU time of the reference model alone on 20,000 frames of the tenant set, outside CI
+model-speed: venv
+	@echo "== model speed"
+	$(PYTHON) -m dv.model.speed $(MODEL_SPEED_ARGS)
 
 # SymbiYosys proofs at reduced sizes
 formal: venv
