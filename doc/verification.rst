@@ -16,7 +16,7 @@ Reference model
 The model (``dv/model/mns_model``) predicts, for every frame on the receive
 stream, either the packet that leaves on the transmit stream with its queue
 and its place in that queue's order, or the drop with its reason and the
-module it is counted against. It also keeps the 21 counters of every module
+module it is counted against. It also keeps the counters of every module
 and reads the same configuration image as the block. Records are applied in
 stream order, with the decoder's malformed-record rules, error injection,
 commit and drop mode.
@@ -59,7 +59,12 @@ they arrive (``BlockModel.start_long`` and ``advance_long``, see
      - write-back, IPv4 and incremental TCP and UDP checksums, pop and
        push with the template (:doc:`deparser`)
    * - ``egress.py``
-     - per-module queues, DWRR and credits of one output (:doc:`egress`)
+     - per-module queues, DWRR and credits of one output (:doc:`egress`),
+       with the deficit correction at landing and the drop-mode
+       eligibility of :doc:`egress_pipeline`
+   * - ``egress_pass.py``
+     - the egress pass of one launched packet, commit done and the hold
+       limit (:doc:`egress_pipeline`)
    * - ``block.py``
      - the NIC build end to end and its counters
 
@@ -105,6 +110,34 @@ Where the specification leaves a choice, the model takes these readings:
   (:doc:`buffer`, "Reader and release path"). When a dropped chain may be
   walked around that beat, and for the cells of a dropped chain, the bound
   is 1,200 cycles.
+* A write with the egress select, a stage above 3 and wrong framing
+  (``tlast`` on the header word of a record with data words, or missing on
+  a record without) is logged with cause 7 or 8 and not with cause 11,
+  because :doc:`egress_pipeline` keeps the rule that the lowest code is
+  logged.
+* The deficit correction at landing is subtracted from the deficit, so a
+  64-byte push at egress lowers it by 64 and a 50-byte pop raises it by 50.
+  "Scheduler and issue" says both that the deficit is reduced by the landed
+  minus the enqueued length and that the correction is added at the end of
+  the landing cycle. The model takes the first, which makes a module pay
+  for the bytes it pushes.
+* A packet launched in drop mode has both ``bypass`` and ``drop`` set. The
+  rule that a bypass packet is never dropped is read as "no unit adds a
+  drop", so the packet is counted once, as module reloading in counter 21.
+* Under ``MNS_LAYOUT_SMALL`` the vector holds M0 and M1 only, so M2 to M4
+  and the bridged word (M7) do not exist. The model fills M0 and leaves
+  the rest out. The egress parse programs take the reduced ingress depths,
+  and the egress stateful arrays hold 1,024 words, so offset plus index
+  must stay below 1,024 there where the page names 8,192.
+* No port shows whether an issue spent a credit, because that depends on
+  drop mode in the issue cycle. The model takes ``credit_spent`` from the
+  egress descriptor that the testbench observes at the launch. Without it,
+  the model assumes that drop mode did not change between the issue and
+  the launch.
+* The cells of a packet dropped at egress are freed after the cycle in
+  which its last beat would have left, which no port shows. The join
+  passes the slots of an output in ring order, so the model frees them by
+  the time the next packet leaves the same output, or at the drain.
 
 Bank counts after a release
 ---------------------------
@@ -171,6 +204,14 @@ bucket along a random walk when both are full, and the last one left over
 goes into the module's stash range. Action rows are written before the
 match entries that point at them.
 
+``ImageBuilder.egress_view()`` returns a builder that adds to the same
+records with the egress select set, the egress row widths and the egress
+index numbering, so the parser, stage and deparser methods and
+``write_parse_graph`` write egress tables through it. ``egress_enable``
+writes the enable row of a module and bank. For egress partitions,
+``StageAllocator`` takes ``EGRESS_SIZES`` and ``ExactTable`` takes
+``EGRESS``.
+
 ``dv/model/programs.py`` holds seven tenant programs and a pass-through
 program. Each one writes its module's parse graph, key extractor, key mask,
 segment entry, VLIW rows and table entries, and takes its partitions from a
@@ -233,6 +274,146 @@ and indices, a few of them past the range. The image of that set is
 committed as ``dv/tests/cases/tenants.img``. You regenerate it with
 ``python -m dv.model.traffic > dv/tests/cases/tenants.img``, and
 ``test_model.py`` fails when it is out of date.
+
+Egress pass
+-----------
+
+The egress pipeline of :doc:`egress_pipeline` is specified for the next
+release and not built. The model already runs its egress pass, so the RTL
+can be checked against it when it joins the tops. Egress records are
+decoded and applied like ingress records, into their own parser, stage and
+deparser tables (``ConfigState.egress``). A release 1.0 block refuses a
+record with header bit 48 set as malformed with cause 2, while the model
+takes the bit as the egress select, so a test of release 1.0 sends no
+such record.
+
+DWRR order between modules is not predicted. The testbench observes each
+launch between ``mns_egress`` and the egress parser and passes it on with
+``BlockModel.launch`` (or a list of ``Launch`` records with
+``run_launches``), in the block's order and interleaved with the records,
+because drop mode and the egress enable are read from the model's tables
+as they stand at the call. Each launch gives the module, the cycle ``K``,
+the output, the observed M3 and M4 and whether the issue spent a credit.
+The ``n``-th launch of a module on an output takes that queue's ``n``-th
+packet. When packets whose admission is still open are ahead in the queue,
+the observed window picks the one launched, as the transmitted data does
+on the transmit side. The model checks that M3 lies between 2 and ``K - Q
+- 2`` and that M4 lies within the module's usage that the buffer model
+allows one cycle either side of the issue cycle ``Q + M3``.
+
+From the launch the model predicts the following, in ``Outcome.egress``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - result
+     - rule
+   * - treatment
+     - dropped as module reloading when the module is in drop mode,
+       passed through when the egress enable of the packet's ingress bank is
+       clear, otherwise processed
+   * - window
+     - the enqueued packet's first ``min(header_len, 256)`` bytes, the rest
+       zero
+   * - metadata
+     - M0 (enqueued length, output, module), M2 (M7 as it entered the
+       ingress deparser, kept in ``Outcome.bridged``), M3 and M4
+   * - pass
+     - the ingress parser, stage and deparser code with the egress tables,
+       the egress sizes (``EGRESS`` in ``stage.py``), RAM numbers with bit 7
+       set, and M3 and M4 not written by an action
+   * - packet
+     - the egress header, then the enqueued bytes from the window length on
+       (header cell 1 and the payload)
+   * - landed length and correction
+     - the packet's length, or the enqueued length for a drop, and landed
+       minus enqueued
+   * - drops
+     - the reason, the egress drop counter (21 to 26), the ECC log and the
+       credit given back in ``K + 61``
+
+Stateful updates at egress run in the order of the launch calls, which is
+the sequential execution in launch order, and are listed in
+``BlockModel.egress_stateful_log``. ``transmitted`` matches and counts the
+egress packet once a packet has been launched, with the landed length as
+its byte count. A packet dropped at egress never reaches ``transmitted``.
+With every enable clear and no drop mode, a launch changes no byte, drop
+or counter, which ``test_launches_with_every_enable_clear_change_nothing``
+checks on 400 frames of the tenant set.
+
+The bank of a packet is the one sampled at ingress. The model keeps, per
+module and bank, the packets counted from their ingress launch ``L`` to
+their ingress release request (``L + 98``) or their landing (``K + 61``),
+and from them gives the following:
+
+* ``egress_bank_counts(module, cycle)``, both counts in a cycle,
+* ``commit_done(module, flip)``, ``max(F + 105, X + 2)`` for a flip in
+  ``F``, or None while a packet of the old bank has not launched,
+* ``counts_zero(module)``, the first cycle in which drop mode off may
+  find both counts at zero,
+* ``held_record(w, met, limit)`` in ``egress_pass.py``, whether a held
+  record is issued or refused with cause 12.
+
+The flip cycle and ``w`` are not visible at the ports, so the testbench
+supplies them and decides a refusal with ``held_record``. The model does
+not time the landing buffer, the output join, the launch arbitration, the
+egress maintenance slots or the enable's two-cycle delay, and it does not
+walk the egress scrub classes.
+
+The tests in ``dv/model/test_egress_model.py`` check the model against
+values worked out by hand from :doc:`egress_pipeline` or built with scapy:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - case
+   * - ``test_egress_record_encoding``, ``test_egress_malformed_records``,
+       ``test_egress_select_ignored_by_control_records``
+     - header words, egress indices, causes 2, 4, 6, 7 and 11
+   * - ``test_release_image_passes_every_packet_unchanged``
+     - egress tables loaded but the enable clear
+   * - ``test_ecn_by_queueing_delay``, ``test_ecn_by_buffer_usage``
+     - CE marking at a threshold of M3 and of M4, the M3 and M4 range
+       checks
+   * - ``test_egress_acl_drop_and_counters``
+     - a deny rule, counter 26, the credit given back, the transmit
+       counters
+   * - ``test_drop_mode_at_the_egress_launch``
+     - a queued packet dropped at its launch, with and without a credit
+       spent
+   * - ``test_vxlan_push_at_egress_after_an_ingress_pop``,
+       ``test_pop_at_egress_after_an_ingress_push``
+     - push and pop at egress, pushed length fields from the enqueued
+       length, a pop to a header not parsed
+   * - ``test_bridged_word_from_ingress_to_egress``,
+       ``test_metadata_words_at_egress``,
+       ``test_switch_output_port_in_egress_metadata``
+     - M7 to M2, M0 with the output of the switch build, M3 and M4 read
+       only
+   * - ``test_egress_stateful_counter_on_consecutive_launches``,
+       ``test_egress_stateful_index_on_the_segment_limit``
+     - one word updated in consecutive cycles, range and 8,192-word limits
+   * - ``test_egress_program_off_beside_one_on``
+     - two modules with the same tables, one enabled, and the bank kept
+       from ingress across a commit
+   * - ``test_egress_partition_violation``,
+       ``test_egress_double_bit_error_in_a_vliw_row``
+     - a bucket at 256 or more, an egress ECC drop and its RAM number
+   * - ``test_window_length_through_a_pass_through_egress_program``
+     - frames of 257 to 1,500 bytes with an ingress pop and push, every
+       byte
+   * - ``test_dwrr_deficit_correction_at_landing``,
+       ``test_drop_mode_queue_needs_no_credit``
+     - the deficit after pushes and pops, a negative deficit kept, a queue
+       in drop mode without credit
+   * - ``test_counted_commit_done``,
+       ``test_ingress_pipeline_drop_leaves_the_count_at_its_release``,
+       ``test_bank_hold_limit``
+     - commit done from the last landing or release, the hold limit at
+       ``w + BANK_HOLD_LIMIT - 1`` and ``w + BANK_HOLD_LIMIT``
 
 Top-level testbench
 -------------------

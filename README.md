@@ -14,6 +14,9 @@ below with the tests that show each one. The known issues at the end list
 the targets that it misses and the checks that were not run, with the
 reason for each. The egress match-action pipeline, the first feature after
 this release, is specified in `doc/egress_pipeline.rst` and is not built.
+Only the reference model runs its egress pass so far, so that the RTL can
+be checked against it when it is built (`doc/verification.rst`, Egress
+pass).
 
 ```
              +---------+   window    +--------+   +---------+     +---------+   +----------+
@@ -76,6 +79,7 @@ elapsed time of each step.
 | `make coverage-report` | merges the counter files of the tests, writes `build/coverage/report` and fails below 90% of lines or branches, on an exclusion without a reason, a stale or unreadable counter file, or a cover point missed that `dv/cover/known_misses.txt` does not list |
 | `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
 | `make synth` | every unit at full size and the paths between units, one after the other through `make unit-timing` and `make parser-timing`, then one table of cells, area, worst slack, critical path, run time and peak memory read from their result files, failing on a missing or unparsed result or a negative slack (outside CI). `SYNTH_UNITS` picks the units to run again |
+| `make model-speed` | the reference model alone on 20,000 frames of the tenant set, five passes, their CPU time and a digest of every outcome and counter, which must not change between commits (`MODEL_SPEED_ARGS="--launch"` also launches every packet at egress with every enable clear, outside CI) |
 | `make soak SEEDS="11 12 13"` | the random-traffic, host backpressure and reset-under-traffic tests of both builds once per seed (`MNS_SEED`), one line per run with seed, test, outcome and packets checked, failing if any run fails (outside CI) |
 | `make synth TOP=... FLIST=...` | one block, Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=... FLIST=...` | the OpenROAD flow on one block, `PNR_SMALL=1` at reduced sizes, `PNR_TARGET=synth` to stop after synthesis (outside CI) |
@@ -319,4 +323,6 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 186,586 flops at full size (`make synth SYNTH_UNITS=parser`), 113,632 more than with its transition tables on macros (previous row), and 19,071 of them carry its program beside the packet through the eight steps |
 | CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the checks step takes 2,014 s, almost all of it the two full-size top builds with coverage counters (about 1,950 s each, beside the two reduced-size builds, the four elaborations and the proofs), and the tests 4,318 s. Two attempts were made: a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The next steps are cheaper top builds (the reduced-size tops at a lower optimization level, fewer counters) and the longest tests, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
+| egress match-action pipeline not built | it is specified for the next release in `doc/egress_pipeline.rst`. No RTL, register or top-level test of it exists, and release 1.0 refuses a record with the egress select as malformed with cause 2. The reference model's egress pass is tested on its own (`dv/model/test_egress_model.py`) |
+| the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass) |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
