@@ -352,11 +352,12 @@ and from them gives the following:
   ``F``, or None while a packet of the old bank has not launched,
 * ``counts_zero(module)``, the first cycle in which drop mode off may
   find both counts at zero,
-* ``held_record(w, met, limit)`` in ``egress_pass.py``, whether a held
-  record is issued or refused with cause 12.
+* ``apply_held(record, w, met)``, which applies a held record that was
+  issued and logs one that was refused with cause 12, by the rule of
+  ``held_record`` in ``egress_pass.py`` and ``BlockModel.bank_hold_limit``.
 
 The flip cycle and ``w`` are not visible at the ports, so the testbench
-supplies them and decides a refusal with ``held_record``. The model does
+supplies them and passes each held record through ``apply_held``. The model does
 not time the landing buffer, the output join, the launch arbitration, the
 egress maintenance slots or the enable's two-cycle delay, and it does not
 walk the egress scrub classes.
@@ -402,6 +403,9 @@ values worked out by hand from :doc:`egress_pipeline` or built with scapy:
    * - ``test_egress_partition_violation``,
        ``test_egress_double_bit_error_in_a_vliw_row``
      - a bucket at 256 or more, an egress ECC drop and its RAM number
+   * - ``test_egress_exact_match_placed_in_software``
+     - exact entries placed in an egress partition, their action rows,
+       hits and a miss
    * - ``test_window_length_through_a_pass_through_egress_program``
      - frames of 257 to 1,500 bytes with an ingress pop and push, every
        byte
@@ -411,9 +415,11 @@ values worked out by hand from :doc:`egress_pipeline` or built with scapy:
        in drop mode without credit
    * - ``test_counted_commit_done``,
        ``test_ingress_pipeline_drop_leaves_the_count_at_its_release``,
-       ``test_bank_hold_limit``
+       ``test_bank_hold_limit``,
+       ``test_old_bank_write_refused_past_the_hold_limit``
      - commit done from the last landing or release, the hold limit at
-       ``w + BANK_HOLD_LIMIT - 1`` and ``w + BANK_HOLD_LIMIT``
+       ``w + BANK_HOLD_LIMIT - 1`` and ``w + BANK_HOLD_LIMIT``, an old-bank
+       write refused and then issued
 
 Top-level testbench
 -------------------

@@ -777,3 +777,30 @@ def test_egress_exact_match_placed_in_software():
         frame = tagged_frame(123, IP(src="10.0.0.1", dst="10.0.0.2", tos=0x28), TCP(), size=100, dst=mac_text(mac))
         expected = frame if mac == 0x020000000999 else marked(frame)
         assert launch(model, enqueue(model, frame)).packet == expected
+
+
+def test_old_bank_write_refused_past_the_hold_limit():
+    """A write to the old bank waits for commit done, and is refused with cause 12 when that comes too late."""
+    builder = ingress_image([24])
+    model = model_of(builder, credits_unlimited=True)
+    queued = enqueue(model, tagged_frame(124, IP(), UDP()))
+    model.apply_records([records.Record(c.OP_COMMIT, module=24)])
+    flip = queued.launch + 20
+    model.launch(24, queued.buffer.enqueue + 500)
+    done = model.commit_done(24, flip)
+    assert done == queued.buffer.enqueue + 500 + 61 + 2
+
+    # The write waits from the flip, and BANK_HOLD_LIMIT is set to 200
+    model.bank_hold_limit = 200
+    late = ImageBuilder().egress_view()
+    late.segment(0, 24, 0, default_action=5)
+    assert done - flip >= 200
+    assert model.apply_held(late.records[0], flip, done) == ("refused", flip + 200)
+    assert model.mgmt_errors[-1].cause == records.CAUSE_BANK_BUSY
+    assert model.mgmt_errors[-1].logged_word == late.records[0].header()
+    assert model.config.egress.stages[0].segment == {}
+
+    # With the reset limit of 4,096 it is issued in the cycle after commit done
+    model.bank_hold_limit = c.BANK_HOLD_LIMIT_RESET
+    assert model.apply_held(late.records[0], flip, done) == ("issued", done + 1)
+    assert model.config.egress.stages[0].segment[(24, 0)] == late.records[0].row()

@@ -22,10 +22,10 @@ from .admission import (
 )
 from .config import ConfigState
 from .deparser import deparse
-from .egress_pass import EgressResult, commit_done_cycle, egress_pass
+from .egress_pass import EgressResult, commit_done_cycle, egress_pass, held_record
 from .ingress import Policers, classify, early_checks
 from .parser import program, program_ecc_double, walk
-from .records import RecordDecoder, read_image
+from .records import CAUSE_BANK_BUSY, MalformedRecord, RecordDecoder, read_image
 from .stage import Vector, run_stage
 
 # Spacing of frames given without cycles, long enough for every count to settle
@@ -148,6 +148,7 @@ class BlockModel:
         self.stateful_log = []
         self.last_request = -NEVER
         self.egress_stateful_log = []
+        self.bank_hold_limit = c.BANK_HOLD_LIMIT_RESET
         self.counted = [([], []) for _ in range(c.N_MODULES)]
         self.discarding = [[] for _ in range(self.outputs)]
 
@@ -794,6 +795,20 @@ class BlockModel:
         if event is None:
             return None
         return commit_done_cycle(flip, event if event > -NEVER else None)
+
+    def apply_held(self, record, waiting_from: int, met: float | None):
+        """A record held for a bank, applied if issued and logged with cause 12 if refused.
+
+        waiting_from is the first cycle in which only the hold kept it back,
+        and met the cycle of the commit done or the empty counts it waited
+        for (commit_done, counts_zero), or None if they never came.
+        """
+        decision, cycle = held_record(waiting_from, met, self.bank_hold_limit)
+        if decision == "issued":
+            self.apply(record)
+        else:
+            self.decoder.errors.append(MalformedRecord(CAUSE_BANK_BUSY, record.header()))
+        return decision, cycle
 
     def counts_zero(self, module: int):
         """First cycle in which both of the module's counts are seen as zero, or None if not known yet."""
