@@ -297,9 +297,9 @@ the output, the observed M3 and M4 and whether the issue spent a credit.
 The ``n``-th launch of a module on an output takes that queue's ``n``-th
 packet. When packets whose admission is still open are ahead in the queue,
 the observed window picks the one launched, as the transmitted data does
-on the transmit side. The model checks that M3 lies between 2 and ``K - Q
-- 2`` and that M4 lies within the module's usage that the buffer model
-allows one cycle either side of the issue cycle ``Q + M3``.
+on the transmit side. The model checks that M3 lies between 2 and
+``K - Q - 2`` and that M4 lies within the module's usage that the buffer
+model allows one cycle either side of the issue cycle ``Q + M3``.
 
 From the launch the model predicts the following, in ``Outcome.egress``:
 
@@ -357,10 +357,10 @@ and from them gives the following:
   ``held_record`` in ``egress_pass.py`` and ``BlockModel.bank_hold_limit``.
 
 The flip cycle and ``w`` are not visible at the ports, so the testbench
-supplies them and passes each held record through ``apply_held``. The model does
-not time the landing buffer, the output join, the launch arbitration, the
-egress maintenance slots or the enable's two-cycle delay, and it does not
-walk the egress scrub classes.
+supplies them and passes each held record through ``apply_held``. The
+model does not time the landing buffer, the output join, the launch
+arbitration, the egress maintenance slots or the enable's two-cycle delay,
+and it does not walk the egress scrub classes.
 
 The tests in ``dv/model/test_egress_model.py`` check the model against
 values worked out by hand from :doc:`egress_pipeline` or built with scapy:
