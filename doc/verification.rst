@@ -376,6 +376,8 @@ values worked out by hand from :doc:`egress_pipeline` or built with scapy:
      - header words, egress indices, causes 2, 4, 6, 7 and 11
    * - ``test_release_image_passes_every_packet_unchanged``
      - egress tables loaded but the enable clear
+   * - ``test_window_picks_the_launched_packet_among_open_admissions``
+     - the observed window settles two open admissions
    * - ``test_ecn_by_queueing_delay``, ``test_ecn_by_buffer_usage``
      - CE marking at a threshold of M3 and of M4, the M3 and M4 range
        checks

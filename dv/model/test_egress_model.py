@@ -804,3 +804,30 @@ def test_old_bank_write_refused_past_the_hold_limit():
     model.bank_hold_limit = c.BANK_HOLD_LIMIT_RESET
     assert model.apply_held(late.records[0], flip, done) == ("issued", done + 1)
     assert model.config.egress.stages[0].segment[(24, 0)] == late.records[0].row()
+
+
+def test_window_picks_the_launched_packet_among_open_admissions():
+    """As in test_open_admission_follows_the_block, with the launches showing that the third frame was refused."""
+    builder = ImageBuilder()
+    builder.vlan_map(100, 0)
+    builder.module_enable(0)
+    write_parse_graph(builder, 0, 0, *parse_graph())
+    builder.buffer_quota(0, 2, 7)
+    model = model_of(builder)
+    frames = [tagged_frame(100, IP(id=number)) for number in range(4)]
+    first, second = (model.receive(frame, beats=[cycle]) for frame, cycle in zip(frames, (100, 110)))
+    model.credit(0, 10, 150)
+    third = model.receive(frames[2], beats=[250])
+    fourth = model.receive(frames[3], beats=[260])
+    assert third.undecided and fourth.undecided
+
+    # Launches of the first two, then one whose window is the fourth frame
+    model.launch(0, 300)
+    model.launch(0, 310)
+    assert model.launch(0, 400, window=frames[3].ljust(256, b"\0")) is fourth
+    assert third.reason == c.DROP_BUFFER_QUOTA and third.egress is None
+    assert fourth.egress.packet == frames[3] and not fourth.undecided
+    assert model.counters[0][3 + c.DROP_BUFFER_QUOTA] == 1
+    for frame in (frames[0], frames[1], frames[3]):
+        model.transmitted(0, 450, data=frame)
+    assert model.counters[0][c.COUNTER_TX_PACKETS] == 3 and model.pending() == 0

@@ -703,8 +703,6 @@ class BlockModel:
                 if bytes(window[: len(expected_window)]) == expected_window:
                     chosen = outcome
                     break
-        elif len(candidates) > 1:
-            chosen = candidates[-1] if not candidates[-1].undecided else candidates[0]
         for skipped in candidates[: candidates.index(chosen)]:
             self.open_after(skipped)
             self.settle_outcome(skipped, delivered=False)
