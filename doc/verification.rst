@@ -411,6 +411,9 @@ values worked out by hand from :doc:`egress_pipeline` or built with scapy:
    * - ``test_window_length_through_a_pass_through_egress_program``
      - frames of 257 to 1,500 bytes with an ingress pop and push, every
        byte
+   * - ``test_small_egress_sizes_and_pass``
+     - the egress sizes and segment width under ``MNS_LAYOUT_SMALL``, and
+       one packet through an egress program there
    * - ``test_dwrr_deficit_correction_at_landing``,
        ``test_drop_mode_queue_needs_no_credit``
      - the deficit after pushes and pops, a negative deficit kept, a queue

@@ -40,7 +40,7 @@ from dv.model.programs import (
     stats_parse_graph,
     write_parse_graph,
 )
-from dv.model.test_model import TENANT_IMAGE, checksums_hold
+from dv.model.test_model import TENANT_IMAGE, checksums_hold, run_small
 from dv.model.traffic import frame_for, ip_text, mac_text, pad, random_size, stats_fields, stats_frame, tenant_set
 
 # Egress rows worked out from the egress resource table: 256 buckets of four slots in two ways, 16 stash entries
@@ -831,3 +831,40 @@ def test_window_picks_the_launched_packet_among_open_admissions():
     for frame in (frames[0], frames[1], frames[3]):
         model.transmitted(0, 450, data=frame)
     assert model.counters[0][c.COUNTER_TX_PACKETS] == 3 and model.pending() == 0
+
+
+SMALL_EGRESS = """
+from scapy.layers.inet import IP, UDP
+from scapy.layers.l2 import Dot1Q, Ether
+from dv.model.image import ImageBuilder
+from dv.model.mns_model import BlockModel, constants as c, layouts as lay
+from dv.model.programs import PassThrough, build_image, parse_graph, write_parse_graph
+from dv.model.traffic import pad
+
+# Egress sizes are the smaller of their own and the reduced ingress sizes
+sizes = c.EGRESS_SIZES
+assert (sizes.exact_buckets, sizes.exact_slots, sizes.stash_entries, sizes.ternary_entries) == (256, 2, 2, 4)
+assert (sizes.stateful_words, sizes.action_rows, lay.EGRESS_SEGMENT.width) == (1024, 1030, 83)
+assert c.EGRESS_RESOURCE_DEPTH[c.RES_PARSE_STATE] == 2 and c.EGRESS_RESOURCE_DEPTH[c.RES_STATEFUL] == 16384
+
+# A pass-through egress program on the reduced vector, which has no M2 to M4
+builder = ImageBuilder()
+builder.vlan_map(101, 1)
+builder.module_enable(1)
+build_image([PassThrough(1, 0)], builder)
+write_parse_graph(builder.egress_view(), 1, 0, *parse_graph())
+builder.egress_enable(1, 0)
+model = BlockModel(credits_unlimited=True)
+model.apply_records(builder.records)
+assert not model.mgmt_errors
+frame = pad(Ether() / Dot1Q(vlan=101) / IP() / UDP(), 300)
+outcome = model.receive(frame)
+model.launch(1, outcome.buffer.enqueue + 4)
+assert outcome.egress.treatment == "processed" and outcome.egress.packet == frame
+print("reduced-size egress pass", outcome.egress.trace[0])
+"""
+
+
+def test_small_egress_sizes_and_pass():
+    """Egress sizes and the segment width at MNS_LAYOUT_SMALL=1, and one packet through an egress program."""
+    run_small(SMALL_EGRESS)
