@@ -299,7 +299,10 @@ packet. When packets whose admission is still open are ahead in the queue,
 the observed window picks the one launched, as the transmitted data does
 on the transmit side. The model checks that M3 lies between 2 and
 ``K - Q - 2`` and that M4 lies within the module's usage that the buffer
-model allows one cycle either side of the issue cycle ``Q + M3``.
+model allows one cycle either side of the issue cycle ``Q + M3``. The
+buffer model folds its counts up to two cycles before the latest
+admission request, so once a later frame has ended the model checks M4
+only against the module's static quota.
 
 From the launch the model predicts the following, in ``Outcome.egress``:
 
@@ -378,7 +381,8 @@ values worked out by hand from :doc:`egress_pipeline` or built with scapy:
      - egress tables loaded but the enable clear
    * - ``test_window_picks_the_launched_packet_among_open_admissions``
      - the observed window settles two open admissions
-   * - ``test_ecn_by_queueing_delay``, ``test_ecn_by_buffer_usage``
+   * - ``test_ecn_by_queueing_delay``, ``test_ecn_by_buffer_usage``,
+       ``test_usage_check_after_later_frames``
      - CE marking at a threshold of M3 and of M4, the M3 and M4 range
        checks
    * - ``test_egress_acl_drop_and_counters``

@@ -868,3 +868,19 @@ print("reduced-size egress pass", outcome.egress.trace[0])
 def test_small_egress_sizes_and_pass():
     """Egress sizes and the segment width at MNS_LAYOUT_SMALL=1, and one packet through an egress program."""
     run_small(SMALL_EGRESS)
+
+
+def test_usage_check_after_later_frames():
+    """A launch long after its issue, behind frames that ended later, is checked against the static quota."""
+    builder = ingress_image([25])
+    builder.buffer_quota(25, 40)
+    model = model_of(builder, credits_unlimited=True)
+    frame = tagged_frame(125, IP(), UDP())
+    first = enqueue(model, frame)
+    later = [enqueue(model, frame) for _ in range(3)]
+    issue = first.buffer.enqueue + 2
+    assert later[-1].launch > issue
+    with pytest.raises(AssertionError, match="usage 41, outside 0 to 40"):
+        model.launch(25, later[-1].buffer.enqueue + 10, delay=2, usage=41)
+    model.launch(25, later[-1].buffer.enqueue + 10, delay=2, usage=40)
+    assert first.egress.metadata[3] == 40

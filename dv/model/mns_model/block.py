@@ -712,7 +712,13 @@ class BlockModel:
         return chosen
 
     def usage_bounds(self, module: int, issue: int):
-        """Fewest and most cells of the module that the buffer model allows at the start of the issue cycle."""
+        """Fewest and most cells of the module that the buffer model allows at the start of the issue cycle.
+
+        Counts are folded up to two cycles before the latest request. Once
+        that passes the issue cycle, only the static quota bounds the usage.
+        """
+        if issue + 1 < self.buffer.horizon:
+            return 0, self.config.quota_cells[module]
         tallies = [
             self.buffer.tally(cutoff + 0.5, optimistic)
             for cutoff in (issue - 2, issue - 1, issue)
