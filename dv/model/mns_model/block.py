@@ -628,10 +628,10 @@ class BlockModel:
                 f"module {module}: launch in {cycle} shows a queueing delay of {delay}, "
                 f"outside 2 to {cycle - enqueue - 2} for its enqueue in {enqueue}"
             )
-        low, high = self.usage_bounds(module, enqueue + delay)
         if usage is None:
-            usage = high
-        elif not low <= usage <= high:
+            usage = self.usage_bounds(module, enqueue + delay, (0,))[1]
+        elif not self.usage_allowed(module, enqueue + delay, usage):
+            low, high = self.usage_bounds(module, enqueue + delay)
             raise AssertionError(f"module {module}: launch in {cycle} shows usage {usage}, outside {low} to {high}")
         drop_mode = self.config.drop_mode[module]
         if credit_spent is None:
@@ -711,7 +711,15 @@ class BlockModel:
             self.settle_outcome(chosen, delivered=True)
         return chosen
 
-    def usage_bounds(self, module: int, issue: int):
+    def usage_allowed(self, module: int, issue: int, usage: int) -> bool:
+        """Within the bounds of the issue cycle itself, or else of one cycle either side."""
+        low, high = self.usage_bounds(module, issue, (0,))
+        if low <= usage <= high:
+            return True
+        low, high = self.usage_bounds(module, issue)
+        return low <= usage <= high
+
+    def usage_bounds(self, module: int, issue: int, offsets=(-1, 0, 1)):
         """Fewest and most cells of the module that the buffer model allows at the start of the issue cycle.
 
         Counts are folded up to two cycles before the latest request. Once
@@ -720,8 +728,8 @@ class BlockModel:
         if issue + 1 < self.buffer.horizon:
             return 0, self.config.quota_cells[module]
         tallies = [
-            self.buffer.tally(cutoff + 0.5, optimistic)
-            for cutoff in (issue - 2, issue - 1, issue)
+            self.buffer.tally(issue + offset - 0.5, optimistic)
+            for offset in offsets
             for optimistic in (False, True)
         ]
         readings = [
