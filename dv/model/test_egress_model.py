@@ -45,7 +45,6 @@ from dv.model.traffic import frame_for, ip_text, mac_text, pad, random_size, sta
 
 # Egress rows worked out from the egress resource table: 256 buckets of four slots in two ways, 16 stash entries
 EGRESS_TERNARY_ROW = 2064
-EGRESS_STATEFUL_ALU1 = 8192
 ACTION_DROP, ACTION_EDIT = 1, 2
 M1 = source("M1")
 ALL_BITS_32 = 0xFFFFFFFF
