@@ -6,7 +6,7 @@ from . import constants as c
 from .config import ConfigState
 from .deparser import deparse
 from .parser import program, program_ecc_double, walk
-from .stage import EGRESS, Vector, run_stage
+from .stage import Vector, run_egress_stage
 
 PASSED = "passed through"
 PROCESSED = "processed"
@@ -120,7 +120,7 @@ def egress_pass(
 
     # Stages
     for stage in range(c.N_EGRESS_STAGES):
-        stage_result = run_stage(stage, vector, module, bank, config, EGRESS)
+        stage_result = run_egress_stage(stage, vector, module, bank, config)
         result.trace.append((f"egress stage {stage}", stage_result.hit, stage_result.action_index, stage_result.drop))
         result.stateful.extend(stage_result.stateful)
         if stage_result.ecc_double:

@@ -310,152 +310,169 @@ class StageResult:
     ecc_row: int = 0
 
 
-# doc/stage.rst "Lookup", "Drops and range checks" and "Result and action"
-def run_stage(
-    stage: int, vector: Vector, module: int, bank: int, config: ConfigState, pipe: Pipe = INGRESS
-) -> StageResult:
-    tables = (config.egress.stages if pipe.egress else config.stages)[stage]
-    sizes = pipe.sizes
-    overlay = (module, bank)
-
-    marked = bool(config.ecc)
+def stage_runner(pipe: Pipe):
+    """The stage of one pipeline, with its sizes, segment layout and RAM numbers bound."""
+    egress = pipe.egress
+    segment_layout = pipe.segment
     flag = pipe.ram_flag
-
-    def ecc(resource, key):
-        return marked and config.ecc_of(resource | flag, stage, key) == ECC_DOUBLE
-
-    # Overlay rows, reported as in doc/stage.rst "RAM numbers"
-    ram_base = pipe.ram_base + 8 * stage
-    overlay_row = module * 2 + bank
-    if marked:
-        for offset, resource in enumerate((c.RES_KEY_EXTRACT, c.RES_KEY_MASK, c.RES_SEGMENT)):
-            if ecc(resource, overlay):
-                return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + offset, ecc_row=overlay_row)
-    extract = lay.KEY_EXTRACT.unpack(tables.key_extract.get(overlay, 0))
-    key_mask = tables.key_mask.get(overlay, 0)
-    segment = pipe.segment.unpack(tables.segment.get(overlay, 0))
-    key = build_key(vector, extract, key_mask, module)
-
-    # Stateful address range checks, applied only if the instruction uses the ALU
-    stateful_address = []
-    for container_field, offset_field, range_field in STATEFUL_FIELDS:
-        value = vector.word(segment[container_field])
-        offset, limit = segment[offset_field], segment[range_field]
-        valid = value < limit and offset + value < sizes.stateful_words
-        stateful_address.append(offset + value if valid else None)
-
-    # Exact match over both ways
-    hit, action_row = None, None
-    if segment["exact_count"]:
-        exact_buckets = sizes.exact_buckets
-        buckets = bucket_numbers(key, segment["exact_base"], segment["exact_count"], pipe)
-        if any(bucket >= exact_buckets for bucket in buckets):
-            return StageResult(c.DROP_PARTITION)
-        for way, bucket in enumerate(buckets):
-            if ecc(c.RES_EXACT_BUCKET, way * exact_buckets + bucket):
-                return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + 3 + way, ecc_row=bucket)
-        for way, bucket in enumerate(buckets):
-            row = tables.bucket.get(way * exact_buckets + bucket, 0)
-            for slot, slot_key in enumerate(slot_keys(row)):
-                if slot_key == key:
-                    hit = f"exact way {way} bucket {bucket} slot {slot}"
-                    action_row = (way * exact_buckets + bucket) * sizes.exact_slots + slot
-                    break
-            if hit:
-                break
-
-    # Stash, masked with the packet's own range
-    if hit is None:
-        first = segment["stash_base"]
-        for index in range(first, min(first + segment["stash_count"], sizes.stash_entries)):
-            if slot_keys(tables.stash.get(index, 0))[0] == key:
-                hit, action_row = f"stash {index}", sizes.action_stash_first + index
-                break
-
-    # Ternary, masked with the packet's own range
-    if hit is None:
-        masked_key = key & ((1 << c.KEY_BITS) - 1)
-        first = segment["ternary_base"]
-        end = min(first + segment["ternary_count"], sizes.ternary_entries)
-        for index, entry_key, mask in ternary_entries(tables, module):
-            if index >= end:
-                break
-            if index >= first and not (masked_key ^ entry_key) & mask:
-                hit, action_row = f"ternary {index}", sizes.action_ternary_first + index
-                break
-
-    # Action row, or the default action with zero data on a miss
-    if hit is None:
-        action_index, action_data = segment["default_action"], 0
-    else:
-        if ecc(c.RES_ACTION, action_row):
-            return StageResult(c.DROP_ECC, hit, ecc_double=True, ecc_ram=ram_base + 5, ecc_row=action_row)
-        fields = lay.ACTION.unpack(tables.action.get(action_row, 0))
-        action_index, action_data = fields["index"], fields["data"]
-
-    # VLIW row
-    vliw_key = (module, bank, action_index)
-    if ecc(c.RES_VLIW, vliw_key):
-        vliw_row = overlay_row * 16 + action_index
-        return StageResult(
-            c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 6, ecc_row=vliw_row
-        )
-    alus, stateful = vliw_program(tables.vliw.get(vliw_key, 0))
-    for index in range(2):
-        if stateful[index]["op"] and stateful_address[index] is None:
-            return StageResult(c.DROP_STATEFUL_RANGE, hit or "miss", action_index)
-
-    # Stateful words in error, ALU 0 named first
-    for index in range(2):
-        address = stateful_address[index]
-        if stateful[index]["op"] and ecc(c.RES_STATEFUL, (index, address)):
-            stateful_row = index * (8192 if pipe.egress else c.STATEFUL_WORDS) + address
-            return StageResult(
-                c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 7, ecc_row=stateful_row
-            )
-
-    # Leave the vector alone when the row does nothing
-    if not alus and not stateful[0]["op"] and not stateful[1]["op"]:
-        return StageResult(None, hit or "miss", action_index)
-
-    # ALUs read the vector as it arrived and write together, never a read-only M word
-    before = Vector(list(vector.h), list(vector.w), list(vector.d), list(vector.m))
+    ram_first = pipe.ram_base
     read_only = pipe.read_only_m
-    for op, a, b, kind, index, width in alus:
-        a_value = operand(before, a, width, action_data, kind)
-        b_value = operand(before, b, width, action_data, kind)
-        result = alu(op, a_value, b_value, width)
-        if kind == "M":
-            if index not in read_only:
-                vector.m[index] = result
-            continue
-        container = CONTAINER_BASE[kind] + index
-        vector.set_container(container, result)
-        vector.written.add(container)
+    hash_mask, bucket_mask = pipe.hash_mask, pipe.bucket_mask
+    sizes = pipe.sizes
+    exact_buckets, exact_slots = sizes.exact_buckets, sizes.exact_slots
+    stash_entries, ternary_limit = sizes.stash_entries, sizes.ternary_entries
+    action_stash_first, action_ternary_first = sizes.action_stash_first, sizes.action_ternary_first
+    stateful_words = sizes.stateful_words
+    # An egress stateful row is numbered on 8,192 words per ALU at every size
+    stateful_stride = 8192 if egress else c.STATEFUL_WORDS
 
-    # Stateful ALUs in launch order, returns after the container ALUs and ALU 1 last
-    updates = []
-    predicate_bit = predicate(before, extract)
-    for index in range(2):
-        instruction = stateful[index]
-        if not instruction["op"]:
-            continue
-        memory = tables.stateful[index]
-        address = stateful_address[index]
-        old = memory.get(address, 0)
-        value = operand(before, instruction["operand"], WIDTH_W, action_data, "W")
-        new = stateful_alu(instruction["op"], old, value, predicate_bit)
-        memory[address] = new
-        returned = None
-        if instruction["dst_en"]:
-            returned = new if instruction["return_new"] else old
-            dst = instruction["dst"]
-            if dst < c.N_W:
-                vector.w[dst] = returned
-                vector.written.add(c.FIRST_W + dst)
-            elif c.SELECT_M + 1 <= dst < c.SELECT_M + c.N_M and dst - c.SELECT_M not in read_only:
-                vector.m[dst - c.SELECT_M] = returned
-            else:
-                returned = None
-        updates.append(StatefulUpdate(stage, index, address, instruction["op"], value, old, new, returned))
-    return StageResult(None, hit or "miss", action_index, stateful=updates)
+    # doc/stage.rst "Lookup", "Drops and range checks" and "Result and action"
+    def run_stage(stage: int, vector: Vector, module: int, bank: int, config: ConfigState) -> StageResult:
+        tables = (config.egress.stages if egress else config.stages)[stage]
+        overlay = (module, bank)
+
+        marked = bool(config.ecc)
+
+        def ecc(resource, key):
+            return marked and config.ecc_of(resource | flag, stage, key) == ECC_DOUBLE
+
+        # Overlay rows, reported as in doc/stage.rst "RAM numbers"
+        ram_base = ram_first + 8 * stage
+        overlay_row = module * 2 + bank
+        if marked:
+            for offset, resource in enumerate((c.RES_KEY_EXTRACT, c.RES_KEY_MASK, c.RES_SEGMENT)):
+                if ecc(resource, overlay):
+                    return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + offset, ecc_row=overlay_row)
+        extract = lay.KEY_EXTRACT.unpack(tables.key_extract.get(overlay, 0))
+        key_mask = tables.key_mask.get(overlay, 0)
+        segment = segment_layout.unpack(tables.segment.get(overlay, 0))
+        key = build_key(vector, extract, key_mask, module)
+
+        # Stateful address range checks, applied only if the instruction uses the ALU
+        stateful_address = []
+        for container_field, offset_field, range_field in STATEFUL_FIELDS:
+            value = vector.word(segment[container_field])
+            offset, limit = segment[offset_field], segment[range_field]
+            valid = value < limit and offset + value < stateful_words
+            stateful_address.append(offset + value if valid else None)
+
+        # Exact match over both ways
+        hit, action_row = None, None
+        if segment["exact_count"]:
+            base, mask = segment["exact_base"], hash_mask & (segment["exact_count"] - 1)
+            buckets = [(base + (h3_hash(way, key) & mask)) & bucket_mask for way in (0, 1)]
+            if any(bucket >= exact_buckets for bucket in buckets):
+                return StageResult(c.DROP_PARTITION)
+            for way, bucket in enumerate(buckets):
+                if ecc(c.RES_EXACT_BUCKET, way * exact_buckets + bucket):
+                    return StageResult(c.DROP_ECC, ecc_double=True, ecc_ram=ram_base + 3 + way, ecc_row=bucket)
+            for way, bucket in enumerate(buckets):
+                row = tables.bucket.get(way * exact_buckets + bucket, 0)
+                for slot, slot_key in enumerate(slot_keys(row)):
+                    if slot_key == key:
+                        hit = f"exact way {way} bucket {bucket} slot {slot}"
+                        action_row = (way * exact_buckets + bucket) * exact_slots + slot
+                        break
+                if hit:
+                    break
+
+        # Stash, masked with the packet's own range
+        if hit is None:
+            first = segment["stash_base"]
+            for index in range(first, min(first + segment["stash_count"], stash_entries)):
+                if slot_keys(tables.stash.get(index, 0))[0] == key:
+                    hit, action_row = f"stash {index}", action_stash_first + index
+                    break
+
+        # Ternary, masked with the packet's own range
+        if hit is None:
+            masked_key = key & ((1 << c.KEY_BITS) - 1)
+            first = segment["ternary_base"]
+            end = min(first + segment["ternary_count"], ternary_limit)
+            for index, entry_key, mask in ternary_entries(tables, module):
+                if index >= end:
+                    break
+                if index >= first and not (masked_key ^ entry_key) & mask:
+                    hit, action_row = f"ternary {index}", action_ternary_first + index
+                    break
+
+        # Action row, or the default action with zero data on a miss
+        if hit is None:
+            action_index, action_data = segment["default_action"], 0
+        else:
+            if ecc(c.RES_ACTION, action_row):
+                return StageResult(c.DROP_ECC, hit, ecc_double=True, ecc_ram=ram_base + 5, ecc_row=action_row)
+            fields = lay.ACTION.unpack(tables.action.get(action_row, 0))
+            action_index, action_data = fields["index"], fields["data"]
+
+        # VLIW row
+        vliw_key = (module, bank, action_index)
+        if ecc(c.RES_VLIW, vliw_key):
+            vliw_row = overlay_row * 16 + action_index
+            return StageResult(
+                c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 6, ecc_row=vliw_row
+            )
+        alus, stateful = vliw_program(tables.vliw.get(vliw_key, 0))
+        for index in range(2):
+            if stateful[index]["op"] and stateful_address[index] is None:
+                return StageResult(c.DROP_STATEFUL_RANGE, hit or "miss", action_index)
+
+        # Stateful words in error, ALU 0 named first
+        for index in range(2):
+            address = stateful_address[index]
+            if stateful[index]["op"] and ecc(c.RES_STATEFUL, (index, address)):
+                stateful_row = index * stateful_stride + address
+                return StageResult(
+                    c.DROP_ECC, hit or "miss", action_index, ecc_double=True, ecc_ram=ram_base + 7, ecc_row=stateful_row
+                )
+
+        # Leave the vector alone when the row does nothing
+        if not alus and not stateful[0]["op"] and not stateful[1]["op"]:
+            return StageResult(None, hit or "miss", action_index)
+
+        # ALUs read the vector as it arrived and write together, never a read-only M word
+        before = Vector(list(vector.h), list(vector.w), list(vector.d), list(vector.m))
+        for op, a, b, kind, index, width in alus:
+            a_value = operand(before, a, width, action_data, kind)
+            b_value = operand(before, b, width, action_data, kind)
+            result = alu(op, a_value, b_value, width)
+            if kind == "M":
+                if index not in read_only:
+                    vector.m[index] = result
+                continue
+            container = CONTAINER_BASE[kind] + index
+            vector.set_container(container, result)
+            vector.written.add(container)
+
+        # Stateful ALUs in launch order, returns after the container ALUs and ALU 1 last
+        updates = []
+        predicate_bit = predicate(before, extract)
+        for index in range(2):
+            instruction = stateful[index]
+            if not instruction["op"]:
+                continue
+            memory = tables.stateful[index]
+            address = stateful_address[index]
+            old = memory.get(address, 0)
+            value = operand(before, instruction["operand"], WIDTH_W, action_data, "W")
+            new = stateful_alu(instruction["op"], old, value, predicate_bit)
+            memory[address] = new
+            returned = None
+            if instruction["dst_en"]:
+                returned = new if instruction["return_new"] else old
+                dst = instruction["dst"]
+                if dst < c.N_W:
+                    vector.w[dst] = returned
+                    vector.written.add(c.FIRST_W + dst)
+                elif c.SELECT_M + 1 <= dst < c.SELECT_M + c.N_M and dst - c.SELECT_M not in read_only:
+                    vector.m[dst - c.SELECT_M] = returned
+                else:
+                    returned = None
+            updates.append(StatefulUpdate(stage, index, address, instruction["op"], value, old, new, returned))
+        return StageResult(None, hit or "miss", action_index, stateful=updates)
+
+    return run_stage
+
+
+run_stage = stage_runner(INGRESS)
+run_egress_stage = stage_runner(EGRESS)
