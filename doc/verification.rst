@@ -54,7 +54,8 @@ they arrive (``BlockModel.start_long`` and ``advance_long``, see
    * - ``stage.py``
      - key, predicate, H3 hashes, exact, stash and ternary lookup with
        the segment ranges, action rows, VLIW ALUs and range checks
-       (:doc:`stage`)
+       (:doc:`stage`). ``stage_runner`` builds the stage function of each
+       pipeline with its sizes
    * - ``deparser.py``
      - write-back, IPv4 and incremental TCP and UDP checksums, pop and
        push with the template (:doc:`deparser`)
@@ -324,8 +325,8 @@ From the launch the model predicts the following, in ``Outcome.egress``:
        ingress deparser, kept in ``Outcome.bridged``), M3 and M4
    * - pass
      - the ingress parser, stage and deparser code with the egress tables,
-       the egress sizes (``EGRESS`` in ``stage.py``), RAM numbers with bit 7
-       set, and M3 and M4 not written by an action
+       the egress sizes (``run_egress_stage`` in ``stage.py``), RAM numbers
+       with bit 7 set, and M3 and M4 not written by an action
    * - packet
      - the egress header, then the enqueued bytes from the window length on
        (header cell 1 and the payload)
