@@ -620,7 +620,7 @@ def test_counted_commit_done():
     frame = tagged_frame(119, IP(), UDP())
     first, second = enqueue(model, frame), enqueue(model, frame)
     model.apply_records([records.Record(c.OP_COMMIT, module=19)])
-    flip = second.launch + 10
+    flip = second.ingress_launch + 10
     build_image([PassThrough(19, 0, bank=1)], model_builder := ImageBuilder())
     model.apply_records(model_builder.records)
     third = enqueue(model, frame)
@@ -784,7 +784,7 @@ def test_old_bank_write_refused_past_the_hold_limit():
     model = model_of(builder, credits_unlimited=True)
     queued = enqueue(model, tagged_frame(124, IP(), UDP()))
     model.apply_records([records.Record(c.OP_COMMIT, module=24)])
-    flip = queued.launch + 20
+    flip = queued.ingress_launch + 20
     model.launch(24, queued.buffer.enqueue + 500)
     done = model.commit_done(24, flip)
     assert done == queued.buffer.enqueue + 500 + 61 + 2
@@ -878,7 +878,7 @@ def test_usage_check_after_later_frames():
     first = enqueue(model, frame)
     later = [enqueue(model, frame) for _ in range(3)]
     issue = first.buffer.enqueue + 2
-    assert later[-1].launch > issue
+    assert later[-1].ingress_launch > issue
     with pytest.raises(AssertionError, match="usage 41, outside 0 to 40"):
         model.launch(25, later[-1].buffer.enqueue + 10, delay=2, usage=41)
     model.launch(25, later[-1].buffer.enqueue + 10, delay=2, usage=40)

@@ -55,7 +55,7 @@ class Outcome:
     # Egress side: M7 into the ingress deparser, enqueued header length, ingress launch and the egress pass
     bridged: int = 0
     header_length: int = 0
-    launch: int = 0
+    ingress_launch: int = 0
     count_fall: float | None = None
     egress: EgressResult | None = None
 
@@ -385,7 +385,7 @@ class BlockModel:
         # Pipeline on the bank sampled at launch
         bank = self.config.active_bank[module]
         outcome.bank = bank
-        outcome.launch = last + c.LAUNCH_DELAY
+        outcome.ingress_launch = last + c.LAUNCH_DELAY
         self.counted[module][bank].append(outcome)
         ecc_log = self.ecc_log
         reason, packet_bytes = self.pipeline(frame, module, bank, outcome, port)
@@ -396,7 +396,7 @@ class BlockModel:
             )
         header_cycle = last + c.HEADER_OUT_DELAY + 1
         if reason is not None:
-            outcome.count_fall = outcome.launch + c.INGRESS_RELEASE_DELAY
+            outcome.count_fall = outcome.ingress_launch + c.INGRESS_RELEASE_DELAY
             self.buffer.add(Change(header_cycle, header_cycle, module, reserved=-header_cells, token=token))
             self.release_chain(module, payload, header_cycle + 4, token)
             if outcome.undecided:
@@ -780,7 +780,7 @@ class BlockModel:
             for outcome in outcomes:
                 if outcome.undecided or outcome.reason in (c.DROP_BUFFER_QUOTA, c.DROP_BUFFER_FULL):
                     continue
-                if outcome.launch <= cycle and (outcome.count_fall is None or outcome.count_fall > cycle):
+                if outcome.ingress_launch <= cycle and (outcome.count_fall is None or outcome.count_fall > cycle):
                     count += 1
             counts.append(count)
         return counts
