@@ -22,7 +22,7 @@ from .admission import (
 )
 from .config import ConfigState
 from .deparser import deparse
-from .egress_pass import EgressResult, commit_done_cycle, egress_pass, held_record
+from .egress_pass import commit_done_cycle, egress_pass, held_record
 from .ingress import Policers, classify, early_checks
 from .parser import program, program_ecc_double, walk
 from .records import CAUSE_BANK_BUSY, MalformedRecord, RecordDecoder, read_image
@@ -52,12 +52,12 @@ class Outcome:
     # Drop reasons still possible while the buffer's answer is open
     choices: set | None = None
     token: object = None
-    # Egress side: M7 into the ingress deparser, enqueued header length, ingress launch and the egress pass
-    bridged: int = 0
-    header_length: int = 0
-    ingress_launch: int = 0
-    count_fall: float | None = None
-    egress: EgressResult | None = None
+    # Egress side. These are class defaults and not fields, so that building an outcome costs no more than before
+    bridged = 0
+    header_length = 0
+    ingress_launch = 0
+    count_fall = None
+    egress = None
 
     @property
     def dropped(self) -> bool:
@@ -149,7 +149,6 @@ class BlockModel:
         self.last_request = -NEVER
         self.egress_stateful_log = []
         self.bank_hold_limit = c.BANK_HOLD_LIMIT_RESET
-        self.counted = [([], []) for _ in range(c.N_MODULES)]
         self.discarding = [[] for _ in range(self.outputs)]
 
     # Configuration, doc/interface.rst "Management records"
@@ -386,7 +385,6 @@ class BlockModel:
         bank = self.config.active_bank[module]
         outcome.bank = bank
         outcome.ingress_launch = last + c.LAUNCH_DELAY
-        self.counted[module][bank].append(outcome)
         ecc_log = self.ecc_log
         reason, packet_bytes = self.pipeline(frame, module, bank, outcome, port)
         if outcome.undecided and (outcome.stateful or self.ecc_log is not ecc_log):
@@ -569,7 +567,13 @@ class BlockModel:
         if not candidates:
             where = "" if port is None else f" on output {port}"
             raise AssertionError(f"module {module} sent a packet{where} that the model does not expect")
-        outcome = next((other for other in candidates if other.sent == data), None) if data is not None else None
+        # Read the bytes without the property, because this runs for every packet of a top-level test
+        outcome = None
+        if data is not None:
+            for other in candidates:
+                if (other.packet if other.egress is None else other.egress.packet) == data:
+                    outcome = other
+                    break
         if outcome is None:
             outcome = candidates[0] if data is None or candidates[-1].undecided else candidates[-1]
         for skipped in candidates[: candidates.index(outcome)]:
@@ -581,7 +585,7 @@ class BlockModel:
         position = queue.index(outcome)
         del queue[position]
         self.count(module, c.COUNTER_TX_PACKETS)
-        self.count(module, c.COUNTER_TX_BYTES, len(outcome.sent))
+        self.count(module, c.COUNTER_TX_BYTES, len(outcome.packet if outcome.egress is None else outcome.egress.packet))
         if outcome.buffer is not None:
             self.buffer.transmitted(outcome.buffer, self.clock if cycle is None else cycle)
         return outcome
@@ -772,13 +776,20 @@ class BlockModel:
                 self.buffer.transmitted(outcome.buffer, cycle)
         self.discarding[output].clear()
 
+    def counted(self, module: int, bank: int):
+        """Outcomes that the bank count of the module ever held: launched at ingress and not refused by the buffer."""
+        for outcome in self.outcomes:
+            if outcome.module == module and outcome.bank == bank and outcome.ingress_launch:
+                if outcome.reason not in (c.DROP_BUFFER_QUOTA, c.DROP_BUFFER_FULL):
+                    yield outcome
+
     def egress_bank_counts(self, module: int, cycle: int):
-        """Packets of each bank counted in cycle, None for a bank with a packet whose exit is not known yet."""
+        """Packets of each bank counted in cycle. Packets whose admission is open are left out."""
         counts = []
-        for outcomes in self.counted[module]:
+        for bank in range(2):
             count = 0
-            for outcome in outcomes:
-                if outcome.undecided or outcome.reason in (c.DROP_BUFFER_QUOTA, c.DROP_BUFFER_FULL):
+            for outcome in self.counted(module, bank):
+                if outcome.undecided:
                     continue
                 if outcome.ingress_launch <= cycle and (outcome.count_fall is None or outcome.count_fall > cycle):
                     count += 1
@@ -788,9 +799,7 @@ class BlockModel:
     def bank_empty_event(self, module: int, bank: int):
         """Cycle X of the event that empties the bank's count, -inf if it never counted, None if not known yet."""
         last = -NEVER
-        for outcome in self.counted[module][bank]:
-            if outcome.reason in (c.DROP_BUFFER_QUOTA, c.DROP_BUFFER_FULL):
-                continue
+        for outcome in self.counted(module, bank):
             if outcome.undecided or outcome.count_fall is None:
                 return None
             last = max(last, outcome.count_fall)
