@@ -2858,6 +2858,25 @@ Profiled with cProfile part way through these changes,
 buffer answer. Most of the Python time goes to the testbench's per-cycle
 monitor and cocotb's scheduler.
 
+
+The egress pass left the receive path as it was. ``make model-speed`` runs
+20,000 frames of the tenant set through the model alone and prints a
+digest of every outcome and counter. It gave the same digest
+(``c1f598dd0137e16c``) on the commit before the egress pass and with it,
+also with ``MODEL_SPEED_ARGS=--launch``, which launches every packet at
+egress with every enable clear. Its CPU time varied from 4.1 to 8.5 s per
+pass with the load of the shared machine (about 20 to 30). Twelve runs of
+each, alternating on one core while the change was written, gave medians
+of 6.8 s before and 7.0 s after, which is within that spread, so the
+instructions were counted as well. Under callgrind, with
+``PYTHONHASHSEED=0`` and compiled modules, the receive loop and drain of
+2,000 frames took 2,383.3 million instructions before and 2,382.1 million
+with the egress pass. Each figure is a run of ``dv.model.speed`` less a
+run that only built the frames and loaded the image, both through a
+wrapper that is not part of the repository. With every packet launched, a
+pass took 8.6 s against 6.6 s without launches, run side by side, so the
+egress pass adds about 30% to the model's time per packet.
+
 Coverage
 --------
 
