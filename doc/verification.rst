@@ -2858,7 +2858,6 @@ Profiled with cProfile part way through these changes,
 buffer answer. Most of the Python time goes to the testbench's per-cycle
 monitor and cocotb's scheduler.
 
-
 The egress pass left the receive path as it was. ``make model-speed`` runs
 20,000 frames of the tenant set through the model alone and prints a
 digest of every outcome and counter. It gave the same digest
