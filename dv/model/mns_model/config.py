@@ -131,7 +131,6 @@ class ConfigState:
                 self.mark(res, stage, ecc_key, mark)
 
         overlay = (module, bank)
-        tables = self.stages[stage]
 
         # doc/rows/ingress.rst
         if res == c.RES_VLAN_MAP:
@@ -170,35 +169,14 @@ class ConfigState:
             store(self.parse_trans, (module, bank, index), (module, bank, index))
             self.parse_programs.pop(overlay, None)
 
-        # doc/rows/stage.rst
-        elif res == c.RES_KEY_EXTRACT:
-            store(tables.key_extract, overlay, overlay)
-        elif res == c.RES_KEY_MASK:
-            store(tables.key_mask, overlay, overlay)
-        elif res == c.RES_SEGMENT:
-            store(tables.segment, overlay, overlay)
-        elif res == c.RES_VLIW:
-            store(tables.vliw, (module, bank, index), (module, bank, index))
-        elif res == c.RES_EXACT_BUCKET:
-            store(tables.bucket, index, index)
-        elif res == c.RES_STASH:
-            tables.stash[index] = row
-        elif res == c.RES_TERNARY:
-            tables.ternary[index] = row
-            tables.ternary_by_module.clear()
-        elif res == c.RES_ACTION:
-            store(tables.action, index, index)
-        elif res == c.RES_STATEFUL:
-            # doc/rows/cfg.rst "Stateful word": index bit 15 selects the ALU
-            alu, address = (index >> 15) & 1, index & 0x7FFF
-            tables.stateful[alu][address] = row & 0xFFFFFFFF
-            self.mark(res, stage, (alu, address), mark)
+        # doc/rows/stage.rst, where index bit 15 of a stateful word selects the ALU
+        elif res in c.STAGE_RESOURCES:
+            self.write_stage(self.stages[stage], record, row, res, mark, 15)
 
         # doc/rows/deparser.rst: index 0 only
         elif res == c.RES_DEPARSE:
             if index == 0:
                 store(self.deparse, overlay, overlay)
-
 
     def write_egress(self, record: Record):
         """A write with the egress select. ECC marks carry the RAM flag in the resource."""
@@ -230,15 +208,17 @@ class ConfigState:
         elif res == c.RES_DEPARSE:
             store(egress.deparse, overlay)
         else:
-            self.write_stage(egress.stages[stage], res, stage, module, bank, index, row, flagged, mark)
+            self.write_stage(egress.stages[stage], record, row, flagged, mark, 13)
 
-    def write_stage(self, tables, res, stage, module, bank, index, row, flagged, mark):
+    def write_stage(self, tables: StageTables, record: Record, row: int, ram: int, mark: int, alu_bit: int):
+        """A stage row. ram is the resource code that ECC marks are kept under, alu_bit the ALU bit of a word index."""
+        res, stage, module, bank, index = record.resource, record.stage, record.module, record.bank, record.index
         overlay = (module, bank)
 
         def store(table, key):
             table[key] = row
             if res in ECC_RESOURCES:
-                self.mark(flagged, stage, key, mark)
+                self.mark(ram, stage, key, mark)
 
         if res == c.RES_KEY_EXTRACT:
             store(tables.key_extract, overlay)
@@ -258,10 +238,9 @@ class ConfigState:
         elif res == c.RES_ACTION:
             store(tables.action, index)
         elif res == c.RES_STATEFUL:
-            # Index bit 13 selects the ALU of an egress stage
-            alu, address = (index >> 13) & 1, index & 0x1FFF
+            alu, address = (index >> alu_bit) & 1, index & ((1 << alu_bit) - 1)
             tables.stateful[alu][address] = row & 0xFFFFFFFF
-            self.mark(flagged, stage, (alu, address), mark)
+            self.mark(ram, stage, (alu, address), mark)
 
 
 def clear_invalid_module(layout, row: int) -> int:
