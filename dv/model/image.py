@@ -103,9 +103,8 @@ class ImageBuilder:
         width = (lay.EGRESS_ROW_BITS if self.egress else lay.ROW_BITS)[resource]
         if row >> width:
             raise ValueError(f"row of resource {resource:#x} is wider than {width} bits")
-        record = Record(c.OP_WRITE, resource, stage, module, bank, index, row_words(row, width), comment)
-        record.egress = int(self.egress)
-        return self.add(record)
+        data = row_words(row, width)
+        return self.add(Record(c.OP_WRITE, resource, stage, module, bank, index, data, comment, int(self.egress)))
 
     # Control records
     def commit(self, module: int):
