@@ -2163,9 +2163,11 @@ alone were not measured.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
-is given relative source names, so a later clone on the same machine
-compiles only what changed. A new machine starts with an empty cache, as
-both runs above did.
+is given relative source names. It keeps only the Verilator run-time
+library, because the model files are compiled against a precompiled header
+that it cannot reuse (Build cost of the top-level models), so a later
+clone compiles every model again. Both runs above started with an empty
+cache.
 
 Runs with other seeds
 ---------------------
@@ -2439,11 +2441,170 @@ top. Built with the warning waived, the model runs under cocotb's VPI and
 ``random_traffic`` passes with the same log, but it took 96.6 CPU seconds
 and 92 seconds of wall time against 51.4 and 80 seconds single-threaded in
 the same batch. Threads are therefore not used. The switch top, the unit
-builds, ``--output-split`` sizes and profile-guided builds were not timed.
+builds and profile-guided builds were not timed at each level. The function
+split that the top builds now use is measured in the next section.
 
 Note that make does not track flags and Verilator does not rewrite
 identical output, so a build folder made before a change of level keeps
 its old objects. Remove the folder to rebuild at the new level.
+
+Build cost of the top-level models
+----------------------------------
+
+Every top build passes ``--output-split-cfuncs 500`` to Verilator
+(``BUILD_ARGS`` in ``dv/common/top_runner.py``), so that no generated
+function holds more than about 500 statements. At Verilator's default of
+20,000, single functions of the NIC top ran to 39,000 lines of C++, and
+GCC spends more time per line on such a function than on the same code cut
+into small ones. The unit builds keep the default.
+
+The coverage build of the NIC top (``MNS_COVERAGE=1``, made by the same
+``build()`` that ``make tops`` calls) was measured from one snapshot of
+the RTL, in two batches. Each build went to a fresh folder without a
+compiler cache, so every file was compiled. The first batch built three
+split sizes one after another with two or three jobs, while the load of
+the shared machine fell from about 30 to 8. The second batch built the
+default and 500 at the same time, each on one pinned core, at a load of 6
+to 10. CPU time on this machine grows with its load, so only the columns
+of the second batch compare exactly. CPU is user plus system time. A
+timing wrapper around the runner and another in ``OBJCACHE``, neither of
+them part of the repository, timed Verilator, make and each compiler run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - NIC top with coverage counters, CPU seconds
+     - first batch, default split of 20,000
+     - first batch, 2,000
+     - first batch, 500
+     - second batch, default
+     - second batch, 500
+   * - Verilator
+     - 68.5
+     - 64.3
+     - 66.7
+     - 42.3
+     - 40.3
+   * - C++ compile
+     - 649
+     - 523
+     - 447
+     - 477
+     - 358
+   * - per-cycle code at ``-O1`` (files)
+     - 410 (65)
+     - 300 (129)
+     - 279 (143)
+     - 301 (65)
+     - 180 (143)
+   * - constructors, counter table and settle code at ``-O0`` (files)
+     - 211 (67)
+     - 193 (124)
+     - 137 (150)
+     - 158 (67)
+     - 158 (150)
+   * - Verilator run-time library at ``-Os``
+     - 26
+     - 24
+     - 25
+     - 15
+     - 14
+   * - longest compiler run, and largest compiler memory
+     - 30.0, 1.74 GB
+     - 21.7, 0.70 GB
+     - 17.0, 0.56 GB
+     - 19.3, 1.74 GB
+     - 14.2, 0.56 GB
+   * - make, wall seconds
+     - 376, 3 jobs
+     - 352, 2 jobs
+     - 296, 2 jobs
+     - 490, 1 job
+     - 369, 1 job
+
+The generated C++ was 227 MB in 130 files at the default split, 222 MB in
+251 files at 2,000 and 218 MB in 291 files at 500.
+In the first batch, the largest files at the default split were a
+constructor file with the coverage counter table and the variable reset
+(10.9 MB, 28.8 CPU seconds at ``-O0``) and two files of per-cycle code
+(8.6 and 6.8 MB, 30.0 and 24.7 CPU seconds at ``-O1``). At the default
+split the other three top builds of a CI run took 83 CPU seconds of
+Verilator and 687 of C++ (switch top with counters), and 170 and 195 CPU
+seconds in all (reduced-size NIC and switch tops).
+
+Two smaller builds were measured in pairs in the same way, one core each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build, CPU seconds of make
+     - default split
+     - split 500
+   * - NIC top at the reduced sizes (``top_nic_small``)
+     - 135
+     - 108
+   * - the stage's unit build without counters, as a mutant builds it
+     - 65
+     - 73
+
+The split helps the reduced-size top as it helps the full-size one. In the
+stage's unit build it took 13 CPU seconds off the per-cycle code but added
+19 to the constructors, which it spread from 10 files over 74, each of
+them loading the precompiled header. The unit builds therefore keep the
+default. The stage's simulator log was the same at both splits.
+
+The simulation was timed on ``top_tb.latency`` (24,494 cycles) and
+``top_tb.random_traffic`` (22,859 cycles), with the builds of one run
+started together on three pinned cores and the cores rotated between runs.
+CPU is user plus system time of the simulator and cocotb.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test, CPU seconds
+     - split 20,000
+     - split 2,000
+     - split 500
+   * - ``latency``
+     - 49.1
+     - 49.1
+     - 48.5
+   * - ``random_traffic``, three runs at a load of 11 to 16
+     - 46.5, 40.3, 45.6
+     - 50.9, 40.4, 42.0
+     - 50.3, 41.5, 43.5
+   * - ``random_traffic``, two later runs
+     - 32.5, 29.2
+     -
+     - 32.8, 29.4
+
+The split moves the simulation by less than runs of one test vary with the
+load. In the two later pairs the 500 build was 0.6% and 1.0% slower.
+Every simulator log matched apart from the wall-clock columns, and the
+counter files that ``latency`` wrote were byte for byte the same on the
+three builds, so the coverage report sees the same points and counts. The
+split of 500 took a quarter off the C++ compile of the NIC top with
+counters in the second batch (119 CPU seconds), all of it in the
+per-cycle code, and is kept. Smaller splits and ``--output-split`` file
+sizes were not tried.
+
+The coverage options were left as they are. The builds count only line
+and branch points (``--coverage-line``) and the cover properties
+(``--coverage-user``). Toggle, expression and FSM coverage are off, so no
+counter can be dropped without losing a figure of the report. The
+constructors already compile at ``-O0``, since Verilator leaves
+``OPT_SLOW`` empty. ``OPT_GLOBAL`` only compiles the run-time library,
+which the compiler cache keeps after the first build of a run.
+
+The compiler cache does not help the model files. Verilator compiles each
+of them against a precompiled header (``Vtop__pch.h.fast.gch`` and
+``.slow.gch``) that GCC writes anew in every build folder, and that file
+differs from one compile of the same header to the next, even with address
+space randomization off. ccache hashes it, so a model file never matches
+an earlier compile. In a ``make tops`` run with an empty cache, ccache 4.11.2 (the Debian
+version that ``.ci/run`` installs) missed 800 of its 810 compiles.
+Every build of a top or of a mutant's unit therefore compiles all of its
+model code again.
 
 Testbench speed
 ---------------
@@ -3195,8 +3356,7 @@ flattening script that kept the internal net names, in builds of 27 to
 48 minutes. The ``buffer`` netlist with those names failed to build,
 because Verilator refuses a line of more than 40,000 tokens and an
 internal alias of a RAM read bus was written on one line, so the names
-are now purged. The rows give the runs of the present script, and the
-later builds reused most of the compiled RTL from the compiler cache.
+are now purged. The rows give the runs of the present script.
 
 To see that the test can fail on a netlist, bit 0 of ``o_cfg`` (bit 0 of
 the configuration data) was inverted in a copy of the flattened ``cfg``
