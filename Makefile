@@ -40,26 +40,25 @@ PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 .PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report formal mutants soak synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset clean
 
 # Parallel jobs, from the cores this run may use (nproc follows taskset).
-# At most four checks run beside the top builds, because two elaborations
-# take about 12 GiB and a proof up to 4 GiB.
+# At most four checks run beside the top builds and the tests, because two
+# elaborations take about 12 GiB.
 JOBS ?= $(shell nproc)
 CHECK_JOBS ?= $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 
-# Checks of the CI run, the reduced-size elaborations last because they are
-# the smallest
-CI_CHECKS := lint-format $(addprefix lint-,$(BUILDS)) elab-nic elab-switch formal elab-nic_small elab-switch_small
+# Checks of the CI run. The proofs run one after another, so they start
+# first, and the reduced-size elaborations are the smallest, so they go last.
+CI_CHECKS := formal lint-format $(addprefix lint-,$(BUILDS)) elab-nic elab-switch elab-nic_small elab-switch_small
 
 ci-checks: $(CI_CHECKS)
 
-# Lint, elaborate and prove while the tops build, then test on coverage
-# builds and check the coverage
+# Lint, elaborate and prove in the background while the tops build and the
+# tests run on coverage builds, then check the coverage
 ci: export MNS_COVERAGE := 1
 ci:
 	mkdir -p build
-	$(MAKE) tops > build/tops.log 2>&1 & tops=$$!; status=0; \
-	  $(MAKE) -j$(CHECK_JOBS) --output-sync=target $(CI_CHECKS) || status=1; \
-	  wait $$tops || status=1; cat build/tops.log; exit $$status
-	$(MAKE) test
+	$(MAKE) -j$(CHECK_JOBS) --output-sync=target $(CI_CHECKS) > build/checks.log 2>&1 & checks=$$!; status=0; \
+	  $(MAKE) tops && $(MAKE) test || status=1; \
+	  wait $$checks || status=1; cat build/checks.log; exit $$status
 	$(MAKE) coverage-report
 
 venv: $(VENV)/.installed

@@ -2601,8 +2601,8 @@ of them against a precompiled header (``Vtop__pch.h.fast.gch`` and
 ``.slow.gch``) that GCC writes anew in every build folder, and that file
 differs from one compile of the same header to the next, even with address
 space randomization off. ccache hashes it, so a model file never matches
-an earlier compile. In a ``make tops`` run with an empty cache, ccache 4.11.2 (the Debian
-version that ``.ci/run`` installs) missed 800 of its 810 compiles.
+an earlier compile. In the ``make tops`` run below, ccache 4.11.2 (the
+Debian version that ``.ci/run`` installs) missed 800 of its 810 compiles.
 Every build of a top or of a mutant's unit therefore compiles all of its
 model code again.
 
@@ -2726,10 +2726,54 @@ which took ``top_tb.first_cycle_after_reset`` from about 70 CPU seconds to
 Every job count of the CI run follows the cores that the run may use, as
 ``nproc`` reports them, so ``taskset`` limits the whole run. ``make test``
 and ``make coverage`` start one pytest worker per core (``JOBS`` and
-``COVERAGE_JOBS``). The CI checks run with up to five make jobs beside the
-two top builds (``CHECK_JOBS``), because two elaborations take about
-12 GiB and a proof up to 4 GiB. Each top build compiles with half the
-cores and at least two jobs.
+``COVERAGE_JOBS``).
+
+``.ci/run`` starts lint, elaboration and the proofs (``make ci-checks``)
+in the background with up to four make jobs (``CHECK_JOBS``), because two
+elaborations take about 12 GiB. No test needs them, so they run beside the
+top builds and then beside the tests, and the run waits for them before
+the coverage report. The proofs start first, because their 17 tasks run
+one after another. ``make tops`` builds the two full-size tops first, two
+builds at a time with half the cores each, and then the two reduced-size
+tops. The tests start as soon as the four builds are done.
+
+Each part was measured alone on the shared machine at a load of 15 to 34.
+CPU time on this machine grows with its load, so only figures of one batch
+compare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - CPU seconds
+   * - lint of the four builds and the format check
+     - 130
+   * - elaboration of the four builds (5.9 GB each at full size)
+     - 335
+   * - proofs (``make formal``, one after another, 277 s)
+     - 270
+   * - top builds at the default function split: NIC and switch with
+       counters, NIC and switch at the reduced sizes
+     - 718, 770, 170, 195
+   * - the stage's unit build without counters, as a mutant builds it
+     - 79, and its simulation took 12 s
+
+``make tops`` at the split of 500, pinned to two cores (``taskset -c 5,6``)
+with ccache and an empty cache, built the four tops in 544 s with 847 CPU
+seconds at a load of 9 to 14. The NIC and switch tops with counters were
+done after 432 and 463 s.
+
+On two cores the run is bound by its total CPU time. The checks and the
+four builds hold about 2,600 CPU seconds in the figures above, or 1,300
+seconds on two cores. In the last two-core run they took 2,014 s side by
+side, on a machine shared with the six-core run. The tests took 4,318 s on
+two workers, about 8,600 CPU seconds, most of them in the top-level
+simulations. The function split and the new order take a few minutes
+from a two-core run, which was not measured again, so the two-core target
+can only be met by faster simulation. On eight cores the tests now start
+when the four tops are built, instead of after the last proof and
+elaboration, and the full-size tops build with four jobs each instead of
+two.
 
 The test order starts the longest top-level tests first, one on each
 worker. On two workers the two DWRR tests therefore start together.

@@ -63,7 +63,11 @@ BANK_CHECKS = [
     "dv/formal/mns_deparser_bank_bind.sv",
 ]
 
-# The test modules of the top-level testbenches, each with a build() of its top
+# Top builds that make tops runs at once
+BUILDS_AT_ONCE = 2
+
+# The test modules of the top-level testbenches, each with a build() of its
+# top, in the order that make tops builds them
 TOP_TEST_MODULES = [
     "dv.top.test_top",
     "dv.switch_top.test_switch_top",
@@ -253,20 +257,22 @@ def cocotb_params(folder: Path, pattern: str = "*_tb.py") -> list:
 
 
 def build_all() -> int:
-    """Build every top side by side, so that the tests find their builds ready."""
+    """Build every top, two at a time, so that the tests find their builds ready."""
     started = time.monotonic()
 
     modules = [importlib.import_module(name) for name in TOP_TEST_MODULES]
 
-    # Share the cores between the tops. Run as a script, this file is not the
-    # module the test modules import, so the setting goes on the runner itself.
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(2, BUILD_JOBS // len(modules))
+    # Build the two full-size tops first with half the cores each, because
+    # 66 tests wait for them and 2 for the reduced-size ones. Run as a script,
+    # this file is not the module the test modules import, so the setting
+    # goes on the runner itself.
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, BUILD_JOBS // BUILDS_AT_ONCE)
 
     def build_one(module):
         module.build()
-        print(f"built {module.TOPLEVEL} in {time.monotonic() - started:.0f} s", flush=True)
+        print(f"built {module.BUILD_DIR} in {time.monotonic() - started:.0f} s", flush=True)
 
-    with ThreadPoolExecutor(max_workers=len(modules)) as pool:
+    with ThreadPoolExecutor(max_workers=BUILDS_AT_ONCE) as pool:
         list(pool.map(build_one, modules))
     return 0
 

@@ -53,22 +53,22 @@ register header is `sw/mns_regs.h`.
 
 ## Running
 
-The test command is `bash .ci/run`. It installs what is missing, builds
-the Python virtual environment (`make venv`), runs `make lint`, `make
-elab` and `make formal` side by side while `make tops` builds the tops,
-with every job count taken from the cores that it may use (`nproc`, so
-`taskset` limits the whole run),
-then `make test`, which also runs the CI mutants, and `make
-coverage-report`. With `MNS_COVERAGE=1` set for the whole run, every unit
-and top is built once with coverage counters and every test writes its
-counter file, and the mutants build without counters. It prints the
-elapsed time of each step.
+The test command is `bash .ci/run`. It installs what is missing and
+builds the Python virtual environment (`make venv`). It then starts `make
+formal`, `make lint` and `make elab` in the background, builds the tops
+with `make tops` and runs `make test`, which also runs the CI mutants,
+while those checks finish. Once the checks are done it prints their log
+and runs `make coverage-report`. Every job count is taken from the cores
+that the run may use (`nproc`, so `taskset` limits the whole run). With
+`MNS_COVERAGE=1` set for the whole run, every unit and top is built once
+with coverage counters and every test writes its counter file, and the
+mutants build without counters. It prints the elapsed time of each step.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verible's format check on every RTL file, Verilator `-Wall` and slang on each build's top, at full size and at the reduced sizes of `MNS_LAYOUT_SMALL` (builds `nic_small` and `switch_small`), waivers in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys with `read_slang` on each build, at full and reduced sizes, failing on latches, loops, undriven or multiply driven nets |
-| `make tops` | one Verilator build of each top, and of each top at the reduced sizes without coverage counters, shared by all of its tests |
+| `make tops` | one Verilator build of each top, and of each top at the reduced sizes without coverage counters, shared by all of its tests. The full-size tops are built first, two builds at a time with half the cores each |
 | `make test` | every unit and top-level test with pytest and cocotb on Verilator, long runs first, and the CI mutants (`dv/test_mutants.py`) |
 | `make formal` | SymbiYosys proofs and bounded checks at reduced sizes (`dv/formal`) |
 | `make mutants` | every live row of `dv/mutants.tsv`, each on a copy of `rtl/` against the one test that catches it, recording rows that no longer build or whose line is gone |
@@ -317,6 +317,6 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 186,586 flops at full size (`make synth SYNTH_UNITS=parser`), 113,632 more than with its transition tables on macros (previous row), and 19,071 of them carry its program beside the packet through the eight steps |
-| CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the checks step takes 2,014 s, almost all of it the two full-size top builds with coverage counters (about 1,950 s each, beside the two reduced-size builds, the four elaborations and the proofs), and the tests 4,318 s. Two attempts were made: a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The next steps are cheaper top builds (the reduced-size tops at a lower optimization level, fewer counters) and the longest tests, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
+| CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the run is bound by its total CPU time. In the last 2-core run the checks step took 2,014 s and the tests 4,318 s. Measured alone, lint, elaboration and the proofs take about 735 CPU seconds and the four top builds about 1,850, and the tests about 8,600 CPU seconds, most of them in the top-level simulations. The top builds now split the generated functions (a quarter less C++ compile for each full-size top with counters) and the checks run beside the builds and the tests, but neither takes more than a few minutes from the two-core run, which was not measured again. Earlier attempts were a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The target needs faster simulation of the top-level tests, above all the longest ones, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
