@@ -338,8 +338,8 @@ its net is buffered only at placement. Because ABC counts a net into macro
 pins as a single load, OpenROAD ``repair_design`` then buffers the netlist
 once more, without placement, and it is timed again. The script fails when
 the slack after this repair is negative. Reports go to ``build/timing``.
-The whole run took 37 minutes, 30 of them in the synthesis of
-``mns_parser``, and peaked at 2.9 GB resident (OpenROAD during the repair).
+The run of ``mns_parser`` alone (``make synth SYNTH_UNITS=parser``) took
+21.7 minutes, 19 of them in synthesis, and peaked at 2.8 GB resident.
 
 .. list-table:: Worst setup slack at 2,500 ps
    :header-rows: 1
@@ -351,12 +351,12 @@ The whole run took 37 minutes, 30 of them in the synthesis of
      - worst path
    * - ``mns_parser``
      - after ``repair_design``
-     - 209.7
+     - 261.6
      - a transition row read from its macro, its SECDED syndrome and the
        priority select of the ECC event into the event's row register
    * - ``mns_parser``
      - as mapped by ABC
-     - -496.7
+     - -483.8
      - module ID ahead to the read address of every program RAM macro,
        which ABC drives with one AO21 gate into 80 macro pins
    * - ``mns_parser_step_timing``
@@ -370,7 +370,7 @@ The whole run took 37 minutes, 30 of them in the synthesis of
      - state register, length field and header end to the next one-hot
        lookahead select
 
-The mapped parser has 645,483 cells and 105,554 um\ :sup:`2` of cell and
+The mapped parser has 646,380 cells and 105,622 um\ :sup:`2` of cell and
 macro area. It holds 72,954 flops (``DFFHQx4``) and 80
 ``fakeregfile_128x64`` macros, three for the rows of each state and one for
 the rows of each transition. Counted by the nets they drive, 19,071 of
@@ -386,6 +386,6 @@ can add them with ``TOPS=mns_parser_step_timing PLACE=1
 syn/parser_timing.sh``, which runs OpenROAD global placement with random
 pins, estimates the wires, and runs ``repair_design`` and ``repair_timing``.
 The step keeps 139 ps of slack after placement before ``repair_timing``.
-The placed row was measured with the same step RTL as the others, in an
-earlier run, and the placed step was not run again with the macro-mapped
-parser. The whole parser is not placed by the script.
+The two step rows come from earlier runs and were not run again when the
+transition tables moved onto macros at full size, which left the step RTL
+unchanged. The whole parser is not placed by the script.

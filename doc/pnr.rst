@@ -350,9 +350,9 @@ Cell IDs are 10 bits wide instead of 13. Container IDs stay
 6 bits wide, and the state and transition numbers of the parse program keep
 their 4-bit and 5-bit fields. The parser keeps its latency of 11 cycles
 with two parse steps, because flops delay the walk result to the stage
-where the full parser extracts. The parse state rows are placed on macros
-at both sizes. With two parse steps the deparser reads only the low bit of
-the 3-bit header number of a pop in M1.
+where the full parser extracts. The parse state and transition rows are
+placed on macros at both sizes. With two parse steps the deparser reads
+only the low bit of the 3-bit header number of a pop in M1.
 
 In the stage, the key stays 231 bits wide, and every slot, stash entry and
 ternary entry holds the whole key, but a bucket row holds two slots instead
@@ -402,7 +402,7 @@ The cells of each block after the flow's synthesis step were counted with
      - 59,412, 56 macros
    * - ``mns_parser``
      - ``rtl/nic.f``
-     - not counted in the flow (645,483 cells in its timing run)
+     - not counted in the flow (646,380 cells in its timing run)
      - 82,472, 12 macros
    * - ``mns_deparser``
      - ``rtl/nic.f``
@@ -1016,18 +1016,23 @@ one block with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``:
 
 The table below gives the last ``make synth`` result of every unit. Each
 unit was run with ``make synth SYNTH_UNITS=<unit>``, at most two at a
-time, on a machine shared with a layout and other builds at a load of 6
-to 40 on 8 cores, so the run times are longer than on a quiet machine.
-The RTL column names the commit that each run read. The parser and
-deparser ran on ``b7822f7``. In those two units the RTL of ``ab4ba93``
-adds only a write input to the RAM wrapper, which both tie low, and a
-Yosys equivalence check run by hand (``equiv_induct``) finds
+time, on a machine shared with a layout and other builds at a load of 4 to
+40 on 8 cores, so the run times are longer than on a quiet machine. The
+parser and the stage were run one after the other with ``make synth
+SYNTH_UNITS="parser stage"``. The RTL column names the commit that each
+run read. The deparser ran on ``b7822f7``. In that unit the RTL of
+``ab4ba93`` adds only a write input to the RAM wrapper, which it ties low,
+and a Yosys equivalence check run by hand (``equiv_induct``) finds
 ``mns_header_cache``, ``mns_deparser_program`` and a flop-built
-``mns_ecc_ram`` equal at the two commits. Cells and area are as mapped
-by Yosys, before buffering, with the macros counted. The slack is the
-worst setup slack at the slow corner after pre-placement buffering,
-against the 2,500 ps clock. The peak is the largest resident memory of
-one process of the run.
+``mns_ecc_ram`` equal at the two commits. The RTL of ``725531d`` forces
+the parser's table RAMs, the stage's overlays and the buffer's free-list
+rings onto macros at every size. At full size only the parser's 32
+transition RAMs change their mapping, because the other forced arrays are
+over the flop limit anyway, so the earlier runs stand for the other units.
+Cells and area are as mapped by Yosys, before buffering, with the macros
+counted. The slack is the worst setup slack at the slow corner after
+pre-placement buffering, against the 2,500 ps clock. The peak is the
+largest resident memory of one process of the run.
 
 .. list-table::
    :header-rows: 1
@@ -1092,23 +1097,25 @@ one process of the run.
      - 909,800
      - 425,700
      - +268.3
-     - 62.0 min
+     - 39.0 min
      - 4.2 GB
-     - ``ab4ba93``
+     - ``725531d``
      - the VLIW RAM's row register
        (``u_vliw.u_ram.u_ram.g_macro.rd_row_r[2]``) through the operand
        select to ``operands[582]``. -12,938.3 ps as mapped, before
        buffering
    * - ``parser``
-     - 1,218,843
-     - 178,205
-     - +292.0
-     - 42.9 min
-     - 4.9 GB
-     - ``b7822f7``
-     - a transition row flop (``u_program.g_transition[29]``) through
-       its SECDED syndrome to the ECC event flop ``program_ecc[7]``, the
-       same as mapped, before buffering
+     - 646,380
+     - 105,622
+     - +261.6
+     - 21.7 min
+     - 2.8 GB
+     - ``725531d``
+     - the read data of a transition RAM macro
+       (``u_program.g_transition[29]``) through its SECDED syndrome to the
+       ECC event flop ``program_ecc[7]``. -483.8 ps as mapped, before
+       buffering, on the module ID ahead that drives the read address of
+       all 80 program RAM macros
    * - ``core`` (paths between units)
      - 507,532
      - 1,624,261
@@ -1123,11 +1130,13 @@ one process of the run.
 Every unit meets the clock. The stage, which missed it by 13.3 ps with a
 carry-select adder in its container ALUs, meets it with the Kogge-Stone
 carry tree, and its worst path no longer goes through an ALU. The parser
-has 186,586 flops and 48 macros, against 72,954 flops and 80 macros in
-the earlier run, because its 32 transition RAMs are forced onto
-``fakeregfile_128x64`` macros only at the reduced layout sizes, and at
-full size they hold fewer bits than the wrapper's flop limit. The
-``core`` run keeps only the interface paths of the units. The stage is
-synthesized with ``STAGE_ID`` 0 only. A hierarchical synthesis of the
-whole ``mns_nic_top`` in one run has not been tried. It must run alone
-on the machine, and a layout was running on it.
+holds 72,954 flops and 80 ``fakeregfile_128x64`` macros, three for each of
+its 16 state RAMs and one for each of its 32 transition RAMs. In an
+earlier run with the transition RAMs in flops it held 186,586 flops and
+1,218,843 cells. The stage holds 139,762 flops and 1,126 macros (1,088
+``fakeregfile_128x64`` and 38 ``fakeregfile_32x46``), and its cells, area
+and slack equal those of its run on ``ab4ba93``. The ``core`` run keeps
+only the interface paths of the units. The stage is synthesized with
+``STAGE_ID`` 0 only. A hierarchical synthesis of the whole ``mns_nic_top``
+in one run has not been tried. It must run alone on the machine, and a
+layout was running on it.

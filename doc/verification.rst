@@ -964,8 +964,12 @@ The sizes come from ``mns_pkg``. For each proof task the runner writes a
 copy of the package with the sizes of the table below into
 ``build/formal/<proof>/src/<task>/`` and fails if a size line is missing.
 Module parameters (the FIFO depth) are set on the command line of the
-proof. A proof by k-induction holds in every reachable state at that
-size. A bounded check holds only for the stated number of cycles after
+proof. Every proof also defines ``MNS_FLOP_TABLES``, which stops the RAM
+wrapper from forcing an array under its flop limit onto a macro, so the
+free list ring stays in flops where its checker reads the rows. The
+synthesis and layout runs never define it, and there the forced table
+RAMs are on macros at every size. A proof by k-induction holds in every
+reachable state at that size. A bounded check holds only for the stated number of cycles after
 reset.
 
 .. list-table::
