@@ -12,10 +12,6 @@ REPO_ROOT = Path(__file__).resolve().parents[1]
 sys.path.insert(0, str(REPO_ROOT))
 
 PROFILE_ROOT = REPO_ROOT / "build" / "profile"
-PERF_DATA = PROFILE_ROOT / "perf.data"
-PERF_REPORT = PROFILE_ROOT / "perf_report.txt"
-FLAT_PROFILE = PROFILE_ROOT / "flat_profile.txt"
-PROFCFUNC_REPORT = PROFILE_ROOT / "profcfunc.txt"
 # The simulator executable, named after the testbench top
 MODEL_OBJECT = "tb_nic_top"
 SAMPLE_HZ = 499
@@ -61,31 +57,37 @@ def run(testcase: str, kind: str):
             print(line)
 
 
-def record(testcase: str, ordinary: bool):
+def record(testcase: str, kind: str):
     """Sample the whole run with perf, then write the reports."""
-    kind = "ordinary" if ordinary else "profiled"
-    if ordinary:
+    if kind == "ordinary":
         from dv.top import test_top
 
         test_top.build()
     else:
         build_profiled()
-    PERF_DATA.unlink(missing_ok=True)
+    folder = PROFILE_ROOT / kind
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "perf.data").unlink(missing_ok=True)
 
     # Sample on the CPU clock, because the machine's virtual CPUs have no hardware counters
     print(f"recording {testcase} on the {kind} build with perf", flush=True)
     command = [sys.executable, __file__, "run", testcase, kind]
-    perf = ["perf", "record", "-e", "cpu-clock", "-F", str(SAMPLE_HZ), "-o", str(PERF_DATA), "--"]
+    perf = ["perf", "record", "-e", "cpu-clock", "-F", str(SAMPLE_HZ), "-o", str(folder / "perf.data"), "--"]
     subprocess.run([*perf, *command], check=True)
-    report()
+    report(kind)
 
 
-def report():
+def report(kind: str):
     """Attribute the samples of the model to RTL modules, source lines and Verilator's own functions."""
-    print("reading the perf samples", flush=True)
-    with open(PERF_REPORT, "w") as output:
+    folder = PROFILE_ROOT / kind
+    perf_report = folder / "perf_report.txt"
+    flat_profile = folder / "flat_profile.txt"
+    profcfunc_report = folder / "profcfunc.txt"
+    print(f"reading the perf samples in {folder}", flush=True)
+    with open(perf_report, "w") as output:
         subprocess.run(
-            ["perf", "report", "-i", str(PERF_DATA), "--stdio", "--no-children", "-n", "--sort", "comm,dso,sym"],
+            ["perf", "report", "-i", str(folder / "perf.data"), "--stdio", "--no-children", "-n"]
+            + ["--sort", "comm,dso,sym"],
             stdout=output,
             check=True,
         )
@@ -94,7 +96,7 @@ def report():
     by_object = collections.Counter()
     model = {}
     unparsed = 0
-    for line in PERF_REPORT.read_text(errors="replace").splitlines():
+    for line in perf_report.read_text(errors="replace").splitlines():
         if not line.strip() or line.startswith("#"):
             continue
         match = REPORT_LINE.match(line)
@@ -111,13 +113,15 @@ def report():
     if unparsed or not total or not model:
         sys.exit(f"perf report unreadable: {unparsed} lines unparsed, {total} samples, {len(model)} model symbols")
 
-    # Write a gprof flat profile of the model for verilator_profcfunc
+    # Write a gprof flat profile of the model for verilator_profcfunc, which
+    # needs the argument list that perf leaves off each name
     model_total = sum(model.values())
-    with open(FLAT_PROFILE, "w") as flat:
+    with open(flat_profile, "w") as flat:
         for symbol, samples in sorted(model.items(), key=lambda item: -item[1]):
-            flat.write(f"{100 * samples / model_total:8.2f} 0.00 {samples / SAMPLE_HZ:10.2f} 1 {symbol}\n")
-    with open(PROFCFUNC_REPORT, "w") as output:
-        subprocess.run(["verilator_profcfunc", str(FLAT_PROFILE)], stdout=output, check=True)
+            name = symbol if "(" in symbol else f"{symbol}()"
+            flat.write(f"{100 * samples / model_total:10.4f} 0.00 {samples / SAMPLE_HZ:10.4f} 1 {name}\n")
+    with open(profcfunc_report, "w") as output:
+        subprocess.run(["verilator_profcfunc", str(flat_profile)], stdout=output, check=True)
 
     print(f"\n{total} samples of the simulator process, by shared object")
     for shared_object, samples in by_object.most_common(8):
@@ -156,7 +160,7 @@ def report():
     print("\nby RTL block (module:line) or Verilator function")
     for name, samples in blocks.most_common(40):
         print(f"  {100 * samples / model_total:5.1f}%  {name}")
-    print(f"\nperf report in {PERF_REPORT}, verilator_profcfunc report in {PROFCFUNC_REPORT}")
+    print(f"\nperf report in {perf_report}, verilator_profcfunc report in {profcfunc_report}")
 
 
 def main():
@@ -168,7 +172,8 @@ def main():
     command = commands.add_parser("record", help="build with --prof-cfuncs, run a top_tb test under perf, report")
     command.add_argument("testcase", nargs="?", default="random_traffic")
     command.add_argument("--ordinary", action="store_true", help="sample the ordinary build instead")
-    commands.add_parser("report", help="report the last recording again")
+    command = commands.add_parser("report", help="report the last recording again")
+    command.add_argument("--ordinary", action="store_true", help="the recording of the ordinary build")
     command = commands.add_parser("phases", help="CPU seconds and cycles of each phase of a test, ordinary build")
     command.add_argument("testcase", nargs="?", default="latency")
     command = commands.add_parser("run", help="one run, as perf record calls it")
@@ -176,10 +181,12 @@ def main():
     command.add_argument("kind", choices=["profiled", "ordinary", "phases"])
     arguments = parser.parse_args()
 
-    if arguments.command == "record":
-        record(arguments.testcase, arguments.ordinary)
-    elif arguments.command == "report":
-        report()
+    if arguments.command in ("record", "report"):
+        kind = "ordinary" if arguments.ordinary else "profiled"
+        if arguments.command == "record":
+            record(arguments.testcase, kind)
+        else:
+            report(kind)
     elif arguments.command == "phases":
         run(arguments.testcase, "phases")
     else:
