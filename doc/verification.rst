@@ -2677,8 +2677,9 @@ run one at a time with ``scripts/model_profile.py``:
   of the simulator executable to the RTL module and line that Verilator
   writes into each function name (``__PROF__<module>__l<line>``), or to
   Verilator's own function, and writes perf's report, a flat profile and
-  the report of ``verilator_profcfunc`` to ``build/profile``. With
-  ``--ordinary`` it samples the ordinary build instead.
+  the report of ``verilator_profcfunc`` to ``build/profile/profiled``.
+  With ``--ordinary`` it samples the ordinary build instead and writes to
+  ``build/profile/ordinary``.
 - ``python scripts/model_profile.py phases latency`` runs ``top_tb.latency``
   on the ordinary build through ``dv/top/profile_phases.py``, which wraps
   the environment's start, init wait and image load and logs the CPU
@@ -2686,7 +2687,7 @@ run one at a time with ``scripts/model_profile.py``:
   phase. The wrappers are not part of ``top_tb`` and do not slow the
   ordinary runs.
 
-The Verilator of this machine builds with an empty
+The Verilator 5.052 package in use builds with an empty
 ``CFG_CXXFLAGS_PROFILE``, so ``--prof-cfuncs`` adds no ``-pg`` and the
 figures come from perf and not from gprof. Note that ``--prof-cfuncs``
 also puts every statement into a function of its own. The profiled build
@@ -2741,55 +2742,55 @@ build (``record --ordinary``), so read that row as an upper bound.
 The simulator process spent 83.3% of its samples in the model and 14.1%
 in the Python interpreter. Within the model, 68.7% went to the
 non-blocking region (logic after the clock edge), 8.7% to the input
-region, 14.2% to assertion control and 8.4% to Verilator's scheduler and
-sampling. No single module other than the deparser's byte select held
-more than about 5%, so the remaining time is spread thinly over the whole
-design.
+region, 14.2% to assertion control and 8.4% to Verilator's scheduler,
+sampling and VPI. Apart from the deparser's byte select and the table
+RAMs, no module held more than about 5%, so the remaining time is spread
+thinly over the whole design.
 
-``top_tb.latency`` was split into phases on the ordinary build of the
-same RTL, on the shared machine at a load of about 17. CPU is that of the
-simulator process, which also runs Python:
+``top_tb.latency`` was split into phases on the ordinary build, before and
+after the rewrites below, with both runs started together. CPU is that of
+the simulator process, which also runs Python:
 
-.. list-table:: ``top_tb.latency`` by phase, before the changes below
+.. list-table:: ``top_tb.latency`` by phase, CPU seconds (ms per cycle)
    :header-rows: 1
 
    * - phase
-     - CPU seconds
      - cycles
-     - CPU ms per cycle
+     - before
+     - after
    * - model construction, random initial state and Python start-up
-     - 0.56
      - 0
-     -
+     - 0.32
+     - 0.30
    * - testbench imports
-     - 1.96
      - 0
-     -
+     - 0.95
+     - 1.03
    * - reset and init sweep
-     - 5.91
      - 5,038
-     - 1.17
+     - 3.74 (0.74)
+     - 2.37 (0.47)
    * - image load (6,211 management words)
-     - 7.79
      - 6,220
-     - 1.25
+     - 5.15 (0.83)
+     - 3.55 (0.57)
    * - the test itself
-     - 18.42
      - 13,235
-     - 1.39
+     - 12.01 (0.91)
+     - 9.26 (0.70)
    * - whole run
-     - 34.67
      - 24,493
-     - 1.42
+     - 22.18 (0.91)
+     - 16.53 (0.67)
 
 Model construction and random initial state take well under a second, so
 a test costs what its cycles cost. The init sweep and the image load are
 46% of the cycles of ``latency`` and are repeated by every top-level
 test. The image load is bound by the management stream, which takes one
 64-bit word per cycle, so only a saved model state after the load would
-remove it, and that was not tried. A cycle costs about the same in every
-phase, because Verilator evaluates all logic behind a clock edge in every
-cycle whether or not a packet is in flight.
+remove it, and that was not tried. A cycle of the init sweep, with no packet in flight, costs about 80% of a
+cycle of the test, because Verilator evaluates all logic behind a clock
+edge in every cycle.
 
 What was not measured: the switch top, the unit builds, a call graph
 (``-O1`` leaves no frame pointers), cache and branch counters, and the
@@ -2823,10 +2824,112 @@ changed.
   assertion could not fail, and each one cost an assertion-control call in
   every cycle.
 
-A Yosys equivalence check of the old and new ``mns_deparser_writeback``
-(``equiv_make``, ``equiv_simple`` and ``equiv_induct``) and of the old and
-new ``mns_ecc_ram`` at 8 rows of 8 bits with its RAM mapped to flops
-found every output and register equal, as listed under the results below.
+A Yosys equivalence check (``equiv_make``, ``equiv_simple`` and
+``equiv_induct``) of the old and new ``mns_ecc_ram`` at 8 rows of 8 bits,
+with the RAM mapped to flops, proved every output and every flop equal.
+Only the write address and data nets stay unproven, because they differ
+while reset holds the write off. The same check of
+``mns_deparser_writeback`` was stopped at its limit of 40 minutes after
+proving 24,224 of the 42,600 bits that it paired, none failing. The old
+and new byte select were therefore also run side by side in Verilator on
+49,995 cycles of random containers, offsets, enables and frame lengths,
+with at least one byte written in 49,795 of them, and both outputs
+matched in every cycle. A copy of the new select with the priority of its
+tree reversed mismatched in 4,918 of 4,995 cycles of the same comparison.
+These checks and their scripts are not part of the repository.
+
+Each test below ran from the ordinary builds before and after the
+rewrites, both runs started together, through ``scripts/model_profile.py
+phases <test>`` with ``/usr/bin/time`` around it. CPU is user plus system
+time of the whole command. The switch test ran the same way without the
+phase wrappers. Both simulator logs of every pair matched line for line
+apart from the wall-clock columns and the phase lines. The first two
+pairs ran beside one synthesis and other engineers' jobs at a load
+average of 5 to 8 on the eight cores, the third at a load of about 15.
+
+.. list-table:: CPU per test and per simulated cycle, before and after the rewrites
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - before, CPU seconds (ms per cycle)
+     - after, CPU seconds (ms per cycle)
+   * - ``top_tb.random_traffic``
+     - 22,858
+     - 21.05 (0.92)
+     - 15.86 (0.69)
+   * - ``top_tb.latency``
+     - 24,493
+     - 22.64 (0.92)
+     - 16.96 (0.69)
+   * - ``top_tb.random_traffic``, load about 15
+     - 22,858
+     - 33.72 (1.48)
+     - 25.61 (1.12)
+   * - ``switch_tb.random_traffic``, switch top, load about 4
+     - 26,809
+     - 37.56 (1.40)
+     - 30.47 (1.14)
+
+The rewrites take about a quarter off the CPU time of both NIC tests and
+a fifth off the switch top's random traffic. As the third row shows, the
+same test costs half as much again on a busier machine, so only the two
+figures of one row compare.
+
+The profiled build of the new RTL gives the shares below. They are shares
+of a smaller total, so a module that was not changed shows a larger
+share. In the ordinary build the input region fell from 6.4% to 0.6% of
+the model, assertion control went from 3.1% to 3.9%, and the model's share
+of the simulator process from 76.5% to 72.4%, the rest being Python.
+
+.. list-table:: Share of the model's samples in ``top_tb.random_traffic``, profiled build
+   :header-rows: 1
+
+   * - module or function
+     - before
+     - after
+   * - ``mns_deparser_writeback``
+     - 20.5%
+     - 7.5%
+   * - ``mns_ecc_ram``
+     - 11.1%
+     - 8.5%
+   * - ``VerilatedContext::assertOnMask`` and ``assertCtlGet``
+     - 14.2%
+     - 15.7%
+   * - ``mns_egress_queues``
+     - 5.0%
+     - 6.3%
+   * - ``mns_tcam``
+     - 4.1%
+     - 5.1%
+   * - ``mns_secded_dec``
+     - 4.0%
+     - 4.5%
+   * - ``mns_stage_alu``
+     - 3.3%
+     - 4.6%
+   * - ``mns_deparser_checksum``
+     - 3.2%
+     - 3.3%
+   * - ``mns_parser_step``
+     - 3.1%
+     - 4.0%
+
+The remaining costs were left as they are:
+
+- Assertion control is Verilator's run-time library, called by every
+  concurrent assertion in every cycle. Fewer assertions would weaken the
+  checks.
+- The slot arrays of ``mns_egress_queues`` are read by the formal checker
+  of the egress queues through its bind file, so a change of their form
+  is a change of the proof as well.
+- The TCAM compares 256 entries in each of the eight stages in every cycle.
+  That compare is the hardware itself.
+- The SECDED decoders, the ALUs, the parser's AND-OR selects and the
+  checksum's one-hot prefix reads each hold 3 to 5% of the model. A cheaper
+  form of each would gain a few percent at most, less than the run-to-run
+  spread of a test.
 
 Coverage
 --------

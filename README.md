@@ -310,7 +310,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit form closed in 80 s and the 16-word form, error log included, in 18 s (Bitwuzla) when run by hand and are left out of `make formal` for time. The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
-| long top-level runs | the Verilated NIC top takes about 1.3 to 2 ms of CPU per cycle. About 80% of a top-level test's CPU time is spent in the Verilated model and 16 to 19% in Python, of which the reference model and the frame builder are about 3% (perf on `random_traffic` of both tops, cProfile inside the simulation, `doc/verification.rst`, Testbench speed and Reference model speed). Reading signals as integers, driving the switch ports a beat at a time and a faster model left the CPU time of each measured test within about 5%. What shortened every top-level test was the init sweep: the stage's action RAM and stateful arrays now sweep all their macro tiles at once, so the sweep after reset ends after about 5,000 cycles instead of 33,000. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level) |
+| long top-level runs | the Verilated NIC top takes about 0.7 ms of CPU per cycle on a quiet machine and 1.1 ms or more on a busy one. About 72% of a top-level test's CPU time is spent in the Verilated model and the rest mostly in Python (perf on `random_traffic`, `doc/verification.rst`, Model profile, Testbench speed and Reference model speed). A profile by RTL module (`make model-profile`) found the deparser's byte select (20.5% of the model) and the table RAMs' write port mux, which ran on every input change, as the largest costs. Their rewrite in forms that Verilator evaluates cheaply took about 25% off the CPU time of `top_tb.random_traffic` (21.05 to 15.86 s, 0.92 to 0.69 ms per cycle) and of `top_tb.latency`, and 19% off `switch_tb.random_traffic` (1.40 to 1.14 ms per cycle), with identical logs. The rest of the model's time is spread over the design, no RTL module holding more than about 9% of it. The init sweep and the image load are 46% of the cycles of a short test and are repeated by every top-level test, and the image load is bound by the management stream. A faster testbench and reference model left the CPU time of each measured test within about 5%. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | parser transition tables in flops at full size | the parser's 32 transition tables and the stage's three overlay RAMs are forced onto register-file macros only at the reduced layout sizes, so that the proofs at their own sizes keep flops. At full size they are below the flop limit of the RAM wrapper and are built from flops, which takes the parser to 186,586 flops and 1,218,843 cells (`make synth SYNTH_UNITS=parser`). Timing is met either way. Forcing them onto macros at full size again is an area change and has not been synthesized |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
@@ -318,6 +318,6 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 186,586 flops at full size (`make synth SYNTH_UNITS=parser`), 113,632 more than with its transition tables on macros (previous row), and 19,071 of them carry its program beside the packet through the eight steps |
-| CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the checks step takes 2,014 s, almost all of it the two full-size top builds with coverage counters (about 1,950 s each, beside the two reduced-size builds, the four elaborations and the proofs), and the tests 4,318 s. Two attempts were made: a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The next steps are cheaper top builds (the reduced-size tops at a lower optimization level, fewer counters) and the longest tests, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
+| CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the checks step takes 2,014 s, almost all of it the two full-size top builds with coverage counters (about 1,950 s each, beside the two reduced-size builds, the four elaborations and the proofs), and the tests 4,318 s. Three attempts were made: a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000, and the rewrites that the model profile led to, which took 19 to 25% off the CPU time of the three top-level tests that were measured. CI has not been run since the rewrites. The next steps are cheaper top builds (the reduced-size tops at a lower optimization level, fewer counters) and the longest tests, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
