@@ -151,8 +151,8 @@ module mns_ecc_ram #(
 
   // Gate the write with reset, because the sweep and scrub flops hold
   // power-up values until the first edge with reset applied. Only the
-  // enable sees reset, so the simulator does not evaluate the data path
-  // again on every change of the reset input.
+  // enable reads reset, because Verilator evaluates logic that reads a
+  // top-level input again on every input change.
   assign ram_wr_en = i_rst_n && write_request;
 
   mns_secded_enc #(
