@@ -163,8 +163,8 @@ module mns_ecc_ram #(
   // Gate the write with the registered reset, because the sweep and scrub
   // flops hold power-up values until the first edge with reset applied. A
   // write before that edge is harmless, since the sweep rewrites every row.
-  // Only the enable sees reset, so the simulator does not evaluate the data
-  // path again on every change of reset.
+  // Only the enable reads reset, because Verilator evaluates logic that
+  // reads a top-level input again on every input change.
   assign ram_wr_en = !reset_r && write_request;
 
   mns_secded_enc #(
