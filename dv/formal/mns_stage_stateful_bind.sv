@@ -1,6 +1,9 @@
 // Stateful forwarding checker binding
 
-bind mns_stage_stateful mns_stage_stateful_check u_stateful_check (
+bind mns_stage_stateful mns_stage_stateful_check #(
+    .ADDR_W(ADDR_W),
+    .WORDS (DEPTH)
+) u_stateful_check (
     .i_clk                (i_clk),
     .i_rst_n              (i_rst_n),
     .i_read_en            (i_read_en),

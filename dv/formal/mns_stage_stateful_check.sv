@@ -3,7 +3,10 @@
 module mns_stage_stateful_check
   import mns_pkg::*;
   import mns_stage_pkg::*;
-(
+#(
+    parameter int ADDR_W = STATEFUL_ADDR_W,
+    parameter int WORDS  = STATEFUL_WORDS
+) (
     input logic                       i_clk,
     input logic                       i_rst_n,
     input logic                       i_read_en,
@@ -21,32 +24,32 @@ module mns_stage_stateful_check
     input logic [               31:0] i_new,
     input logic                       i_single,
     input logic                       i_double,
-    input logic [STATEFUL_ADDR_W-1:0] i_addr,
+    input logic [ADDR_W-1:0] i_addr,
     input logic                       i_init_done
 `ifdef FORMAL
     ,
     // Array and write-back state, read by the proof only
     input logic                       i_write_valid,
-    input logic [STATEFUL_ADDR_W-1:0] i_write_addr,
+    input logic [ADDR_W-1:0] i_write_addr,
     input logic [               31:0] i_write_value,
     input logic                       i_write_inject_single,
     input logic                       i_write_inject_double,
-    input logic [               38:0] i_ram          [STATEFUL_WORDS],
+    input logic [               38:0] i_ram          [WORDS],
     input logic                       i_init_busy,
-    input logic [STATEFUL_ADDR_W-1:0] i_sweep_row,
+    input logic [ADDR_W-1:0] i_sweep_row,
     input logic                       i_scrub_pending,
     input logic                       i_scrub_read,
     input logic                       i_writeback_pending,
     input logic                       i_read_valid,
     input logic [               38:0] i_read_code,
-    input logic [STATEFUL_ADDR_W-1:0] i_addr_pipe    [7],
+    input logic [ADDR_W-1:0] i_addr_pipe    [7],
     input logic [               31:0] i_read_data    [5],
     input logic [                5:0] i_read_single,
     input logic [                5:0] i_read_double,
     input logic                       i_early_hit,
     input logic [               31:0] i_early_value,
     input logic [  FORWARD_DEPTH-2:0] i_window_valid,
-    input logic [STATEFUL_ADDR_W-1:0] i_window_addr  [FORWARD_DEPTH-1],
+    input logic [ADDR_W-1:0] i_window_addr  [FORWARD_DEPTH-1],
     input logic [               31:0] i_window_value [FORWARD_DEPTH-1]
 `endif
 );
@@ -62,10 +65,10 @@ module mns_stage_stateful_check
   } word_error_t;
 
   logic [       READ_AGE-1:0] read_live_r;
-  logic [        VALUE_W-1:0] word_r        [STATEFUL_WORDS];
-  word_error_t                error_r       [STATEFUL_WORDS];
+  logic [        VALUE_W-1:0] word_r        [WORDS];
+  word_error_t                error_r       [WORDS];
   logic [  FORWARD_DEPTH-1:0] recent_valid_r;
-  logic [STATEFUL_ADDR_W-1:0] recent_addr_r [FORWARD_DEPTH];
+  logic [ADDR_W-1:0] recent_addr_r [FORWARD_DEPTH];
   logic                       read_live;
   logic                       recent_hit;
   logic                       from_ram;
@@ -124,7 +127,7 @@ module mns_stage_stateful_check
   // Apply every update in arrival order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int word = 0; word < STATEFUL_WORDS; word++) begin
+      for (int word = 0; word < WORDS; word++) begin
         word_r[word]  <= '0;
         error_r[word] <= WORD_CLEAN;
       end
@@ -158,11 +161,11 @@ module mns_stage_stateful_check
 
 `ifdef FORMAL
   logic started_r = 1'b0;
-  logic [38:0] word_code[STATEFUL_WORDS];
+  logic [38:0] word_code[WORDS];
   logic [38:0] zero_code;
 
   // A write to the word among the last writes, from age first + 1 up to age last
-  function automatic logic written(logic [STATEFUL_ADDR_W-1:0] addr, int first, int last);
+  function automatic logic written(logic [ADDR_W-1:0] addr, int first, int last);
     logic hit;
     hit = 1'b0;
     for (int age = 0; age < FORWARD_DEPTH; age++) begin
@@ -200,7 +203,7 @@ module mns_stage_stateful_check
   end
 
   // Check bits of every word as the sequence leaves it
-  for (genvar word = 0; word < STATEFUL_WORDS; word++) begin : g_code
+  for (genvar word = 0; word < WORDS; word++) begin : g_code
     mns_secded_enc #(
         .DATA_W(VALUE_W)
     ) u_enc (
@@ -279,7 +282,7 @@ module mns_stage_stateful_check
           error_r[i_addr] != WORD_DOUBLE) begin
         assert (i_early_value == word_r[i_addr]);
       end
-      for (int word = 0; word < STATEFUL_WORDS; word++) begin
+      for (int word = 0; word < WORDS; word++) begin
         assert (error_r[word] != word_error_t'(2'd3));
         if (i_init_busy) begin
           assert (word_r[word] == '0);
@@ -288,7 +291,7 @@ module mns_stage_stateful_check
           if (word < 32'(i_sweep_row)) begin
             assert (i_ram[word] == zero_code);
           end
-        end else if (i_write_valid && i_write_addr == STATEFUL_ADDR_W'(word)) begin
+        end else if (i_write_valid && i_write_addr == ADDR_W'(word)) begin
           assert (i_write_value == word_r[word]);
           assert (i_write_inject_double == (error_r[word] == WORD_DOUBLE));
           if (error_r[word] != WORD_DOUBLE) begin

@@ -4,7 +4,11 @@ module mns_stage
   import mns_pkg::*;
   import mns_stage_pkg::*;
 #(
-    parameter int STAGE_ID = 0
+    parameter int STAGE_ID        = 0,
+    parameter int EXACT_BUCKETS   = BUCKETS,
+    parameter int STASH_ENTRIES   = STASH_DEPTH,
+    parameter int TERNARY_ENTRIES = TERNARY_DEPTH,
+    parameter int STATEFUL_DEPTH  = STATEFUL_ROWS
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
@@ -28,9 +32,36 @@ module mns_stage
   localparam int DELAY_W = $bits(hv_side_t) + HV_W;
   localparam int LAST_CYCLE = STAGE_LATENCY - 1;
 
+  // Derive widths from the table sizes
+  localparam int BUCKET_INDEX_W = $clog2(EXACT_BUCKETS);
+  localparam int STASH_INDEX_W = $clog2(STASH_ENTRIES);
+  localparam int TERNARY_INDEX_W = $clog2(TERNARY_ENTRIES);
+  localparam int ACTION_STASH_BASE = EXACT_WAYS * EXACT_BUCKETS * SLOTS;
+  localparam int ACTION_TERNARY_BASE = ACTION_STASH_BASE + STASH_ENTRIES;
+  localparam int ACTION_DEPTH = ACTION_TERNARY_BASE + TERNARY_ENTRIES;
+  localparam int ROW_ADDR_W = $clog2(ACTION_DEPTH);
+
+  // Layout runs cut the stateful arrays but keep the full address width, as
+  // the package does, so the reduced stage keeps its ECC row numbers.
+  localparam int STATEFUL_INDEX_W = LAYOUT_SMALL ? STATEFUL_ADDR_W : $clog2(STATEFUL_DEPTH);
+
+  // The segment entry keeps its default layout, so no table may outgrow its fields
+  if (EXACT_BUCKETS != 2 ** BUCKET_INDEX_W || EXACT_BUCKETS > BUCKETS) begin : g_bad_buckets
+    $error("mns_stage needs EXACT_BUCKETS a power of two up to %0d", BUCKETS);
+  end
+  if (STASH_ENTRIES < 2 || STASH_ENTRIES > STASH_DEPTH) begin : g_bad_stash
+    $error("mns_stage needs STASH_ENTRIES from 2 to %0d", STASH_DEPTH);
+  end
+  if (TERNARY_ENTRIES != 2 ** TERNARY_INDEX_W || TERNARY_ENTRIES > TERNARY_DEPTH) begin : g_bad_ternary
+    $error("mns_stage needs TERNARY_ENTRIES a power of two up to %0d", TERNARY_DEPTH);
+  end
+  if (STATEFUL_DEPTH < 2 || STATEFUL_DEPTH > STATEFUL_ROWS) begin : g_bad_stateful
+    $error("mns_stage needs STATEFUL_DEPTH from 2 to %0d", STATEFUL_ROWS);
+  end
+
   // The write row bus is as wide as an action row address and also carries VLIW rows
-  if (ACTION_ADDR_W < VLIW_ADDR_W) begin : g_bad_size
-    $error("mns_stage needs ACTION_ADDR_W >= VLIW_ADDR_W");
+  if (ROW_ADDR_W < VLIW_ADDR_W) begin : g_bad_size
+    $error("mns_stage needs ROW_ADDR_W >= VLIW_ADDR_W");
   end
 
   // Packet state carried down the pipeline
@@ -63,124 +94,129 @@ module mns_stage
   endfunction
 
   // Configuration writes
-  logic            [       N_TABLES-1:0]                      wr_en;
-  logic            [  ACTION_ADDR_W-1:0]                      wr_row;
-  logic            [      ROW_MAX_W-1:0]                      wr_data;
-  logic                                                       wr_inject_single;
-  logic                                                       wr_inject_double;
+  logic            [        N_TABLES-1:0]                       wr_en;
+  logic            [      ROW_ADDR_W-1:0]                       wr_row;
+  logic            [       ROW_MAX_W-1:0]                       wr_data;
+  logic                                                         wr_inject_single;
+  logic                                                         wr_inject_double;
 
   // Init flags of the table RAMs and stateful arrays
-  logic                                                       overlay_init_done;
-  logic                                                       exact_init_done;
-  logic                                                       action_init_done;
-  logic                                                       vliw_init_done;
-  logic            [     N_STATEFUL-1:0]                      stateful_init_done;
-  logic                                                       tables_init_done;
+  logic                                                         overlay_init_done;
+  logic                                                         exact_init_done;
+  logic                                                         action_init_done;
+  logic                                                         vliw_init_done;
+  logic            [      N_STATEFUL-1:0]                       stateful_init_done;
+  logic                                                         tables_init_done;
 
   // Scrub reads
-  logic            [                2:0]                      scrub_overlay_en;
-  logic                                                       scrub_vliw_en;
-  logic            [     EXACT_WAYS-1:0]                      scrub_bucket_en;
-  logic                                                       scrub_action_en;
-  logic            [  ACTION_ADDR_W-1:0]                      scrub_row;
-  logic            [                3:0]                      scrub_valid;
-  logic            [                3:0]                      scrub_single;
-  logic            [                3:0]                      scrub_double;
-  segment_t                                                   scrub_segment;
+  logic            [                 2:0]                       scrub_overlay_en;
+  logic                                                         scrub_vliw_en;
+  logic            [      EXACT_WAYS-1:0]                       scrub_bucket_en;
+  logic                                                         scrub_action_en;
+  logic            [      ROW_ADDR_W-1:0]                       scrub_row;
+  logic            [                 3:0]                       scrub_valid;
+  logic            [                 3:0]                       scrub_single;
+  logic            [                 3:0]                       scrub_double;
+  segment_t                                                     scrub_segment;
 
   // Overlays and key
-  key_extract_t                                               key_extract;
-  key_t                                                       key_mask;
-  segment_t                                                   segment;
-  stage_ecc_t                                                 overlay_ecc;
-  lookup_key_t                                                key;
-  logic            [     N_STATEFUL-1:0]                      stateful_violation;
-  logic            [       BUCKET_W-1:0]                      exact_base_r;
-  logic            [         BUCKET_W:0]                      exact_count_r;
-  logic            [    STASH_SEL_W-1:0]                      stash_base_r;
-  logic            [      STASH_SEL_W:0]                      stash_count_r;
-  logic            [  TERNARY_SEL_W-1:0]                      ternary_base_r;
-  logic            [    TERNARY_SEL_W:0]                      ternary_count_r;
+  key_extract_t                                                 key_extract;
+  key_t                                                         key_mask;
+  segment_t                                                     segment;
+  stage_ecc_t                                                   overlay_ecc;
+  lookup_key_t                                                  key;
+  logic            [      N_STATEFUL-1:0]                       stateful_violation;
+  logic            [        BUCKET_W-1:0]                       exact_base_r;
+  logic            [          BUCKET_W:0]                       exact_count_r;
+  logic            [     STASH_SEL_W-1:0]                       stash_base_r;
+  logic            [       STASH_SEL_W:0]                       stash_count_r;
+  logic            [   TERNARY_SEL_W-1:0]                       ternary_base_r;
+  logic            [     TERNARY_SEL_W:0]                       ternary_count_r;
 
   // Match results
-  logic                                                       exact_violation;
-  logic                                                       exact_hit;
-  logic            [  ACTION_ADDR_W-1:0]                      exact_row;
-  stage_ecc_t                                                 exact_ecc;
-  logic                                                       stash_hit;
-  logic            [    STASH_SEL_W-1:0]                      stash_index;
-  logic                                                       stash_violation;
-  logic                                                       ternary_hit;
-  logic            [  TERNARY_SEL_W-1:0]                      ternary_index;
-  logic                                                       ternary_violation;
-  logic                                                       match_hit;
-  logic            [  ACTION_ADDR_W-1:0]                      action_row;
-  logic            [  ACTION_ADDR_W-1:0]                      action_row_r;
-  logic                                                       action_read_r;
+  logic                                                         exact_violation;
+  logic                                                         exact_hit;
+  logic            [      ROW_ADDR_W-1:0]                       exact_row;
+  stage_ecc_t                                                   exact_ecc;
+  logic                                                         stash_hit;
+  logic            [   STASH_INDEX_W-1:0]                       stash_index;
+  logic                                                         stash_violation;
+  logic                                                         ternary_hit;
+  logic            [ TERNARY_INDEX_W-1:0]                       ternary_index;
+  logic                                                         ternary_violation;
+  logic                                                         match_hit;
+  logic            [      ROW_ADDR_W-1:0]                       action_row;
+  logic            [      ROW_ADDR_W-1:0]                       action_row_r;
+  logic                                                         action_read_r;
 
   // Action and instruction
-  action_row_t                                                action;
-  stage_ecc_t                                                 action_ecc;
-  logic            [ ACTION_INDEX_W-1:0]                      action_index_r;
-  logic            [    VLIW_ADDR_W-1:0]                      vliw_row;
-  logic            [  ACTION_DATA_W-1:0]                      action_data_r;
-  logic            [  ACTION_DATA_W-1:0]                      action_data_vliw_r;
-  vliw_t                                                      vliw;
-  stage_ecc_t                                                 vliw_ecc;
-  logic            [     N_STATEFUL-1:0]                      stateful_used;
-  operands_t                                                  operands;
+  action_row_t                                                  action;
+  stage_ecc_t                                                   action_ecc;
+  logic            [  ACTION_INDEX_W-1:0]                       action_index_r;
+  logic            [     VLIW_ADDR_W-1:0]                       vliw_row;
+  logic            [   ACTION_DATA_W-1:0]                       action_data_r;
+  logic            [   ACTION_DATA_W-1:0]                       action_data_vliw_r;
+  vliw_t                                                        vliw;
+  stage_ecc_t                                                   vliw_ecc;
+  logic            [      N_STATEFUL-1:0]                       stateful_used;
+  operands_t                                                    operands;
 
   // Vector delay line and output
-  logic            [    DELAY_PTR_W-1:0]                      delay_ptr_r;
-  logic            [        DELAY_W-1:0]                      delay_in_r;
-  logic            [        DELAY_W-1:0]                      delay_out;
-  hv_side_t                                                   side_delayed;
-  hv_t                                                        hv_delayed;
-  hv_t                                                        hv_alu_r;
-  hv_side_t                                                   side_alu_r;
-  hv_t                                                        hv_result;
-  logic            [   N_CONTAINERS-1:0]                      written_result;
-  hv_side_t                                                   side_result_r;
-  hv_t                                                        hv_out_r;
-  hv_side_t                                                   side_out_r;
-  ecc_ev_t                                                    ecc_out_r;
-  logic                                                       ecc_seen;
-  ahead_t                                                     ahead_r              [ AHEAD_DELAY];
+  logic            [     DELAY_PTR_W-1:0]                       delay_ptr_r;
+  logic            [         DELAY_W-1:0]                       delay_in_r;
+  logic            [         DELAY_W-1:0]                       delay_out;
+  hv_side_t                                                     side_delayed;
+  hv_t                                                          hv_delayed;
+  hv_t                                                          hv_alu_r;
+  hv_side_t                                                     side_alu_r;
+  hv_t                                                          hv_result;
+  logic            [    N_CONTAINERS-1:0]                       written_result;
+  hv_side_t                                                     side_result_r;
+  hv_t                                                          hv_out_r;
+  hv_side_t                                                     side_out_r;
+  ecc_ev_t                                                      ecc_out_r;
+  logic                                                         ecc_seen;
+  ahead_t                                                       ahead_r              [ AHEAD_DELAY];
 
-  control_t                                                   control_in;
-  control_t                                                   control_r            [1:LAST_CYCLE];
-  control_t                                                   control_partition;
-  control_t                                                   control_match;
-  control_t                                                   control_action;
-  control_t                                                   control_vliw;
-  control_t                                                   control_stateful;
+  control_t                                                     control_in;
+  control_t                                                     control_r            [1:LAST_CYCLE];
+  control_t                                                     control_partition;
+  control_t                                                     control_match;
+  control_t                                                     control_action;
+  control_t                                                     control_vliw;
+  control_t                                                     control_stateful;
 
   // Stateful ALUs
-  logic                                                       predicate;
-  logic            [     N_STATEFUL-1:0][STATEFUL_ADDR_W-1:0] stateful_address;
-  maint_op_t                                                  maint_read_op_r;
-  logic            [        STAGE_W-1:0]                      maint_read_stage_r;
-  logic                                                       maint_read_alu_r;
-  logic            [STATEFUL_ADDR_W-1:0]                      maint_read_addr_r;
-  logic            [     N_STATEFUL-1:0][               31:0] stateful_operands;
-  logic            [     N_STATEFUL-1:0]                      stateful_read;
-  logic            [     N_STATEFUL-1:0][STATEFUL_ADDR_W-1:0] stateful_read_addr;
-  stateful_instr_t [     N_STATEFUL-1:0]                      stateful_instr_r;
-  logic            [     N_STATEFUL-1:0]                      stateful_use;
-  logic            [     N_STATEFUL-1:0]                      stateful_scrub;
-  logic            [     N_STATEFUL-1:0]                      stateful_maint_write;
-  logic            [     N_STATEFUL-1:0][               31:0] stateful_old;
-  logic            [     N_STATEFUL-1:0][               31:0] stateful_new;
-  logic            [     N_STATEFUL-1:0]                      stateful_single;
-  logic            [     N_STATEFUL-1:0]                      stateful_double;
-  logic            [     N_STATEFUL-1:0][STATEFUL_ADDR_W-1:0] stateful_addr;
-  logic            [     N_STATEFUL-1:0]                      stateful_return;
-  logic            [     N_STATEFUL-1:0][                4:0] stateful_dst;
-  logic            [     N_STATEFUL-1:0][               31:0] stateful_value;
-  logic                                                       maint_here;
+  logic                                                         predicate;
+  logic            [      N_STATEFUL-1:0][STATEFUL_INDEX_W-1:0] stateful_address;
+  maint_op_t                                                    maint_read_op_r;
+  logic            [         STAGE_W-1:0]                       maint_read_stage_r;
+  logic                                                         maint_read_alu_r;
+  logic            [STATEFUL_INDEX_W-1:0]                       maint_read_addr_r;
+  logic            [      N_STATEFUL-1:0][                31:0] stateful_operands;
+  logic            [      N_STATEFUL-1:0]                       stateful_read;
+  logic            [      N_STATEFUL-1:0][STATEFUL_INDEX_W-1:0] stateful_read_addr;
+  stateful_instr_t [      N_STATEFUL-1:0]                       stateful_instr_r;
+  logic            [      N_STATEFUL-1:0]                       stateful_use;
+  logic            [      N_STATEFUL-1:0]                       stateful_scrub;
+  logic            [      N_STATEFUL-1:0]                       stateful_maint_write;
+  logic            [      N_STATEFUL-1:0][                31:0] stateful_old;
+  logic            [      N_STATEFUL-1:0][                31:0] stateful_new;
+  logic            [      N_STATEFUL-1:0]                       stateful_single;
+  logic            [      N_STATEFUL-1:0]                       stateful_double;
+  logic            [      N_STATEFUL-1:0][STATEFUL_INDEX_W-1:0] stateful_addr;
+  logic            [      N_STATEFUL-1:0]                       stateful_return;
+  logic            [      N_STATEFUL-1:0][                 4:0] stateful_dst;
+  logic            [      N_STATEFUL-1:0][                31:0] stateful_value;
+  logic                                                         maint_here;
 
   mns_stage_cfg #(
-      .STAGE_ID(STAGE_ID)
+      .STAGE_ID       (STAGE_ID),
+      .EXACT_BUCKETS  (EXACT_BUCKETS),
+      .STASH_ENTRIES  (STASH_ENTRIES),
+      .TERNARY_ENTRIES(TERNARY_ENTRIES),
+      .ACTION_DEPTH   (ACTION_DEPTH),
+      .ROW_ADDR_W     (ROW_ADDR_W)
   ) u_cfg (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -200,7 +236,9 @@ module mns_stage
   // Cycles -2 and -1: overlay reads with the ID ahead
   // Scrub requests of this stage
   mns_stage_scrub #(
-      .STAGE_ID(STAGE_ID)
+      .STAGE_ID      (STAGE_ID),
+      .BUCKET_INDEX_W(BUCKET_INDEX_W),
+      .ROW_ADDR_W    (ROW_ADDR_W)
   ) u_scrub (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -252,7 +290,10 @@ module mns_stage
       .o_predicate  (predicate)
   );
 
-  mns_stage_range u_range (
+  mns_stage_range #(
+      .DEPTH (STATEFUL_DEPTH),
+      .ADDR_W(STATEFUL_INDEX_W)
+  ) u_range (
       .i_clk      (i_clk),
       .i_hv       (i_hv),
       .i_segment  (segment.stateful),
@@ -284,7 +325,10 @@ module mns_stage
   end
 
   // Cycles 1 to 3: exact, stash and ternary lookups
-  mns_stage_exact u_exact (
+  mns_stage_exact #(
+      .DEPTH     (EXACT_BUCKETS),
+      .ROW_ADDR_W(ROW_ADDR_W)
+  ) u_exact (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_live            (control_r[1].live),
@@ -292,12 +336,12 @@ module mns_stage
       .i_base            (exact_base_r),
       .i_count           (exact_count_r),
       .i_wr_en           (wr_en[TABLE_BUCKET_1:TABLE_BUCKET_0]),
-      .i_wr_row          (wr_row[BUCKET_W-1:0]),
+      .i_wr_row          (wr_row[BUCKET_INDEX_W-1:0]),
       .i_wr_data         (wr_data[BUCKET_ROW_W-1:0]),
       .i_wr_inject_single(wr_inject_single),
       .i_wr_inject_double(wr_inject_double),
       .i_scrub_en        (scrub_bucket_en),
-      .i_scrub_row       (scrub_row[BUCKET_W-1:0]),
+      .i_scrub_row       (scrub_row[BUCKET_INDEX_W-1:0]),
       .o_scrub_valid     (scrub_valid[1]),
       .o_scrub_single    (scrub_single[1]),
       .o_scrub_double    (scrub_double[1]),
@@ -308,7 +352,9 @@ module mns_stage
       .o_init_done       (exact_init_done)
   );
 
-  mns_stage_stash u_stash (
+  mns_stage_stash #(
+      .DEPTH(STASH_ENTRIES)
+  ) u_stash (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_live     (control_r[1].live),
@@ -316,14 +362,16 @@ module mns_stage
       .i_base     (stash_base_r),
       .i_count    (stash_count_r),
       .i_wr_en    (wr_en[TABLE_STASH]),
-      .i_wr_row   (wr_row[STASH_SEL_W-1:0]),
+      .i_wr_row   (wr_row[STASH_INDEX_W-1:0]),
       .i_wr_data  (wr_data[SLOT_W-1:0]),
       .o_hit      (stash_hit),
       .o_index    (stash_index),
       .o_violation(stash_violation)
   );
 
-  mns_stage_ternary u_ternary (
+  mns_stage_ternary #(
+      .DEPTH(TERNARY_ENTRIES)
+  ) u_ternary (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_live     (control_r[1].live),
@@ -331,7 +379,7 @@ module mns_stage
       .i_base     (ternary_base_r),
       .i_count    (ternary_count_r),
       .i_wr_en    (wr_en[TABLE_TERNARY]),
-      .i_wr_row   (wr_row[TERNARY_SEL_W-1:0]),
+      .i_wr_row   (wr_row[TERNARY_INDEX_W-1:0]),
       .i_wr_data  (wr_data[TERNARY_ENTRY_W-1:0]),
       .o_hit      (ternary_hit),
       .o_index    (ternary_index),
@@ -355,9 +403,9 @@ module mns_stage
     if (exact_hit) begin
       action_row = exact_row;
     end else if (stash_hit) begin
-      action_row = ACTION_ADDR_W'(ACTION_STASH_FIRST) + ACTION_ADDR_W'(stash_index);
+      action_row = ROW_ADDR_W'(ACTION_STASH_BASE) + ROW_ADDR_W'(stash_index);
     end else begin
-      action_row = ACTION_ADDR_W'(ACTION_TERNARY_FIRST) + ACTION_ADDR_W'(ternary_index);
+      action_row = ROW_ADDR_W'(ACTION_TERNARY_BASE) + ROW_ADDR_W'(ternary_index);
     end
     control_match.action_hit = control_match.live && match_hit;
   end
@@ -375,18 +423,21 @@ module mns_stage
   end
 
   // Cycles 4 and 5: action row, or the default action on a miss
-  mns_stage_action u_action (
+  mns_stage_action #(
+      .DEPTH (ACTION_DEPTH),
+      .ADDR_W(ROW_ADDR_W)
+  ) u_action (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_rd_en           (action_read_r),
       .i_rd_row          (action_row_r),
       .i_wr_en           (wr_en[TABLE_ACTION]),
-      .i_wr_row          (wr_row[ACTION_ADDR_W-1:0]),
+      .i_wr_row          (wr_row[ROW_ADDR_W-1:0]),
       .i_wr_data         (wr_data[ACTION_ROW_W-1:0]),
       .i_wr_inject_single(wr_inject_single),
       .i_wr_inject_double(wr_inject_double),
       .i_scrub_en        (scrub_action_en),
-      .i_scrub_row       (scrub_row[ACTION_ADDR_W-1:0]),
+      .i_scrub_row       (scrub_row[ROW_ADDR_W-1:0]),
       .o_scrub_valid     (scrub_valid[2]),
       .o_scrub_single    (scrub_single[2]),
       .o_scrub_double    (scrub_double[2]),
@@ -499,7 +550,7 @@ module mns_stage
     maint_read_op_r    <= i_side.maint.op;
     maint_read_stage_r <= i_side.maint.stage;
     maint_read_alu_r   <= i_side.maint.alu;
-    maint_read_addr_r  <= i_side.maint.addr;
+    maint_read_addr_r  <= STATEFUL_INDEX_W'(i_side.maint.addr);
   end
 
   for (genvar alu = 0; alu < N_STATEFUL; alu++) begin : g_stateful_read
@@ -525,7 +576,10 @@ module mns_stage
     assign stateful_maint_write[alu] = maint_here && side_alu_r.maint.alu == alu[0] &&
         control_r[8].maint_op == MAINT_WRITE;
 
-    mns_stage_stateful u_stateful (
+    mns_stage_stateful #(
+        .DEPTH (STATEFUL_DEPTH),
+        .ADDR_W(STATEFUL_INDEX_W)
+    ) u_stateful (
         .i_clk                (i_clk),
         .i_rst_n              (i_rst_n),
         .i_read_en            (stateful_read[alu]),
@@ -722,17 +776,17 @@ module mns_stage
     return index >= base && index < base + count;
   endfunction
 
-  function automatic logic check_action_inside(logic [ACTION_ADDR_W-1:0] row, int exact_base,
+  function automatic logic check_action_inside(logic [ROW_ADDR_W-1:0] row, int exact_base,
                                                int exact_count, int stash_base, int stash_count,
                                                int ternary_base, int ternary_count);
     logic row_inside;
-    if (32'(row) < ACTION_STASH_FIRST) begin
-      row_inside = check_inside(int'(row[SLOT_SEL_W+:BUCKET_W]), exact_base, exact_count);
-    end else if (32'(row) < ACTION_TERNARY_FIRST) begin
-      row_inside = check_inside(int'(row) - ACTION_STASH_FIRST, stash_base, stash_count);
+    if (32'(row) < ACTION_STASH_BASE) begin
+      row_inside = check_inside(int'(row[SLOT_SEL_W+:BUCKET_INDEX_W]), exact_base, exact_count);
+    end else if (32'(row) < ACTION_TERNARY_BASE) begin
+      row_inside = check_inside(int'(row) - ACTION_STASH_BASE, stash_base, stash_count);
     end else begin
-      row_inside = check_inside(int'(row) - ACTION_TERNARY_FIRST, ternary_base, ternary_count) &&
-          32'(row) < ACTION_ROWS;
+      row_inside = check_inside(int'(row) - ACTION_TERNARY_BASE, ternary_base, ternary_count) &&
+          32'(row) < ACTION_DEPTH;
     end
     return row_inside;
   endfunction
@@ -763,7 +817,7 @@ module mns_stage
     check_bucket_outside = 1'b0;
     for (int way = 0; way < EXACT_WAYS; way++) begin
       if (u_exact.read && !check_inside(
-              int'(u_exact.bucket[way][BUCKET_W-1:0]),
+              int'(u_exact.bucket[way]),
               int'(check_segment_r[1].exact_base),
               int'(check_segment_r[1].exact_count)
           )) begin

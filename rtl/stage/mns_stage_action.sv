@@ -3,36 +3,39 @@
 module mns_stage_action
   import mns_pkg::*;
   import mns_stage_pkg::*;
-(
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_rd_en,
-    input  logic        [ACTION_ADDR_W-1:0] i_rd_row,
-    input  logic                            i_wr_en,
-    input  logic        [ACTION_ADDR_W-1:0] i_wr_row,
-    input  action_row_t                     i_wr_data,
-    input  logic                            i_wr_inject_single,
-    input  logic                            i_wr_inject_double,
-    input  logic                            i_scrub_en,
-    input  logic        [ACTION_ADDR_W-1:0] i_scrub_row,
-    output logic                            o_scrub_valid,
-    output logic                            o_scrub_single,
-    output logic                            o_scrub_double,
-    output action_row_t                     o_row,
-    output stage_ecc_t                      o_ecc,
-    output logic                            o_init_done
+#(
+    parameter int DEPTH  = ACTION_ROWS,
+    parameter int ADDR_W = ACTION_ADDR_W
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_rd_en,
+    input  logic        [ADDR_W-1:0] i_rd_row,
+    input  logic                     i_wr_en,
+    input  logic        [ADDR_W-1:0] i_wr_row,
+    input  action_row_t              i_wr_data,
+    input  logic                     i_wr_inject_single,
+    input  logic                     i_wr_inject_double,
+    input  logic                     i_scrub_en,
+    input  logic        [ADDR_W-1:0] i_scrub_row,
+    output logic                     o_scrub_valid,
+    output logic                     o_scrub_single,
+    output logic                     o_scrub_double,
+    output action_row_t              o_row,
+    output stage_ecc_t               o_ecc,
+    output logic                     o_init_done
 );
 
-  logic        [ACTION_ADDR_W-1:0] rd_row_r;
-  logic                            single_bit;
-  logic                            double_bit;
+  logic        [ADDR_W-1:0] rd_row_r;
+  logic                     single_bit;
+  logic                     double_bit;
   // Rows are corrected in place, their data is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  action_row_t                     scrub_data;
+  action_row_t              scrub_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mns_ecc_ram #(
-      .DEPTH(ACTION_ROWS),
+      .DEPTH(DEPTH),
       .DATA_W(ACTION_ROW_W),
       .SWEEP_TILES(1'b1)
   ) u_ram (

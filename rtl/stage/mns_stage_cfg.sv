@@ -4,18 +4,23 @@ module mns_stage_cfg
   import mns_pkg::*;
   import mns_stage_pkg::*;
 #(
-    parameter int STAGE_ID = 0
+    parameter int STAGE_ID        = 0,
+    parameter int EXACT_BUCKETS   = BUCKETS,
+    parameter int STASH_ENTRIES   = STASH_DEPTH,
+    parameter int TERNARY_ENTRIES = TERNARY_DEPTH,
+    parameter int ACTION_DEPTH    = ACTION_ROWS,
+    parameter int ROW_ADDR_W      = ACTION_ADDR_W
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  cfg_wr_t                     i_cfg,
-    input  logic                        i_tables_init_done,
-    output logic    [     N_TABLES-1:0] o_wr_en,
-    output logic    [ACTION_ADDR_W-1:0] o_wr_row,
-    output logic    [    ROW_MAX_W-1:0] o_wr_data,
-    output logic                        o_wr_inject_single,
-    output logic                        o_wr_inject_double,
-    output logic                        o_init_done
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  cfg_wr_t                  i_cfg,
+    input  logic                     i_tables_init_done,
+    output logic    [  N_TABLES-1:0] o_wr_en,
+    output logic    [ROW_ADDR_W-1:0] o_wr_row,
+    output logic    [ ROW_MAX_W-1:0] o_wr_data,
+    output logic                     o_wr_inject_single,
+    output logic                     o_wr_inject_double,
+    output logic                     o_init_done
 );
 
   typedef struct packed {
@@ -28,11 +33,13 @@ module mns_stage_cfg
     logic [ROW_MAX_W-1:0]   data;
   } cfg_row_t;
 
+  localparam int BUCKET_INDEX_W = $clog2(EXACT_BUCKETS);
+
   cfg_row_t                      cfg_r;
   logic                          cfg_valid_r;
   logic                          init_busy_r;
   logic     [      N_TABLES-1:0] cfg_table;
-  logic     [ ACTION_ADDR_W-1:0] cfg_row;
+  logic     [    ROW_ADDR_W-1:0] cfg_row;
   logic                          module_ok;
   logic     [OVERLAY_ADDR_W-1:0] overlay_row;
 
@@ -74,36 +81,37 @@ module mns_stage_cfg
     unique case (cfg_r.res)
       RES_KEY_EXTRACT: begin
         cfg_table[TABLE_KEY_EXTRACT] = module_ok;
-        cfg_row = ACTION_ADDR_W'(overlay_row);
+        cfg_row = ROW_ADDR_W'(overlay_row);
       end
       RES_KEY_MASK: begin
         cfg_table[TABLE_KEY_MASK] = module_ok;
-        cfg_row = ACTION_ADDR_W'(overlay_row);
+        cfg_row = ROW_ADDR_W'(overlay_row);
       end
       RES_SEGMENT: begin
         cfg_table[TABLE_SEGMENT] = module_ok;
-        cfg_row = ACTION_ADDR_W'(overlay_row);
+        cfg_row = ROW_ADDR_W'(overlay_row);
       end
       RES_VLIW: begin
         cfg_table[TABLE_VLIW] = module_ok && 32'(cfg_r.index) < N_ACTIONS;
-        cfg_row = ACTION_ADDR_W'({overlay_row, cfg_r.index[ACTION_INDEX_W-1:0]});
+        cfg_row = ROW_ADDR_W'({overlay_row, cfg_r.index[ACTION_INDEX_W-1:0]});
       end
       RES_EXACT_BUCKET: begin
-        cfg_table[TABLE_BUCKET_0] = 32'(cfg_r.index) < BUCKETS;
-        cfg_table[TABLE_BUCKET_1] = 32'(cfg_r.index) >= BUCKETS && 32'(cfg_r.index) < 2 * BUCKETS;
-        cfg_row = ACTION_ADDR_W'(cfg_r.index[BUCKET_W-1:0]);
+        cfg_table[TABLE_BUCKET_0] = 32'(cfg_r.index) < EXACT_BUCKETS;
+        cfg_table[TABLE_BUCKET_1] = 32'(cfg_r.index) >= EXACT_BUCKETS &&
+            32'(cfg_r.index) < 2 * EXACT_BUCKETS;
+        cfg_row = ROW_ADDR_W'(cfg_r.index[BUCKET_INDEX_W-1:0]);
       end
       RES_STASH: begin
-        cfg_table[TABLE_STASH] = 32'(cfg_r.index) < STASH_DEPTH;
-        cfg_row = cfg_r.index[ACTION_ADDR_W-1:0];
+        cfg_table[TABLE_STASH] = 32'(cfg_r.index) < STASH_ENTRIES;
+        cfg_row = cfg_r.index[ROW_ADDR_W-1:0];
       end
       RES_TERNARY: begin
-        cfg_table[TABLE_TERNARY] = 32'(cfg_r.index) < TERNARY_DEPTH;
-        cfg_row = cfg_r.index[ACTION_ADDR_W-1:0];
+        cfg_table[TABLE_TERNARY] = 32'(cfg_r.index) < TERNARY_ENTRIES;
+        cfg_row = cfg_r.index[ROW_ADDR_W-1:0];
       end
       RES_ACTION: begin
-        cfg_table[TABLE_ACTION] = 32'(cfg_r.index) < ACTION_ROWS;
-        cfg_row = cfg_r.index[ACTION_ADDR_W-1:0];
+        cfg_table[TABLE_ACTION] = 32'(cfg_r.index) < ACTION_DEPTH;
+        cfg_row = cfg_r.index[ROW_ADDR_W-1:0];
       end
       default: begin
         cfg_table = '0;

@@ -3,28 +3,32 @@
 module mns_stage_exact
   import mns_pkg::*;
   import mns_stage_pkg::*;
-(
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_live,
-    input  lookup_key_t                     i_key,
-    input  logic        [     BUCKET_W-1:0] i_base,
-    input  logic        [       BUCKET_W:0] i_count,
-    input  logic        [   EXACT_WAYS-1:0] i_wr_en,
-    input  logic        [     BUCKET_W-1:0] i_wr_row,
-    input  logic        [ BUCKET_ROW_W-1:0] i_wr_data,
-    input  logic                            i_wr_inject_single,
-    input  logic                            i_wr_inject_double,
-    input  logic        [   EXACT_WAYS-1:0] i_scrub_en,
-    input  logic        [     BUCKET_W-1:0] i_scrub_row,
-    output logic                            o_scrub_valid,
-    output logic                            o_scrub_single,
-    output logic                            o_scrub_double,
-    output logic                            o_violation,
-    output logic                            o_hit,
-    output logic        [ACTION_ADDR_W-1:0] o_action_row,
-    output stage_ecc_t                      o_ecc,
-    output logic                            o_init_done
+#(
+    parameter  int DEPTH      = BUCKETS,
+    parameter  int ROW_ADDR_W = ACTION_ADDR_W,
+    localparam int INDEX_W    = $clog2(DEPTH)
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_live,
+    input  lookup_key_t                    i_key,
+    input  logic        [    BUCKET_W-1:0] i_base,
+    input  logic        [      BUCKET_W:0] i_count,
+    input  logic        [  EXACT_WAYS-1:0] i_wr_en,
+    input  logic        [     INDEX_W-1:0] i_wr_row,
+    input  logic        [BUCKET_ROW_W-1:0] i_wr_data,
+    input  logic                           i_wr_inject_single,
+    input  logic                           i_wr_inject_double,
+    input  logic        [  EXACT_WAYS-1:0] i_scrub_en,
+    input  logic        [     INDEX_W-1:0] i_scrub_row,
+    output logic                           o_scrub_valid,
+    output logic                           o_scrub_single,
+    output logic                           o_scrub_double,
+    output logic                           o_violation,
+    output logic                           o_hit,
+    output logic        [  ROW_ADDR_W-1:0] o_action_row,
+    output stage_ecc_t                     o_ecc,
+    output logic                           o_init_done
 );
 
   localparam logic [2:0] WAY_RAM[EXACT_WAYS] = '{RAM_BUCKET_0, RAM_BUCKET_1};
@@ -32,8 +36,8 @@ module mns_stage_exact
   logic        [    BUCKET_W:0]                   bucket_mask;
   logic        [EXACT_WAYS-1:0]                   bucket_over;
   logic        [EXACT_WAYS-1:0][      BUCKET_W:0] bucket;
-  logic        [EXACT_WAYS-1:0][    BUCKET_W-1:0] bucket_r;
-  logic        [EXACT_WAYS-1:0][    BUCKET_W-1:0] bucket_read_r;
+  logic        [EXACT_WAYS-1:0][     INDEX_W-1:0] bucket_r;
+  logic        [EXACT_WAYS-1:0][     INDEX_W-1:0] bucket_read_r;
   logic                                           read_r;
   logic                                           read_data_r;
   logic                                           violation_r;
@@ -61,17 +65,24 @@ module mns_stage_exact
   assign bucket_mask = i_count - (BUCKET_W + 1)'(1);
 
   for (genvar way = 0; way < EXACT_WAYS; way++) begin : g_hash
-    logic [HASH_W-1:0] hash;
+    logic [INDEX_W-1:0] hash;
 
     mns_stage_hash #(
-        .WAY(way)
+        .WAY  (way),
+        .WIDTH(INDEX_W)
     ) u_hash (
         .i_key (i_key),
         .o_hash(hash)
     );
 
     assign bucket[way] = (BUCKET_W + 1)'(i_base) + ((BUCKET_W + 1)'(hash) & bucket_mask);
-    assign bucket_over[way] = bucket[way][BUCKET_W];
+
+    // A bucket past the table is a violation, also where the segment fields are wider
+    if (INDEX_W == BUCKET_W) begin : g_full
+      assign bucket_over[way] = bucket[way][BUCKET_W];
+    end else begin : g_narrow
+      assign bucket_over[way] = bucket[way][BUCKET_W:INDEX_W] != '0;
+    end
   end
 
   assign read = i_live && i_count != '0 && bucket_over == '0;
@@ -94,7 +105,7 @@ module mns_stage_exact
 
   always_ff @(posedge i_clk) begin
     for (int way = 0; way < EXACT_WAYS; way++) begin
-      bucket_r[way] <= bucket[way][BUCKET_W-1:0];
+      bucket_r[way] <= bucket[way][INDEX_W-1:0];
     end
     key_r <= i_key;
   end
@@ -102,7 +113,7 @@ module mns_stage_exact
   // Read both bucket rows straight from the hash, correct them in cycle 2
   for (genvar way = 0; way < EXACT_WAYS; way++) begin : g_way
     mns_ecc_ram #(
-        .DEPTH (BUCKETS),
+        .DEPTH (DEPTH),
         .DATA_W(BUCKET_ROW_W)
     ) u_bucket (
         .i_clk             (i_clk),
@@ -113,7 +124,7 @@ module mns_stage_exact
         .i_wr_inject_single(i_wr_inject_single),
         .i_wr_inject_double(i_wr_inject_double),
         .i_rd_en           (read),
-        .i_rd_addr         (bucket[way][BUCKET_W-1:0]),
+        .i_rd_addr         (bucket[way][INDEX_W-1:0]),
         .o_rd_data         (row[way]),
         .o_rd_single       (single_bit[way]),
         .o_rd_double       (double_bit[way]),
@@ -153,7 +164,7 @@ module mns_stage_exact
       for (int slot = SLOTS - 1; slot >= 0; slot--) begin
         if (slot_hit[way][slot]) begin
           o_hit        = 1'b1;
-          o_action_row = ACTION_ADDR_W'({way[0], bucket_read_r[way], slot[SLOT_SEL_W-1:0]});
+          o_action_row = ROW_ADDR_W'({way[0], bucket_read_r[way], slot[SLOT_SEL_W-1:0]});
         end
       end
     end

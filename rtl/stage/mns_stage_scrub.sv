@@ -4,21 +4,23 @@ module mns_stage_scrub
   import mns_pkg::*;
   import mns_stage_pkg::*;
 #(
-    parameter int STAGE_ID = 0
+    parameter int STAGE_ID       = 0,
+    parameter int BUCKET_INDEX_W = BUCKET_W,
+    parameter int ROW_ADDR_W     = ACTION_ADDR_W
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  scrub_req_t                     i_scrub,
-    output logic       [              2:0] o_overlay_en,
-    output logic                           o_vliw_en,
-    output logic       [   EXACT_WAYS-1:0] o_bucket_en,
-    output logic                           o_action_en,
-    output logic       [ACTION_ADDR_W-1:0] o_row,
-    input  logic                           i_answer_valid,
-    input  logic                           i_answer_single,
-    input  logic                           i_answer_double,
-    input  logic       [ SCRUB_DATA_W-1:0] i_answer_data,
-    output scrub_rsp_t                     o_scrub
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  scrub_req_t                    i_scrub,
+    output logic       [             2:0] o_overlay_en,
+    output logic                          o_vliw_en,
+    output logic       [  EXACT_WAYS-1:0] o_bucket_en,
+    output logic                          o_action_en,
+    output logic       [  ROW_ADDR_W-1:0] o_row,
+    input  logic                          i_answer_valid,
+    input  logic                          i_answer_single,
+    input  logic                          i_answer_double,
+    input  logic       [SCRUB_DATA_W-1:0] i_answer_data,
+    output scrub_rsp_t                    o_scrub
 );
 
   // Rows of stage tables fit the action row address
@@ -51,14 +53,14 @@ module mns_stage_scrub
         SCRUB_KEY_MASK:    o_overlay_en[1] = 1'b1;
         SCRUB_SEGMENT:     o_overlay_en[2] = 1'b1;
         SCRUB_VLIW:        o_vliw_en = 1'b1;
-        SCRUB_BUCKET:      o_bucket_en[request_r.row[BUCKET_W]] = 1'b1;
+        SCRUB_BUCKET:      o_bucket_en[request_r.row[BUCKET_INDEX_W]] = 1'b1;
         SCRUB_ACTION:      o_action_en = 1'b1;
         default:           o_overlay_en = '0;
       endcase
     end
   end
 
-  assign o_row = request_r.row[ACTION_ADDR_W-1:0];
+  assign o_row = request_r.row[ROW_ADDR_W-1:0];
 
   // Answer one cycle after the RAM
   always_ff @(posedge i_clk) begin

@@ -3,7 +3,10 @@
 module mns_stage_stash
   import mns_pkg::*;
   import mns_stage_pkg::*;
-(
+#(
+    parameter  int DEPTH   = STASH_DEPTH,
+    localparam int INDEX_W = $clog2(DEPTH)
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_live,
@@ -11,25 +14,25 @@ module mns_stage_stash
     input  logic        [STASH_SEL_W-1:0] i_base,
     input  logic        [  STASH_SEL_W:0] i_count,
     input  logic                          i_wr_en,
-    input  logic        [STASH_SEL_W-1:0] i_wr_row,
+    input  logic        [    INDEX_W-1:0] i_wr_row,
     input  slot_t                         i_wr_data,
     output logic                          o_hit,
-    output logic        [STASH_SEL_W-1:0] o_index,
+    output logic        [    INDEX_W-1:0] o_index,
     output logic                          o_violation
 );
 
-  logic        [STASH_DEPTH-1:0] entry_valid_r;
-  lookup_key_t                   entry_key_r   [STASH_DEPTH];
-  logic        [STASH_DEPTH-1:0] in_range;
-  logic        [STASH_DEPTH-1:0] match_r;
-  logic        [  STASH_SEL_W:0] base_r;
-  logic        [  STASH_SEL_W:0] limit_r;
-  logic        [  STASH_SEL_W:0] base_hit_r;
-  logic        [  STASH_SEL_W:0] limit_hit_r;
-  logic                          hit_r;
-  logic        [STASH_SEL_W-1:0] index_r;
-  logic                          hit;
-  logic        [STASH_SEL_W-1:0] index;
+  logic        [    DEPTH-1:0] entry_valid_r;
+  lookup_key_t                 entry_key_r   [DEPTH];
+  logic        [    DEPTH-1:0] in_range;
+  logic        [    DEPTH-1:0] match_r;
+  logic        [STASH_SEL_W:0] base_r;
+  logic        [STASH_SEL_W:0] limit_r;
+  logic        [STASH_SEL_W:0] base_hit_r;
+  logic        [STASH_SEL_W:0] limit_hit_r;
+  logic                        hit_r;
+  logic        [  INDEX_W-1:0] index_r;
+  logic                        hit;
+  logic        [  INDEX_W-1:0] index;
 
   // Entries in flops
   always_ff @(posedge i_clk) begin
@@ -47,7 +50,7 @@ module mns_stage_stash
   end
 
   // Compare every entry of the packet's own range
-  for (genvar entry = 0; entry < STASH_DEPTH; entry++) begin : g_entry
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     localparam logic [STASH_SEL_W:0] INDEX = (STASH_SEL_W + 1)'(entry);
     // An entry below the base wraps to a distance beyond any count
     assign in_range[entry] = INDEX - (STASH_SEL_W + 1)'(i_base) < i_count;
@@ -57,7 +60,7 @@ module mns_stage_stash
     if (!i_rst_n) begin
       match_r <= '0;
     end else begin
-      for (int entry = 0; entry < STASH_DEPTH; entry++) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
         match_r[entry] <= i_live && in_range[entry] && entry_valid_r[entry] &&
             entry_key_r[entry] == i_key;
       end
@@ -73,10 +76,10 @@ module mns_stage_stash
   always_comb begin
     hit   = 1'b0;
     index = '0;
-    for (int entry = STASH_DEPTH - 1; entry >= 0; entry--) begin
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
       if (match_r[entry]) begin
         hit   = 1'b1;
-        index = STASH_SEL_W'(entry);
+        index = INDEX_W'(entry);
       end
     end
   end

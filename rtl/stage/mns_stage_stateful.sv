@@ -3,83 +3,87 @@
 module mns_stage_stateful
   import mns_pkg::*;
   import mns_stage_pkg::*;
-(
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_read_en,
-    input  logic [STATEFUL_ADDR_W-1:0] i_read_addr,
-    input  logic                       i_use,
-    input  logic                       i_scrub,
-    input  logic                       i_maint_write,
-    input  logic [                2:0] i_op,
-    input  logic [               31:0] i_operand,
-    input  logic                       i_predicate,
-    input  logic [               31:0] i_maint_data,
-    input  logic                       i_maint_inject_single,
-    input  logic                       i_maint_inject_double,
-    input  logic                       i_commit,
-    output logic [               31:0] o_old,
-    output logic [               31:0] o_new,
-    output logic                       o_single,
-    output logic                       o_double,
-    output logic [STATEFUL_ADDR_W-1:0] o_addr,
-    output logic                       o_init_done
+#(
+    parameter int DEPTH  = STATEFUL_ROWS,
+    parameter int ADDR_W = STATEFUL_ADDR_W
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_read_en,
+    input  logic [ADDR_W-1:0] i_read_addr,
+    input  logic              i_use,
+    input  logic              i_scrub,
+    input  logic              i_maint_write,
+    input  logic [       2:0] i_op,
+    input  logic [      31:0] i_operand,
+    input  logic              i_predicate,
+    input  logic [      31:0] i_maint_data,
+    input  logic              i_maint_inject_single,
+    input  logic              i_maint_inject_double,
+    input  logic              i_commit,
+    output logic [      31:0] o_old,
+    output logic [      31:0] o_new,
+    output logic              o_single,
+    output logic              o_double,
+    output logic [ADDR_W-1:0] o_addr,
+    output logic              o_init_done
 );
 
   localparam int VALUE_W = 32;
+  localparam int RAM_ADDR_W = $clog2(DEPTH);
   localparam int READ_DELAY = 6;
   localparam int DATA_DELAY = 5;
   localparam int ADDR_DELAY = 7;
 
-  logic [STATEFUL_ADDR_W-1:0] addr_r                [     ADDR_DELAY];
-  logic [        VALUE_W-1:0] read_data_r           [     DATA_DELAY];
-  logic [     READ_DELAY-1:0] read_single_r;
-  logic [     READ_DELAY-1:0] read_double_r;
-  logic [        VALUE_W-1:0] ram_data;
-  logic                       ram_single;
-  logic                       ram_double;
-  logic [  FORWARD_DEPTH-2:0] window_valid_r;
-  logic [STATEFUL_ADDR_W-1:0] window_addr_r         [FORWARD_DEPTH-1];
-  logic [        VALUE_W-1:0] window_value_r        [FORWARD_DEPTH-1];
-  logic                       write_valid_r;
-  logic [STATEFUL_ADDR_W-1:0] write_addr_r;
-  logic [        VALUE_W-1:0] write_value_r;
-  logic                       write_inject_single_r;
-  logic                       write_inject_double_r;
-  logic [STATEFUL_ADDR_W-1:0] addr;
-  logic                       early_hit;
-  logic [        VALUE_W-1:0] early_value;
-  logic                       early_hit_r;
-  logic [        VALUE_W-1:0] early_value_r;
-  logic                       late_hit;
-  logic                       forward_hit;
-  logic [        VALUE_W-1:0] old_value;
-  logic [          VALUE_W:0] sum;
-  logic [        VALUE_W-1:0] new_value;
-  logic                       write;
+  logic [       ADDR_W-1:0] addr_r                [     ADDR_DELAY];
+  logic [      VALUE_W-1:0] read_data_r           [     DATA_DELAY];
+  logic [   READ_DELAY-1:0] read_single_r;
+  logic [   READ_DELAY-1:0] read_double_r;
+  logic [      VALUE_W-1:0] ram_data;
+  logic                     ram_single;
+  logic                     ram_double;
+  logic [FORWARD_DEPTH-2:0] window_valid_r;
+  logic [       ADDR_W-1:0] window_addr_r         [FORWARD_DEPTH-1];
+  logic [      VALUE_W-1:0] window_value_r        [FORWARD_DEPTH-1];
+  logic                     write_valid_r;
+  logic [       ADDR_W-1:0] write_addr_r;
+  logic [      VALUE_W-1:0] write_value_r;
+  logic                     write_inject_single_r;
+  logic                     write_inject_double_r;
+  logic [       ADDR_W-1:0] addr;
+  logic                     early_hit;
+  logic [      VALUE_W-1:0] early_value;
+  logic                     early_hit_r;
+  logic [      VALUE_W-1:0] early_value_r;
+  logic                     late_hit;
+  logic                     forward_hit;
+  logic [      VALUE_W-1:0] old_value;
+  logic [        VALUE_W:0] sum;
+  logic [      VALUE_W-1:0] new_value;
+  logic                     write;
   // Words are scrubbed through maintenance slots, not the RAM's scrub port
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       scrub_valid;
-  logic                       scrub_single;
-  logic                       scrub_double;
-  logic [        VALUE_W-1:0] scrub_data;
+  logic                     scrub_valid;
+  logic                     scrub_single;
+  logic                     scrub_double;
+  logic [      VALUE_W-1:0] scrub_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Cycle 1: read the word
   mns_ecc_ram #(
-      .DEPTH(STATEFUL_ROWS),
+      .DEPTH(DEPTH),
       .DATA_W(VALUE_W),
       .SWEEP_TILES(1'b1)
   ) u_ram (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_wr_en           (write_valid_r),
-      .i_wr_addr         (write_addr_r[STATEFUL_ROW_W-1:0]),
+      .i_wr_addr         (write_addr_r[RAM_ADDR_W-1:0]),
       .i_wr_data         (write_value_r),
       .i_wr_inject_single(write_inject_single_r),
       .i_wr_inject_double(write_inject_double_r),
       .i_rd_en           (i_read_en),
-      .i_rd_addr         (i_read_addr[STATEFUL_ROW_W-1:0]),
+      .i_rd_addr         (i_read_addr[RAM_ADDR_W-1:0]),
       .o_rd_data         (ram_data),
       .o_rd_single       (ram_single),
       .o_rd_double       (ram_double),

@@ -3,7 +3,10 @@
 module mns_stage_ternary
   import mns_pkg::*;
   import mns_stage_pkg::*;
-(
+#(
+    parameter  int DEPTH   = TERNARY_DEPTH,
+    localparam int INDEX_W = $clog2(DEPTH)
+) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     input  logic                               i_live,
@@ -11,36 +14,36 @@ module mns_stage_ternary
     input  logic           [TERNARY_SEL_W-1:0] i_base,
     input  logic           [  TERNARY_SEL_W:0] i_count,
     input  logic                               i_wr_en,
-    input  logic           [TERNARY_SEL_W-1:0] i_wr_row,
+    input  logic           [      INDEX_W-1:0] i_wr_row,
     input  ternary_entry_t                     i_wr_data,
     output logic                               o_hit,
-    output logic           [TERNARY_SEL_W-1:0] o_index,
+    output logic           [      INDEX_W-1:0] o_index,
     output logic                               o_violation
 );
 
-  localparam int GROUP = TERNARY_DEPTH < 16 ? TERNARY_DEPTH : 16;
+  localparam int GROUP = DEPTH < 16 ? DEPTH : 16;
   localparam int GROUP_SEL_W = $clog2(GROUP);
-  localparam int N_GROUPS = TERNARY_DEPTH / GROUP;
+  localparam int N_GROUPS = DEPTH / GROUP;
 
-  logic [TERNARY_DEPTH-1:0] tcam_hit;
-  logic [TERNARY_DEPTH-1:0] in_range;
-  logic [TERNARY_DEPTH-1:0] in_range_r;
-  logic                     live_r;
-  logic [TERNARY_DEPTH-1:0] candidate;
-  logic [     N_GROUPS-1:0] group_any;
-  logic [  GROUP_SEL_W-1:0] group_first [N_GROUPS];
-  logic                     hit;
-  logic [TERNARY_SEL_W-1:0] index;
-  logic                     hit_r;
-  logic [TERNARY_SEL_W-1:0] index_r;
-  logic [  TERNARY_SEL_W:0] base_r;
-  logic [  TERNARY_SEL_W:0] limit_r;
-  logic [  TERNARY_SEL_W:0] base_hit_r;
-  logic [  TERNARY_SEL_W:0] limit_hit_r;
+  logic [      DEPTH-1:0] tcam_hit;
+  logic [      DEPTH-1:0] in_range;
+  logic [      DEPTH-1:0] in_range_r;
+  logic                   live_r;
+  logic [      DEPTH-1:0] candidate;
+  logic [   N_GROUPS-1:0] group_any;
+  logic [GROUP_SEL_W-1:0] group_first [N_GROUPS];
+  logic                   hit;
+  logic [    INDEX_W-1:0] index;
+  logic                   hit_r;
+  logic [    INDEX_W-1:0] index_r;
+  logic [TERNARY_SEL_W:0] base_r;
+  logic [TERNARY_SEL_W:0] limit_r;
+  logic [TERNARY_SEL_W:0] base_hit_r;
+  logic [TERNARY_SEL_W:0] limit_hit_r;
 
   // Entries, module bits always compared
   mns_tcam #(
-      .DEPTH(TERNARY_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(LOOKUP_KEY_W)
   ) u_tcam (
       .i_clk       (i_clk),
@@ -56,7 +59,7 @@ module mns_stage_ternary
   );
 
   // Mask of the packet's own range
-  for (genvar entry = 0; entry < TERNARY_DEPTH; entry++) begin : g_range
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_range
     localparam logic [TERNARY_SEL_W:0] INDEX = (TERNARY_SEL_W + 1)'(entry);
     // An entry below the base wraps to a distance beyond any count
     assign in_range[entry] = INDEX - (TERNARY_SEL_W + 1)'(i_base) < i_count;
@@ -97,7 +100,7 @@ module mns_stage_ternary
     for (int group = N_GROUPS - 1; group >= 0; group--) begin
       if (group_any[group]) begin
         hit   = 1'b1;
-        index = TERNARY_SEL_W'({GROUP_SEL_W'(group), group_first[group]});
+        index = INDEX_W'({GROUP_SEL_W'(group), group_first[group]});
       end
     end
   end
