@@ -162,11 +162,11 @@ class TableBuilder:
         """Place a key in a free slot of one of its buckets; returns the action row or None."""
         segment = self.segment[(module_id, bank)]
         for candidate in ([way] if way is not None else [0, 1]):
-            bucket = sm.bucket_index(candidate, key, segment)
+            bucket = sm.bucket_index(candidate, key, segment, self.model.sizes)
             row = self.bucket_rows[candidate].setdefault(bucket, [0] * sm.SLOTS)
             for slot in range(sm.SLOTS):
                 if row[slot] == 0:
-                    action_row = candidate * 4096 + bucket * 4 + slot
+                    action_row = candidate * self.model.sizes.way_rows + bucket * sm.SLOTS + slot
                     self.action(action_row, action_index, action_data)
                     row[slot] = sm.SLOT.pack(
                         valid=1, key=key & sm.mask(sm.KEY_W), module_id=key >> sm.KEY_W
@@ -181,11 +181,11 @@ class TableBuilder:
 
     def write_bucket(self, way, bucket, inject=None):
         return self.write(
-            sm.RES_EXACT_BUCKET, 0, 0, way * sm.BUCKETS + bucket, self.bucket_data(way, bucket), inject
+            sm.RES_EXACT_BUCKET, 0, 0, way * self.model.sizes.buckets + bucket, self.bucket_data(way, bucket), inject
         )
 
     def stash(self, index, key, action_index, action_data):
-        self.action(sm.ACTION_STASH_FIRST + index, action_index, action_data)
+        self.action(self.model.sizes.action_stash_first + index, action_index, action_data)
         self.write(
             sm.RES_STASH,
             0,
@@ -196,7 +196,7 @@ class TableBuilder:
 
     def ternary(self, index, key, key_mask, action_index, action_data, module_id=None):
         module_id = key >> sm.KEY_W if module_id is None else module_id
-        self.action(sm.ACTION_TERNARY_FIRST + index, action_index, action_data)
+        self.action(self.model.sizes.action_ternary_first + index, action_index, action_data)
         self.write(
             sm.RES_TERNARY,
             0,

@@ -31,7 +31,65 @@ ACTION_STASH_FIRST = 8192
 ACTION_TERNARY_FIRST = 8208
 N_ACTIONS = 16
 STATEFUL_WORDS = 32768
+STATEFUL_ADDR_W = 15
 H3_SEEDS = (0x6D6E735F68335F30, 0x6D6E735F68335F31)
+
+
+
+@dataclass(frozen=True)
+class Sizes:
+    """Table sizes of one stage, the parameters of mns_stage. The segment
+    entry keeps its layout at every size."""
+
+    buckets: int = BUCKETS
+    stash: int = STASH_DEPTH
+    ternary: int = TERNARY_DEPTH
+    stateful_words: int = STATEFUL_WORDS
+
+    @property
+    def hash_w(self):
+        return self.buckets.bit_length() - 1
+
+    @property
+    def way_rows(self):
+        return self.buckets * SLOTS
+
+    @property
+    def action_stash_first(self):
+        return 2 * self.way_rows
+
+    @property
+    def action_ternary_first(self):
+        return self.action_stash_first + self.stash
+
+    @property
+    def action_rows(self):
+        return self.action_ternary_first + self.ternary
+
+    @property
+    def stateful_addr_w(self):
+        return (self.stateful_words - 1).bit_length()
+
+    def parameters(self):
+        return {
+            "EXACT_BUCKETS": self.buckets,
+            "STASH_ENTRIES": self.stash,
+            "TERNARY_ENTRIES": self.ternary,
+            "STATEFUL_DEPTH": self.stateful_words,
+        }
+
+    @classmethod
+    def from_parameters(cls, values):
+        return cls(
+            values.get("EXACT_BUCKETS", BUCKETS),
+            values.get("STASH_ENTRIES", STASH_DEPTH),
+            values.get("TERNARY_ENTRIES", TERNARY_DEPTH),
+            values.get("STATEFUL_DEPTH", STATEFUL_WORDS),
+        )
+
+
+INGRESS_SIZES = Sizes()
+EGRESS_SIZES = Sizes(buckets=256, stash=16, ternary=64, stateful_words=8192)
 
 # Configuration resources
 RES_KEY_EXTRACT = 0x20
@@ -262,10 +320,12 @@ def h3_hash(way, lookup_key):
     return value
 
 
-def bucket_index(way, lookup_key, segment):
-    """Bucket of a way, 11 bits wide, so 1,024 and above is out of the table."""
+def bucket_index(way, lookup_key, segment, sizes=INGRESS_SIZES):
+    """Bucket of a way, 11 bits wide, so one at or past the table size is out
+    of the table. A smaller table hashes to the low bits of the H3 function."""
     count_mask = (segment["exact_count"] - 1) & mask(11)
-    return segment["exact_base"] + (h3_hash(way, lookup_key) & count_mask)
+    hash_value = h3_hash(way, lookup_key) & mask(sizes.hash_w)
+    return segment["exact_base"] + (hash_value & count_mask)
 
 
 def in_range(index, base, count, width):
@@ -326,10 +386,10 @@ def build_key(hv, extract, key_mask, module_id):
     return (key & key_mask) | (module_id << KEY_W)
 
 
-def stateful_violation(hv, segment, alu):
+def stateful_violation(hv, segment, alu, sizes=INGRESS_SIZES):
     index = word_read(hv, segment[f"sf{alu}_container"])
     return index >= segment[f"sf{alu}_range"] or (
-        segment[f"sf{alu}_offset"] + (index & mask(16)) >= STATEFUL_WORDS
+        segment[f"sf{alu}_offset"] + (index & mask(16)) >= sizes.stateful_words
     )
 
 
@@ -469,8 +529,9 @@ class Result:
 
 
 class StageModel:
-    def __init__(self, stage_id):
+    def __init__(self, stage_id, sizes=INGRESS_SIZES):
         self.stage_id = stage_id
+        self.sizes = sizes
         self.key_extract = Table(KEY_EXTRACT.width)
         self.key_mask = Table(KEY_W)
         self.segment = Table(SEGMENT.width)
@@ -503,10 +564,13 @@ class StageModel:
                 self.stateful_write(alu_index, address, cycle, maint["data"], error)
             elif maint["op"] == MAINT_SCRUB:
                 value, error = self.stateful_read(alu_index, address, cycle)
-                ecc.merge(error, RAM_STATEFUL, (alu_index << 15) | address)
+                ecc.merge(error, RAM_STATEFUL, self.stateful_row(alu_index, address))
                 if error == "single":
                     self.stateful_write(alu_index, address, cycle, value)
         return ecc
+
+    def stateful_row(self, alu_index, address):
+        return (alu_index << self.sizes.stateful_addr_w) | address
 
     # Configuration bus
     def cfg_write(self, cycle, res, module_id, bank, index, data, inject=None):
@@ -522,7 +586,7 @@ class StageModel:
         elif res == RES_VLIW:
             self.vliw.write(overlay * N_ACTIONS + index, data, visible, inject)
         elif res == RES_EXACT_BUCKET:
-            self.buckets[index // BUCKETS].write(index % BUCKETS, data, visible, inject)
+            self.buckets[index // self.sizes.buckets].write(index % self.sizes.buckets, data, visible, inject)
         elif res == RES_STASH:
             self.stash.write(index, data, visible)
         elif res == RES_TERNARY:
@@ -564,17 +628,19 @@ class StageModel:
         extract = KEY_EXTRACT.unpack(extract_row.value)
         segment = SEGMENT.unpack(segment_row.value)
         key = build_key(hv, extract, mask_row.value, module_id)
-        stateful = [stateful_violation(hv, segment, alu_index) for alu_index in range(2)]
+        sizes = self.sizes
+        stateful = [stateful_violation(hv, segment, alu_index, sizes) for alu_index in range(2)]
         addresses = [
-            (segment[f"sf{k}_offset"] + word_read(hv, segment[f"sf{k}_container"])) & mask(15) for k in range(2)
+            (segment[f"sf{k}_offset"] + word_read(hv, segment[f"sf{k}_container"])) & mask(sizes.stateful_addr_w)
+            for k in range(2)
         ]
         raw_predicate = predicate(hv, extract)
 
         # Exact buckets
         exact_row = None
         if segment["exact_count"]:
-            buckets = [bucket_index(way, key, segment) for way in range(2)]
-            if any(b >= BUCKETS for b in buckets):
+            buckets = [bucket_index(way, key, segment, sizes) for way in range(2)]
+            if any(b >= sizes.buckets for b in buckets):
                 return drop(DROP_PARTITION)
             rows = []
             for way in range(2):
@@ -587,11 +653,11 @@ class StageModel:
                 for slot in range(SLOTS):
                     entry = (rows[way] >> (slot * SLOT_W)) & mask(SLOT_W)
                     if exact_row is None and entry & 1 and entry >> 1 == key:
-                        exact_row = way * 4096 + buckets[way] * 4 + slot
+                        exact_row = way * sizes.way_rows + buckets[way] * SLOTS + slot
 
         # Stash, masked by the module's own range
         stash_index = None
-        for index in range(STASH_DEPTH):
+        for index in range(sizes.stash):
             if not in_range(index, segment["stash_base"], segment["stash_count"], 5):
                 continue
             entry = self.stash.read(index, cycle + READ_CYCLE["stash"]).value
@@ -601,7 +667,7 @@ class StageModel:
 
         # Ternary, masked the same way
         ternary_index = None
-        for index in range(TERNARY_DEPTH):
+        for index in range(sizes.ternary):
             if not in_range(index, segment["ternary_base"], segment["ternary_count"], 9):
                 continue
             entry = TERNARY.unpack(self.ternary.read(index, cycle + READ_CYCLE["ternary"]).value)
@@ -615,9 +681,9 @@ class StageModel:
         if exact_row is not None:
             hit, action_row = "exact", exact_row
         elif stash_index is not None:
-            hit, action_row = "stash", ACTION_STASH_FIRST + stash_index
+            hit, action_row = "stash", sizes.action_stash_first + stash_index
         elif ternary_index is not None:
-            hit, action_row = "ternary", ACTION_TERNARY_FIRST + ternary_index
+            hit, action_row = "ternary", sizes.action_ternary_first + ternary_index
         else:
             hit, action_row = "miss", None
 
@@ -651,7 +717,7 @@ class StageModel:
                 words.append(None)
                 continue
             value, error = self.stateful_read(alu_index, addresses[alu_index], cycle)
-            ecc.merge(error, RAM_STATEFUL, (alu_index << 15) | addresses[alu_index])
+            ecc.merge(error, RAM_STATEFUL, self.stateful_row(alu_index, addresses[alu_index]))
             words.append((value, error))
         if any(word is not None and word[1] == "double" for word in words):
             return drop(DROP_ECC, hit)

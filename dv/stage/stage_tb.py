@@ -18,6 +18,12 @@ from dv.stage.stage_env import (
 )
 
 STAGE_ID = parameter("STAGE_ID", 0)
+SIZES = sm.Sizes(
+    buckets=parameter("EXACT_BUCKETS", sm.BUCKETS),
+    stash=parameter("STASH_ENTRIES", sm.STASH_DEPTH),
+    ternary=parameter("TERNARY_ENTRIES", sm.TERNARY_DEPTH),
+    stateful_words=parameter("STATEFUL_DEPTH", sm.STATEFUL_WORDS),
+)
 TRAFFIC_START = 3000
 
 # H0 := action data bits 15:0, W0 := W0 + 1
@@ -42,8 +48,8 @@ async def start(dut):
     bench.idle_inputs()
     await reset(dut.i_clk, dut.i_rst_n)
     await bench.wait_init()
-    dut._log.info("init sweep done")
-    model = sm.StageModel(STAGE_ID)
+    dut._log.info("init sweep done, table sizes %s", SIZES)
+    model = sm.StageModel(STAGE_ID, SIZES)
     return bench, model, Stimulus()
 
 
@@ -69,15 +75,20 @@ async def random_traffic(dut):
     bench, model, stim = await start(dut)
     rng = new_rng(101)
     tables = TableBuilder(model, stim, rng, STAGE_ID)
+    # Partitions as fractions of the tables, so the layout fits every size
+    buckets, stash, ternary = SIZES.buckets, SIZES.stash, SIZES.ternary
     layout = {
-        (1, 0): segment(exact_base=0, exact_count=256, stash_base=0, stash_count=4,
-                        ternary_base=0, ternary_count=32, default_action=1),
-        (5, 1): segment(exact_base=256, exact_count=128, stash_base=4, stash_count=4,
-                        ternary_base=32, ternary_count=32, default_action=2),
-        (12, 0): segment(exact_base=512, exact_count=256, stash_base=8, stash_count=4,
-                         ternary_base=64, ternary_count=64, default_action=0),
-        (32, 1): segment(exact_base=768, exact_count=64, stash_base=12, stash_count=4,
-                         ternary_base=128, ternary_count=16, default_action=15),
+        (1, 0): segment(exact_base=0, exact_count=buckets // 4, stash_base=0, stash_count=stash // 4,
+                        ternary_base=0, ternary_count=ternary // 8, default_action=1),
+        (5, 1): segment(exact_base=buckets // 4, exact_count=buckets // 8, stash_base=stash // 4,
+                        stash_count=stash // 4, ternary_base=ternary // 8, ternary_count=ternary // 8,
+                        default_action=2),
+        (12, 0): segment(exact_base=buckets // 2, exact_count=buckets // 4, stash_base=stash // 2,
+                         stash_count=stash // 4, ternary_base=ternary // 4, ternary_count=ternary // 4,
+                         default_action=0),
+        (32, 1): segment(exact_base=3 * buckets // 4, exact_count=buckets // 16, stash_base=3 * stash // 4,
+                         stash_count=stash // 4, ternary_base=ternary // 2, ternary_count=ternary // 16,
+                         default_action=15),
     }
     stored = {key: [] for key in layout}
     for (module_id, bank), seg in layout.items():
@@ -93,7 +104,7 @@ async def random_traffic(dut):
             hv = random_hv(rng)
             tables.stash(index, tables.key_of(hv, module_id, bank), rng.randrange(16), rng.getrandbits(128))
             stored[(module_id, bank)].append(hv)
-        for index in range(seg["ternary_base"], seg["ternary_base"] + 12):
+        for index in range(seg["ternary_base"], seg["ternary_base"] + min(12, seg["ternary_count"])):
             hv = random_hv(rng)
             key_mask = rng.getrandbits(sm.KEY_W) & rng.getrandbits(sm.KEY_W)
             tables.ternary(index, tables.key_of(hv, module_id, bank), key_mask, rng.randrange(16),
@@ -350,18 +361,19 @@ async def partitions(dut):
     bench, model, stim = await start(dut)
     rng = new_rng(303)
     tables = TableBuilder(model, stim, rng, STAGE_ID)
-    # Module 2: exact partition runs past bucket 1023, and every packet kept adds to one word
-    tables.module(2, 0, segment(exact_base=1000, exact_count=64, default_action=0, sf0_offset=2000,
+    buckets, words = SIZES.buckets, SIZES.stateful_words
+    # Module 2: exact partition runs past the last bucket, and every packet kept adds to one word
+    tables.module(2, 0, segment(exact_base=buckets - 24, exact_count=64, default_action=0, sf0_offset=2000,
                                 sf0_range=16, sf0_container=48))
-    # Module 3: stateful ALU 0 over W3 with 100 words at 32,700; ALU 1 has no words
+    # Module 3: stateful ALU 0 over W3 with 100 words ending 32 past the array; ALU 1 has no words
     tables.module(
         3,
         1,
-        segment(default_action=0, sf0_offset=32700, sf0_range=100, sf0_container=16 + 3,
+        segment(default_action=0, sf0_offset=words - 68, sf0_range=100, sf0_container=16 + 3,
                 sf1_offset=0, sf1_range=0, sf1_container=40 + 2),
     )
-    # Module 4: stateful ALU 0 with 32,768 words
-    tables.module(4, 0, segment(default_action=1, sf0_offset=0, sf0_range=32768, sf0_container=16))
+    # Module 4: stateful ALU 0 with the whole array
+    tables.module(4, 0, segment(default_action=1, sf0_offset=0, sf0_range=words, sf0_container=16))
     marker = sm.VLIW.unpack(MARKER_VLIW)
     marker["stateful"] = [stateful_instr(sm.SF_ADD, 0x41, dst=5, return_new=1), stateful_instr(sm.SF_NONE)]
     tables.vliw(2, 0, 0, sm.VLIW.pack(**marker))
@@ -371,13 +383,19 @@ async def partitions(dut):
     for action_index, ops in enumerate([(0, 0), (1, 0), (0, 6), (5, 5)]):
         tables.vliw(3, 1, action_index, random_vliw(rng, stateful=ops))
     tables.vliw(4, 0, 1, random_vliw(rng, stateful=(2, 0)))
+    # Module 6: a base past a table smaller than the segment field allows
+    narrow = buckets < sm.BUCKETS
+    if narrow:
+        tables.module(6, 0, segment(exact_base=buckets + 8, exact_count=4, default_action=0))
 
     cycle = TRAFFIC_START
     expected = {}
     for _ in range(200):
         hv = random_hv(rng)
         stim.packet(cycle, hv, packet_side(2, 0, rng))
-        over = any(sm.bucket_index(w, tables.key_of(hv, 2, 0), tables.segment[(2, 0)]) >= 1024 for w in (0, 1))
+        over = any(
+            sm.bucket_index(w, tables.key_of(hv, 2, 0), tables.segment[(2, 0)], SIZES) >= buckets for w in (0, 1)
+        )
         expected[cycle] = sm.DROP_PARTITION if over else 0
         cycle += 1
     for default_action, ops in enumerate([(0, 0), (1, 0), (0, 6), (5, 5)]):
@@ -391,7 +409,7 @@ async def partitions(dut):
             if index >= 1 << 32:
                 hv["w"][3] = 0xFFFFFFFF
             stim.packet(cycle, hv, packet_side(3, 1, rng))
-            violation0 = hv["w"][3] >= 100 or 32700 + hv["w"][3] >= 32768
+            violation0 = hv["w"][3] >= 100 or words - 68 + hv["w"][3] >= words
             if ops[0] and violation0 or ops[1]:
                 expected[cycle] = sm.DROP_STATEFUL_RANGE
             else:
@@ -399,11 +417,11 @@ async def partitions(dut):
             cycle += 1
         tables.cycle = max(tables.cycle, cycle)
     cycle += 5
-    for value in (0, 32767, 32768, 0xFFFFFFFF):
+    for value in (0, words - 1, words, 0xFFFFFFFF):
         hv = random_hv(rng)
         hv["w"][0] = value
         stim.packet(cycle, hv, packet_side(4, 0, rng))
-        expected[cycle] = sm.DROP_STATEFUL_RANGE if value >= 32768 else 0
+        expected[cycle] = sm.DROP_STATEFUL_RANGE if value >= words else 0
         cycle += 1
     for value in (0, 49, 50, 51):
         hv = random_hv(rng)
@@ -411,6 +429,11 @@ async def partitions(dut):
         stim.packet(cycle, hv, packet_side(5, 0, rng))
         expected[cycle] = sm.DROP_STATEFUL_RANGE if value >= 50 else 0
         cycle += 1
+    if narrow:
+        for _ in range(20):
+            stim.packet(cycle, random_hv(rng), packet_side(6, 0, rng))
+            expected[cycle] = sm.DROP_PARTITION
+            cycle += 1
 
     results = await bench.run(stim, model, "partitions")
     for packet_cycle, reason in expected.items():
@@ -420,7 +443,7 @@ async def partitions(dut):
         )
         if reason:
             assert results[packet_cycle].hv == stim.packets[packet_cycle][0], "a dropped vector must pass unchanged"
-    count = len(dropped(results, sm.DROP_PARTITION))
+    count = len([c for c in dropped(results, sm.DROP_PARTITION) if results[c].side["module_id"] == 2])
     dut._log.info("partition drops: %d of 200", count)
     assert 0 < count < 200
     assert len(dropped(results, sm.DROP_STATEFUL_RANGE)) >= 12

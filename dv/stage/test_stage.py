@@ -1,6 +1,7 @@
 """Match-action stage unit tests."""
 
 from dv.common.harness import run_unit
+from dv.stage.stage_model import EGRESS_SIZES
 
 STAGE_ID = 3
 
@@ -19,4 +20,16 @@ def test_stage():
         test_module="dv.stage.stage_tb",
         build_dir="stage",
         parameters={"STAGE_ID": STAGE_ID},
+    )
+
+
+def test_stage_egress_sizes():
+    """Random traffic and partitions with the egress table sizes."""
+    run_unit(
+        toplevel="mns_stage",
+        sources=["rtl/common/common.f", "rtl/stage/stage.f", *FORMAL_CHECKS],
+        test_module="dv.stage.stage_tb",
+        build_dir="stage_egress_sizes",
+        parameters={"STAGE_ID": STAGE_ID, **EGRESS_SIZES.parameters()},
+        testcase=["random_traffic", "partitions"],
     )
