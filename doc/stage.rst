@@ -64,6 +64,107 @@ Ports
      - ``logic``
      - the init sweep has finished
 
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``STAGE_ID``
+     - 0
+     - stage number, matched against the stage of configuration records,
+       scrub requests and maintenance slots
+   * - ``EXACT_BUCKETS``
+     - 1,024
+     - buckets in each of the two exact ways, a power of two
+   * - ``STASH_ENTRIES``
+     - 16
+     - stash entries
+   * - ``TERNARY_ENTRIES``
+     - 256
+     - ternary entries, a power of two
+   * - ``STATEFUL_DEPTH``
+     - 32,768
+     - words in each stateful array
+
+The defaults are the ingress sizes that ``mns_stage_pkg`` gives. Under
+``MNS_LAYOUT_SMALL`` they are the reduced sizes of the package: 256
+buckets of two slots, 2 stash entries, 4 ternary entries and 1,024
+stateful words. No size may exceed its default, and ``EXACT_BUCKETS`` and
+``TERNARY_ENTRIES`` must be powers of two. The stage stops elaboration
+with an error otherwise. The egress stages of
+:doc:`egress_pipeline` will use 256 buckets, 16 stash entries, 64 ternary
+entries and 8,192 stateful words.
+
+The widths that follow from the sizes are derived inside ``mns_stage``
+and passed to its submodules as parameters. Package constants are never
+changed per instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - derived size
+     - rule
+     - default
+     - egress
+   * - hash and bucket index width
+     - ``log2(EXACT_BUCKETS)``
+     - 10
+     - 8
+   * - stash index width
+     - ``log2(STASH_ENTRIES)``
+     - 4
+     - 4
+   * - ternary index width
+     - ``log2(TERNARY_ENTRIES)``
+     - 8
+     - 6
+   * - action rows
+     - ``2 * EXACT_BUCKETS * 4 + STASH_ENTRIES + TERNARY_ENTRIES``
+     - 8,464
+     - 2,128
+   * - action row address width
+     - ``ceil(log2(action rows))``
+     - 14
+     - 12
+   * - stateful address width
+     - ``log2(STATEFUL_DEPTH)``, kept at 15 under ``MNS_LAYOUT_SMALL``
+     - 15
+     - 13
+
+The segment entry keeps the layout of :doc:`rows/stage` at every size, so
+the configuration controller and the models pack one format for every
+stage. Its fields are as wide as the default sizes need, and the stage
+checks their values against the parameters instead:
+
+* The bucket number is computed on 11 bits from the low
+  ``log2(EXACT_BUCKETS)`` bits of the H3 hashes. A bucket number of
+  ``EXACT_BUCKETS`` or more drops the packet with ``DROP_PARTITION``, which
+  also covers an ``exact_base`` past a smaller table.
+* Stash and ternary ranges are compared at the width of their fields, so
+  a range that runs past a smaller table matches no entry there.
+* ``sfk_offset + index`` must lie below ``STATEFUL_DEPTH``.
+
+The row numbers follow the sizes. Bucket way 1 starts at configuration
+index ``EXACT_BUCKETS``, exact action rows are ``way * EXACT_BUCKETS * 4 +
+bucket * 4 + slot``, the stash rows follow them and the ternary rows
+follow the stash. A configuration record whose index is past the table is
+ignored. The stage keeps only the low bits of a maintenance slot's
+address, so the configuration controller must keep ``maint.addr`` below
+``STATEFUL_DEPTH``.
+
+At the default sizes the stage is the same hardware as before its sizes
+became parameters, which was checked at the reduced sizes by elaborating
+both versions with Yosys (``read_slang -D MNS_LAYOUT_SMALL
+--keep-hierarchy``, ``hierarchy``, ``proc``) to the same ``stat`` for all
+70 modules and the same width for every named signal and memory, and by
+an equivalence check of the flattened designs (``equiv_make``,
+``equiv_simple``, ``equiv_induct``) that proved all 84,435 ``$equiv``
+cells in 6.5 minutes, with the RAM macros as black boxes.
+
 Lookup
 ------
 
@@ -77,8 +178,9 @@ another module's entry.
 Exact match
 ~~~~~~~~~~~
 
-The exact table has two ways of 1,024 buckets with four slots each. Each
-way hashes the 231-bit key with its own H3 function to 10 bits, and the
+The exact table has two ways of ``EXACT_BUCKETS`` (1,024) buckets with
+four slots each. Each way hashes the 231-bit key with its own H3 function
+to 10 bits (``log2(EXACT_BUCKETS)``), and the
 bucket in way ``w`` is::
 
    bucket_w = exact_base + (hash_w AND (exact_count - 1))
@@ -114,8 +216,9 @@ file for the same seeds.
 Stash and ternary match
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The 16 stash entries are compared in parallel with the key like slots. The
-256 ternary entries are compared in ``mns_tcam``, with the module-ID bits
+The ``STASH_ENTRIES`` (16) stash entries are compared in parallel with the
+key like slots. The ``TERNARY_ENTRIES`` (256) ternary entries are compared
+in ``mns_tcam``, with the module-ID bits
 always compared, whatever the entry's mask. Before any priority is taken,
 the stash hits are ANDed with the packet's stash range and the ternary
 hits with its ternary range, both from the segment entry of the packet's
@@ -237,7 +340,8 @@ names the reason, in pipeline order:
      - double-bit error in the key extractor, key mask or segment row
      - ``DROP_ECC``
    * - 2
-     - either bucket number is 1,024 or more (``exact_count`` not zero)
+     - either bucket number is ``EXACT_BUCKETS`` (1,024) or more
+       (``exact_count`` not zero)
      - ``DROP_PARTITION``
    * - 3
      - double-bit error in either bucket row
@@ -271,7 +375,8 @@ Stateful addresses
 
 The index for stateful ALU ``k`` is the word named by ``sfk_container``
 in the segment entry. At cycle 0 it is checked: the index must be below
-``sfk_range`` and ``sfk_offset + index`` below 32,768. The address is
+``sfk_range`` and ``sfk_offset + index`` below ``STATEFUL_DEPTH``
+(32,768). The address is
 ``sfk_offset + index``. Only the VLIW instruction, read at cycle 7, tells
 whether the stateful ALU runs, so the violation flag of each stateful ALU
 travels with the packet to cycle 7. The packet is dropped with
@@ -286,7 +391,8 @@ supersede the word.
 Stateful ALUs
 -------------
 
-Each of the two stateful ALUs owns an array of 32,768 words of 32 bits.
+Each of the two stateful ALUs owns an array of ``STATEFUL_DEPTH``
+(32,768) words of 32 bits.
 The word of a packet is read at cycle 1, updated at cycle 8 and written
 back at cycle 9. The operations are below, with ``old`` the word as left
 by every earlier packet and maintenance slot, ``operand`` the 32-bit
@@ -412,7 +518,8 @@ two RAMs is counted once.
      - ``(module * 2 + bank) * 16 + action index``
    * - ``0x40 + 8 * STAGE_ID + 7``
      - stateful words
-     - ``alu * 32768 + address``
+     - ``alu * 2^w + address`` with ``w`` the stateful address width,
+       so ``alu * 32768 + address`` at the default sizes
 
 Reset and init sweep
 --------------------
@@ -590,7 +697,11 @@ The stage has its own cocotb testbench in ``dv/stage``, which you run with
 ``dv/stage/stage_model.py``, which is written from this page and
 :doc:`rows/stage`. The model's functions for the key, the H3 hashes, the
 lookup and the action are meant to be reused by the top-level reference
-model. Every test uses a fixed seed.
+model. Every test uses a fixed seed. The tests run on a build with the
+default sizes, and ``random_traffic`` and ``partitions`` run again on a
+second build with the egress sizes (``test_stage_egress_sizes``), with
+the model sized from the same parameters. The second build adds about one
+minute of CPU time, most of it the Verilator build.
 
 .. list-table::
    :header-rows: 1
@@ -617,10 +728,11 @@ model. Every test uses a fixed seed.
        cleared. The packet hits only its own module's entries and misses
        while it has none, and the other modules' packets hit their own
    * - ``partitions``
-     - a bucket range that runs past bucket 1,023 with a stateful add that
-       only the kept packets make, stateful indices on and around the
+     - a bucket range that runs past the last bucket with a stateful add
+       that only the kept packets make, stateful indices on and around the
        range and the array end, and a stateful range of zero with and
-       without an instruction that uses the ALU
+       without an instruction that uses the ALU. At the egress sizes also
+       a bucket base past the table, which the segment field allows
    * - ``shadow_swap``
      - stash and ternary entries loaded into a shadow range under traffic
        on the active bank and then flipped, with the shadow range below
