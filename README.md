@@ -105,7 +105,7 @@ packet and counter with the reference model.
 
 | feature | shown by |
 |---|---|
-| module ID sent ahead of the header vector (`T_AHEAD`, 2 cycles), so that every overlay read overlaps the vector's transfer | `dv/formal/overlay_bank.sby::ingress`, `dv/formal/overlay_bank.sby::parser`, `dv/formal/overlay_bank.sby::stage`, `dv/formal/overlay_bank.sby::deparser`, `dv/ingress/ingress_tb.py::maintenance_slots` |
+| module ID sent ahead of the header vector (`T_AHEAD`, 2 cycles, into the parser and `T_AHEAD_STAGE`, 3 cycles, into each stage and the deparser, which register it first), so that every overlay read overlaps the vector's transfer | `dv/formal/overlay_bank.sby::ingress`, `dv/formal/overlay_bank.sby::parser`, `dv/formal/overlay_bank.sby::stage`, `dv/formal/overlay_bank.sby::deparser`, `dv/ingress/ingress_tb.py::maintenance_slots` |
 | parser, key extractor, key mask, VLIW, segment and deparser tables indexed by module ID and bank | `dv/top/stateful_tb.py::commit_mid_pipeline` (every overlay of one module's other bank written and used), `dv/parser/parser_tb.py::bank_update_under_traffic`, `dv/formal/overlay_bank.sby::parser`, `dv/formal/overlay_bank.sby::stage`, `dv/formal/overlay_bank.sby::deparser` |
 | module ID in every match key, compared in every exact slot, stash entry and ternary entry whatever the entry's mask | `dv/stage/stage_tb.py::module_id_compare`, `dv/stage/stage_tb.py::precedence`, `dv/stage/stage_tb.py::random_traffic` |
 | every table index and stateful address range-checked against the module's partition, a violation dropped as `DROP_PARTITION` or `DROP_STATEFUL_RANGE`, partition assertions on every bucket, stash, ternary, action and stateful access | `dv/stage/stage_tb.py::partitions`, `dv/top/stateful_tb.py::segment_limit`, `dv/top/top_tb.py::drop_reasons`, `dv/model/test_model.py::test_pipeline_drop_reasons` |
