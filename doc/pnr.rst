@@ -1100,8 +1100,15 @@ one block with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``:
 
    make synth TOP=mns_ram_1r1w FLIST=rtl/common/common.f PARAMS="DEPTH=1024 WIDTH=64"
 
-The table below gives the last ``make synth`` result of every unit. Each
-unit was run with ``make synth SYNTH_UNITS=<unit>``, at most two at a
+The table below gives the last ``make synth`` result of every unit. The
+ingress, egress and buffer were run again on ``7157c1d``, whose RTL puts
+a flop between every unit input and the RAM macros (see Ports and
+macros), with ``make synth SYNTH_UNITS="egress buffer ingress"``. Its
+table then failed, as it must, on the five units that this run did not
+repeat. The stage, parser and deparser changed with the same registers
+and were not run again, and neither was the ``core``, whose ingress and
+buffer interfaces changed. Their rows are from the earlier RTL. The other runs were made
+with ``make synth SYNTH_UNITS=<unit>``, at most two at a
 time, on a machine shared with a layout and other builds at a load of 6
 to 40 on 8 cores, so the run times are longer than on a quiet machine.
 The RTL column names the commit that each run read. The parser and
@@ -1137,33 +1144,33 @@ one process of the run.
      - ``u_counters.u_rx.add_base_r[64]`` to the write data of a counter
        RAM macro. +726.7 ps as mapped, before buffering
    * - ``ingress``
-     - 90,631
-     - 23,629
-     - +411.1
-     - 4.6 min
+     - 90,991
+     - 23,663
+     - +533.2
+     - 2.5 min
      - 0.6 GB
-     - ``ab4ba93``
-     - ``i_word[1032]`` to ``u_classify.vni_r[8]``. +84.8 ps as mapped,
+     - ``7157c1d``
+     - ``i_word[1031]`` to ``u_classify.vni_r[20]``. +614.2 ps as mapped,
        before buffering
    * - ``egress``
-     - 108,496
-     - 53,199
-     - +541.9
-     - 5.8 min
+     - 113,615
+     - 54,297
+     - +500.2
+     - 4.5 min
      - 0.7 GB
-     - ``ab4ba93``
-     - ``g_output[0].u_queues.head_r[24][0]`` to
-       ``g_credits.u_credits.credit_r[11][7]``. -291.8 ps as mapped,
-       before buffering
+     - ``7157c1d``
+     - ``g_output[0].u_queues.head_r[27][1]`` to
+       ``g_output[0].u_issue.data_r[3][9]``. -250.6 ps as mapped, before
+       buffering
    * - ``buffer``
-     - 177,032
-     - 776,389
-     - +259.0
-     - 8.8 min
+     - 168,705
+     - 776,455
+     - +311.9
+     - 5.6 min
      - 1.2 GB
-     - ``ab4ba93``
-     - ``i_read_cell[11]`` to ``o_read_ready``. -1,810.2 ps as mapped,
-       before buffering
+     - ``7157c1d``
+     - ``i_admit_module[0]`` to ``u_admission.usage_r[3][5]``. -828.8 ps
+       as mapped, before buffering
    * - ``deparser``
      - 659,800
      - 81,243
