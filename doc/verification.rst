@@ -2838,6 +2838,48 @@ matched in every cycle. A copy of the new select with the priority of its
 tree reversed mismatched in 4,918 of 4,995 cycles of the same comparison.
 These checks and their scripts are not part of the repository.
 
+On the new RTL, ``make lint``, ``make elab``, the unit tests of
+``dv/common_units``, ``dv/deparser``, ``dv/stage``, ``dv/parser``,
+``dv/cfg``, ``dv/ingress``, ``dv/buffer``, ``dv/egress`` and
+``dv/switch_port``, the seven tests of ``pytest dv/top -k "latency or
+random_traffic or line_rate"``, the four of ``pytest dv/switch_top -k
+"switch_tb.random_traffic or switch_tb.line_rate"`` and the proofs
+``stage_stateful:words4`` and ``overlay_bank:deparser`` passed. The other
+top-level tests, the mutants and a coverage run were not repeated.
+
+The two rewritten modules were synthesized and timed alone before and
+after the change with ``syn/unit_timing.sh`` (``TOPS=mns_deparser_writeback``,
+and ``TOPS=mns_ecc_ram`` with ``PARAMS="DEPTH=512 DATA_W=132
+SWEEP_TILES=1"``, an action RAM on macros), at the ASAP7 slow corner after
+pre-placement buffering, one after the other under the slot lock. The
+units themselves were not synthesized again (``make synth``), so the
+unit figures of the README are those of the RTL before the rewrites.
+
+.. list-table:: Submodules alone, before and after the rewrites
+   :header-rows: 1
+
+   * - module
+     - cells before
+     - cells after
+     - worst slack before
+     - worst slack after
+   * - ``mns_deparser_writeback``
+     - 185,166
+     - 185,513
+     - +1,448.2 ps
+     - +1,427.2 ps
+   * - ``mns_ecc_ram``, 512 rows of 132 bits
+     - 3,433
+     - 3,141
+     - +542.1 ps
+     - +521.8 ps
+
+The byte select grew by 0.2% in cells and 0.7% in area (20,047 to
+20,186 um2) and its worst path still runs from a container offset to
+``o_new``. The RAM lost 292 cells with reset out of its write mux, and
+its worst path is the read path from the macro row register in both
+runs. The writeback runs took 677 and 531 s.
+
 Each test below ran from the ordinary builds before and after the
 rewrites, both runs started together, through ``scripts/model_profile.py
 phases <test>`` with ``/usr/bin/time`` around it. CPU is user plus system

@@ -318,6 +318,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 186,586 flops at full size (`make synth SYNTH_UNITS=parser`), 113,632 more than with its transition tables on macros (previous row), and 19,071 of them carry its program beside the packet through the eight steps |
+| unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` of the units was not run again, so the unit rows under Measured results are those of the RTL before the rewrites |
 | CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the checks step takes 2,014 s, almost all of it the two full-size top builds with coverage counters (about 1,950 s each, beside the two reduced-size builds, the four elaborations and the proofs), and the tests 4,318 s. Three attempts were made: a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000, and the rewrites that the model profile led to, which took 19 to 25% off the CPU time of the three top-level tests that were measured. CI has not been run since the rewrites. The next steps are cheaper top builds (the reduced-size tops at a lower optimization level, fewer counters) and the longest tests, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
