@@ -2841,11 +2841,10 @@ These checks and their scripts are not part of the repository.
 On the new RTL, ``make lint``, ``make elab``, the unit tests of
 ``dv/common_units``, ``dv/deparser``, ``dv/stage``, ``dv/parser``,
 ``dv/cfg``, ``dv/ingress``, ``dv/buffer``, ``dv/egress`` and
-``dv/switch_port``, the seven tests of ``pytest dv/top -k "latency or
-random_traffic or line_rate"``, the four of ``pytest dv/switch_top -k
-"switch_tb.random_traffic or switch_tb.line_rate"`` and the proofs
-``stage_stateful:words4`` and ``overlay_bank:deparser`` passed. The other
-top-level tests, the mutants and a coverage run were not repeated.
+``dv/switch_port``, every test of ``dv/top`` and ``dv/switch_top`` (73,
+the reduced-size tops included) and the proofs ``stage_stateful:words4``
+and ``overlay_bank:deparser`` passed. The mutants, the other proofs and a
+coverage run were not repeated.
 
 The two rewritten modules were synthesized and timed alone before and
 after the change with ``syn/unit_timing.sh`` (``TOPS=mns_deparser_writeback``,
