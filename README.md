@@ -322,6 +322,8 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes (the ingress at 41,833 cells already took 23.4 GB), so each was to get its best figure through global routing instead (`make pnr ... PNR_TARGET=grt`, then `make pnr-report ... PNR_TARGET=grt`). None reached a global-route figure on the shared machine. The egress stopped in the hold repair of clock tree synthesis: its output stream wrote `i_read_data` from the port buffers straight into 45 RAM macros whose clock arrives long after the SDC's 300 ps minimum input delay (2,912 pins, up to -279.2 ps, 11,842 buffers at the repair's limit). The egress now registers `i_read_data` before those macros, and no input of any unit reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but the egress has not been laid out again since. With hold repair skipped, its global routing ended after 91 minutes with overflow 1,317, so a lower utilization is the next step. The buffer and stage were stopped in placement to leave the machine to other runs, and the parser and deparser were not started. Detailed routing of the egress at two threads was not tried. The table above gives the best figure of each at its last finished step (`doc/pnr.rst`, Global-route figures) |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
+| area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
+| CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the run is bound by its total CPU time. In the last 2-core run the checks step took 2,014 s and the tests 4,318 s. Measured alone, lint, elaboration and the proofs take about 735 CPU seconds and the four top builds about 1,850, and the tests about 8,600 CPU seconds, most of them in the top-level simulations. The top builds now split the generated functions (a quarter less C++ compile for each full-size top with counters) and the checks run beside the builds and the tests, but neither takes more than a few minutes from the two-core run, which was not measured again. Earlier attempts were a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The target needs faster simulation of the top-level tests, above all the longest ones, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
 | unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` of the units was not run again, so the unit rows under Measured results are those of the RTL before the rewrites |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | egress match-action pipeline not built | it is specified for the next release in `doc/egress_pipeline.rst`. No RTL, register or top-level test of it exists, and release 1.0 refuses a record with the egress select as malformed with cause 2. The reference model's egress pass is tested on its own (`dv/model/test_egress_model.py`) |
