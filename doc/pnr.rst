@@ -1103,11 +1103,13 @@ one block with ``syn/synth.tcl`` and times it with ``syn/sta.tcl``:
 The table below gives the last ``make synth`` result of every unit. The
 ingress, egress and buffer were run again on ``7157c1d``, whose RTL puts
 a flop between every unit input and the RAM macros (see Ports and
-macros), with ``make synth SYNTH_UNITS="egress buffer ingress"``. Its
-table then failed, as it must, on the five units that this run did not
-repeat. The stage, parser and deparser changed with the same registers
-and were not run again, and neither was the ``core``, whose ingress and
-buffer interfaces changed. Their rows are from the earlier RTL. The other runs were made
+macros), with ``make synth SYNTH_UNITS="egress buffer ingress"``, and the
+stage on ``14d3209`` (the same RTL) with ``make synth
+SYNTH_UNITS=stage``. Each table then failed, as it must, on the units
+that its run did not repeat. The parser and deparser changed with the
+same registers and were not run again, and neither was the ``core``,
+whose ingress and buffer interfaces changed. Their rows are from the
+earlier RTL. The other runs were made
 with ``make synth SYNTH_UNITS=<unit>``, at most two at a
 time, on a machine shared with a layout and other builds at a load of 6
 to 40 on 8 cores, so the run times are longer than on a quiet machine.
@@ -1182,16 +1184,16 @@ one process of the run.
        ``u_checksum.delta_prefix[3095]``. +624.8 ps as mapped, before
        buffering
    * - ``stage``
-     - 909,800
-     - 425,700
-     - +268.3
-     - 62.0 min
+     - 911,737
+     - 426,310
+     - +302.1
+     - 35.7 min
      - 4.2 GB
-     - ``ab4ba93``
-     - the VLIW RAM's row register
-       (``u_vliw.u_ram.u_ram.g_macro.rd_row_r[2]``) through the operand
-       select to ``operands[582]``. -12,938.3 ps as mapped, before
-       buffering
+     - ``14d3209``
+     - the write address of stateful array 1
+       (``g_stateful[1].u_stateful.u_ram.i_wr_addr[12]``) through the
+       forwarding compare to ``hv_result[1345]``. -13,014.8 ps as mapped,
+       before buffering
    * - ``parser``
      - 1,218,843
      - 178,205

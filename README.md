@@ -216,7 +216,7 @@ work and are not part of this block.
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top/scrub_tb.py::scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
 | random traffic of both tops at the reduced sizes | every packet and counter equal to the model, every cell free after the drain | NIC 1,200 of 1,200 packets, all 16 stateful ALUs used. Switch 732 packets (327, 130, 135 and 140 per output). 1,024 cells free, none reserved or held, after each. Without pipeline drops and frames over 2,048 bytes (known issues) | `make test` (`dv/top/test_top_small.py`, `dv/switch_top/test_switch_top_small.py`) |
-| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +268.3 ps (the VLIW RAM row register through the operand select to `operands[582]`), -12,938.3 ps as mapped before buffering. 909,800 cells, 62.0 minutes, 4.2 GB. With the earlier carry-select ALU it missed by 13.3 ps on a 64-bit ALU add. The ALUs now build their carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
+| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +302.1 ps (the write address of stateful array 1 through the forwarding compare to `hv_result[1345]`), -13,014.8 ps as mapped before buffering. 911,737 cells, 35.7 minutes, 4.2 GB, with the registers between ports and macros. Before them it gave +268.3 ps with 909,800 cells. With the earlier carry-select ALU it missed by 13.3 ps on a 64-bit ALU add. The ALUs now build their carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +292.0 ps (a transition row read to its SECDED syndrome, `program_ecc[7]`). 1,218,843 cells, 42.9 minutes, 4.9 GB, with its 32 transition tables in flops (known issues) | `make synth SYNTH_UNITS=parser` (`make parser-timing`) |
 | ingress, full size, same method | 2,500 ps | +533.2 ps (`i_word` to `u_classify.vni_r[20]`), +614.2 ps before buffering. 90,991 cells, 2.5 minutes, with the VLAN read registered from the port stage's head | `make synth SYNTH_UNITS=ingress` (`make unit-timing UNIT=ingress`) |
 | buffer, full size, same method | 2,500 ps | +311.9 ps (`i_admit_module` to `u_admission.usage_r`), -828.8 ps before buffering. 168,705 cells, 5.6 minutes, 1.2 GB, with every bank access made from flops. It was -562.8 ps at first and met after the admission sums moved beside the decision | `make synth SYNTH_UNITS=buffer` (`make unit-timing UNIT=buffer`) |
@@ -228,7 +228,7 @@ work and are not part of this block.
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (929 of 929) and 100.0% of branches (1,056 of 1,056) with 31 points excluded by 13 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the 6-core CI run below, whose report first failed on an exclusion that still named the RAM wrapper's old macro function and passed on the same counters once it was fixed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
-| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock: `ingress` +533.2 ps, `egress` +500.2 ps and `buffer` +311.9 ps on the RTL with the registers between ports and macros (`7157c1d`), `cfg` +697.3 ps, `stage` +268.3 ps and `core` (paths between units) +447.0 ps on the RTL of release 1.0, `deparser` +417.0 ps and `parser` +292.0 ps on an earlier commit whose RTL of those two units differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). The stage, parser, deparser and core have not been run on the RTL with the registers (known issues). Run one or two at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
+| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock: `ingress` +533.2 ps, `egress` +500.2 ps, `buffer` +311.9 ps and `stage` +302.1 ps on the RTL with the registers between ports and macros (`7157c1d` and `14d3209`), `cfg` +697.3 ps and `core` (paths between units) +447.0 ps on the RTL of release 1.0, `deparser` +417.0 ps and `parser` +292.0 ps on an earlier commit whose RTL of those two units differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). The parser, deparser and core have not been run on the RTL with the registers (known issues). The `cfg` RTL did not change. Run one or two at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
 | `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 2 cores (`taskset -c 0,1`): 6,353 s (106 minutes), 7 s tools, 13 s Python environment, 2,014 s lint, elaboration and formal beside the four top builds (the full-size tops took 1,927 and 2,013 s), 4,318 s tests and mutants. The four `acceptance_tb` tests failed in that run on a testbench slip (the cached model pipeline lacked the ingress port argument), which was fixed and the four passed alone afterwards, so the run stopped before the coverage step. 6 cores (`taskset -c 2-7`, beside the 2-core run): 2,483 s (41 minutes), 907 s checks and top builds (17 proof tasks in 413 s), 1,551 s tests and mutants (213 passed: 33 NIC top, 33 switch top, the 2 reduced-size top tests, 29 mutants killed and the mutant table check, the rest unit and model tests). 8 cores alone were not measured. Longest tests `acceptance_tb.dwrr_shares` and `acceptance_tb.dwrr_backpressured_tenant`, about 350 s each. The 2-core figure misses its target (known issues) | `bash .ci/run` under `taskset` |
@@ -314,7 +314,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | parser transition tables in flops at full size | the parser's 32 transition tables and the stage's three overlay RAMs are forced onto register-file macros only at the reduced layout sizes, so that the proofs at their own sizes keep flops. At full size they are below the flop limit of the RAM wrapper and are built from flops, which takes the parser to 186,586 flops and 1,218,843 cells (`make synth SYNTH_UNITS=parser`). Timing is met either way. Forcing them onto macros at full size again is an area change and has not been synthesized |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
-| stage, parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the stage, parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress and buffer only, which meet the clock. The stage, parser and deparser take 45 to 70 minutes each on the machine's one synthesis slot and the `core` run 42, and their figures above are from the RTL before the registers |
+| parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
 | five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes (the ingress at 41,833 cells already took 23.4 GB), so each was to get its best figure through global routing instead (`make pnr ... PNR_TARGET=grt`, then `make pnr-report ... PNR_TARGET=grt`). None reached a global-route figure on the shared machine. The egress stopped in the hold repair of clock tree synthesis: its output stream wrote `i_read_data` from the port buffers straight into 45 RAM macros whose clock arrives long after the SDC's 300 ps minimum input delay (2,912 pins, up to -279.2 ps, 11,842 buffers at the repair's limit). The egress now registers `i_read_data` before those macros, and no input of any unit reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but the egress has not been laid out again since. With hold repair skipped, its global routing ended after 91 minutes with overflow 1,317, so a lower utilization is the next step. The buffer and stage were stopped in placement to leave the machine to other runs, and the parser and deparser were not started. Detailed routing of the egress at two threads was not tried. The table above gives the best figure of each at its last finished step (`doc/pnr.rst`, Global-route figures) |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
