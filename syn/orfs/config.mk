@@ -49,8 +49,12 @@ export HOLD_SLACK_MARGIN ?= 50
 # The egress places macros along the die edge, and twelve of its port
 # buffers sat boxed in between them, beyond the default reach of 500 sites
 # and 100 rows (27 um), so legalization failed there. Its largest move with
-# these limits was 49 um.
-export DETAIL_PLACEMENT_ARGS ?= -max_displacement {1000 200}
+# these limits was 49 um. The clock tree and global routing steps call
+# legalization without arguments, so a hook gives them the same reach.
+export MNS_LEGALIZE_REACH ?= 1000 200
+export DETAIL_PLACEMENT_ARGS ?= -max_displacement {$(MNS_LEGALIZE_REACH)}
+export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/orfs/legalize.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/orfs/legalize.tcl
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
