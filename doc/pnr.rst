@@ -77,7 +77,12 @@ and liberty views of every macro that has a model in
      - the egress places macros along the die edge, and twelve of its port
        buffers were boxed in between them, beyond the default reach of
        27 um, so detailed placement failed. The limits are in microns, and
-       the largest move of the egress was 49 um
+       the largest move of the egress was 49 um. The legalization calls of
+       clock tree synthesis and global routing take no arguments, so
+       ``syn/orfs/legalize.tcl`` (``PRE_CTS_TCL`` and
+       ``PRE_GLOBAL_ROUTE_TCL``) gives them the same reach. Clock tree
+       synthesis of ``mns_stage_exact`` had put seven leaf buffers between
+       its macros at the die edge, up to 45 um from a free site
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros have no GDS view
@@ -680,14 +685,269 @@ without a margin). Hold is therefore repaired to 50 ps
 (``HOLD_SLACK_MARGIN``), which took 447 hold buffers and 22 minutes in the
 global routing stage of the run above.
 
+Layout by submodule
+-------------------
+
+The egress, buffer, stage, parser and deparser stay above 40,000 cells at
+the reduced sizes, so they are laid out one submodule at a time. Each
+block in the table below is laid out alone, at the reduced sizes, with the
+same config and SDC as a whole unit and with the parameters that its unit
+gives the instance. Give each block its own work folder, because the two
+parse steps share one module name:
+
+.. code-block:: sh
+
+   make pnr DESIGN=mns_stage_cfg FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=6 PNR_WORK=build/pnr/mns_stage_cfg
+   make pnr-report DESIGN=mns_stage_cfg PNR_WORK=build/pnr/mns_stage_cfg
+
+A submodule with several equal instances (the two stateful ALUs of the
+stage, the four free lists of the buffer) is laid out once. Every block is
+laid out alone, so no group wrapper is needed.
+
+Three submodules are above 40,000 cells alone. The output stream of the
+egress (43,071 cells) and the checksum unit of the deparser (132,176) are
+split one level further, into their own RAM, FIFOs and prefix units. The
+editor of the deparser (129,781) holds its pop and push shifters in its own
+module body, with no submodule, so it cannot be split without an RTL
+change, and it is not laid out.
+
+The logic in the module body of each unit, and of the output stream and
+the checksum unit, belongs to no submodule. It is to be laid out as the
+unit's own top, with every submodule a blackbox read from the abstract view
+(LEF and a timing model at each corner) that the flow writes of a finished
+block (the flow's ``generate_abstract`` target). A group wrapper cannot
+hold this logic, because a wrapper only instantiates and connects, and its
+paths end on the pins of the submodules, so they can only be timed against
+their abstracts. This is not set up. The config reads no abstracts yet, and
+the top of a unit can be laid out only after all of its submodules are.
+The body counts below come from the flow's synthesis with the submodules
+as blackboxes, for example:
+
+.. code-block:: sh
+
+   make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS="N_PORTS=1" PNR_SMALL=1 PNR_TARGET=synth \
+     SYNTH_BLACKBOXES="mns_buffer_free_list mns_buffer_bank_arbiter mns_buffer_cell_store mns_buffer_payload_writer mns_buffer_header_writer mns_buffer_reader mns_buffer_release mns_buffer_admission"
+
+Synthesis writes its statistics (``synth_stat.txt``), and the flow then
+stops in the next step, because the blackboxes have no LEF view. The
+blackbox instances are not counted.
+
+Every other count was taken with
+``make pnr DESIGN=<block> FLIST=rtl/nic.f PARAMS=... PNR_SMALL=1 PNR_TARGET=synth PNR_CORES=2``,
+two at a time, each in its own work folder, on a machine at a load of 10
+to 35. Most blocks took under 3.5 minutes, the parser's extractor 6, the
+prefix units 5, the editor 11 and the checksum unit 25, with at most
+1.1 GB of memory. A submodule counted alone keeps logic that the synthesis of its unit
+removes through the ports, so the counts of a unit add up to more than the
+count of the whole unit in Blocks and sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 18 18
+
+   * - block (instance)
+     - ``PARAMS``
+     - cells at reduced sizes
+     - macros
+   * - ``mns_stage_exact`` (``u_exact``)
+     -
+     - 23,057
+     - 32
+   * - ``mns_stage_ternary`` (``u_ternary``)
+     -
+     - 7,446
+     -
+   * - ``mns_stage_overlay`` (``u_overlay``)
+     -
+     - 6,919
+     - 12
+   * - ``mns_stage_action`` (``u_action``)
+     -
+     - 4,458
+     - 27
+   * - ``mns_stage_stateful`` (``u_stateful``, two)
+     -
+     - 3,549
+     - 8
+   * - ``mns_stage_alu_array`` (``u_alu_array``)
+     -
+     - 8,612
+     -
+   * - ``mns_stage_crossbar`` (``u_crossbar``)
+     -
+     - 3,900
+     -
+   * - ``mns_stage_stash`` (``u_stash``)
+     -
+     - 2,320
+     -
+   * - ``mns_stage_vliw`` (``u_vliw``)
+     -
+     - 1,844
+     - 2
+   * - ``mns_stage_key`` (``u_key``)
+     -
+     - 1,618
+     -
+   * - ``mns_stage_cfg`` (``u_cfg``)
+     - ``STAGE_ID=0``
+     - 1,035
+     -
+   * - ``mns_stage_range`` (``u_range``)
+     -
+     - 727
+     -
+   * - ``mns_stage_scrub`` (``u_scrub``)
+     - ``STAGE_ID=0``
+     - 362
+     -
+   * - ``mns_ram_1r1w`` (vector delay ``u_delay`` of the stage)
+     - ``DEPTH=8 WIDTH=292``
+     - 12,305
+     -
+   * - body of ``mns_stage``
+     - ``STAGE_ID=0``
+     - 2,734
+     -
+   * - ``mns_parser_program`` (``u_program``)
+     -
+     - 7,616
+     - 12
+   * - ``mns_parser_step`` (``g_step[0].u_step``)
+     - ``STEP=0``
+     - 8,002
+     -
+   * - ``mns_parser_step`` (``g_step[1].u_step``)
+     - ``STEP=1``
+     - 6,902
+     -
+   * - ``mns_parser_extract`` (``u_extract``)
+     -
+     - 38,164
+     -
+   * - body of ``mns_parser``
+     -
+     - 25,170
+     -
+   * - ``mns_deparser_program`` (``u_program``)
+     -
+     - 29,982
+     -
+   * - ``mns_deparser_writeback`` (``u_writeback``)
+     -
+     - 24,067
+     -
+   * - ``mns_deparser_template`` (``u_template``)
+     -
+     - 17,775
+     -
+   * - ``mns_deparser_prefix`` (``u_checksum.u_sum_prefix``)
+     - ``IN_W=16``
+     - 35,340
+     -
+   * - ``mns_deparser_prefix`` (``u_checksum.u_delta_prefix``)
+     - ``IN_W=17``
+     - 37,308
+     -
+   * - body of ``mns_deparser_checksum``
+     -
+     - 48,795
+     -
+   * - ``mns_deparser_editor`` (``u_editor``), not split
+     -
+     - 129,781
+     -
+   * - body of ``mns_deparser``
+     - ``N_OUTPUTS=1``
+     - 4,143
+     -
+   * - ``mns_egress_credits`` (``u_credits``)
+     -
+     - 1,173
+     -
+   * - ``mns_egress_dwrr`` (``u_dwrr``)
+     -
+     - 1,900
+     -
+   * - ``mns_egress_queues`` (``u_queues``)
+     -
+     - 4,207
+     - 8
+   * - ``mns_egress_reader`` (``u_reader``)
+     - ``N_OUTPUTS=1 RETURN_DEPTH=8``
+     - 4,695
+     - 8
+   * - ``mns_ram_1r1w`` (cell RAM ``u_stream.u_cells``)
+     - ``DEPTH=8 WIDTH=2048``
+     - 47
+     - 45
+   * - ``mns_fifo`` (beat FIFO ``u_stream.u_beats``)
+     - ``WIDTH=1039 DEPTH=2``
+     - 9,057
+     -
+   * - ``mns_fifo`` (tag FIFO ``u_stream.u_tags``)
+     - ``WIDTH=16 DEPTH=8``
+     - 758
+     -
+   * - body of ``mns_egress_stream``
+     - ``OUT_BYTES=128 RETURN_DEPTH=8``
+     - 10,492
+     -
+   * - body of ``mns_egress``, with its issue FIFO
+     - ``N_OUTPUTS=1 OUT_BYTES=128``
+     - 821
+     -
+   * - ``mns_buffer_cell_store`` (``u_cell_store``)
+     -
+     - 26,834
+     - 32
+   * - ``mns_buffer_payload_writer`` (``u_payload_writer``)
+     - ``N_PORTS=1``
+     - 9,985
+     -
+   * - ``mns_buffer_header_writer`` (``u_header_writer``)
+     -
+     - 8,206
+     -
+   * - ``mns_buffer_reader`` (``u_reader``)
+     -
+     - 6,857
+     - 8
+   * - ``mns_buffer_release`` (``u_release``)
+     -
+     - 3,831
+     - 8
+   * - ``mns_buffer_admission`` (``u_admission``)
+     - ``N_PORTS=1``
+     - 3,499
+     -
+   * - ``mns_buffer_free_list`` (``g_free_list[*].u_free_list``, four)
+     -
+     - 467
+     - 2
+   * - ``mns_buffer_bank_arbiter`` (``u_bank_arbiter``)
+     -
+     - 337
+     -
+   * - body of ``mns_buffer``
+     - ``N_PORTS=1``
+     - 203
+     -
+
+The parser's header cache is instantiated in ``mns_core``, not in the
+parser, so it is not in this table. The body of the egress output stream
+holds the realignment of the output beats. Counted with only its cell RAM
+as a blackbox, the stream holds 43,867 cells, 23,560 more than its body and
+its two FIFOs counted apart. That difference has not been traced.
+
 Global-route figures
 --------------------
 
-The egress, buffer, stage, parser and deparser do not fit detailed routing
-in the 24 GiB of a build machine at any reduced size that keeps their bus
-widths (see Blocks and sizes). Their best figures come from the same flow
-stopped after global routing, at the reduced sizes, one block at a time at
-4 threads:
+Before they were laid out by submodule, the egress, buffer, stage, parser
+and deparser were taken whole through the same flow stopped after global
+routing, at the reduced sizes, one block at a time at 4 threads, because
+they do not fit detailed routing in the 24 GiB of a build machine at any
+reduced size that keeps their bus widths (see Blocks and sizes):
 
 .. code-block:: sh
 
