@@ -75,7 +75,7 @@ lint: lint-format $(addprefix lint-,$(BUILDS))
 # Fail on any RTL file that Verible would format differently
 lint-format:
 	@echo "== lint format with Verible"
-	@status=0; for file in $(wildcard rtl/*/*.sv rtl/common/macros/*.sv); do \
+	@status=0; for file in $(wildcard rtl/*/*.sv rtl/common/macros/*.sv syn/orfs/groups/*.sv); do \
 	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "   not formatted: $$file"; status=1; }; \
 	done; exit $$status
 

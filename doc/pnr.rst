@@ -701,8 +701,22 @@ parse steps share one module name:
    make pnr-report DESIGN=mns_stage_cfg PNR_WORK=build/pnr/mns_stage_cfg
 
 A submodule with several equal instances (the two stateful ALUs of the
-stage, the four free lists of the buffer) is laid out once. Every block is
-laid out alone, so no group wrapper is needed.
+stage, the four free lists of the buffer) is laid out once.
+
+Small blocks can also be laid out together in one run, through a group
+wrapper that only instantiates them and brings every port of each out to
+its own top-level port, with the name of the member as a prefix
+(``i_stash_key`` for ``i_key`` of the stash). The one group so far,
+``mns_stage_layout_group``, holds the stage's scrub sequencer, range check,
+stash and operand crossbar (7,365 cells, 1,818 port bits). Its wrapper and
+file list are kept in ``syn/orfs/groups``, apart from ``rtl``, because the
+group exists only for layout and is no part of either build.
+``make lint-format`` checks the wrapper, and it was linted by hand with
+Verilator ``-Wall`` and slang at both sizes. You lay the group out with
+
+.. code-block:: sh
+
+   make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=6 PNR_WORK=build/pnr/mns_stage_layout_group
 
 Three submodules are above 40,000 cells alone. The output stream of the
 egress (43,071 cells) and the checksum unit of the deparser (132,176) are

@@ -1,0 +1,4 @@
+// Layout groups over the NIC build, read with -F
+-F ../../../rtl/nic.f
+
+mns_stage_layout_group.sv
