@@ -82,7 +82,7 @@ and liberty views of every macro that has a model in
        ``syn/orfs/legalize.tcl`` (``PRE_CTS_TCL`` and
        ``PRE_GLOBAL_ROUTE_TCL``) gives them the same reach. Clock tree
        synthesis of ``mns_stage_exact`` had put seven leaf buffers between
-       its macros at the die edge, up to 45 um from a free site
+       its macros at the die edge, beyond the default reach
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the macros have no GDS view
@@ -954,6 +954,61 @@ holds the realignment of the output beats. Counted with only its cell RAM
 as a blackbox, the stream holds 43,867 cells, 23,560 more than its body and
 its two FIFOs counted apart. That difference has not been traced.
 
+The blocks are laid out one at a time, in the order of the table, with
+the stage first. The cell RAM of the egress output stream and the
+buffer's cell store come last, because their RAM macros take write data
+straight from the block's inputs, which gave the whole egress its hold
+failure (see Global-route figures).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 12 14 10 10 14
+
+   * - block, ``PARAMS``
+     - last finished step
+     - cells after synthesis
+     - area, utilization
+     - setup WC
+     - hold BC
+     - run time, peak memory
+   * - ``mns_stage_exact``
+     - global placement and detailed placement (``3_place``). Clock tree
+       synthesis stopped in legalization (below). Slacks with wires
+       estimated from the placement, before the clock tree
+     - 23,057 (32 macros), 26,974 instances after placement
+     - 12,512 um\ :sup:`2`, 41%
+     - +289.8 ps
+     - +36.7 ps
+     - 32 minutes at 6 threads, 0.9 GB
+   * - ``mns_stage_layout_group``, ``STAGE_ID=0``
+     - not started
+     - 7,365
+     -
+     -
+     -
+     -
+
+No other block of the table has been started. The slacks above are from
+the slack script on the database of the last finished step:
+
+.. code-block:: sh
+
+   STAGE=3_place RESULTS_DIR=build/pnr/mns_stage_exact/results/asap7/mns_stage_exact/base openroad -no_init -exit syn/orfs/corner_slack.tcl
+
+The exact match unit places its 32 bucket RAM macros in rows along the top
+and bottom edges of the die, 4 um apart. Clock tree synthesis then put
+seven leaf buffers of the macro clock pins in the gaps between them,
+farther from a free site than the 27 um that the legalization of that step
+may move a cell, and the flow stopped (``DPL-0036``) after 22 seconds of
+the step. Legalization of the saved database of the failed step
+(``4_1_error.odb``) with the reach of detailed placement placed every
+instance, with a largest move of 45.2 um, and ``syn/orfs/legalize.tcl``
+now gives that reach to the clock tree and global routing steps (see Flow
+settings). The layout was not continued from its placement, because the
+build machine's one layout slot was taken by full-size unit synthesis runs
+for the rest of the time available, and the same wait kept every other
+block from starting.
+
 Global-route figures
 --------------------
 
@@ -1078,7 +1133,9 @@ figures of a finished block, each corner alone, with
 
 It first runs ``syn/orfs/corner_slack.tcl`` on the final database
 (``6_final.odb``) with its extracted parasitics (``6_final.spef``) and the
-SDC. That script writes ``6_final_corner_slack.rpt`` to the block's
+SDC. The flow extracts one SPEF, and the script reads it without
+``-corner``, which OpenSTA applies to every corner, so both corners are
+timed with the extracted wires. That script writes ``6_final_corner_slack.rpt`` to the block's
 reports, with the worst setup and hold slack and the total negative slack
 at each corner, and the count of signal nets of two or more pins that have
 no wire. ``syn/orfs/pnr_report.py`` then reads that report, the router's

@@ -29,6 +29,7 @@ set spef [file join $results $stage.spef]
 set from_guides 0
 if {[file exists $spef]} {
   set figures [list "== wires from $spef"]
+  # Read without -corner, so the extracted wires apply at both corners
   read_spef $spef
 } elseif {[grt::have_routes]} {
   set figures [list "== wires from global routing"]

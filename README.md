@@ -251,7 +251,13 @@ header window, the 231-bit match key), the pipeline depth and the RAM macro
 mapping stay as in the full build. `make pnr-report DESIGN=...` prints the
 figures of a finished block, with setup slack at the slow corner (WC) and
 hold slack at the fast corner (BC) after detailed routing with extracted
-parasitics. `doc/pnr.rst` has the details.
+parasitics. `doc/pnr.rst` has the details. The egress, buffer, stage, parser
+and deparser stay above 40,000 cells even at the reduced sizes, so they are
+laid out one submodule, or one group of small submodules, at a time, with
+the parameters that the unit gives each instance. The plan, with the cells
+of every block, is in `doc/pnr.rst` (Layout by submodule). The rows of the
+whole units below are from the earlier runs that stopped at global routing
+or before it.
 
 | block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -264,6 +270,8 @@ parasitics. `doc/pnr.rst` has the details.
 | `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement | | +579.1 ps at the floorplan, ideal clock (best figure) | +23.6 ps at the floorplan | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_stage_exact` (submodule of the stage) | reduced | 23,057 (32 macros) | 12,512, 41% after placement | not routed, stopped in the legalization of clock tree synthesis, since given a longer reach | | +289.8 ps after placement, placement parasitics, no clock tree | +36.7 ps after placement | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_exact` |
+| `mns_stage_layout_group` (scrub, range check, stash and crossbar of the stage) | reduced, `STAGE_ID=0` | 7,365 | not started | | | | | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_layout_group` |
 
 The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
@@ -313,8 +321,8 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | parser transition tables in flops at full size | the parser's 32 transition tables and the stage's three overlay RAMs are forced onto register-file macros only at the reduced layout sizes, so that the proofs at their own sizes keep flops. At full size they are below the flop limit of the RAM wrapper and are built from flops, which takes the parser to 186,586 flops and 1,218,843 cells (`make synth SYNTH_UNITS=parser`). Timing is met either way. Forcing them onto macros at full size again is an area change and has not been synthesized |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
-| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes (the ingress at 41,833 cells already took 23.4 GB), so each was to get its best figure through global routing instead (`make pnr ... PNR_TARGET=grt`, then `make pnr-report ... PNR_TARGET=grt`). None reached a global-route figure on the shared machine. The egress stops in the hold repair of clock tree synthesis: its output stream writes `i_read_data` from the port buffers straight into 45 RAM macros whose clock arrives long after the SDC's 300 ps minimum input delay (2,912 pins, up to -279.2 ps, 11,842 buffers at the repair's limit). Registering `i_read_data` in the egress or a minimum input delay that allows for the clock tree would remove it, and neither has been tried. With hold repair skipped, its global routing ended after 91 minutes with overflow 1,317, so a lower utilization is the next step. The buffer and stage were stopped in placement to leave the machine to other runs, and the parser and deparser were not started. Detailed routing of the egress at two threads was not tried. The table above gives the best figure of each at its last finished step (`doc/pnr.rst`, Global-route figures) |
-| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
+| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are now planned as 38 submodule blocks, four of the stage also grouped for one run, each counted by the flow's synthesis (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`, `doc/pnr.rst`, Layout by submodule). Only the stage's exact match unit was started. It stopped in clock tree synthesis because seven clock buffers sat between its edge macros beyond the reach of legalization, which has since been widened for that step (checked by hand on the saved database, not yet in a flow run). No other block was started, because the machine's layout slot was held by full-size unit syntheses for the rest of the time available. The logic in the module body of each unit, of the egress output stream and of the deparser's checksum unit (203 to 48,795 cells) is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. The cell RAM of the egress output stream and the buffer's cell store take RAM write data straight from their inputs, as the whole egress did when it failed hold after clock tree synthesis |
+| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule, every block of these units is at most about 40,000 cells except two of the deparser: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 186,586 flops at full size (`make synth SYNTH_UNITS=parser`), 113,632 more than with its transition tables on macros (previous row), and 19,071 of them carry its program beside the packet through the eight steps |
 | CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the checks step takes 2,014 s, almost all of it the two full-size top builds with coverage counters (about 1,950 s each, beside the two reduced-size builds, the four elaborations and the proofs), and the tests 4,318 s. Two attempts were made: a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The next steps are cheaper top builds (the reduced-size tops at a lower optimization level, fewer counters) and the longest tests, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
