@@ -726,8 +726,8 @@ module body, with no submodule, so it cannot be split without an RTL
 change, and it is not laid out.
 
 The logic in the module body of each unit, and of the output stream and
-the checksum unit, belongs to no submodule. It is to be laid out as the
-unit's own top, with every submodule a blackbox read from the abstract view
+the checksum unit, belongs to no submodule. It is to be laid out as that
+module's own top, with every submodule a blackbox read from the abstract view
 (LEF and a timing model at each corner) that the flow writes of a finished
 block (the flow's ``generate_abstract`` target). A group wrapper cannot
 hold this logic, because a wrapper only instantiates and connects, and its
@@ -751,9 +751,18 @@ Every other count was taken with
 two at a time, each in its own work folder, on a machine at a load of 10
 to 35. Most blocks took under 3.5 minutes, the parser's extractor 6, the
 prefix units 5, the editor 11 and the checksum unit 25, with at most
-1.1 GB of memory. A submodule counted alone keeps logic that the synthesis of its unit
-removes through the ports, so the counts of a unit add up to more than the
-count of the whole unit in Blocks and sizes.
+1.1 GB of memory. A submodule counted alone keeps logic that the
+synthesis of its unit removes through the ports, so the counts of a unit
+add up to more than the count of the whole unit in Blocks and sizes.
+
+Some small blocks have many port bits for their area. The stage's
+configuration decoder (``mns_stage_cfg``) has 1,551 port bits and 222
+um\ :sup:`2` of cells, which at 40% utilization gives a die of about 24 um
+a side. The NIC port stage needed about 211 um of die edge for 2,198 pins,
+so by the same density this block needs about 150 um against the 94 um it
+gets, and it will likely stop in pin placement as the NIC port stage did at
+40%. This is computed, not run. Such a block needs a lower
+``CORE_UTILIZATION`` or a place in a group.
 
 .. list-table::
    :header-rows: 1
