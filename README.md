@@ -257,7 +257,13 @@ header window, the 231-bit match key), the pipeline depth and the RAM macro
 mapping stay as in the full build. `make pnr-report DESIGN=...` prints the
 figures of a finished block, with setup slack at the slow corner (WC) and
 hold slack at the fast corner (BC) after detailed routing with extracted
-parasitics. `doc/pnr.rst` has the details.
+parasitics. `doc/pnr.rst` has the details. The egress, buffer, stage, parser
+and deparser stay above 40,000 cells even at the reduced sizes, so they are
+laid out one submodule, or one group of small submodules, at a time, with
+the parameters that the unit gives each instance. The plan, with the cells
+of every block, is in `doc/pnr.rst` (Layout by submodule). The rows of the
+whole units below are from the earlier runs that stopped at global routing
+or before it.
 
 | block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -270,6 +276,8 @@ parasitics. `doc/pnr.rst` has the details.
 | `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement | | +579.1 ps at the floorplan, ideal clock (best figure) | +23.6 ps at the floorplan | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_stage_exact` (submodule of the stage) | reduced | 23,057 (32 macros) | 12,512, 41% after placement | not routed, stopped in the legalization of clock tree synthesis, since given a longer reach | | +289.8 ps after placement, placement parasitics, no clock tree | +36.7 ps after placement | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_exact` |
+| `mns_stage_layout_group` (scrub, range check, stash and crossbar of the stage) | reduced, `STAGE_ID=0` | 7,365 | not started | | | | | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_layout_group` |
 
 The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
@@ -319,8 +327,8 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
-| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes (the ingress at 41,833 cells already took 23.4 GB), so each was to get its best figure through global routing instead (`make pnr ... PNR_TARGET=grt`, then `make pnr-report ... PNR_TARGET=grt`). None reached a global-route figure on the shared machine. The egress stopped in the hold repair of clock tree synthesis: its output stream wrote `i_read_data` from the port buffers straight into 45 RAM macros whose clock arrives long after the SDC's 300 ps minimum input delay (2,912 pins, up to -279.2 ps, 11,842 buffers at the repair's limit). The egress now registers `i_read_data` before those macros, and no input of any unit reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but the egress has not been laid out again since. With hold repair skipped, its global routing ended after 91 minutes with overflow 1,317, so a lower utilization is the next step. The buffer and stage were stopped in placement to leave the machine to other runs, and the parser and deparser were not started. Detailed routing of the egress at two threads was not tried. The table above gives the best figure of each at its last finished step (`doc/pnr.rst`, Global-route figures) |
-| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep: the egress output stream's realignment on 1,024-bit beats (43,094 cells alone), the buffer's bank steering, writers and reader on 2,048-bit cells (51,882), the stage's 231-bit key held whole by every exact slot, stash and ternary entry, the parser's window delay and 256-to-1 byte selects, and the deparser's pop and push shifters and checksum prefix sums over the window (about 111,000 and 109,000 cells). These misses are after two rounds of cuts (`doc/pnr.rst`, Blocks and sizes) |
+| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are now planned as 38 submodule blocks, four of the stage also grouped for one run, each counted by the flow's synthesis (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`, `doc/pnr.rst`, Layout by submodule). Only the stage's exact match unit was started. It stopped in clock tree synthesis because seven clock buffers sat between its edge macros beyond the reach of legalization, which has since been widened for that step (checked by hand on the saved database, not yet in a flow run). No other block was started, because the machine's layout slot was held by full-size unit syntheses for the rest of the time available. The logic in the module body of each unit, of the egress output stream and of the deparser's checksum unit (203 to 48,795 cells) is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. The cell RAM of the egress output stream and the buffer's cell store take RAM write data straight from their inputs, as the whole egress did when it failed hold after clock tree synthesis. The whole egress now registers `i_read_data` before those macros, so no unit input reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but it has not been laid out again |
+| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule, every block of these units is at most about 40,000 cells except two of the deparser: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
 | CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the run is bound by its total CPU time. In the last 2-core run the checks step took 2,014 s and the tests 4,318 s. Measured alone, lint, elaboration and the proofs take about 735 CPU seconds and the four top builds about 1,850, and the tests about 8,600 CPU seconds, most of them in the top-level simulations. The top builds now split the generated functions (a quarter less C++ compile for each full-size top with counters) and the checks run beside the builds and the tests, but neither takes more than a few minutes from the two-core run, which was not measured again. Earlier attempts were a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The target needs faster simulation of the top-level tests, above all the longest ones, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
