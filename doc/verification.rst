@@ -2331,44 +2331,52 @@ port, and the switch test on the four ports, each at 50 Gb/s.
 What ran
 --------
 
-The last full runs were two runs of ``bash .ci/run`` side by side, each
-on a fresh clone with an empty ``HOME`` and an empty compiler cache: one
-limited to two cores (``taskset -c 0,1``) and one to the other six
-(``taskset -c 2-7``). The six-core run passed all 213 tests: 66 top-level
-simulations (33 of the NIC top, 33 of the switch top), the two
-reduced-size top tests, the unit and model tests, and the 29 CI mutants,
-each killed by its test. The two-core run was made from an earlier
-commit, on which the four ``acceptance_tb`` tests failed on a testbench
-slip that was then fixed, so it stopped after the tests.
+The last full runs of ``bash .ci/run`` were made one after the other, each
+on a fresh clone with an empty ``HOME`` and an empty compiler cache. The
+two-core run was limited with ``taskset -c 0,1``, and every other process
+on the machine was held to cores 2 to 7, where syntheses and other tests
+ran. The eight-core run (``taskset -c 0-7``) had the machine to itself but
+for the last minutes of one synthesis's timing step. The two-core run read
+the commit before the stage size parameters. The eight-core run passed
+258 tests: 66 top-level simulations (33 of the NIC top, 33 of the switch
+top), the two reduced-size top tests, the unit and model tests, and the
+30 tests of ``dv/test_mutants.py``. The checks (lint, elaboration and the
+17 formal tasks) run in the background beside the top builds and the
+tests, so their time is not part of the total.
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - two cores, seconds
-     - six cores, seconds
+     - eight cores, seconds
    * - tools and Python environment
-     - 20
-     - 13
-   * - lint, elaboration and the 17 formal tasks of both builds at both
-       sizes, side by side with the four top builds
-     - 2,014
-     - 907
+     - 14
+     - 12
+   * - top builds
+     - 1,021
+     - 285
    * - tests and mutants
-     - 4,318
-     - 1,551
+     - 2,172
+     - 874
+   * - lint, elaboration and formal, in the background
+     - 861
+     - 419
    * - coverage report
-     - not reached
-     - failed in a few seconds, see below
+     - failed in 6 s, see below
+     - failed in 6 s, see below
    * - total
-     - 6,353
-     - 2,483
+     - 3,213
+     - 1,177
 
-The coverage report of the six-core run failed because an exclusion still
-named the RAM wrapper's macro function, which had moved to ``mns_pkg``.
-The exclusion was renamed, and the report, run again on the same counter
-files, gave 100% of lines and branches and every cover point. Eight cores
-alone were not measured.
+Each coverage report failed because an exclusion named a line that had
+moved: in the two-core run the bank arbiter's, after the buffer's bank
+accesses were registered, and in the eight-core run the stage's partition
+check, after the stage size parameters. The first exclusion was moved to
+its new line. The second no longer named any point left uncovered, so it
+was removed. The report, run again on the same counter files, gave 100%
+of lines and branches and every cover point each time. The earlier runs
+took 6,353 s on two cores and 2,483 s on six cores beside them.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator
@@ -2974,12 +2982,13 @@ done after 432 and 463 s.
 
 On two cores the run is bound by its total CPU time. The checks and the
 four builds hold about 2,600 CPU seconds in the figures above, or 1,300
-seconds on two cores. In the last two-core run they took 2,014 s side by
-side, on a machine shared with the six-core run. The tests took 4,318 s on
-two workers, about 8,600 CPU seconds, most of them in the top-level
-simulations. The function split and the new order take a few minutes
-from a two-core run, which was not measured again, so the two-core target
-can only be met by faster simulation. On eight cores the tests now start
+seconds on two cores. In the two-core run before these changes they took
+2,014 s side by side, on a machine shared with a six-core run, and the
+tests took 4,318 s on two workers, about 8,600 CPU seconds, most of them
+in the top-level simulations. The function split and the new order take
+a few minutes from a two-core run, and the rest came from faster
+simulation (Model profile). The two-core run in What ran took 3,213 s,
+of which 2,172 s were tests. On eight cores the tests now start
 when the four tops are built, instead of after the last proof and
 elaboration, and the full-size tops build with four jobs each instead of
 two.

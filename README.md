@@ -230,13 +230,13 @@ work and are not part of this block.
 | deparser, full size, same method | 2,500 ps | +417.0 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +624.8 ps before buffering. 659,800 cells, 71.7 minutes, 3.1 GB. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +447.0 ps (a buffer free-list count to the admission usage), -1,534.9 ps before buffering. 507,532 cells, 42.4 minutes, 3.2 GB | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
-| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (929 of 929) and 100.0% of branches (1,056 of 1,056) with 31 points excluded by 13 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the 6-core CI run below, whose report first failed on an exclusion that still named the RAM wrapper's old macro function and passed on the same counters once it was fixed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
+| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (940 of 940) and 100.0% of branches (1,068 of 1,068) with 30 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once a stale exclusion had been removed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
 | mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone) | `make test` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock: `ingress` +533.2 ps, `egress` +500.2 ps, `buffer` +311.9 ps and `stage` +302.1 ps on the RTL with the registers between ports and macros (`7157c1d` and `14d3209`), `parser` +261.6 ps with its table RAMs on macros at every size but before those registers (`725531d`), `cfg` +697.3 ps and `core` (paths between units) +447.0 ps on the RTL of release 1.0, and `deparser` +417.0 ps on an earlier commit whose deparser RTL differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). The parser, deparser and core have not been run on the RTL with the port registers (known issues), so no single table has passed with every unit on today's RTL. Run one at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
-| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 2 cores (`taskset -c 0,1`): 6,353 s (106 minutes), 7 s tools, 13 s Python environment, 2,014 s lint, elaboration and formal beside the four top builds (the full-size tops took 1,927 and 2,013 s), 4,318 s tests and mutants. The four `acceptance_tb` tests failed in that run on a testbench slip (the cached model pipeline lacked the ingress port argument), which was fixed and the four passed alone afterwards, so the run stopped before the coverage step. 6 cores (`taskset -c 2-7`, beside the 2-core run): 2,483 s (41 minutes), 907 s checks and top builds (17 proof tasks in 413 s), 1,551 s tests and mutants (213 passed: 33 NIC top, 33 switch top, the 2 reduced-size top tests, 29 mutants killed and the mutant table check, the rest unit and model tests). 8 cores alone were not measured. Longest tests `acceptance_tb.dwrr_shares` and `acceptance_tb.dwrr_backpressured_tenant`, about 350 s each. The 2-core figure misses its target (known issues) | `bash .ci/run` under `taskset` |
+| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 8 cores (`taskset -c 0-7`, alone on the machine but for the last minutes of one synthesis's timing step): 1,177 s (19.6 minutes), 12 s Python environment, 285 s top builds, 874 s tests and mutants (258 passed: 33 NIC top, 33 switch top, 30 mutant tests, 92 model tests, the rest unit tests, longest `acceptance_tb.dwrr_shares` and `acceptance_tb.dwrr_backpressured_tenant` at about 348 s each), and lint, elaboration and the proofs in the background in 419 s (proofs 273 s). 2 cores (`taskset -c 0,1`, every other process on the machine held to cores 2 to 7, where syntheses and other tests ran): 3,213 s (53.6 minutes), 13 s Python environment, 1,021 s top builds, 2,172 s tests and mutants (257 passed), the checks in the background in 861 s. Both runs stopped at the coverage step on an exclusion whose line had moved (the bank arbiter's in the 2-core run, the stage's in the 8-core run). Each was fixed in `dv/coverage_exclusions.txt`, and the report then passed on the same counter files. The 2-core run read the commit before the stage size parameters, and it was not repeated. The earlier figures were 106 minutes on 2 cores and 41 minutes on 6 cores beside it. What cut them: the model rewrites that a profile of the Verilated model led to (`top_tb.random_traffic` from 0.92 to 0.69 ms of CPU per simulated cycle, `doc/verification.rst`, Model profile), top builds that split their generated functions (a quarter less C++ compile), and the checks run beside the builds and the tests | `bash .ci/run` under `taskset` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
@@ -331,7 +331,6 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule, every block of these units is at most about 40,000 cells except two of the deparser: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
-| CI takes 106 minutes on two cores | the target is 90 minutes, and CI's limit is 120. On two cores the run is bound by its total CPU time. In the last 2-core run the checks step took 2,014 s and the tests 4,318 s. Measured alone, lint, elaboration and the proofs take about 735 CPU seconds and the four top builds about 1,850, and the tests about 8,600 CPU seconds, most of them in the top-level simulations. The top builds now split the generated functions (a quarter less C++ compile for each full-size top with counters) and the checks run beside the builds and the tests, but neither takes more than a few minutes from the two-core run, which was not measured again. Earlier attempts were a faster testbench and reference model, which changed no test's CPU time by more than about 5% (about 80% of a top-level test is the Verilated model), and the tile sweep of the stage's action RAM and stateful arrays, which cut the init sweep of every top-level test from about 33,000 cycles to 5,000. The target needs faster simulation of the top-level tests, above all the longest ones, which simulate 20,000-packet runs. 8 cores alone were not measured; 6 cores beside the 2-core run took 41 minutes |
 | unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` of the units was not run again, so the unit rows under Measured results are those of the RTL before the rewrites |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | egress match-action pipeline not built | it is specified for the next release in `doc/egress_pipeline.rst`. No RTL, register or top-level test of it exists, and release 1.0 refuses a record with the egress select as malformed with cause 2. The reference model's egress pass is tested on its own (`dv/model/test_egress_model.py`) |
