@@ -270,7 +270,7 @@ or before it.
 | `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement | | +579.1 ps at the floorplan, ideal clock (best figure) | +23.6 ps at the floorplan | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_stage_exact` (submodule of the stage) | reduced | 23,057 (32 macros) | 12,512, 41% after placement | not routed, stopped in the legalization of clock tree synthesis, since given a longer reach | | +289.8 ps after placement, placement parasitics, no clock tree | +36.7 ps after placement | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_exact` |
+| `mns_stage_exact` (submodule of the stage) | reduced | 23,057 (32 macros) | 12,512, 41% after placement | not routed, stopped in the legalization of clock tree synthesis (that legalization has since been given a longer reach) | | +289.8 ps after placement, placement parasitics, no clock tree | +36.7 ps after placement | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_exact` |
 | `mns_stage_layout_group` (scrub, range check, stash and crossbar of the stage) | reduced, `STAGE_ID=0` | 7,365 | not started | | | | | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_layout_group` |
 
 The configuration controller went through the whole flow at full size,
