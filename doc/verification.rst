@@ -2375,8 +2375,13 @@ accesses were registered, and in the eight-core run the stage's partition
 check, after the stage size parameters. The first exclusion was moved to
 its new line. The second no longer named any point left uncovered, so it
 was removed. The report, run again on the same counter files, gave 100%
-of lines and branches and every cover point each time. The earlier runs
-took 6,353 s on two cores and 2,483 s on six cores beside them.
+of lines and branches and every cover point each time. A last
+eight-core run on the commit with both fixes passed whole in 1,641 s:
+435 s of top builds, 1,185 s of tests and mutants (258 passed), 637 s of
+checks in the background and 8 s of coverage report. Its builds and tests
+took about a third longer than in the first eight-core run, with no other
+work on the machine in either. The earlier runs took 6,353 s on two cores
+and 2,483 s on six cores beside them.
 
 The compiler cache (``MNS_CCACHE_DIR``, by default
 ``/var/tmp/minas-rmt-ccache``) is kept outside the checkout and Verilator

@@ -236,7 +236,7 @@ work and are not part of this block.
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock: `ingress` +533.2 ps, `egress` +500.2 ps, `buffer` +311.9 ps and `stage` +302.1 ps on the RTL with the registers between ports and macros (`7157c1d` and `14d3209`), `parser` +261.6 ps with its table RAMs on macros at every size but before those registers (`725531d`), `cfg` +697.3 ps and `core` (paths between units) +447.0 ps on the RTL of release 1.0, and `deparser` +417.0 ps on an earlier commit whose deparser RTL differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). The parser, deparser and core have not been run on the RTL with the port registers (known issues), so no single table has passed with every unit on today's RTL. Run one at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
-| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 8 cores (`taskset -c 0-7`, alone on the machine but for the last minutes of one synthesis's timing step): 1,177 s (19.6 minutes), 12 s Python environment, 285 s top builds, 874 s tests and mutants (258 passed: 33 NIC top, 33 switch top, 30 mutant tests, 92 model tests, the rest unit tests, longest `acceptance_tb.dwrr_shares` and `acceptance_tb.dwrr_backpressured_tenant` at about 348 s each), and lint, elaboration and the proofs in the background in 419 s (proofs 273 s). 2 cores (`taskset -c 0,1`, every other process on the machine held to cores 2 to 7, where syntheses and other tests ran): 3,213 s (53.6 minutes), 13 s Python environment, 1,021 s top builds, 2,172 s tests and mutants (257 passed), the checks in the background in 861 s. Both runs stopped at the coverage step on an exclusion whose line had moved (the bank arbiter's in the 2-core run, the stage's in the 8-core run). Each was fixed in `dv/coverage_exclusions.txt`, and the report then passed on the same counter files. The 2-core run read the commit before the stage size parameters, and it was not repeated. The earlier figures were 106 minutes on 2 cores and 41 minutes on 6 cores beside it. What cut them: the model rewrites that a profile of the Verilated model led to (`top_tb.random_traffic` from 0.92 to 0.69 ms of CPU per simulated cycle, `doc/verification.rst`, Model profile), top builds that split their generated functions (a quarter less C++ compile), and the checks run beside the builds and the tests | `bash .ci/run` under `taskset` |
+| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 8 cores (`taskset -c 0-7`, alone on the machine but for the last minutes of one synthesis's timing step): 1,177 s (19.6 minutes), 12 s Python environment, 285 s top builds, 874 s tests and mutants (258 passed: 33 NIC top, 33 switch top, 30 mutant tests, 92 model tests, the rest unit tests, longest `acceptance_tb.dwrr_shares` and `acceptance_tb.dwrr_backpressured_tenant` at about 348 s each), and lint, elaboration and the proofs in the background in 419 s (proofs 273 s). 2 cores (`taskset -c 0,1`, every other process on the machine held to cores 2 to 7, where syntheses and other tests ran): 3,213 s (53.6 minutes), 13 s Python environment, 1,021 s top builds, 2,172 s tests and mutants (257 passed), the checks in the background in 861 s. Both runs stopped at the coverage step on an exclusion whose line had moved (the bank arbiter's in the 2-core run, the stage's in the 8-core run). Each was fixed in `dv/coverage_exclusions.txt`, and the report then passed on the same counter files. The 2-core run read the commit before the stage size parameters, and it was not repeated. A last 8-core run on the commit with both fixes passed whole in 1,641 s (27.4 minutes): 435 s top builds, 1,185 s tests and mutants (258 passed, the two DWRR tests about 485 s each), checks 637 s in the background, coverage 8 s at 100% of 940 lines and 1,068 branches. Its builds and tests ran about a third slower than in the first 8-core run on the same machine, which had no other work on it in either run. The earlier figures were 106 minutes on 2 cores and 41 minutes on 6 cores beside it. What cut them: the model rewrites that a profile of the Verilated model led to (`top_tb.random_traffic` from 0.92 to 0.69 ms of CPU per simulated cycle, `doc/verification.rst`, Model profile), top builds that split their generated functions (a quarter less C++ compile), and the checks run beside the builds and the tests | `bash .ci/run` under `taskset` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
