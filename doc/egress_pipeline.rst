@@ -1031,7 +1031,7 @@ The new types and fields are these.
    * - ``bank_ev_t``
      - ``valid``, ``module_id``, ``bank``
    * - ``land_ev_t``
-     - ``valid``, ``output`` (``port_t``), ``module_id``, ``correction``
+     - ``valid``, ``out_port`` (``port_t``), ``module_id``, ``correction``
        (signed 10 bits, landed minus enqueued length), ``credit``
    * - ``cfg_wr_t``, ``scrub_req_t``
      - add ``egress``

@@ -37,6 +37,20 @@ package mns_pkg;
   localparam int DEPARSER_LATENCY = 7;
   localparam int HEADER_WRITE_LATENCY = 3;
 
+  // Egress pipeline
+  localparam int N_EGRESS_STAGES = 4;
+  localparam int EGRESS_STAGE_W = 2;
+  localparam int LANDING_SLOTS = 128;
+  localparam int LANDING_SLOT_W = 7;
+  localparam int EGRESS_LANDING_LATENCY = 61;
+  localparam int ISSUE_FIFO_DEPTH = 4;
+  localparam int CYCLE_W = 32;
+  localparam int BRIDGED_W = 32;
+  localparam int CORRECTION_W = 10;
+  localparam int BANK_HOLD_LIMIT_W = 20;
+  localparam int BANK_HOLD_LIMIT_RESET = 4096;
+  localparam int PACKET_COUNT_W = 14;
+
   // Frame limits, stream bytes exclude the FCS
   localparam int FCS_BYTES = 4;
   localparam int MIN_FRAME_BYTES = 64;
@@ -54,6 +68,11 @@ package mns_pkg;
   localparam int WINDOW_W = WINDOW_BYTES * 8;
   localparam int OFFSET_W = 8;
   typedef logic [OFFSET_W-1:0] offset_t;
+
+  // Window length, min(frame length, 256) at ingress and min(header_len,
+  // 256) at egress
+  localparam int WINDOW_LEN_W = 9;
+  typedef logic [WINDOW_LEN_W-1:0] window_len_t;
 
   // Ports
   localparam int N_PORTS_MAX = 4;
@@ -186,6 +205,8 @@ package mns_pkg;
 
   // Egress queue entry from the header writer
   typedef struct packed {
+    logic                    bank;
+    logic [BRIDGED_W-1:0]    bridged;
     module_id_t              module_id;
     port_t                   port;
     cell_t [1:0]             header_cell;
@@ -220,8 +241,10 @@ package mns_pkg;
     header_kind_t [N_PARSE_STEPS-1:0]            header_kind;
   } parse_record_t;
 
-  // Module and bank sent T_AHEAD or T_AHEAD_STAGE cycles before the vector
+  // Module and bank sent T_AHEAD or T_AHEAD_STAGE cycles before the vector.
+  // A unit reads no overlay for a bypassed packet.
   typedef struct packed {
+    logic       bypass;
     logic       valid;
     module_id_t module_id;
     logic       bank;
@@ -247,8 +270,27 @@ package mns_pkg;
     logic                       inject_double;
   } maint_t;
 
-  // Sideband travelling with the vector
+  // Fields of an egress packet carried to its landing slot, zero at ingress
   typedef struct packed {
+    port_t                     out_port;
+    logic [LANDING_SLOT_W-1:0] slot;
+    logic [HEADER_LEN_W-1:0]   header_len;
+    cell_t                     header_cell1;
+    logic                      credit_spent;
+  } egress_desc_t;
+
+  // Egress metadata for M2 to M4
+  typedef struct packed {
+    logic [BRIDGED_W-1:0] bridged;
+    logic [CYCLE_W-1:0]   delay;
+    cell_count_t          usage;
+  } egress_meta_t;
+
+  // Sideband travelling with the vector. The new fields sit in the top bits
+  // and are zero at ingress.
+  typedef struct packed {
+    logic                    bypass;
+    egress_desc_t            egress_desc;
     logic                    valid;
     module_id_t              module_id;
     logic                    bank;
@@ -304,6 +346,7 @@ package mns_pkg;
   localparam int CFG_WORDS_MAX = CFG_DATA_W / 64;
 
   typedef struct packed {
+    logic                   egress;
     logic                   valid;
     cfg_res_t               res;
     logic [STAGE_W-1:0]     stage;
@@ -334,6 +377,7 @@ package mns_pkg;
 
   // Scrub bus, one request at a time
   typedef struct packed {
+    logic                   egress;
     logic                   valid;
     scrub_class_t           ram_class;
     logic [STAGE_W-1:0]     stage;
@@ -361,6 +405,25 @@ package mns_pkg;
   } drop_ev_t;
 
   localparam int RAM_ID_W = 8;
+
+  // An egress RAM has the number of its ingress counterpart with this bit set
+  localparam logic [RAM_ID_W-1:0] RAM_EGRESS = 8'h80;
+
+  // Bank count events, per module and bank
+  typedef struct packed {
+    logic       valid;
+    module_id_t module_id;
+    logic       bank;
+  } bank_ev_t;
+
+  // Landing of an egress header: deficit correction and credit give-back
+  typedef struct packed {
+    logic                           valid;
+    port_t                          out_port;
+    module_id_t                     module_id;
+    logic signed [CORRECTION_W-1:0] correction;
+    logic                           credit;
+  } land_ev_t;
 
   typedef struct packed {
     logic                   single_bit;
