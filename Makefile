@@ -159,7 +159,7 @@ soak: venv
 # the table of results (make synth), or one block when TOP is given on the
 # command line (make synth TOP=... FLIST=... PARAMS=...). SYNTH_UNITS picks
 # the units to run again, and the table still lists every unit.
-SYNTH_UNITS ?= cfg ingress egress buffer deparser stage parser core
+SYNTH_UNITS ?= cfg ingress egress landing buffer deparser stage parser core
 
 synth:
 ifeq ($(origin TOP),file)
@@ -179,9 +179,9 @@ endif
 # make unit-timing UNIT=buffer. The stage takes about an hour. UNIT=core
 # joins the interface logic of every unit to time the paths between them.
 UNIT ?= stage
-TIMING_UNITS := stage ingress buffer deparser egress cfg core
+TIMING_UNITS := stage ingress buffer deparser egress landing cfg core
 # Source counts as mns_core sets them
-cfg_TIMING_PARAMS := N_ECC_SOURCES=11 N_INIT_SOURCES=13
+cfg_TIMING_PARAMS := N_ECC_SOURCES=17 N_INIT_SOURCES=20
 
 unit-timing:
 	$(if $(filter $(UNIT),$(TIMING_UNITS)),,$(error UNIT must be one of $(TIMING_UNITS)))

@@ -26,8 +26,11 @@ common/mns_fifo.sv
 // Deparser
 -F deparser/deparser.f
 
-// Egress
+// Egress scheduler and launch
 -F egress/egress.f
+
+// Landing buffer and output join
+-F landing/landing.f
 
 // Configuration
 -F cfg/cfg.f

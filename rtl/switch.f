@@ -28,8 +28,11 @@ ingress/mns_switch_port.sv
 // Deparser
 -F deparser/deparser.f
 
-// Egress
+// Egress scheduler and launch
 -F egress/egress.f
+
+// Landing buffer and output join
+-F landing/landing.f
 
 // Configuration
 -F cfg/cfg.f

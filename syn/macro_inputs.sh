@@ -18,12 +18,17 @@ checks=(
   "mns_buffer|nic.f|"
   "mns_buffer|switch.f|N_PORTS=4"
   "mns_parser|nic.f|"
+  "mns_parser|nic.f|EGRESS=1"
   "mns_stage|nic.f|STAGE_ID=0"
+  "mns_stage|nic.f|STAGE_ID=0 EGRESS=1 EXACT_BUCKETS=256 STASH_ENTRIES=16 TERNARY_ENTRIES=64 STATEFUL_DEPTH=8192"
   "mns_deparser|nic.f|"
   "mns_deparser|switch.f|N_OUTPUTS=4"
+  "mns_deparser|nic.f|EGRESS=1"
   "mns_egress|nic.f|"
-  "mns_egress|switch.f|N_OUTPUTS=4 OUT_BYTES=32"
-  "mns_cfg|nic.f|N_ECC_SOURCES=11 N_INIT_SOURCES=13"
+  "mns_egress|switch.f|N_OUTPUTS=4"
+  "mns_landing|nic.f|"
+  "mns_landing|switch.f|N_OUTPUTS=4 OUT_BYTES=32"
+  "mns_cfg|nic.f|N_ECC_SOURCES=17 N_INIT_SOURCES=20"
 )
 
 mkdir -p "$out_dir"
@@ -33,6 +38,11 @@ status=0
 for check in "${checks[@]}"; do
   IFS='|' read -r unit flist params <<<"$check"
   build=${flist%.f}
+
+  # Keep the egress instances of a unit apart from its ingress ones
+  if [[ $params == *EGRESS=1* ]]; then
+    build=${build}_egress
+  fi
 
   # Both sizes are laid out, and a RAM can be a macro at one size only
   for size in full small; do

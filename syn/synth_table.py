@@ -6,7 +6,7 @@ import sys
 from datetime import datetime, timezone
 from pathlib import Path
 
-UNITS = ["cfg", "ingress", "egress", "buffer", "deparser", "stage", "parser", "core"]
+UNITS = ["cfg", "ingress", "egress", "landing", "buffer", "deparser", "stage", "parser", "core"]
 
 
 class Unparsed(Exception):

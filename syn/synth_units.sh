@@ -5,7 +5,7 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build
-units=${UNITS-cfg ingress egress buffer deparser stage parser core}
+units=${UNITS-cfg ingress egress landing buffer deparser stage parser core}
 min_available_gb=${MIN_AVAILABLE_GB:-8}
 make=${MAKE:-make}
 

@@ -203,6 +203,7 @@ class SwitchEnv(NicEnv):
             tuple(reader(getattr(dut, f"tx{port}_{name}")) for name in ("tvalid", "tready", "tlast", "tdest", "tkeep"))
             for port in range(N_PORTS)
         ]
+        launch_valid = self.launch_readers()
         falling_edge = FallingEdge(dut.clk)
         while True:
             await falling_edge
@@ -217,6 +218,10 @@ class SwitchEnv(NicEnv):
                 continue
             if self.slot_origin is None:
                 self.slot_origin = self.cycle - 1
+
+            # Egress launches, handed to the model in the block's order
+            if launch_valid():
+                self.on_launch()
 
             # Input streams, read only where a transfer is offered
             for name, (valid, ready) in streams.items():

@@ -25,7 +25,9 @@ TENANT_SEED = 1
 
 # NIC header path, doc/units.rst "Header path timing", behind the port stage, doc/switch.rst "Latency"
 ENQUEUE_VALID_AFTER_FIRST_BEAT = 105 + 4
-EGRESS_IDLE_LAST_BEAT = 14
+# Most a 60-byte packet may take from o_enq_valid to its last beat through
+# idle egress, doc/egress_pipeline.rst "Packet timing"
+EGRESS_IDLE_LAST_BEAT = 76
 LATENCY_LIMIT = 110
 # Probe module of each port, two pass-through and two ACL tenants that no rule denies
 LATENCY_PROBES = (5, 11, 1, 7)
@@ -260,8 +262,10 @@ async def latency(dut):
             failures.append(f"port {port}: enqueue latency {sorted(set(enqueue))}, expected {ENQUEUE_VALID_AFTER_FIRST_BEAT}")
         if enqueue and max(enqueue) + 1 > LATENCY_LIMIT:
             failures.append(f"port {port}: linked {max(enqueue) + 1} cycles after the first beat")
-        if set(transmit[:idle_count]) != {ENQUEUE_VALID_AFTER_FIRST_BEAT + EGRESS_IDLE_LAST_BEAT}:
-            failures.append(f"port {port}: idle transmit latency {sorted(set(transmit[:idle_count]))}")
+        idle = sorted(set(transmit[:idle_count]))
+        if len(idle) != 1 or idle[0] > ENQUEUE_VALID_AFTER_FIRST_BEAT + EGRESS_IDLE_LAST_BEAT:
+            failures.append(f"port {port}: idle transmit latency {idle}, at most one value up to "
+                            f"{ENQUEUE_VALID_AFTER_FIRST_BEAT + EGRESS_IDLE_LAST_BEAT}")
     assert not failures, "; ".join(failures)
 
 

@@ -90,4 +90,26 @@ module tb_nic_top (
       .o_irq          (irq)
   );
 
+  // Egress launch probe: the sideband, metadata and window that enter the
+  // egress parser, two cycles after the launch
+  mns_pkg::hv_side_t              egress_side;
+  mns_pkg::egress_meta_t          egress_meta;
+  logic                           egress_launch;
+  logic                  [   5:0] egress_module;
+  logic                  [   1:0] egress_output;
+  logic                           egress_credit;
+  logic                  [  31:0] egress_delay;
+  logic                  [  13:0] egress_usage;
+  logic                  [2047:0] egress_window;
+
+  assign egress_side   = u_dut.u_core.u_egress.o_side;
+  assign egress_meta   = u_dut.u_core.u_egress.o_meta;
+  assign egress_window = u_dut.u_core.u_egress.o_window;
+  assign egress_launch = egress_side.valid;
+  assign egress_module = egress_side.module_id;
+  assign egress_output = egress_side.egress_desc.out_port;
+  assign egress_credit = egress_side.egress_desc.credit_spent;
+  assign egress_delay  = egress_meta.delay;
+  assign egress_usage  = 14'(egress_meta.usage);
+
 endmodule

@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Lock
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from dv.model.mns_model import BlockModel, read_image
+from dv.model.mns_model.block import Launch
 from dv.model.mns_model import constants as c
 from dv.top.fast_axis import BeatAxiStreamSink, BeatAxiStreamSource, reader
 
@@ -22,8 +23,12 @@ EMPTY_BUFFER_TAIL_CYCLES = 64
 CREDIT_MAX = 0xFFFF
 COUNTER_SETTLE_CYCLES = 16
 MAX_REPORTED_ERRORS = 20
-# enq_t of mns_pkg: the module ID is its top field, above 70 bits
+# enq_t of mns_pkg: the module ID sits above 70 bits, below the bridged word and the bank
 ENQ_MODULE_LSB = 70
+ENQ_MODULE_MASK = 0x3F
+# The egress launch probe shows a packet as it enters the egress parser, two
+# cycles after its launch K
+LAUNCH_PROBE_DELAY = 2
 
 
 def frame_tuser(length: int, start: bool = True, mac_error: bool = False) -> list:
@@ -114,9 +119,9 @@ class Scoreboard:
             return None
         outcome = self.model.transmitted(tdest, None if timing is None else timing.last, port, data)
         self.checked.append((outcome, timing))
-        expected = outcome.packet if self.resolve is None else self.resolve(tdest, outcome, data)
+        expected = outcome.sent if self.resolve is None else self.resolve(tdest, outcome, data)
         if data != expected:
-            later = next((other.sequence for other in pending[1:] if other.packet == data), None)
+            later = next((other.sequence for other in pending[1:] if other.sent == data), None)
             if earlier is not None:
                 self.error(f"module {tdest} sent frame {earlier} twice, in place of frame {outcome.sequence}")
             elif later is not None:
@@ -166,6 +171,8 @@ class NicEnv:
         self.tx_module = 0
         self.tx_beat_hook = None
         self.mgmt_headers = []
+        self.launches = []
+        self.follow_launches = True
         self.clear_first_transfers()
 
         # Hold reset and every valid low from time zero
@@ -260,6 +267,7 @@ class NicEnv:
             reader(getattr(dut, f"tx_{name}")) for name in ("tvalid", "tready", "tdest", "tkeep", "tlast")
         )
         mgmt_user, mgmt_data, credit_data = reader(dut.mgmt_tuser), reader(dut.mgmt_tdata), reader(dut.credit_tdata)
+        launch_valid = self.launch_readers()
         falling_edge = FallingEdge(dut.clk)
         while True:
             await falling_edge
@@ -269,6 +277,10 @@ class NicEnv:
                     if valid() and ready():
                         self.accepted_in_reset[name] += 1
                 continue
+
+            # Egress launches, handed to the model in the block's order
+            if launch_valid():
+                self.on_launch()
 
             # Receive beats, with rx_tready counted in every cycle
             rx_ready_now = rx_ready()
@@ -309,6 +321,45 @@ class NicEnv:
                 value = credit_data()
                 queue, count = value & 0x3F, value >> 16
                 self.model.credit(queue, count, self.cycle)
+
+    # Egress launches, doc/egress_pipeline.rst "Verification"
+    def launch_readers(self):
+        """Readers of the launch probe of the wrapper. Returns the one of its valid bit."""
+        dut = self.dut
+        self.launch_fields = [reader(getattr(dut, f"egress_{name}")) for name in ("module", "output", "credit", "delay", "usage")]
+        self.launch_window = reader(dut.egress_window)
+        return reader(dut.egress_launch)
+
+    def on_launch(self):
+        """Give the model one egress launch: its cycle K, output, module and metadata.
+
+        The window is read only when the queue's next packet has an open
+        admission, because only then does the model need it to tell the
+        packets apart.
+        """
+        module, output, credit, delay, usage = (read() for read in self.launch_fields)
+        window = None
+        if self.launch_undecided(module, output):
+            window = self.launch_window().to_bytes(c.WINDOW_BYTES, "little")
+        launch = Launch(module, self.cycle - LAUNCH_PROBE_DELAY, output, delay, usage, bool(credit), window)
+        self.launches.append(launch)
+
+        # Packets that a test keeps from the model are launched without it
+        if not self.follow_launches or module in getattr(self, "side_modules", ()):
+            return
+        try:
+            self.model.run_launches([launch])
+        except AssertionError as failure:
+            self.error(f"egress launch of module {module} on output {output}: {failure}")
+
+    def launch_undecided(self, module: int, output: int) -> bool:
+        """The next packet of the queue that the model has not seen launched has an open admission."""
+        if module >= c.N_MODULES:
+            return False
+        for outcome in self.model.expected[module]:
+            if outcome.egress is None and (self.model.outputs == 1 or outcome.port == output):
+                return outcome.undecided
+        return False
 
     def input_handshake(self, name: str, valid: int, ready: int) -> bool:
         """Note the first ready cycle and the first transfer of an input stream, and return the transfer."""
@@ -377,7 +428,7 @@ class NicEnv:
 
     @staticmethod
     def describe_mismatch(module, outcome, data) -> str:
-        expected = outcome.packet
+        expected = outcome.sent
         offset = next((i for i, (a, b) in enumerate(zip(expected, data)) if a != b), min(len(expected), len(data)))
         return (
             f"module {module} frame {outcome.sequence}: {len(data)} bytes sent, {len(expected)} expected, "
@@ -395,6 +446,7 @@ class NicEnv:
         await ClockCycles(self.dut.clk, cycles)
         await FallingEdge(self.dut.clk)
         self.model.reset()
+        self.launches.clear()
         self.board.forget()
         self.frames.clear()
         self.clear_traffic()
@@ -632,7 +684,7 @@ class NicEnv:
         while True:
             await falling_edge
             if reset_n() and enq_valid():
-                self.enqueues.append((self.cycle, enq() >> ENQ_MODULE_LSB))
+                self.enqueues.append((self.cycle, enq() >> ENQ_MODULE_LSB & ENQ_MODULE_MASK))
 
     def report_outcomes(self):
         """Frames per outcome, as a summary in the log."""

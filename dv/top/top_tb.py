@@ -24,9 +24,11 @@ TENANT_SEED = 1
 
 # 200 Gb/s at 2.5 ns is 500 bits per cycle on the wire
 WIRE_BITS_PER_CYCLE = 500
-# Header path, doc/units.rst "Header path timing", and idle egress, doc/egress.rst "Queues"
+# Header path, doc/units.rst "Header path timing", and the most a 60-byte
+# packet may take from o_enq_valid to its last beat through idle egress,
+# doc/egress_pipeline.rst "Packet timing"
 ENQUEUE_VALID_AFTER_FIRST_BEAT = 105
-EGRESS_IDLE_LAST_BEAT = 13
+EGRESS_IDLE_LAST_BEAT = 75
 LATENCY_LIMIT = 110
 # Longer than the model's bound on a freed cell's wait in the release path
 RELEASE_SETTLE_CYCLES = 1300
@@ -618,7 +620,7 @@ async def latency(dut):
     enqueue = [cycle - start for cycle, start in zip(enqueued, starts)]
     expected = ENQUEUE_VALID_AFTER_FIRST_BEAT + EGRESS_IDLE_LAST_BEAT
     dut._log.info(
-        "60-byte frame, first beat accepted to first transmit beat: idle %s, loaded %s cycles (%d expected)",
+        "60-byte frame, first beat accepted to first transmit beat: idle %s, loaded %s cycles (at most %d)",
         sorted(set(transmit[:10])),
         sorted(set(transmit[10:])),
         expected,
@@ -634,7 +636,8 @@ async def latency(dut):
     assert probed is not None, "the buffer's o_enq_valid is not visible, so the enqueue latency cannot be measured"
     assert len(transmit) == len(enqueue) == 10 + 30, f"{len(transmit)} probes sent, {len(enqueue)} enqueued"
     idle = sorted(set(transmit[:10]))
-    assert idle == [expected], f"idle latency {idle} cycles, the specification gives {expected}"
+    assert len(idle) == 1, f"idle latency {idle} cycles is not a constant"
+    assert idle[0] <= expected, f"idle latency {idle[0]} cycles, the specification allows {expected}"
     assert set(enqueue) == {ENQUEUE_VALID_AFTER_FIRST_BEAT}, (
         f"enqueue latency {sorted(set(enqueue))} cycles, the specification gives {ENQUEUE_VALID_AFTER_FIRST_BEAT}"
     )

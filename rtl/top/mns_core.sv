@@ -54,9 +54,29 @@ module mns_core
     output logic                                   o_irq
 );
 
-  localparam int N_ECC_SOURCES = N_STAGES + 3;
-  localparam int N_INIT_SOURCES = N_STAGES + 5;
-  localparam int N_SCRUB_UNITS = N_STAGES + 3;
+  // Egress units are numbered after the ingress ones on the ECC, init and
+  // scrub buses: egress parser, egress deparser, then the egress stages
+  localparam int N_ECC_SOURCES = N_STAGES + 5 + N_EGRESS_STAGES;
+  localparam int N_INIT_SOURCES = N_STAGES + 8 + N_EGRESS_STAGES;
+  localparam int N_SCRUB_UNITS = N_STAGES + 5 + N_EGRESS_STAGES;
+  localparam int ECC_EGRESS_FIRST = N_STAGES + 3;
+  localparam int INIT_EGRESS_FIRST = N_STAGES + 5;
+  localparam int INIT_LANDING = INIT_EGRESS_FIRST + 2 + N_EGRESS_STAGES;
+  localparam int SCRUB_EGRESS_FIRST = N_STAGES + 3;
+
+  // Egress stage sizes, cut to the reduced ingress sizes under MNS_LAYOUT_SMALL
+  localparam int EGRESS_EXACT_BUCKETS = mns_stage_pkg::BUCKETS < 256 ? mns_stage_pkg::BUCKETS : 256;
+  localparam int EGRESS_STASH_ENTRIES =
+      mns_stage_pkg::STASH_DEPTH < 16 ? mns_stage_pkg::STASH_DEPTH : 16;
+  localparam int EGRESS_TERNARY_ENTRIES =
+      mns_stage_pkg::TERNARY_DEPTH < 64 ? mns_stage_pkg::TERNARY_DEPTH : 64;
+  localparam int EGRESS_STATEFUL_DEPTH =
+      mns_stage_pkg::STATEFUL_ROWS < 8192 ? mns_stage_pkg::STATEFUL_ROWS : 8192;
+
+  // Buffer read ports
+  localparam int READ_LAUNCH = 0;
+  localparam int READ_JOIN = 1;
+  localparam int N_READ_PORTS = 2;
 
   // Configuration and module state
   cfg_wr_t                                cfg_bus;
@@ -65,8 +85,12 @@ module mns_core
   logic                                   maint_valid;
   maint_t                                 maint;
   logic                                   maint_ready;
+  logic                                   egress_maint_valid;
+  maint_t                                 egress_maint;
+  logic                                   egress_maint_ready;
 
-  // Scrub bus: ingress, parser, deparser, then the stages
+  // Scrub bus: ingress, parser, deparser, the stages, then the egress
+  // parser, the egress deparser and the egress stages
   scrub_req_t                             scrub_req;
   scrub_req_t                             scrub_req_r;
   scrub_rsp_t    [     N_SCRUB_UNITS-1:0] scrub_rsp;
@@ -78,8 +102,12 @@ module mns_core
   count_ev_t                              tx_event;
   drop_ev_t                               ingress_drop_event;
   drop_ev_t                               pipe_drop_event;
+  drop_ev_t                               egress_drop_event;
   ecc_ev_t       [     N_ECC_SOURCES-1:0] ecc_event;
   logic          [    N_INIT_SOURCES-1:0] unit_init_done;
+  bank_ev_t                               bank_enter;
+  bank_ev_t                               bank_leave_ingress;
+  bank_ev_t                               bank_leave_egress;
 
   // Header path
   ahead_t        [            N_STAGES:0] stage_ahead;
@@ -87,6 +115,7 @@ module mns_core
   hv_side_t      [            N_STAGES:0] stage_side;
   ahead_t                                 launch_ahead;
   logic          [          WINDOW_W-1:0] launch_window;
+  window_len_t                            launch_window_len;
   hv_side_t                               launch_side;
 
   // Ingress to buffer
@@ -111,10 +140,12 @@ module mns_core
   logic                                   hc_wr_en;
   hc_slot_t                               hc_wr_slot;
   logic          [          WINDOW_W-1:0] hc_wr_window;
+  window_len_t                            hc_wr_window_len;
   parse_record_t                          hc_wr_record;
   logic                                   hc_rd_en;
   hc_slot_t                               hc_rd_slot;
   logic          [          WINDOW_W-1:0] hc_rd_window;
+  window_len_t                            hc_rd_window_len;
   parse_record_t                          hc_rd_record;
 
   // Deparser to header writer
@@ -124,18 +155,19 @@ module mns_core
   logic          [      HEADER_LEN_W-1:0] header_len;
   hv_side_t                               header_side;
   port_t                                  header_port;
+  logic          [         BRIDGED_W-1:0] header_bridged;
 
   // Header writer to egress
   logic                                   enq_valid;
   enq_t                                   enq;
 
-  // Egress cell reader
-  logic                                   read_valid;
-  cell_t                                  read_cell;
-  logic                                   read_release;
-  module_id_t                             read_module;
-  logic                                   read_ready;
-  logic                                   read_data_valid;
+  // Buffer read ports, 0 for the egress launch and 1 for the output join
+  logic          [      N_READ_PORTS-1:0] read_valid;
+  cell_t         [      N_READ_PORTS-1:0] read_cell;
+  logic          [      N_READ_PORTS-1:0] read_release;
+  module_id_t    [      N_READ_PORTS-1:0] read_module;
+  logic          [      N_READ_PORTS-1:0] read_ready;
+  logic          [      N_READ_PORTS-1:0] read_data_valid;
   logic          [            CELL_W-1:0] read_data;
   cell_t                                  read_next;
 
@@ -143,6 +175,44 @@ module mns_core
   cell_count_t                            free_cells;
   cell_count_t                            reserved_cells;
   cell_count_t                            held_cells;
+  cell_count_t   [         N_MODULES-1:0] module_usage;
+
+  // Egress launch to the egress parser
+  ahead_t                                 egress_launch_ahead;
+  logic          [          WINDOW_W-1:0] egress_launch_window;
+  window_len_t                            egress_launch_window_len;
+  hv_side_t                               egress_launch_side;
+  egress_meta_t                           egress_launch_meta;
+
+  // Egress header path
+  ahead_t        [     N_EGRESS_STAGES:0] egress_stage_ahead;
+  hv_t           [     N_EGRESS_STAGES:0] egress_stage_hv;
+  hv_side_t      [     N_EGRESS_STAGES:0] egress_stage_side;
+
+  // Egress header cache
+  logic                                   egress_hc_wr_en;
+  hc_slot_t                               egress_hc_wr_slot;
+  logic          [          WINDOW_W-1:0] egress_hc_wr_window;
+  window_len_t                            egress_hc_wr_window_len;
+  parse_record_t                          egress_hc_wr_record;
+  logic                                   egress_hc_rd_en;
+  hc_slot_t                               egress_hc_rd_slot;
+  logic          [          WINDOW_W-1:0] egress_hc_rd_window;
+  window_len_t                            egress_hc_rd_window_len;
+  parse_record_t                          egress_hc_rd_record;
+
+  // Egress deparser to the landing buffer
+  logic                                   egress_header_valid;
+  logic                                   egress_header_release;
+  logic          [HEADER_MAX_BYTES*8-1:0] egress_header_data;
+  logic          [      HEADER_LEN_W-1:0] egress_header_len;
+  hv_side_t                               egress_header_side;
+  port_t                                  egress_header_port_unused;
+  logic          [         BRIDGED_W-1:0] egress_header_bridged_unused;
+
+  // Landing buffer to the scheduler
+  land_ev_t                               land_event;
+  logic          [         N_OUTPUTS-1:0] slot_free;
 
   // Ingress front end
   mns_ingress #(
@@ -162,6 +232,7 @@ module mns_core
       .o_maint_ready      (maint_ready),
       .o_ahead            (launch_ahead),
       .o_window           (launch_window),
+      .o_window_len       (launch_window_len),
       .o_side             (launch_side),
       .o_admit_valid      (admit_valid),
       .o_admit_module     (admit_module),
@@ -186,37 +257,44 @@ module mns_core
   );
 
   // Parser and header cache
-  mns_parser u_parser (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_ahead       (launch_ahead),
-      .i_window      (launch_window),
-      .i_side        (launch_side),
-      .o_ahead       (stage_ahead[0]),
-      .o_hv          (stage_hv[0]),
-      .o_side        (stage_side[0]),
-      .o_hc_wr_en    (hc_wr_en),
-      .o_hc_wr_slot  (hc_wr_slot),
-      .o_hc_wr_window(hc_wr_window),
-      .o_hc_wr_record(hc_wr_record),
-      .i_cfg         (cfg_bus),
-      .i_scrub       (scrub_req_r),
-      .o_scrub       (scrub_rsp[1]),
-      .o_ecc         (ecc_event[1]),
-      .o_init_done   (unit_init_done[1])
+  mns_parser #(
+      .EGRESS(1'b0)
+  ) u_parser (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ahead           (launch_ahead),
+      .i_window          (launch_window),
+      .i_window_len      (launch_window_len),
+      .i_side            (launch_side),
+      .i_meta            ('0),
+      .o_ahead           (stage_ahead[0]),
+      .o_hv              (stage_hv[0]),
+      .o_side            (stage_side[0]),
+      .o_hc_wr_en        (hc_wr_en),
+      .o_hc_wr_slot      (hc_wr_slot),
+      .o_hc_wr_window    (hc_wr_window),
+      .o_hc_wr_window_len(hc_wr_window_len),
+      .o_hc_wr_record    (hc_wr_record),
+      .i_cfg             (cfg_bus),
+      .i_scrub           (scrub_req_r),
+      .o_scrub           (scrub_rsp[1]),
+      .o_ecc             (ecc_event[1]),
+      .o_init_done       (unit_init_done[1])
   );
 
   mns_header_cache u_header_cache (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_wr_en    (hc_wr_en),
-      .i_wr_slot  (hc_wr_slot),
-      .i_wr_window(hc_wr_window),
-      .i_wr_record(hc_wr_record),
-      .i_rd_en    (hc_rd_en),
-      .i_rd_slot  (hc_rd_slot),
-      .o_rd_window(hc_rd_window),
-      .o_rd_record(hc_rd_record)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_en        (hc_wr_en),
+      .i_wr_slot      (hc_wr_slot),
+      .i_wr_window    (hc_wr_window),
+      .i_wr_window_len(hc_wr_window_len),
+      .i_wr_record    (hc_wr_record),
+      .i_rd_en        (hc_rd_en),
+      .i_rd_slot      (hc_rd_slot),
+      .o_rd_window    (hc_rd_window),
+      .o_rd_window_len(hc_rd_window_len),
+      .o_rd_record    (hc_rd_record)
   );
 
   // Scrub bus, one register each way. Only the addressed unit answers, so
@@ -241,7 +319,8 @@ module mns_core
   // Match-action stages
   for (genvar stage = 0; stage < N_STAGES; stage++) begin : g_stage
     mns_stage #(
-        .STAGE_ID(stage)
+        .STAGE_ID(stage),
+        .EGRESS  (1'b0)
     ) u_stage (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -261,7 +340,8 @@ module mns_core
 
   // Deparser
   mns_deparser #(
-      .N_OUTPUTS(N_OUTPUTS)
+      .N_OUTPUTS(N_OUTPUTS),
+      .EGRESS   (1'b0)
   ) u_deparser (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -274,6 +354,7 @@ module mns_core
       .o_hc_rd_en      (hc_rd_en),
       .o_hc_rd_slot    (hc_rd_slot),
       .i_hc_window     (hc_rd_window),
+      .i_hc_window_len (hc_rd_window_len),
       .i_hc_record     (hc_rd_record),
       .o_header_valid  (header_valid),
       .o_header_release(header_release),
@@ -281,10 +362,25 @@ module mns_core
       .o_header_len    (header_len),
       .o_header_side   (header_side),
       .o_header_port   (header_port),
+      .o_header_bridged(header_bridged),
       .o_drop_event    (pipe_drop_event),
       .o_ecc           (ecc_event[2]),
       .o_init_done     (unit_init_done[2])
   );
+
+  // Bank count events. A packet counts from its ingress launch, and one
+  // dropped in the ingress pipeline stops counting at its release request.
+  always_comb begin
+    bank_enter                   = '0;
+    bank_enter.valid             = launch_side.valid && !launch_side.drop;
+    bank_enter.module_id         = launch_side.module_id;
+    bank_enter.bank              = launch_side.bank;
+
+    bank_leave_ingress           = '0;
+    bank_leave_ingress.valid     = header_valid && header_release;
+    bank_leave_ingress.module_id = header_side.module_id;
+    bank_leave_ingress.bank      = header_side.bank;
+  end
 
   // Packet buffer
   mns_buffer #(
@@ -315,6 +411,7 @@ module mns_core
       .i_header_len       (header_len),
       .i_header_side      (header_side),
       .i_header_port      (header_port),
+      .i_header_bridged   (header_bridged),
       .o_enq_valid        (enq_valid),
       .o_enq              (enq),
       .i_read_valid       (read_valid),
@@ -328,26 +425,164 @@ module mns_core
       .o_free_cells       (free_cells),
       .o_reserved_cells   (reserved_cells),
       .o_held_cells       (held_cells),
+      .o_module_usage     (module_usage),
       .o_init_done        (unit_init_done[3])
   );
 
-  // Egress
+  // Egress scheduler and launch
   mns_egress #(
+      .N_OUTPUTS(N_OUTPUTS)
+  ) u_egress (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_init_done         (o_init_done),
+      .i_cfg               (cfg_bus),
+      .i_enq_valid         (enq_valid),
+      .i_enq               (enq),
+      .i_credit_valid      (i_credit_valid),
+      .o_credit_ready      (o_credit_ready),
+      .i_credit_queue      (i_credit_queue),
+      .i_credit_count      (i_credit_count),
+      .i_drop_mode         (drop_mode),
+      .o_read_valid        (read_valid[READ_LAUNCH]),
+      .o_read_cell         (read_cell[READ_LAUNCH]),
+      .o_read_release      (read_release[READ_LAUNCH]),
+      .o_read_module       (read_module[READ_LAUNCH]),
+      .i_read_ready        (read_ready[READ_LAUNCH]),
+      .i_read_data_valid   (read_data_valid[READ_LAUNCH]),
+      .i_read_data         (read_data),
+      .i_module_usage      (module_usage),
+      .i_egress_maint_valid(egress_maint_valid),
+      .i_egress_maint      (egress_maint),
+      .o_egress_maint_ready(egress_maint_ready),
+      .o_ahead             (egress_launch_ahead),
+      .o_window            (egress_launch_window),
+      .o_window_len        (egress_launch_window_len),
+      .o_side              (egress_launch_side),
+      .o_meta              (egress_launch_meta),
+      .i_land              (land_event),
+      .i_slot_free         (slot_free),
+      .o_init_done         (unit_init_done[4])
+  );
+
+  // Egress parser and its header cache
+  mns_parser #(
+      .EGRESS(1'b1)
+  ) u_egress_parser (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ahead           (egress_launch_ahead),
+      .i_window          (egress_launch_window),
+      .i_window_len      (egress_launch_window_len),
+      .i_side            (egress_launch_side),
+      .i_meta            (egress_launch_meta),
+      .o_ahead           (egress_stage_ahead[0]),
+      .o_hv              (egress_stage_hv[0]),
+      .o_side            (egress_stage_side[0]),
+      .o_hc_wr_en        (egress_hc_wr_en),
+      .o_hc_wr_slot      (egress_hc_wr_slot),
+      .o_hc_wr_window    (egress_hc_wr_window),
+      .o_hc_wr_window_len(egress_hc_wr_window_len),
+      .o_hc_wr_record    (egress_hc_wr_record),
+      .i_cfg             (cfg_bus),
+      .i_scrub           (scrub_req_r),
+      .o_scrub           (scrub_rsp[SCRUB_EGRESS_FIRST]),
+      .o_ecc             (ecc_event[ECC_EGRESS_FIRST]),
+      .o_init_done       (unit_init_done[INIT_EGRESS_FIRST])
+  );
+
+  mns_header_cache u_egress_header_cache (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_en        (egress_hc_wr_en),
+      .i_wr_slot      (egress_hc_wr_slot),
+      .i_wr_window    (egress_hc_wr_window),
+      .i_wr_window_len(egress_hc_wr_window_len),
+      .i_wr_record    (egress_hc_wr_record),
+      .i_rd_en        (egress_hc_rd_en),
+      .i_rd_slot      (egress_hc_rd_slot),
+      .o_rd_window    (egress_hc_rd_window),
+      .o_rd_window_len(egress_hc_rd_window_len),
+      .o_rd_record    (egress_hc_rd_record)
+  );
+
+  // Egress match-action stages
+  for (genvar stage = 0; stage < N_EGRESS_STAGES; stage++) begin : g_egress_stage
+    mns_stage #(
+        .STAGE_ID       (stage),
+        .EGRESS         (1'b1),
+        .EXACT_BUCKETS  (EGRESS_EXACT_BUCKETS),
+        .STASH_ENTRIES  (EGRESS_STASH_ENTRIES),
+        .TERNARY_ENTRIES(EGRESS_TERNARY_ENTRIES),
+        .STATEFUL_DEPTH (EGRESS_STATEFUL_DEPTH)
+    ) u_stage (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_ahead    (egress_stage_ahead[stage]),
+        .i_hv       (egress_stage_hv[stage]),
+        .i_side     (egress_stage_side[stage]),
+        .i_cfg      (cfg_bus),
+        .i_scrub    (scrub_req_r),
+        .o_scrub    (scrub_rsp[SCRUB_EGRESS_FIRST+2+stage]),
+        .o_ahead    (egress_stage_ahead[stage+1]),
+        .o_hv       (egress_stage_hv[stage+1]),
+        .o_side     (egress_stage_side[stage+1]),
+        .o_ecc      (ecc_event[ECC_EGRESS_FIRST+2+stage]),
+        .o_init_done(unit_init_done[INIT_EGRESS_FIRST+2+stage])
+    );
+  end
+
+  // Egress deparser. Its output port and bridged word have no use at egress.
+  mns_deparser #(
+      .N_OUTPUTS(N_OUTPUTS),
+      .EGRESS   (1'b1)
+  ) u_egress_deparser (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ahead         (egress_stage_ahead[N_EGRESS_STAGES]),
+      .i_hv            (egress_stage_hv[N_EGRESS_STAGES]),
+      .i_side          (egress_stage_side[N_EGRESS_STAGES]),
+      .i_cfg           (cfg_bus),
+      .i_scrub         (scrub_req_r),
+      .o_scrub         (scrub_rsp[SCRUB_EGRESS_FIRST+1]),
+      .o_hc_rd_en      (egress_hc_rd_en),
+      .o_hc_rd_slot    (egress_hc_rd_slot),
+      .i_hc_window     (egress_hc_rd_window),
+      .i_hc_window_len (egress_hc_rd_window_len),
+      .i_hc_record     (egress_hc_rd_record),
+      .o_header_valid  (egress_header_valid),
+      .o_header_release(egress_header_release),
+      .o_header_data   (egress_header_data),
+      .o_header_len    (egress_header_len),
+      .o_header_side   (egress_header_side),
+      .o_header_port   (egress_header_port_unused),
+      .o_header_bridged(egress_header_bridged_unused),
+      .o_drop_event    (egress_drop_event),
+      .o_ecc           (ecc_event[ECC_EGRESS_FIRST+1]),
+      .o_init_done     (unit_init_done[INIT_EGRESS_FIRST+1])
+  );
+
+  // Landing buffer and output join
+  mns_landing #(
       .N_OUTPUTS(N_OUTPUTS),
       .OUT_BYTES(OUT_BYTES)
-  ) u_egress (
+  ) u_landing (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_init_done      (o_init_done),
-      .i_cfg            (cfg_bus),
-      .i_enq_valid      (enq_valid),
-      .i_enq            (enq),
-      .o_read_valid     (read_valid),
-      .o_read_cell      (read_cell),
-      .o_read_release   (read_release),
-      .o_read_module    (read_module),
-      .i_read_ready     (read_ready),
-      .i_read_data_valid(read_data_valid),
+      .i_header_valid   (egress_header_valid),
+      .i_header_release (egress_header_release),
+      .i_header_data    (egress_header_data),
+      .i_header_len     (egress_header_len),
+      .i_header_side    (egress_header_side),
+      .o_land           (land_event),
+      .o_slot_free      (slot_free),
+      .o_bank_leave     (bank_leave_egress),
+      .o_read_valid     (read_valid[READ_JOIN]),
+      .o_read_cell      (read_cell[READ_JOIN]),
+      .o_read_release   (read_release[READ_JOIN]),
+      .o_read_module    (read_module[READ_JOIN]),
+      .i_read_ready     (read_ready[READ_JOIN]),
+      .i_read_data_valid(read_data_valid[READ_JOIN]),
       .i_read_data      (read_data),
       .i_read_next      (read_next),
       .o_tx_tvalid      (o_tx_tvalid),
@@ -356,12 +591,8 @@ module mns_core
       .o_tx_tkeep       (o_tx_tkeep),
       .o_tx_tlast       (o_tx_tlast),
       .o_tx_tdest       (o_tx_tdest),
-      .i_credit_valid   (i_credit_valid),
-      .o_credit_ready   (o_credit_ready),
-      .i_credit_queue   (i_credit_queue),
-      .i_credit_count   (i_credit_count),
       .o_tx_event       (tx_event),
-      .o_init_done      (unit_init_done[4])
+      .o_init_done      (unit_init_done[INIT_LANDING])
   );
 
   // Configuration controller
@@ -402,12 +633,19 @@ module mns_core
       .o_maint_valid          (maint_valid),
       .o_maint                (maint),
       .i_maint_ready          (maint_ready),
+      .o_egress_maint_valid   (egress_maint_valid),
+      .o_egress_maint         (egress_maint),
+      .i_egress_maint_ready   (egress_maint_ready),
       .o_scrub_req            (scrub_req),
       .i_scrub_rsp            (scrub_rsp_r),
       .i_rx_event             (rx_event),
       .i_tx_event             (tx_event),
       .i_drop_event_ingress   (ingress_drop_event),
       .i_drop_event_pipe      (pipe_drop_event),
+      .i_drop_event_egress    (egress_drop_event),
+      .i_bank_enter           (bank_enter),
+      .i_bank_leave_ingress   (bank_leave_ingress),
+      .i_bank_leave_egress    (bank_leave_egress),
       .i_ecc                  (ecc_event),
       .i_unit_init_done       (unit_init_done),
       .o_init_done            (o_init_done),
@@ -430,6 +668,18 @@ module mns_core
   a_buffer_cells_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(free_cells) + 32'(reserved_cells) + 32'(held_cells) == N_CELLS);
+
+  // The egress pipeline leaves the bypass flags and the egress fields of
+  // ingress packets clear
+  a_ingress_no_bypass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !launch_ahead.bypass && !launch_side.bypass && launch_side.egress_desc == '0);
+
+  // Each landed header comes from a launch EGRESS_LANDING_LATENCY cycles earlier
+  a_egress_landing_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) egress_header_valid |-> $past(
+      egress_launch_ahead.valid, EGRESS_LANDING_LATENCY - 1
+  ));
 `endif
 
 endmodule
