@@ -8,7 +8,10 @@ word bus. The bus is time-shared in fixed slots: the port of a word is the
 slot number of its cycle, so each port owns every fourth cycle and no port
 waits for another. Behind the port stage the switch build is the same core
 as the NIC build, ``mns_core`` with four ports, four outputs and 32-byte
-output beats.
+output beats. The transmit ports are driven by the output join of
+``mns_landing``, and output ``o`` owns the 32 landing slots ``32 * o`` to
+``32 * o + 31``, so one output held by ``tready`` cannot take the slots of
+another.
 
 The stage is ``rtl/ingress/mns_switch_port.sv`` with its constants in
 ``rtl/ingress/mns_switch_pkg.sv``. The file list of the whole build is
@@ -296,7 +299,11 @@ Top level
 of :doc:`verification`. The wrapper ``tb_switch_top.sv`` splits the ports
 of ``mns_switch_top`` into streams named ``rx0`` to ``rx3`` and ``tx0`` to
 ``tx3`` for cocotbext-axi, and ``tb_switch_top.vlt`` makes them and the
-buffer's ``o_enq_valid`` and ``o_enq`` visible to the testbench.
+buffer's ``o_enq_valid`` and ``o_enq`` visible to the testbench. The
+wrapper also shows the sideband and metadata that ``mns_egress`` sends to
+the egress parser, so the monitor sees each egress launch with its output,
+module, queueing delay and usage and hands it to the model, as on the NIC
+build.
 ``switch_env.py`` extends the NIC environment of ``dv/top`` and shares its
 image loading, counter checks and cell audit. The model is built with four
 outputs, so it takes the output port from M1 bits 15:8 and drops a port of
@@ -338,7 +345,7 @@ is held. The test restores the
 quanta when it is done with the limits.
 
 The tests are in ``switch_tb.py``, ``drops_tb.py``, ``stateful_tb.py``,
-``isolation_tb.py``, ``scrub_tb.py``, ``reload_tb.py`` and
+``isolation_tb.py``, ``scrub_tb.py``, ``reload_tb.py``, ``egress_tb.py`` and
 ``buffer_full_tb.py``, the last described with its NIC form in
 :doc:`verification`. ``isolation_tb.py``, ``scrub_tb.py``,
 ``reload_tb.py``, and ``segment_limit``, ``shadow_swap`` and
@@ -377,8 +384,9 @@ these tests also make module 32 the default of the other three ports.
        idle and between 60-byte frames of all other modules at 50 Gb/s on
        every port
      - first beat accepted to ``o_enq_valid`` of the buffer, constant and
-       equal to 109 (linked one cycle later, at most 110), and 123 to the
-       last transmit beat when idle
+       equal to 109 (linked one cycle later, at most 110), and a constant of
+       at most 185 (76 after ``o_enq_valid``) to the last transmit beat
+       when idle
    * - ``line_rate``
      - the sizes of the NIC ``line_rate`` test at 50 Gb/s on each port,
        200 Gb/s in all, from all 33 modules, module ``m`` forwarded to
@@ -412,6 +420,16 @@ these tests also make module 32 the default of the other three ports.
      - no packet after the reset, each port takes its held beat in its
        first ready cycle, each rest is one MAC error drop of module 32 and
        no frame, reset values and the cell audit, traffic afterwards
+   * - ``egress_acl_and_marking`` (``egress_tb.py``)
+     - 320 frames of 60 to 1,500 bytes on all four ports from modules 7,
+       13, 14 and 20, each forwarded to output ``m mod 4``. Module 7 runs an
+       egress ACL that drops one destination, module 13 an egress program
+       that sets ECN, module 14 has an egress program loaded with its
+       enable clear and module 20 has none
+     - every launch seen on its module's output and handed to the model,
+       every packet and counter and the cell audit against the model, the
+       ACL drops counted at index 26 and the other modules processed or
+       passed through as programmed
    * - ``invalid_egress_port``
      - modules forwarding to outputs 4, 5 and 63 by action, and by exact
        match to 255, 4, 2 and 8, on every port

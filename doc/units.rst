@@ -41,6 +41,39 @@ Header path timing
    * - ``L + 101``
      - descriptor linked into its egress queue (``A + 106``)
 
+After the queue the packet takes the egress pipeline. Cycle ``Q`` is the
+cycle in which its descriptor is on ``i_enq_valid`` of ``mns_egress`` and
+``K`` the cycle in which the buffer takes its header cell 0 read, which is
+its egress launch. The egress side is elastic up to ``K`` and has fixed
+latencies from there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - ``I >= Q + 2``
+     - the output issues the packet and reserves a landing slot
+   * - ``K >= I + 2``
+     - header cell 0 read taken on buffer read port 0, with release.
+       ``mns_egress`` drives ``o_ahead``
+   * - ``K + 2``
+     - window, window length, sideband and metadata enter the egress
+       parser
+   * - ``K + 13 + 10 * s``
+     - vector enters egress stage ``s``, its ``ahead_t`` three cycles
+       earlier
+   * - ``K + 53``
+     - vector enters the egress deparser
+   * - ``K + 60``
+     - header or release request leaves the egress deparser for
+       ``mns_landing``
+   * - ``K + 61``
+     - landing write, with the landing event to ``mns_egress`` and the bank
+       event to ``mns_cfg``
+   * - ``K + 62``
+     - the output join may read the slot
+
 Every unit on the header path has a constant latency and no stall input.
 A vector whose sideband has ``valid`` set, or whose ``maint.op`` is not
 ``MAINT_NONE``, is always preceded by an ``ahead_t`` with ``valid`` set
@@ -69,11 +102,14 @@ Ingress to parser
      - ``logic [WINDOW_W-1:0]``
      - the first 256 bytes of the frame. Bytes at or beyond the frame
        length are zero
+   * - ``o_window_len``
+     - ``window_len_t``
+     - ``min(frame length, 256)``, with the window
    * - ``o_side``
      - ``hv_side_t``
      - ``valid``, ``module_id``, ``bank``, ``desc`` (with ``length`` and
        ``in_port``) and ``maint``. ``drop`` is zero, ``extracted`` and
-       ``written`` are zero
+       ``written`` are zero, and so are ``bypass`` and ``egress_desc``
 
 Only admitted packets are launched. A packet dropped by ingress or by
 admission is counted there and never reaches the parser.
@@ -92,7 +128,48 @@ zeroed vector with its extracted containers and M0 filled. A stage passes
 travels to the deparser, but no stage writes a table, a stateful word or a
 container for it. ``extracted`` marks containers loaded by the parser.
 ``written`` marks containers written by an action. The header cache slot
-is ``i_side.slot``, assigned by the parser.
+is ``i_side.slot``, assigned by the parser at ingress and by the launch at
+egress. The parser writes the window length into the header cache beside
+the window (``o_hc_wr_window_len``), and the deparser reads it back with
+the window (``i_hc_window_len``).
+
+Each unit of the egress pipeline is the ingress unit with ``EGRESS`` set,
+so it takes the configuration records and scrub requests whose ``egress``
+bit is set and ignores the others. The egress stages have the sizes
+``EXACT_BUCKETS = 256``, ``STASH_ENTRIES = 16``, ``TERNARY_ENTRIES = 64``
+and ``STATEFUL_DEPTH = 8192``. Under ``MNS_LAYOUT_SMALL`` each is the
+smaller of that and the reduced ingress size. The ``T_AHEAD`` and
+``T_AHEAD_STAGE`` rules hold in the egress pipeline as in the ingress one.
+
+Egress launch to egress parser
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - ``o_ahead``
+     - ``ahead_t``
+     - module, bank and ``bypass``, in ``K``
+   * - ``o_window``, ``o_window_len``
+     - ``logic [WINDOW_W-1:0]``, ``window_len_t``
+     - the first ``min(header_len, 256)`` header bytes and that length, in
+       ``K + 2``. Bytes past the length are zero
+   * - ``o_side``
+     - ``hv_side_t``
+     - module, bank, ``drop`` (drop mode), ``bypass``, the header cache
+       slot, ``desc`` with the enqueued length and payload chain, and
+       ``egress_desc``, in ``K + 2``
+   * - ``o_meta``
+     - ``egress_meta_t``
+     - bridged word, queueing delay and module usage for M2 to M4, in
+       ``K + 2``
+
+``egress_desc`` holds the output, the landing slot, the enqueued header
+length, header cell 1 and whether the issue spent a credit. The parser,
+the stages and the deparser carry it unchanged to ``mns_landing``.
 
 Deparser to buffer header writer
 --------------------------------
@@ -122,6 +199,10 @@ Deparser to buffer header writer
    * - ``o_header_port``
      - ``port_t``
      - output port (M1 on the switch build, zero on the NIC)
+   * - ``o_header_bridged``
+     - ``logic [BRIDGED_W-1:0]``
+     - M7 of the vector as it entered the deparser, with
+       ``o_header_valid``
 
 The header writer takes one cell for a header of up to 256 bytes and two
 cells for a longer one, writes them in the same cycle, and returns a
@@ -162,15 +243,59 @@ Header writer to egress
      - ``len_t``
      - bytes sent on the output: header bytes plus frame bytes beyond the
        window
+   * - ``o_enq_bank``
+     - ``logic``
+     - bank of the packet, ``i_header_side.bank``
+   * - ``o_enq_bridged``
+     - ``logic [BRIDGED_W-1:0]``
+     - bridged word, ``i_header_bridged``
 
-Egress cell reader
-------------------
+The fields are those of ``enq_t`` on ``o_enq``.
+
+Egress deparser to landing buffer
+---------------------------------
+
+The egress deparser drives the signals of the ingress deparser above to
+``mns_landing`` in ``K + 60``. ``o_header_port`` is not used at egress and
+``o_header_bridged`` is zero there. Its ``o_drop_event`` goes to
+``i_drop_event_egress`` of ``mns_cfg``.
 
 .. list-table::
    :header-rows: 1
 
    * - signal
-     - direction (egress)
+     - from, to
+     - meaning
+   * - ``o_land`` (``land_ev_t``)
+     - ``mns_landing`` to ``mns_egress``
+     - deficit correction and credit give-back of a landed packet, in
+       ``K + 61``
+   * - ``o_slot_free``
+     - ``mns_landing`` to ``mns_egress``
+     - one pulse per output for a freed landing slot, the cycle after the
+       packet's last beat
+   * - ``o_bank_leave`` (``bank_ev_t``)
+     - ``mns_landing`` to ``mns_cfg``
+     - the packet leaves its bank count, in ``K + 61``
+
+Buffer read ports
+-----------------
+
+The buffer has two read request ports and takes one read per cycle. Port
+0 belongs to the egress launch in ``mns_egress``, which reads header cell
+0 of each packet with release. Port 1 belongs to the output join in
+``mns_landing``, which reads header cell 1 and the payload cells with
+release. When both ports ask in one cycle the buffer alternates between
+them. Each port has its own ``valid``, ``cell``, ``release``, ``module``,
+``ready`` and ``data_valid``, and the two share ``o_read_data`` and
+``o_read_next``. The signals of one port, as seen from its reader, are
+these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction (reader)
      - meaning
    * - ``o_read_valid``
      - out
@@ -196,7 +321,11 @@ Egress cell reader
      - the 2048-bit cell
    * - ``i_read_next``
      - in
-     - ``cell_t`` linked after the cell in its payload chain
+     - ``cell_t`` linked after the cell in its payload chain. Port 1 only
+
+The buffer also drives ``o_module_usage`` (``cell_count_t [N_MODULES-1:0]``)
+to ``mns_egress``, each module's reserved plus held cells at the start of
+the cycle.
 
 Configuration bus and events
 ----------------------------
@@ -212,8 +341,33 @@ Each unit with protected RAMs drives ``o_ecc`` (``ecc_ev_t``) for one cycle
 per corrected or uncorrectable read. Ingress drives ``o_rx_event``
 (``count_ev_t``) for every classified frame and ``o_drop_event``
 (``drop_ev_t``) for its own and admission drops. The deparser drives
-``o_drop_event`` for drops after launch, and egress drives ``o_tx_event``
-for every transmitted packet.
+``o_drop_event`` for drops after launch, and the egress deparser for drops
+at egress, including those decided at the egress launch. ``mns_landing``
+drives ``o_tx_event`` for every packet whose last beat has left an output,
+one cycle after that beat.
+
+``mns_cfg`` counts the packets of each module and bank from three
+``bank_ev_t`` inputs. ``mns_core`` forms ``i_bank_enter`` from the ingress
+sideband of every launched packet and ``i_bank_leave_ingress`` from the
+release requests of the ingress deparser, with the module and bank of
+their sideband. ``i_bank_leave_egress`` is ``o_bank_leave`` of
+``mns_landing``.
+
+``cfg_wr_t`` and ``scrub_req_t`` carry an ``egress`` bit, and a unit takes
+a record or answers a request only when the bit equals its ``EGRESS``
+parameter. The egress enable rows (resource 0x04 with ``egress`` set) are
+taken by ``mns_egress``. Egress stateful writes and scrubs travel on a
+second maintenance port (``o_egress_maint_valid``, ``o_egress_maint``,
+``i_egress_maint_ready``) from ``mns_cfg`` to the egress launch, which
+turns each into a maintenance slot of the egress pipeline. ``mns_cfg``
+also drives ``o_drop_mode`` to ``mns_egress``.
+
+ECC and scrub sources are numbered in ``mns_core`` in this order:
+ingress, parser, deparser, the eight stages, then the egress parser, the
+egress deparser and the four egress stages (17 in all). Init sources are
+ingress, parser, deparser, buffer, ``mns_egress``, the eight stages, the
+egress parser, the egress deparser, the four egress stages and
+``mns_landing`` (20 in all).
 
 Each unit sweeps its own RAMs after reset, writing zero data with valid
 check bits to every row, and then raises ``o_init_done``. ``mns_cfg`` ANDs
@@ -239,7 +393,11 @@ answers a request. A unit registers the request before use.
    * - ``scrub_req_t.ram_class``
      - ``scrub_class_t``, the RAM class of :doc:`interface`. Ingress takes
        class 0, the parser 1, the deparser 2, and the stage named by
-       ``stage`` takes 3 to 8
+       ``stage`` takes 3 to 8. With ``egress`` set the egress parser takes
+       class 1, the egress deparser 2 and the egress stage named by
+       ``stage`` takes 3 to 9 of the egress classes
+   * - ``scrub_req_t.egress``
+     - the request names an egress RAM
    * - ``scrub_req_t.stage``
      - stage of a stage class
    * - ``scrub_req_t.row``
@@ -412,6 +570,10 @@ boundary. Ingress takes the module, the checks of the second word and the
 cell count from the classification it holds since the first word (not
 from the VNI match of the cycle), and the buffer still decides in the
 cycle the request arrives and answers in the cycle after it.
+
+The figures below were measured on the release 1.0 core, before the
+egress pipeline and the landing buffer were added, and have not been run
+again since.
 
 .. list-table:: ``make unit-timing UNIT=core`` at 2,500 ps, slow corner
    :header-rows: 1
