@@ -4,7 +4,8 @@ module mns_deparser
   import mns_pkg::*;
   import mns_deparser_pkg::*;
 #(
-    parameter int N_OUTPUTS = 1
+    parameter int N_OUTPUTS = 1,
+    parameter bit EGRESS    = 1'b0
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -17,6 +18,7 @@ module mns_deparser
     output logic                                   o_hc_rd_en,
     output hc_slot_t                               o_hc_rd_slot,
     input  logic          [          WINDOW_W-1:0] i_hc_window,
+    input  window_len_t                            i_hc_window_len,
     input  parse_record_t                          i_hc_record,
     output logic                                   o_header_valid,
     output logic                                   o_header_release,
@@ -24,6 +26,7 @@ module mns_deparser
     output logic          [      HEADER_LEN_W-1:0] o_header_len,
     output hv_side_t                               o_header_side,
     output port_t                                  o_header_port,
+    output logic          [         BRIDGED_W-1:0] o_header_bridged,
     output drop_ev_t                               o_drop_event,
     output ecc_ev_t                                o_ecc,
     output logic                                   o_init_done
@@ -41,6 +44,7 @@ module mns_deparser
     logic [HEADER_LEN_W-1:0]     header_len;
     logic [PUSH_LEN_W-1:0]       push;
     offset_t                     pop;
+    logic [BRIDGED_W-1:0]        bridged;
   } packet_t;
 
   if (N_OUTPUTS != 1 && N_OUTPUTS != N_PORTS_MAX) begin : g_bad_outputs
@@ -54,6 +58,7 @@ module mns_deparser
   logic          [    N_CONTAINERS-1:0]       container_valid;
   logic          [    N_CONTAINERS-1:0]       writeback_enable;
   logic          [                31:0]       control_word;
+  logic                                       bypass;
   logic          [M1_EGRESS_PORT_W-1:0]       egress_port;
   logic                                       port_invalid;
   logic          [      PUSH_LEN_W-1:0]       push_bytes;
@@ -68,6 +73,7 @@ module mns_deparser
   logic          [    N_CONTAINERS-1:0]       writeback_enable_c1_r;
   logic          [ CONTAINER_BYTES-1:0][ 7:0] container_bytes_c1_r;
 
+  parse_record_t                              record_c1;
   logic          [   HEADER_SPAN_W-1:0]       frame_bytes;
   offset_t                                    pop_start;
   logic                                       pop_invalid;
@@ -91,6 +97,7 @@ module mns_deparser
   logic          [    HEADER_LEN_W-1:0]       header_len_r;
   hv_side_t                                   header_side_r;
   port_t                                      header_port_r;
+  logic          [       BRIDGED_W-1:0]       header_bridged_r;
   drop_ev_t                                   drop_event_r;
 
   // Register the module ahead, which comes from a port, before the
@@ -103,7 +110,9 @@ module mns_deparser
     end
   end
 
-  mns_deparser_program u_program (
+  mns_deparser_program #(
+      .EGRESS(EGRESS)
+  ) u_program (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_read     (ahead_r),
@@ -139,14 +148,17 @@ module mns_deparser
     end
   end
 
+  // A bypassed packet keeps its window bytes, so M1 and the containers are ignored
+  assign bypass = i_side.bypass;
+
   // Write back only containers both extracted and written
-  assign writeback_enable = i_side.extracted & i_side.written;
+  assign writeback_enable = bypass ? '0 : i_side.extracted & i_side.written;
   assign container_valid = i_side.extracted | i_side.written;
 
-  // Decode M1
-  assign control_word = i_hv.m[1];
+  // Decode M1, no egress port at egress
+  assign control_word = bypass ? '0 : i_hv.m[1];
   assign egress_port = control_word[M1_EGRESS_PORT_LSB+:M1_EGRESS_PORT_W];
-  assign port_invalid = N_OUTPUTS > 1 && egress_port >= M1_EGRESS_PORT_W'(N_OUTPUTS);
+  assign port_invalid = !EGRESS && N_OUTPUTS > 1 && egress_port >= M1_EGRESS_PORT_W'(N_OUTPUTS);
   assign push_bytes = !control_word[M1_PUSH_EN] ? '0 :
       program_c0.push_len > PUSH_LEN_W'(TEMPLATE_BYTES) ? PUSH_LEN_W'(TEMPLATE_BYTES) :
       program_c0.push_len;
@@ -182,6 +194,7 @@ module mns_deparser
     packet_c1_r.header_len <= '0;
     packet_c1_r.push       <= push_bytes;
     packet_c1_r.pop        <= '0;
+    packet_c1_r.bridged    <= EGRESS ? '0 : i_hv.m[BRIDGED_WORD];
     pop_enable_c1_r        <= control_word[M1_POP_EN];
     pop_header_c1_r        <= HEADER_W'(control_word[M1_POP_HDR_LSB+:M1_POP_HDR_W]);
     port_invalid_c1_r      <= port_invalid;
@@ -189,11 +202,18 @@ module mns_deparser
     container_bytes_c1_r   <= container_bytes;
   end
 
-  // Resolve the pop and the final drop
-  assign frame_bytes = packet_c1_r.side.desc.length > len_t'(WINDOW_BYTES) ?
-      HEADER_SPAN_W'(WINDOW_BYTES) : HEADER_SPAN_W'(packet_c1_r.side.desc.length);
-  assign pop_start = i_hc_record.header_start[pop_header_c1_r];
-  assign pop_invalid = pop_enable_c1_r && (!i_hc_record.header_valid[pop_header_c1_r] ||
+  // Hide the parsed headers of a bypassed packet from the checksums
+  always_comb begin
+    record_c1 = i_hc_record;
+    if (packet_c1_r.side.bypass) begin
+      record_c1.header_valid = '0;
+    end
+  end
+
+  // Resolve the pop and the final drop, the header ends at the window length
+  assign frame_bytes = HEADER_SPAN_W'(i_hc_window_len);
+  assign pop_start = record_c1.header_start[pop_header_c1_r];
+  assign pop_invalid = pop_enable_c1_r && (!record_c1.header_valid[pop_header_c1_r] ||
       HEADER_SPAN_W'(pop_start) >= frame_bytes);
   assign pop_bytes = pop_enable_c1_r ? pop_start : '0;
 
@@ -230,7 +250,7 @@ module mns_deparser
   mns_deparser_writeback u_writeback (
       .i_clk            (i_clk),
       .i_window         (i_hc_window),
-      .i_offset         (i_hc_record.offset),
+      .i_offset         (record_c1.offset),
       .i_enable         (writeback_enable_c1_r),
       .i_container_bytes(container_bytes_c1_r),
       .i_frame_bytes    (frame_bytes),
@@ -240,7 +260,7 @@ module mns_deparser
 
   mns_deparser_checksum u_checksum (
       .i_clk     (i_clk),
-      .i_record  (i_hc_record),
+      .i_record  (record_c1),
       .i_old     (old_window),
       .i_new     (new_window),
       .o_tag     (checksum_tag),
@@ -286,9 +306,10 @@ module mns_deparser
 
   always_ff @(posedge i_clk) begin
     header_data_r <= header;
-    header_len_r  <= packet_r[LAST_CYCLE].drop ? '0 : packet_r[LAST_CYCLE].header_len;
+    header_len_r <= packet_r[LAST_CYCLE].drop ? '0 : packet_r[LAST_CYCLE].header_len;
     header_side_r <= packet_r[LAST_CYCLE].side;
-    header_port_r <= N_OUTPUTS > 1 ? port_t'(packet_r[LAST_CYCLE].port) : '0;
+    header_port_r <= !EGRESS && N_OUTPUTS > 1 ? port_t'(packet_r[LAST_CYCLE].port) : '0;
+    header_bridged_r <= packet_r[LAST_CYCLE].bridged;
   end
 
   assign o_header_valid   = header_valid_r;
@@ -297,6 +318,7 @@ module mns_deparser
   assign o_header_len     = header_len_r;
   assign o_header_side    = header_side_r;
   assign o_header_port    = header_port_r;
+  assign o_header_bridged = header_bridged_r;
   assign o_drop_event     = drop_event_r;
 
 `ifndef SYNTHESIS
@@ -316,7 +338,19 @@ module mns_deparser
   a_ahead_before_vector :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_side.valid |-> ahead_d3_r.valid && ahead_d3_r.module_id == i_side.module_id &&
-          ahead_d3_r.bank == i_side.bank);
+          ahead_d3_r.bank == i_side.bank &&
+          (i_side.bypass ? ahead_d3_r.bypass : !ahead_d3_r.bypass || i_side.drop));
+  a_window_len_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[0] |-> i_hc_window_len >= window_len_t'(1) &&
+          i_hc_window_len <= window_len_t'(WINDOW_BYTES));
+  a_bypass_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_side.valid && i_side.bypass && !i_side.drop |-> ##DEPARSER_LATENCY
+          !o_header_release &&
+          o_header_len == HEADER_LEN_W'($past(
+      i_hc_window_len, DEPARSER_LATENCY - 1
+  )));
   a_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_side.valid |-> ##DEPARSER_LATENCY o_header_valid);
@@ -334,9 +368,13 @@ module mns_deparser
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_header_valid && !o_header_release |->
           o_header_len >= HEADER_LEN_W'(1) && o_header_len <= HEADER_LEN_W'(HEADER_MAX_BYTES));
-  if (N_OUTPUTS == 1) begin : g_nic_port_check
+  if (N_OUTPUTS == 1 || EGRESS) begin : g_single_port_check
     a_nic_port_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |-> o_header_port == '0);
+  end
+  if (EGRESS) begin : g_egress_checks
+    a_bridged_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_bridged == '0);
   end
 `endif
 

@@ -13,6 +13,9 @@ package mns_deparser_pkg;
   localparam int PUSH_LEN_W = $clog2(TEMPLATE_BYTES + 1);
   localparam logic [RAM_ID_W-1:0] RAM_ID_PROGRAM = 8'h30;
 
+  // Metadata word carried to the egress descriptor as the bridged word
+  localparam int BRIDGED_WORD = 7;
+
   typedef struct packed {
     logic [TEMPLATE_OFFSET_W-1:0] offset;
     container_id_t                source;

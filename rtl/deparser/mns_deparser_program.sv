@@ -3,7 +3,9 @@
 module mns_deparser_program
   import mns_pkg::*;
   import mns_deparser_pkg::*;
-(
+#(
+    parameter bit EGRESS = 1'b0
+) (
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  ahead_t     i_read,
@@ -57,12 +59,12 @@ module mns_deparser_program
   logic                            scrub_double;
   scrub_rsp_t                      scrub_answer_r;
 
-  // Register the configuration bus
+  // Register the configuration bus, records of this pipeline only
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_valid_r <= 1'b0;
     end else begin
-      cfg_valid_r <= i_cfg.valid;
+      cfg_valid_r <= i_cfg.valid && i_cfg.egress == EGRESS;
     end
   end
 
@@ -90,10 +92,10 @@ module mns_deparser_program
     end
   end
 
-  assign scrub_en = scrub_r.valid && scrub_r.ram_class == SCRUB_DEPARSER;
+  assign scrub_en = scrub_r.valid && scrub_r.egress == EGRESS && scrub_r.ram_class == SCRUB_DEPARSER;
 
-  // Read the row of the module ahead of its vector
-  assign read_en  = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
+  // Read the row of the module ahead of its vector, none for a bypassed packet
+  assign read_en = i_read.valid && !i_read.bypass && i_read.module_id < module_id_t'(N_MODULES);
   assign read_row = PROGRAM_ADDR_W'({i_read.module_id, i_read.bank});
 
   mns_ecc_ram #(
@@ -155,7 +157,7 @@ module mns_deparser_program
       ecc_nxt.double_bit   = read_double;
       ecc_nxt.module_id    = read_module_r;
       ecc_nxt.module_valid = 1'b1;
-      ecc_nxt.ram          = RAM_ID_PROGRAM;
+      ecc_nxt.ram          = EGRESS ? RAM_ID_PROGRAM | RAM_EGRESS : RAM_ID_PROGRAM;
       ecc_nxt.row          = CFG_INDEX_W'({read_module_r, read_bank_r});
     end
   end

@@ -3,18 +3,26 @@
 module mns_parser
   import mns_pkg::*;
   import mns_parser_pkg::*;
-(
+#(
+    parameter bit EGRESS = 1'b0
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  ahead_t                       i_ahead,
     input  logic          [WINDOW_W-1:0] i_window,
+    input  window_len_t                  i_window_len,
     input  hv_side_t                     i_side,
+    // Metadata is used only at egress
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  egress_meta_t                 i_meta,
+    /* verilator lint_on UNUSEDSIGNAL */
     output ahead_t                       o_ahead,
     output hv_t                          o_hv,
     output hv_side_t                     o_side,
     output logic                         o_hc_wr_en,
     output hc_slot_t                     o_hc_wr_slot,
     output logic          [WINDOW_W-1:0] o_hc_wr_window,
+    output window_len_t                  o_hc_wr_window_len,
     output parse_record_t                o_hc_wr_record,
     input  cfg_wr_t                      i_cfg,
     input  scrub_req_t                   i_scrub,
@@ -40,16 +48,18 @@ module mns_parser
   // Packed, because Yosys infers a memory from an unpacked delay line that
   // only flops write, and the flow refuses one that large
   logic           [  SIDE_DEPTH-1:0][WINDOW_W-1:0] window_q;
+  window_len_t    [  SIDE_DEPTH-1:0]               window_len_q;
   hv_side_t       [  SIDE_DEPTH-1:0]               side_q;
+  egress_meta_t                                    meta_end;
 
 
-  program_t                                        program_q      [  N_PARSE_STEPS];
-  successors_t                                     successors_q   [  N_PARSE_STEPS];
-  pos_t                                            limit_q        [  N_PARSE_STEPS];
-  walk_t                                           walk_q         [EXTRACT_STAGE+1];
-  window_select_t                                  select_q       [N_PARSE_STEPS+1];
-  parse_record_t                                   record_q       [EXTRACT_STAGE+1];
-  logic           [N_CONTAINERS-1:0]               extracted_q    [EXTRACT_STAGE+1];
+  program_t                                        program_q          [  N_PARSE_STEPS];
+  successors_t                                     successors_q       [  N_PARSE_STEPS];
+  pos_t                                            limit_q            [  N_PARSE_STEPS];
+  walk_t                                           walk_q             [EXTRACT_STAGE+1];
+  window_select_t                                  select_q           [N_PARSE_STEPS+1];
+  parse_record_t                                   record_q           [EXTRACT_STAGE+1];
+  logic           [N_CONTAINERS-1:0]               extracted_q        [EXTRACT_STAGE+1];
 
   program_t                                        program_read;
   logic                                            program_double;
@@ -64,6 +74,8 @@ module mns_parser
   logic           [N_CONTAINERS-1:0]               extract_mask;
   hv_t                                             containers;
   logic           [            31:0]               meta0;
+  port_t                                           meta_port;
+  logic                                            no_walk;
 
   hv_t                                             hv_r;
   hv_side_t                                        side_r;
@@ -72,6 +84,7 @@ module mns_parser
   logic                                            hc_wr_en_r;
   hc_slot_t                                        hc_wr_slot_r;
   logic           [    WINDOW_W-1:0]               hc_wr_window_r;
+  window_len_t                                     hc_wr_window_len_r;
   parse_record_t                                   hc_wr_record_r;
 
   // Delay the module ID to stage 0's ahead position
@@ -86,7 +99,9 @@ module mns_parser
   assign o_ahead = ahead_q[AHEAD_DEPTH-1];
 
   // Read the program with the module ID ahead
-  mns_parser_program u_program (
+  mns_parser_program #(
+      .EGRESS(EGRESS)
+  ) u_program (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_read        (ahead_q[0]),
@@ -128,13 +143,17 @@ module mns_parser
   end
 
   always_ff @(posedge i_clk) begin
-    window_q[0] <= i_window;
+    window_q[0]     <= i_window;
+    window_len_q[0] <= i_window_len;
   end
+
+  // A packet dropped at the egress launch or bypassed is not walked
+  assign no_walk = side_q[0].drop || side_q[0].bypass;
 
   // Drop on an uncorrectable program row
   always_comb begin
     side_start = side_q[0];
-    if (side_q[0].valid && !side_q[0].drop && program_double) begin
+    if (side_q[0].valid && !no_walk && program_double) begin
       side_start.drop   = 1'b1;
       side_start.reason = DROP_ECC;
     end
@@ -144,7 +163,7 @@ module mns_parser
     if (!i_rst_n) begin
       ecc_r <= '0;
     end else begin
-      ecc_r <= side_q[0].valid ? program_ecc : '0;
+      ecc_r <= side_q[0].valid && !no_walk ? program_ecc : '0;
     end
   end
 
@@ -162,14 +181,13 @@ module mns_parser
 
   // Start the walk in state 0 at byte 0
   assign program_q[0] = program_read;
-  assign limit_q[0] = side_q[0].desc.length > len_t'(WINDOW_LIMIT) ?
-      pos_t'(WINDOW_LIMIT) : pos_t'(side_q[0].desc.length);
+  assign limit_q[0] = pos_t'(window_len_q[0]);
   assign record_q[0] = '0;
   assign extracted_q[0] = '0;
 
   always_comb begin
     walk_q[0] = '0;
-    walk_q[0].active = side_q[0].valid;
+    walk_q[0].active = side_q[0].valid && !no_walk;
     walk_q[0].lookahead_pos = pos_t'(program_read.states[0].lookahead_offset);
     walk_q[0].field_pos = pos_t'(program_read.states[0].len_offset);
   end
@@ -193,8 +211,22 @@ module mns_parser
     end
 
     always_ff @(posedge i_clk) begin
-      window_q[stage] <= window_q[stage-1];
+      window_q[stage]     <= window_q[stage-1];
+      window_len_q[stage] <= window_len_q[stage-1];
     end
+  end
+
+  // Carry the egress metadata to the extraction stage
+  if (EGRESS) begin : g_meta
+    egress_meta_t [SIDE_DEPTH-1:0] meta_q;
+
+    always_ff @(posedge i_clk) begin
+      meta_q <= {meta_q[SIDE_DEPTH-2:0], i_meta};
+    end
+
+    assign meta_end = meta_q[SIDE_DEPTH-1];
+  end else begin : g_no_meta
+    assign meta_end = '0;
   end
 
   for (genvar stage = 1; stage < N_PARSE_STEPS; stage++) begin : g_carry_program
@@ -249,11 +281,11 @@ module mns_parser
   always_comb begin
     side_end = side_q[EXTRACT_STAGE];
     if (side_end.valid) begin
-      if (!side_end.drop && parse_error) begin
+      if (!side_end.drop && !side_end.bypass && parse_error) begin
         side_end.drop   = 1'b1;
         side_end.reason = DROP_PARSE_ERROR;
       end
-      side_end.extracted = side_end.drop ? '0 : extracted_q[EXTRACT_STAGE];
+      side_end.extracted = side_end.drop || side_end.bypass ? '0 : extracted_q[EXTRACT_STAGE];
     end
   end
 
@@ -268,17 +300,22 @@ module mns_parser
       .o_hv       (containers)
   );
 
-  // Intrinsic metadata
+  // Intrinsic metadata, the output port at egress
+  assign meta_port = EGRESS ? side_end.egress_desc.out_port : side_end.desc.in_port;
+
   always_comb begin
     meta0 = '0;
     meta0[M0_LEN_LSB+:LEN_W] = side_end.desc.length;
-    meta0[M0_PORT_LSB+:PORT_W] = side_end.desc.in_port;
+    meta0[M0_PORT_LSB+:PORT_W] = meta_port;
     meta0[M0_MODULE_LSB+:MODULE_W] = side_end.module_id;
   end
 
   always_ff @(posedge i_clk) begin
-    hv_r      <= containers;
-    hv_r.m[0] <= meta0;
+    hv_r                 <= containers;
+    hv_r.m[0]            <= meta0;
+    hv_r.m[META_BRIDGED] <= meta_end.bridged;
+    hv_r.m[META_DELAY]   <= meta_end.delay;
+    hv_r.m[META_USAGE]   <= 32'(meta_end.usage);
   end
 
   always_ff @(posedge i_clk) begin
@@ -299,15 +336,17 @@ module mns_parser
   end
 
   always_ff @(posedge i_clk) begin
-    hc_wr_slot_r   <= side_end.slot;
-    hc_wr_window_r <= window_q[EXTRACT_STAGE];
-    hc_wr_record_r <= packet_drop ? '0 : record_q[EXTRACT_STAGE];
+    hc_wr_slot_r       <= side_end.slot;
+    hc_wr_window_r     <= window_q[EXTRACT_STAGE];
+    hc_wr_window_len_r <= window_len_q[EXTRACT_STAGE];
+    hc_wr_record_r     <= packet_drop || side_end.bypass ? '0 : record_q[EXTRACT_STAGE];
   end
 
-  assign o_hc_wr_en     = hc_wr_en_r;
-  assign o_hc_wr_slot   = hc_wr_slot_r;
-  assign o_hc_wr_window = hc_wr_window_r;
-  assign o_hc_wr_record = hc_wr_record_r;
+  assign o_hc_wr_en         = hc_wr_en_r;
+  assign o_hc_wr_slot       = hc_wr_slot_r;
+  assign o_hc_wr_window     = hc_wr_window_r;
+  assign o_hc_wr_window_len = hc_wr_window_len_r;
+  assign o_hc_wr_record     = hc_wr_record_r;
 
   // Output registers, an idle slot carries a zero vector also right after reset
   always_ff @(posedge i_clk) begin
@@ -333,10 +372,21 @@ module mns_parser
       i_ahead.module_id, T_AHEAD
   ) == i_side.module_id && $past(
       i_ahead.bank, T_AHEAD
-  ) == i_side.bank);
+  ) == i_side.bank && $past(
+      i_ahead.bypass, T_AHEAD
+  ) == (i_side.bypass || i_side.drop));
 
-  a_no_drop_at_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.valid |-> !i_side.drop);
+  a_window_len_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_side.valid |-> i_window_len <= window_len_t'(WINDOW_LIMIT));
+
+  if (!EGRESS) begin : g_ingress_checks
+    a_no_drop_at_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.valid |-> !i_side.drop);
+
+    a_no_bypass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ahead.bypass && !i_side.bypass);
+  end
 
   a_ahead_before_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_side.valid |-> $past(

@@ -27,6 +27,11 @@ package mns_parser_pkg;
   localparam logic [RAM_ID_W-1:0] RAM_ID_STATE = 8'h10;
   localparam logic [RAM_ID_W-1:0] RAM_ID_TRANSITION = 8'h11;
 
+  // Metadata words filled at egress
+  localparam int META_BRIDGED = 2;
+  localparam int META_DELAY = 3;
+  localparam int META_USAGE = 4;
+
   typedef logic [STATE_W-1:0] state_t;
   typedef logic [POS_W-1:0] pos_t;
 

@@ -3,7 +3,9 @@
 module mns_parser_program
   import mns_pkg::*;
   import mns_parser_pkg::*;
-(
+#(
+    parameter bit EGRESS = 1'b0
+) (
     input  logic           i_clk,
     input  logic           i_rst_n,
     input  ahead_t         i_read,
@@ -31,6 +33,8 @@ module mns_parser_program
   logic            [      N_STATES-1:0] state_init_done;
   logic            [ N_TRANSITIONS-1:0] transition_init_done;
   logic                                 init_done;
+  logic            [      RAM_ID_W-1:0] ram_state;
+  logic            [      RAM_ID_W-1:0] ram_transition;
 
   logic                                 state_write;
   logic                                 transition_write;
@@ -69,12 +73,12 @@ module mns_parser_program
   logic                                 double_r;
   ecc_ev_t                              ecc_r;
 
-  // Register the configuration bus
+  // Register the configuration bus, records of this pipeline only
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_valid_r <= 1'b0;
     end else begin
-      cfg_valid_r <= i_cfg.valid;
+      cfg_valid_r <= i_cfg.valid && i_cfg.egress == EGRESS;
     end
   end
 
@@ -112,10 +116,10 @@ module mns_parser_program
     end
   end
 
-  assign scrub_en = scrub_r.valid && scrub_r.ram_class == SCRUB_PARSER;
+  assign scrub_en = scrub_r.valid && scrub_r.egress == EGRESS && scrub_r.ram_class == SCRUB_PARSER;
 
-  // Read the row of the module ahead of its window
-  assign read_en  = i_read.valid && i_read.module_id < module_id_t'(N_MODULES);
+  // Read the row of the module ahead of its window, none for a bypassed packet
+  assign read_en  = i_read.valid && !i_read.bypass && i_read.module_id < module_id_t'(N_MODULES);
   assign read_row = PROGRAM_ADDR_W'({i_read.module_id, i_read.bank});
 
   always_ff @(posedge i_clk) begin
@@ -132,6 +136,10 @@ module mns_parser_program
       read_bank_r   <= i_read.bank;
     end
   end
+
+  // Name the egress RAMs with the egress bit set
+  assign ram_state = EGRESS ? RAM_ID_STATE | RAM_EGRESS : RAM_ID_STATE;
+  assign ram_transition = EGRESS ? RAM_ID_TRANSITION | RAM_EGRESS : RAM_ID_TRANSITION;
 
   // Event row is entry * 128 + module * 2 + bank
   function automatic logic [CFG_INDEX_W-1:0] row_code(logic [TRANSITION_W-1:0] entry);
@@ -222,14 +230,14 @@ module mns_parser_program
     for (int index = N_TRANSITIONS - 1; index >= 0; index--) begin
       if (transition_single[index]) begin
         ecc_nxt.single_bit = 1'b1;
-        ecc_nxt.ram = RAM_ID_TRANSITION;
+        ecc_nxt.ram = ram_transition;
         ecc_nxt.row = row_code(TRANSITION_W'(index));
       end
     end
     for (int state = N_STATES - 1; state >= 0; state--) begin
       if (state_single[state]) begin
         ecc_nxt.single_bit = 1'b1;
-        ecc_nxt.ram = RAM_ID_STATE;
+        ecc_nxt.ram = ram_state;
         ecc_nxt.row = row_code(TRANSITION_W'(state));
       end
     end
@@ -237,7 +245,7 @@ module mns_parser_program
       if (transition_double[index]) begin
         ecc_nxt.single_bit = 1'b0;
         ecc_nxt.double_bit = 1'b1;
-        ecc_nxt.ram = RAM_ID_TRANSITION;
+        ecc_nxt.ram = ram_transition;
         ecc_nxt.row = row_code(TRANSITION_W'(index));
       end
     end
@@ -245,7 +253,7 @@ module mns_parser_program
       if (state_double[state]) begin
         ecc_nxt.single_bit = 1'b0;
         ecc_nxt.double_bit = 1'b1;
-        ecc_nxt.ram = RAM_ID_STATE;
+        ecc_nxt.ram = ram_state;
         ecc_nxt.row = row_code(TRANSITION_W'(state));
       end
     end

@@ -87,6 +87,7 @@ module mns_core
   hv_side_t      [            N_STAGES:0] stage_side;
   ahead_t                                 launch_ahead;
   logic          [          WINDOW_W-1:0] launch_window;
+  window_len_t                            launch_window_len;
   hv_side_t                               launch_side;
 
   // Ingress to buffer
@@ -111,10 +112,12 @@ module mns_core
   logic                                   hc_wr_en;
   hc_slot_t                               hc_wr_slot;
   logic          [          WINDOW_W-1:0] hc_wr_window;
+  window_len_t                            hc_wr_window_len;
   parse_record_t                          hc_wr_record;
   logic                                   hc_rd_en;
   hc_slot_t                               hc_rd_slot;
   logic          [          WINDOW_W-1:0] hc_rd_window;
+  window_len_t                            hc_rd_window_len;
   parse_record_t                          hc_rd_record;
 
   // Deparser to header writer
@@ -124,6 +127,10 @@ module mns_core
   logic          [      HEADER_LEN_W-1:0] header_len;
   hv_side_t                               header_side;
   port_t                                  header_port;
+  // Not taken by the buffer's header writer yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [         BRIDGED_W-1:0] header_bridged;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Header writer to egress
   logic                                   enq_valid;
@@ -185,38 +192,47 @@ module mns_core
       .o_init_done        (unit_init_done[0])
   );
 
+  // Window length of the ingress launch, min(frame length, 256)
+  assign launch_window_len = launch_side.desc.length > len_t'(WINDOW_BYTES) ?
+      window_len_t'(WINDOW_BYTES) : window_len_t'(launch_side.desc.length);
+
   // Parser and header cache
   mns_parser u_parser (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_ahead       (launch_ahead),
-      .i_window      (launch_window),
-      .i_side        (launch_side),
-      .o_ahead       (stage_ahead[0]),
-      .o_hv          (stage_hv[0]),
-      .o_side        (stage_side[0]),
-      .o_hc_wr_en    (hc_wr_en),
-      .o_hc_wr_slot  (hc_wr_slot),
-      .o_hc_wr_window(hc_wr_window),
-      .o_hc_wr_record(hc_wr_record),
-      .i_cfg         (cfg_bus),
-      .i_scrub       (scrub_req_r),
-      .o_scrub       (scrub_rsp[1]),
-      .o_ecc         (ecc_event[1]),
-      .o_init_done   (unit_init_done[1])
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ahead           (launch_ahead),
+      .i_window          (launch_window),
+      .i_window_len      (launch_window_len),
+      .i_side            (launch_side),
+      .i_meta            ('0),
+      .o_ahead           (stage_ahead[0]),
+      .o_hv              (stage_hv[0]),
+      .o_side            (stage_side[0]),
+      .o_hc_wr_en        (hc_wr_en),
+      .o_hc_wr_slot      (hc_wr_slot),
+      .o_hc_wr_window    (hc_wr_window),
+      .o_hc_wr_window_len(hc_wr_window_len),
+      .o_hc_wr_record    (hc_wr_record),
+      .i_cfg             (cfg_bus),
+      .i_scrub           (scrub_req_r),
+      .o_scrub           (scrub_rsp[1]),
+      .o_ecc             (ecc_event[1]),
+      .o_init_done       (unit_init_done[1])
   );
 
   mns_header_cache u_header_cache (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_wr_en    (hc_wr_en),
-      .i_wr_slot  (hc_wr_slot),
-      .i_wr_window(hc_wr_window),
-      .i_wr_record(hc_wr_record),
-      .i_rd_en    (hc_rd_en),
-      .i_rd_slot  (hc_rd_slot),
-      .o_rd_window(hc_rd_window),
-      .o_rd_record(hc_rd_record)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_en        (hc_wr_en),
+      .i_wr_slot      (hc_wr_slot),
+      .i_wr_window    (hc_wr_window),
+      .i_wr_window_len(hc_wr_window_len),
+      .i_wr_record    (hc_wr_record),
+      .i_rd_en        (hc_rd_en),
+      .i_rd_slot      (hc_rd_slot),
+      .o_rd_window    (hc_rd_window),
+      .o_rd_window_len(hc_rd_window_len),
+      .o_rd_record    (hc_rd_record)
   );
 
   // Scrub bus, one register each way. Only the addressed unit answers, so
@@ -274,6 +290,7 @@ module mns_core
       .o_hc_rd_en      (hc_rd_en),
       .o_hc_rd_slot    (hc_rd_slot),
       .i_hc_window     (hc_rd_window),
+      .i_hc_window_len (hc_rd_window_len),
       .i_hc_record     (hc_rd_record),
       .o_header_valid  (header_valid),
       .o_header_release(header_release),
@@ -281,6 +298,7 @@ module mns_core
       .o_header_len    (header_len),
       .o_header_side   (header_side),
       .o_header_port   (header_port),
+      .o_header_bridged(header_bridged),
       .o_drop_event    (pipe_drop_event),
       .o_ecc           (ecc_event[2]),
       .o_init_done     (unit_init_done[2])
