@@ -675,11 +675,22 @@ module mns_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !launch_ahead.bypass && !launch_side.bypass && launch_side.egress_desc == '0);
 
-  // Each landed header comes from a launch EGRESS_LANDING_LATENCY cycles earlier
+  // Each landed header comes from a launch 60 cycles earlier. A register
+  // chain keeps the launches, because Verilator handles a $past of that
+  // depth poorly.
+  logic [EGRESS_LANDING_LATENCY-2:0] launch_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_history_r <= '0;
+    end else begin
+      launch_history_r <= {launch_history_r[EGRESS_LANDING_LATENCY-3:0], egress_launch_ahead.valid};
+    end
+  end
+
   a_egress_landing_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) egress_header_valid |-> $past(
-      egress_launch_ahead.valid, EGRESS_LANDING_LATENCY - 1
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      egress_header_valid |-> launch_history_r[EGRESS_LANDING_LATENCY-2]);
 `endif
 
 endmodule
