@@ -19,6 +19,7 @@ bind mns_egress_dwrr mns_egress_dwrr_check u_dwrr_check (
     .i_head_entry   (i_head_entry),
     .i_credit_ok    (i_credit_ok),
     .i_issue_ready  (i_issue_ready),
+    .i_land_valid   (i_land_valid),
     .i_deq_valid    (o_deq_valid),
     .i_deq_queue    (o_deq_queue),
     .i_current      (current_r),

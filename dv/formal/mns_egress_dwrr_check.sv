@@ -17,6 +17,7 @@ module mns_egress_dwrr_check
     input entry_t     [N_QUEUES-1:0] i_head_entry,
     input logic       [N_QUEUES-1:0] i_credit_ok,
     input logic                      i_issue_ready,
+    input logic                      i_land_valid,
     input logic                      i_deq_valid,
     input module_id_t                i_deq_queue,
     // Scheduler state
@@ -41,11 +42,12 @@ module mns_egress_dwrr_check
   logic [N_QUEUES-1:0] turns_ok;
   logic [N_QUEUES-1:0] waited_ok;
 
-  // Lengths, quanta and deficits inside the bound's range
+  // Lengths, quanta and deficits inside the bound's range. A landing
+  // correction can put a queue into debt, which takes it out of the range.
   always_comb begin
-    in_range = 1'b1;
+    in_range = !i_land_valid;
     for (int queue = 0; queue < N_QUEUES; queue++) begin
-      if (32'(i_deficit[queue]) > DEFICIT_MAX) begin
+      if (i_deficit[queue] < 0 || 32'(i_deficit[queue]) > DEFICIT_MAX) begin
         in_range = 1'b0;
       end
       eligible[queue] = i_head_valid[queue] && i_credit_ok[queue];
@@ -101,8 +103,11 @@ module mns_egress_dwrr_check
     if (i_rst_n) begin
       assume (!i_quantum_wr || i_quantum_queue < QUEUE_LIMIT);
 `ifdef MNS_DWRR_ISSUE_READY
-      // A full issue FIFO changes nothing, so the bound proof counts decision cycles only
+      // An output that cannot decide changes nothing, so the bound proof
+      // counts decision cycles only. It leaves out landing corrections, which
+      // the turns proof keeps as free inputs.
       assume (i_issue_ready);
+      assume (!i_land_valid);
 `endif
     end
   end

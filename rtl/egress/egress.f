@@ -3,6 +3,4 @@ mns_egress_pkg.sv
 mns_egress_queues.sv
 mns_egress_dwrr.sv
 mns_egress_credits.sv
-mns_egress_reader.sv
-mns_egress_stream.sv
 mns_egress.sv

@@ -11,13 +11,15 @@ module mns_egress_credits
     output logic                      o_credit_ready,
     input  module_id_t                i_credit_queue,
     input  logic       [CREDIT_W-1:0] i_credit_count,
+    input  logic                      i_give_back_valid,
+    input  module_id_t                i_give_back_queue,
     input  logic                      i_spend_valid,
     input  module_id_t                i_spend_queue,
     output logic       [N_QUEUES-1:0] o_credit_ok
 );
 
-  localparam int SUM_W = CREDIT_W + 1;
-  localparam logic [SUM_W-1:0] CREDIT_MAX = {1'b0, {CREDIT_W{1'b1}}};
+  localparam int SUM_W = CREDIT_W + 2;
+  localparam logic [SUM_W-1:0] CREDIT_MAX = {2'b00, {CREDIT_W{1'b1}}};
 
   typedef logic [SUM_W-1:0] sum_t;
 
@@ -37,11 +39,12 @@ module mns_egress_credits
   assign o_credit_ready = ready_r;
   assign accept = i_credit_valid && ready_r;
 
-  // Add returns and take one per scheduled packet, saturating at the top.
-  // Both counts are formed before the schedule is known, so the late spend
-  // only selects one at the flop.
+  // Add returns and give-backs and take one per scheduled packet, saturating
+  // at the top. Both counts are formed before the schedule is known, so the
+  // late spend only selects one at the flop.
   for (genvar queue = 0; queue < N_QUEUES; queue++) begin : g_queue
     logic    add_here;
+    logic    give_here;
     logic    spend_here;
     sum_t    kept_sum;
     sum_t    spent_sum;
@@ -49,8 +52,10 @@ module mns_egress_credits
     credit_t spent;
 
     assign add_here = accept && i_credit_queue == MODULE_W'(queue);
+    assign give_here = i_give_back_valid && i_give_back_queue == MODULE_W'(queue);
     assign spend_here = i_spend_valid && i_spend_queue == MODULE_W'(queue);
-    assign kept_sum = SUM_W'(credit_r[queue]) + (add_here ? SUM_W'(i_credit_count) : '0);
+    assign kept_sum = SUM_W'(credit_r[queue]) + (add_here ? SUM_W'(i_credit_count) : '0) +
+        SUM_W'(give_here);
     assign spent_sum = kept_sum - 1'b1;
     assign kept = kept_sum > CREDIT_MAX ? CREDIT_MAX[CREDIT_W-1:0] : kept_sum[CREDIT_W-1:0];
     assign spent = spent_sum > CREDIT_MAX ? CREDIT_MAX[CREDIT_W-1:0] : spent_sum[CREDIT_W-1:0];
@@ -74,6 +79,9 @@ module mns_egress_credits
 `ifndef SYNTHESIS
   a_spend_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spend_valid |-> i_spend_queue < QUEUE_LIMIT);
+  a_give_back_queue_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_give_back_valid |-> i_give_back_queue < QUEUE_LIMIT);
   a_credit_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_credit_valid && !o_credit_ready |=> i_credit_valid && $stable(

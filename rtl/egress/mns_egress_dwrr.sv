@@ -4,26 +4,30 @@ module mns_egress_dwrr
   import mns_pkg::*;
   import mns_egress_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_quantum_wr,
-    input  module_id_t                i_quantum_queue,
-    input  quantum_t                  i_quantum,
-    input  logic       [N_QUEUES-1:0] i_head_valid,
-    input  entry_t     [N_QUEUES-1:0] i_head_entry,
-    input  logic       [N_QUEUES-1:0] i_credit_ok,
-    input  logic                      i_issue_ready,
-    output logic                      o_deq_valid,
-    output module_id_t                o_deq_queue
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_quantum_wr,
+    input  module_id_t                 i_quantum_queue,
+    input  quantum_t                   i_quantum,
+    input  logic        [N_QUEUES-1:0] i_head_valid,
+    input  entry_t      [N_QUEUES-1:0] i_head_entry,
+    input  logic        [N_QUEUES-1:0] i_credit_ok,
+    input  logic                       i_issue_ready,
+    input  logic                       i_land_valid,
+    input  module_id_t                 i_land_queue,
+    input  correction_t                i_land_correction,
+    output logic                       o_deq_valid,
+    output module_id_t                 o_deq_queue
 );
 
   localparam int SUM_W = DEFICIT_W + 1;
 
-  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
   quantum_t                  quantum_r   [N_QUEUES];
   deficit_t                  deficit_r   [N_QUEUES];
   deficit_t                  deficit_nxt [N_QUEUES];
+  deficit_t                  decided     [N_QUEUES];
   module_id_t                current_r;
   module_id_t                current_nxt;
 
@@ -45,9 +49,9 @@ module mns_egress_dwrr
     for (int queue = 0; queue < N_QUEUES; queue++) begin
       eligible[queue] = i_head_valid[queue] && i_credit_ok[queue];
       later[queue] = MODULE_W'(queue) > current_r;
-      stay_left[queue] = SUM_W'(deficit_r[queue]) - SUM_W'(i_head_entry[queue].length);
-      arrive_sum[queue] = SUM_W'(deficit_r[queue]) + SUM_W'(quantum_r[queue]);
-      arrive_left[queue] = arrive_sum[queue] - SUM_W'(i_head_entry[queue].length);
+      stay_left[queue] = SUM_W'(deficit_r[queue]) - sum_t'({1'b0, i_head_entry[queue].length});
+      arrive_sum[queue] = SUM_W'(deficit_r[queue]) + sum_t'({1'b0, quantum_r[queue]});
+      arrive_left[queue] = arrive_sum[queue] - sum_t'({1'b0, i_head_entry[queue].length});
       stay_ok[queue] = !stay_left[queue][SUM_W-1];
       arrive_ok[queue] = !arrive_left[queue][SUM_W-1];
     end
@@ -70,32 +74,44 @@ module mns_egress_dwrr
     next_queue = any_later ? first_later : first_any;
   end
 
-  // Serve the current queue, or move on and add the quantum
+  // Serve the current queue, or move on and add the quantum. A current queue
+  // that is not eligible keeps a debt, so a module that pushed bytes cannot
+  // shed it by running empty.
   assign stay = eligible[module_index_t'(current_r)] && stay_ok[module_index_t'(current_r)];
 
   always_comb begin
-    deficit_nxt = deficit_r;
+    decided     = deficit_r;
     current_nxt = current_r;
     o_deq_valid = 1'b0;
     o_deq_queue = current_r;
     if (i_issue_ready) begin
       if (stay) begin
         o_deq_valid = 1'b1;
-        deficit_nxt[module_index_t'(current_r)] = DEFICIT_W'(stay_left[module_index_t'(current_r)]);
+        decided[module_index_t'(current_r)] = DEFICIT_W'(stay_left[module_index_t'(current_r)]);
       end else begin
-        if (!eligible[module_index_t'(current_r)]) begin
-          deficit_nxt[module_index_t'(current_r)] = '0;
+        if (!eligible[module_index_t'(current_r)] && deficit_r[module_index_t'(current_r)] > 0) begin
+          decided[module_index_t'(current_r)] = '0;
         end
         if (|eligible) begin
           current_nxt = next_queue;
           o_deq_queue = next_queue;
           if (arrive_ok[module_index_t'(next_queue)]) begin
             o_deq_valid = 1'b1;
-            deficit_nxt[module_index_t'(next_queue)] = DEFICIT_W'(arrive_left[module_index_t'(next_queue)]);
+            decided[module_index_t'(next_queue)] = DEFICIT_W'(arrive_left[module_index_t'(next_queue)]);
           end else begin
-            deficit_nxt[module_index_t'(next_queue)] = DEFICIT_W'(arrive_sum[module_index_t'(next_queue)]);
+            decided[module_index_t'(next_queue)] = DEFICIT_W'(arrive_sum[module_index_t'(next_queue)]);
           end
         end
+      end
+    end
+  end
+
+  // Take the landing correction after the decision
+  always_comb begin
+    for (int queue = 0; queue < N_QUEUES; queue++) begin
+      deficit_nxt[queue] = decided[queue];
+      if (i_land_valid && i_land_queue == MODULE_W'(queue)) begin
+        deficit_nxt[queue] = decided[queue] - DEFICIT_W'(i_land_correction);
       end
     end
   end
@@ -132,9 +148,12 @@ module mns_egress_dwrr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_deq_valid |-> i_issue_ready);
   a_quantum_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_quantum_wr |-> i_quantum_queue < QUEUE_LIMIT);
+  a_land_queue_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_land_valid |-> i_land_queue < QUEUE_LIMIT);
   a_deficit_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_issue_ready && !stay && |eligible |-> !arrive_sum[module_index_t'(next_queue)][SUM_W-1]);
+      i_issue_ready && !stay && |eligible |->
+      arrive_sum[module_index_t'(next_queue)][SUM_W-1] == arrive_sum[module_index_t'(next_queue)][SUM_W-2]);
 `endif
 
 endmodule

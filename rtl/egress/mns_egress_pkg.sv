@@ -14,76 +14,46 @@ package mns_egress_pkg;
   // Scheduler
   localparam int QUANTUM_W = 16;
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(2048);
-  localparam int DEFICIT_W = 18;
+  localparam int DEFICIT_W = 20;
   localparam int CREDIT_W = 16;
   typedef logic [QUANTUM_W-1:0] quantum_t;
-  typedef logic [DEFICIT_W-1:0] deficit_t;
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic [CREDIT_W-1:0] credit_t;
-
-  // Cell bytes, 1 to 256
-  localparam int CELL_BYTES_W = $clog2(CELL_BYTES + 1);
-  typedef logic [CELL_BYTES_W-1:0] cell_bytes_t;
+  typedef logic signed [CORRECTION_W-1:0] correction_t;
 
   // Payload cell count as carried by enq_t
   localparam int PAYLOAD_CELLS_W = 6;
   typedef logic [PAYLOAD_CELLS_W-1:0] payload_cells_t;
   typedef logic [HEADER_LEN_W-1:0] header_len_t;
+  typedef logic [CYCLE_W-1:0] cycle_t;
+  typedef logic [LANDING_SLOT_W-1:0] landing_slot_t;
 
-  // Packet as the lists hold it
+  // Packet as the lists hold it. The bank rides here rather than in the
+  // descriptor row, so that the launch knows it before the row is read.
   typedef struct packed {
+    logic  bank;
     cell_t first_cell;
     len_t  length;
   } entry_t;
 
   // Descriptor RAM row, indexed by the first header cell
   typedef struct packed {
-    cell_t          header_cell;
-    header_len_t    header_len;
-    cell_t          payload_head;
-    payload_cells_t payload_cells;
+    logic [BRIDGED_W-1:0] bridged;
+    cycle_t               enq_cycle;
+    cell_t                header_cell;
+    header_len_t          header_len;
+    cell_t                payload_head;
+    payload_cells_t       payload_cells;
   } desc_row_t;
 
-  // Scheduled packet
+  // Issued packet waiting for the launch
   typedef struct packed {
-    module_id_t module_id;
-    entry_t     entry;
+    module_id_t    module_id;
+    entry_t        entry;
+    cycle_t        issue_cycle;
+    cell_count_t   usage;
+    logic          credit_spent;
+    landing_slot_t slot;
   } issue_t;
-
-  // Packet handed to the cell reader
-  typedef struct packed {
-    module_id_t     module_id;
-    cell_t          header_cell0;
-    cell_t          header_cell1;
-    logic           two_headers;
-    cell_bytes_t    first_bytes;
-    cell_bytes_t    second_bytes;
-    cell_t          payload_head;
-    payload_cells_t payload_cells;
-    cell_bytes_t    last_bytes;
-  } packet_t;
-
-  // Read steps of one packet
-  typedef enum logic [1:0] {
-    STEP_HEADER0 = 2'd0,
-    STEP_HEADER1 = 2'd1,
-    STEP_PAYLOAD = 2'd2
-  } step_t;
-
-  // Tag carried with a cell read
-  typedef struct packed {
-    port_t       output_port;
-    module_id_t  module_id;
-    cell_bytes_t bytes;
-    logic        last;
-    logic        chain;
-  } read_tag_t;
-
-  // Cell as the output stream receives it
-  typedef struct packed {
-    module_id_t        module_id;
-    cell_bytes_t       bytes;
-    logic              last;
-    logic [CELL_W-1:0] data;
-  } cell_data_t;
 
 endpackage

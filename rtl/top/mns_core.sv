@@ -139,6 +139,15 @@ module mns_core
   logic          [            CELL_W-1:0] read_data;
   cell_t                                  read_next;
 
+  // Egress launch, not yet connected
+  logic                                   egress_maint_ready;
+  ahead_t                                 egress_ahead;
+  logic          [          WINDOW_W-1:0] egress_window;
+  window_len_t                            egress_window_len;
+  hv_side_t                               egress_side;
+  egress_meta_t                           egress_meta;
+  logic                                   unused_egress;
+
   // Buffer status
   cell_count_t                            free_cells;
   cell_count_t                            reserved_cells;
@@ -333,36 +342,49 @@ module mns_core
 
   // Egress
   mns_egress #(
-      .N_OUTPUTS(N_OUTPUTS),
-      .OUT_BYTES(OUT_BYTES)
+      .N_OUTPUTS(N_OUTPUTS)
   ) u_egress (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_init_done      (o_init_done),
-      .i_cfg            (cfg_bus),
-      .i_enq_valid      (enq_valid),
-      .i_enq            (enq),
-      .o_read_valid     (read_valid),
-      .o_read_cell      (read_cell),
-      .o_read_release   (read_release),
-      .o_read_module    (read_module),
-      .i_read_ready     (read_ready),
-      .i_read_data_valid(read_data_valid),
-      .i_read_data      (read_data),
-      .i_read_next      (read_next),
-      .o_tx_tvalid      (o_tx_tvalid),
-      .i_tx_tready      (i_tx_tready),
-      .o_tx_tdata       (o_tx_tdata),
-      .o_tx_tkeep       (o_tx_tkeep),
-      .o_tx_tlast       (o_tx_tlast),
-      .o_tx_tdest       (o_tx_tdest),
-      .i_credit_valid   (i_credit_valid),
-      .o_credit_ready   (o_credit_ready),
-      .i_credit_queue   (i_credit_queue),
-      .i_credit_count   (i_credit_count),
-      .o_tx_event       (tx_event),
-      .o_init_done      (unit_init_done[4])
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_init_done         (o_init_done),
+      .i_cfg               (cfg_bus),
+      .i_enq_valid         (enq_valid),
+      .i_enq               (enq),
+      .i_credit_valid      (i_credit_valid),
+      .o_credit_ready      (o_credit_ready),
+      .i_credit_queue      (i_credit_queue),
+      .i_credit_count      (i_credit_count),
+      .i_drop_mode         (drop_mode),
+      .o_read_valid        (read_valid),
+      .o_read_cell         (read_cell),
+      .o_read_release      (read_release),
+      .o_read_module       (read_module),
+      .i_read_ready        (read_ready),
+      .i_read_data_valid   (read_data_valid),
+      .i_read_data         (read_data),
+      .i_module_usage      ('0),
+      .i_egress_maint_valid(1'b0),
+      .i_egress_maint      ('0),
+      .o_egress_maint_ready(egress_maint_ready),
+      .o_ahead             (egress_ahead),
+      .o_window            (egress_window),
+      .o_window_len        (egress_window_len),
+      .o_side              (egress_side),
+      .o_meta              (egress_meta),
+      .i_land              ('0),
+      .i_slot_free         ('0),
+      .o_init_done         (unit_init_done[4])
   );
+
+  // The transmit streams wait for the landing unit
+  assign o_tx_tvalid = '0;
+  assign o_tx_tdata = '0;
+  assign o_tx_tkeep = '0;
+  assign o_tx_tlast = '0;
+  assign o_tx_tdest = '0;
+  assign tx_event = '0;
+  assign unused_egress = ^{i_tx_tready, read_next, egress_maint_ready, egress_ahead, egress_window,
+                           egress_window_len, egress_side, egress_meta};
 
   // Configuration controller
   mns_cfg #(
