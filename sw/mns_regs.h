@@ -61,6 +61,7 @@
 #define MNS_ERR_INJECT_RES_SHIFT    0u
 #define MNS_ERR_INJECT_STAGE_MASK   0x00000700u
 #define MNS_ERR_INJECT_STAGE_SHIFT  8u
+#define MNS_ERR_INJECT_EGRESS       0x00000800u
 #define MNS_ERR_INJECT_SINGLE       0x00010000u
 #define MNS_ERR_INJECT_DOUBLE       0x00020000u
 #define MNS_ERR_INJECT_ARM          0x80000000u
@@ -82,6 +83,12 @@
 #define MNS_MGMT_MISSING_LAST       8u
 #define MNS_MGMT_START_IN_RECORD    9u
 #define MNS_MGMT_MISSING_START      10u
+#define MNS_MGMT_EGRESS_STAGE       11u
+#define MNS_MGMT_BANK_BUSY          12u
+
+/* Cycles a held record may wait before it is refused */
+#define MNS_BANK_HOLD_LIMIT         0x006Cu
+#define MNS_BANK_HOLD_LIMIT_MASK    0x000FFFFFu
 
 /* Sync */
 #define MNS_SYNC_COUNT              0x0044u
@@ -156,7 +163,9 @@
 #define MNS_CTR_TX_PACKETS          2u
 #define MNS_CTR_TX_BYTES            3u
 #define MNS_CTR_DROP(reason)        (3u + (reason))
-#define MNS_N_COUNTERS              21u
+#define MNS_CTR_EGRESS_RELOADING    21u
+#define MNS_CTR_EGRESS_DROP(reason) (10u + (reason))
+#define MNS_N_COUNTERS              27u
 #define MNS_N_MODULES               33u
 
 #endif /* MNS_REGS_H */

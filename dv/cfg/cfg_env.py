@@ -31,8 +31,8 @@ def record_words(header: m.Header, words=()) -> list[tuple[int, int, int]]:
     return items
 
 
-def write_record(res, index, words=(), module=0, bank=0, stage=0):
-    header = m.Header(m.OP_WRITE, res, stage, module, bank, index, len(words))
+def write_record(res, index, words=(), module=0, bank=0, stage=0, egress=0):
+    header = m.Header(m.OP_WRITE, res, stage, module, bank, index, len(words), egress=egress)
     return record_words(header, list(words))
 
 
@@ -70,6 +70,8 @@ class CfgEnv:
         # Observations
         self.cfg_seen: list[tuple[int, dict]] = []
         self.maint_seen: list[tuple[int, int, dict]] = []
+        self.egress_maint_seen: list[tuple[int, int, dict]] = []
+        self.refused: list[int] = []
         self.flips_seen: list[tuple[int, int, int]] = []
         self.drops_seen: list[tuple[int, int, int]] = []
         self.irq_changes: list[tuple[int, int]] = []
@@ -84,6 +86,11 @@ class CfgEnv:
         self.bad_event_rate = 0.0
         self.maint_ready_rate = 1.0
         self.maint_ready = 1
+        self.egress_maint_ready_rate = 1.0
+        self.egress_maint_ready = 1
+        self.bank_queue: list[list[tuple[int, int] | None]] = []
+        self.bank_seen: list[tuple[int, int, int, int]] = []
+        self.expect_refused: list[int] = []
         self.ecc_queue: list[list[dict | None]] = []
         self.ecc_before_write = None
         self.ecc_with_write_cycle = None
@@ -106,13 +113,18 @@ class CfgEnv:
 
     def _drive_idle(self):
         dut = self.dut
-        for name in ("rx", "tx", "drop_ingress", "drop_pipe"):
+        for name in ("rx", "tx", "drop_ingress", "drop_pipe", "drop_egress"):
             getattr(dut, f"{name}_valid").value = 0
             getattr(dut, f"{name}_module").value = 0
         dut.rx_bytes.value = 0
         dut.tx_bytes.value = 0
         dut.drop_ingress_reason.value = 0
         dut.drop_pipe_reason.value = 0
+        dut.drop_egress_reason.value = 0
+        dut.bank_valid.value = 0
+        dut.bank_module.value = 0
+        dut.bank_bank.value = 0
+        dut.egress_maint_ready.value = 1
         for name in ("single", "double", "module_valid", "module", "ram", "row"):
             getattr(dut, f"ecc_{name}").value = 0
         dut.maint_ready.value = 1
@@ -135,6 +147,10 @@ class CfgEnv:
         self.effects = []
         self.cfg_seen = []
         self.maint_seen = []
+        self.egress_maint_seen = []
+        self.refused = []
+        self.expect_refused = []
+        self.bank_seen = []
         self.flips_seen = []
         self.drops_seen = []
 
@@ -186,12 +202,15 @@ class CfgEnv:
         last_drop = None
         last_irq = None
         maint_open = False
+        egress_open = False
+        egress_first = 0
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
             if self.in_reset:
                 last_bank = last_drop = last_irq = None
                 maint_open = False
+                egress_open = False
                 continue
             cycle = self.cycle
 
@@ -204,6 +223,7 @@ class CfgEnv:
                     (
                         cycle,
                         dict(
+                            egress=int(dut.cfg_egress.value),
                             res=int(dut.cfg_res.value),
                             stage=int(dut.cfg_stage.value),
                             module=int(dut.cfg_module.value),
@@ -235,6 +255,29 @@ class CfgEnv:
                                 data=int(dut.maint_data.value),
                                 inject_single=int(dut.maint_inject_single.value),
                                 inject_double=int(dut.maint_inject_double.value),
+                            ),
+                        )
+                    )
+
+            # Egress maintenance slot
+            if int(dut.egress_maint_valid.value):
+                if not egress_open:
+                    egress_open = True
+                    egress_first = cycle
+                if self.egress_maint_ready:
+                    egress_open = False
+                    self.egress_maint_seen.append(
+                        (
+                            egress_first,
+                            cycle,
+                            dict(
+                                op=int(dut.egress_maint_op.value),
+                                stage=int(dut.egress_maint_stage.value),
+                                alu=int(dut.egress_maint_alu.value),
+                                addr=int(dut.egress_maint_addr.value),
+                                data=int(dut.egress_maint_data.value),
+                                inject_single=int(dut.egress_maint_inject_single.value),
+                                inject_double=int(dut.egress_maint_inject_double.value),
                             ),
                         )
                     )
@@ -280,10 +323,23 @@ class CfgEnv:
         seq = self.record_count
         self.record_count += 1
         header = record.header
-        before = (len(self.seq.cfg_writes), len(self.seq.maint_writes), len(self.seq.bank_flips), len(self.seq.drop_changes))
+        if self.expect_refused and self.expect_refused[0] == record.header_word:
+            # The test holds this record past the limit, so it is logged and has no effect
+            self.expect_refused.pop(0)
+            self.refused.append(seq)
+            self.expected_errors.append((m.ERR_BANK_BUSY, record.header_word))
+            self.effects.append((seq, "refused", header))
+            return
+        seq_model = self.seq
+
+        def sizes():
+            return (len(seq_model.cfg_writes), len(seq_model.maint_writes), len(seq_model.egress_maint_writes),
+                    len(seq_model.bank_flips), len(seq_model.drop_changes))
+
+        before = sizes()
         self.seq.apply(record)
-        after = (len(self.seq.cfg_writes), len(self.seq.maint_writes), len(self.seq.bank_flips), len(self.seq.drop_changes))
-        kinds = ("cfg", "maint", "flip", "drop")
+        after = sizes()
+        kinds = ("cfg", "maint", "emaint", "flip", "drop")
         kind = next((k for k, b, a in zip(kinds, before, after) if a != b), None)
         if kind is None and header.opcode == m.OP_DROP_ON:
             kind = "drain"
@@ -329,8 +385,34 @@ class CfgEnv:
         else:
             dut.drop_pipe_valid.value = 0
 
+        if rate and rng.random() < rate:
+            module = module_id()
+            reason = rng.randrange(0, 32) if rng.random() < bad else rng.choice(m.EGRESS_REASONS)
+            dut.drop_egress_valid.value, dut.drop_egress_module.value = 1, module
+            dut.drop_egress_reason.value = reason
+            self.counters.egress_drop(cycle, module, reason)
+        else:
+            dut.drop_egress_valid.value = 0
+
         self.maint_ready = int(rng.random() < self.maint_ready_rate)
         dut.maint_ready.value = self.maint_ready
+        self.egress_maint_ready = int(rng.random() < self.egress_maint_ready_rate)
+        dut.egress_maint_ready.value = self.egress_maint_ready
+
+        # Bank events: enter, ingress leave and egress leave, each (module, bank) or None
+        events = self.bank_queue.pop(0) if self.bank_queue else [None, None, None]
+        valid = modules = banks = 0
+        for port, event in enumerate(events):
+            if event is None:
+                continue
+            module, bank = event
+            valid |= 1 << port
+            modules |= module << (6 * port)
+            banks |= bank << port
+            self.bank_seen.append((cycle, port, module, bank))
+        dut.bank_valid.value = valid
+        dut.bank_module.value = modules
+        dut.bank_bank.value = banks
 
         reports = self.ecc_queue.pop(0) if self.ecc_queue else [None] * N_ECC_SOURCES
         if self.ecc_before_write is not None and self._write_next_cycle():
@@ -441,14 +523,19 @@ class CfgEnv:
         )
         for number, ((_, cycle, seen), expected) in enumerate(zip(self.maint_seen, exp.maint_writes)):
             assert seen == expected, f"maintenance slot {number} in cycle {cycle}: {seen} != {expected}"
+        egress_slots = [seen for _, _, seen in self.egress_maint_seen if seen["op"] == m.MAINT_WRITE]
+        assert egress_slots == exp.egress_maint_writes, (
+            f"egress maintenance writes {egress_slots} != {exp.egress_maint_writes}"
+        )
         flips = [(module, bank) for _, module, bank in self.flips_seen]
         assert flips == exp.bank_flips, f"bank flips {flips} != {exp.bank_flips}"
         drops = [(module, value) for _, module, value in self.drops_seen]
         assert drops == exp.drop_changes, f"drop-mode changes {drops} != {exp.drop_changes}"
         self.log.info(
-            "outputs match the model: %d bus writes, %d maintenance slots, %d flips, %d drop changes",
+            "outputs match the model: %d bus writes, %d + %d maintenance slots, %d flips, %d drop changes",
             len(self.cfg_seen),
             len(self.maint_seen),
+            len(egress_slots),
             len(flips),
             len(drops),
         )
@@ -458,18 +545,22 @@ class CfgEnv:
         queues = {
             "cfg": [cycle for cycle, _ in self.cfg_seen],
             "maint": [first for first, _, _ in self.maint_seen],
+            "emaint": [first for first, _, s in self.egress_maint_seen if s["op"] == m.MAINT_WRITE],
             "flip": [cycle for cycle, _, _ in self.flips_seen],
             "drop": [cycle for cycle, _, _ in self.drops_seen],
         }
-        handshakes = [cycle for _, cycle, _ in self.maint_seen]
+        handshakes = {
+            "maint": [cycle for _, cycle, _ in self.maint_seen],
+            "emaint": [cycle for _, cycle, s in self.egress_maint_seen if s["op"] == m.MAINT_WRITE],
+        }
         positions = {kind: 0 for kind in queues}
         issue = {}
         handshake = {}
         for seq, kind, _ in self.effects:
             if kind in queues:
                 issue[seq] = queues[kind][positions[kind]]
-                if kind == "maint":
-                    handshake[seq] = handshakes[positions[kind]]
+                if kind in handshakes:
+                    handshake[seq] = handshakes[kind][positions[kind]]
                 positions[kind] += 1
 
         # Records issue in order, at most one per cycle
@@ -498,8 +589,8 @@ class CfgEnv:
                     )
                     checked += 1
                 last_cfg = issue[seq]
-            elif kind == "maint":
-                last_maint = handshake[seq]
+            elif kind in ("maint", "emaint"):
+                last_maint = handshake[seq] if last_maint is None else max(last_maint, handshake[seq])
             elif kind == "flip":
                 flip_cycle = issue[seq]
                 if last_cfg is not None:
@@ -552,6 +643,8 @@ class CfgEnv:
             row, lane, lanes = module, index % 2, 2
         elif index - 3 in m.INGRESS_REASONS:
             bank, row, lane, lanes = counters.u_drop_ingress, module * 11 + index - 4, 0, 1
+        elif index >= 21:
+            bank, row, lane, lanes = counters.u_drop_egress, module * 6 + index - 21, 0, 1
         else:
             bank, row, lane, lanes = counters.u_drop_pipe, module * 6 + index - 15, 0, 1
         width = 64 * lanes

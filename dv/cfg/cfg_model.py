@@ -55,6 +55,26 @@ RESOURCE_ROWS = {
     RES_DEPARSE: 1,
 }
 
+# Egress resources under the egress select (header bit 48)
+EGRESS_RESOURCE_ROWS = {
+    RES_MODULE_ENABLE: 1,
+    RES_PARSE_STATE: 16,
+    RES_PARSE_TRANS: 32,
+    RES_KEY_EXTRACT: 1,
+    RES_KEY_MASK: 1,
+    RES_SEGMENT: 1,
+    RES_VLIW: 16,
+    RES_EXACT_BUCKET: 512,
+    RES_STASH: 16,
+    RES_TERNARY: 64,
+    RES_ACTION: 2128,
+    RES_STATEFUL: 16384,
+    RES_DEPARSE: 1,
+}
+STAGE_RESOURCES = range(RES_KEY_EXTRACT, RES_STATEFUL + 1)
+N_EGRESS_STAGES = 4
+EGRESS_STATEFUL_WORDS = 8192
+
 N_MODULES = 33
 MAX_WORDS = 16
 
@@ -74,6 +94,11 @@ ERR_EARLY_LAST = 7
 ERR_MISSING_LAST = 8
 ERR_START_IN_RECORD = 9
 ERR_MISSING_START = 10
+ERR_EGRESS_STAGE = 11
+ERR_BANK_BUSY = 12
+
+# Bank hold limit (doc/egress_pipeline.rst, Banks, commit and drop mode)
+BANK_HOLD_LIMIT_RESET = 4096
 
 # Maintenance slot opcode
 MAINT_WRITE = 1
@@ -91,9 +116,11 @@ class Header:
     index: int = 0
     length: int = 0
     reserved: int = 0  # OR-ed into the reserved bit positions as given
+    egress: int = 0
 
     def pack(self) -> int:
         word = (self.opcode & 0xF) << 60
+        word |= (self.egress & 1) << 48
         word |= (self.res & 0xFF) << 52
         word |= (self.stage & 0x7) << 45
         word |= (self.module & 0x3F) << 39
@@ -113,10 +140,15 @@ class Header:
             index=(word >> 16) & 0xFFFF,
             length=word & 0x1F,
             reserved=word & RESERVED_MASK,
+            egress=(word >> 48) & 1,
         )
 
 
-RESERVED_MASK = (0xF << 48) | (0x3F << 32) | (0x7FF << 5)
+RESERVED_MASK = (0x7 << 49) | (0x3F << 32) | (0x7FF << 5)
+
+
+def resource_rows(header: "Header") -> dict:
+    return EGRESS_RESOURCE_ROWS if header.egress else RESOURCE_ROWS
 
 
 def header_error(word: int) -> int:
@@ -129,13 +161,21 @@ def header_error(word: int) -> int:
         return ERR_RESERVED_BITS
     if header.module >= N_MODULES:
         return ERR_BAD_MODULE
-    if write and header.res not in RESOURCE_ROWS:
+    rows = resource_rows(header)
+    if write and header.res not in rows:
         return ERR_BAD_RESOURCE
     if header.length > MAX_WORDS or (not write and header.length != 0):
         return ERR_BAD_LENGTH
-    if write and header.index >= RESOURCE_ROWS[header.res]:
+    if write and header.index >= rows[header.res]:
         return ERR_BAD_INDEX
     return 0
+
+
+def egress_stage_error(word: int) -> bool:
+    """Cause 11, checked after the framing of the header word."""
+    header = Header.unpack(word)
+    return (header.opcode == OP_WRITE and bool(header.egress) and header.res in STAGE_RESOURCES
+            and header.stage >= N_EGRESS_STAGES)
 
 
 @dataclass
@@ -173,16 +213,18 @@ class DecoderModel:
         if cause:
             out.append(("error", cause, word))
             self.state = "discard"
-        elif header.length == 0:
-            if last:
-                out.append(("record", Record(word, [])))
-                self.state = "header"
-            else:
-                out.append(("error", ERR_MISSING_LAST, word))
-                self.state = "discard"
-        elif last:
+        elif header.length == 0 and not last:
+            out.append(("error", ERR_MISSING_LAST, word))
+            self.state = "discard"
+        elif header.length != 0 and last:
             out.append(("error", ERR_EARLY_LAST, word))
             self.state = "discard"
+        elif egress_stage_error(word):
+            out.append(("error", ERR_EGRESS_STAGE, word))
+            self.state = "discard"
+        elif header.length == 0:
+            out.append(("record", Record(word, [])))
+            self.state = "header"
         else:
             self.header_word = word
             self.words = []
@@ -220,11 +262,13 @@ class Injection:
     stage: int = 0
     single: bool = False
     double: bool = False
+    egress: bool = False
 
     def word(self) -> int:
         return (
             (self.res & 0xFF)
             | (self.stage & 7) << 8
+            | int(self.egress) << 11
             | int(self.single) << 16
             | int(self.double) << 17
             | int(self.armed) << 31
@@ -238,6 +282,7 @@ class Injection:
             stage=word >> 8 & 7,
             single=bool(word >> 16 & 1),
             double=bool(word >> 17 & 1),
+            egress=bool(word >> 11 & 1),
         )
 
 
@@ -247,6 +292,7 @@ class SequencerModel:
     def __init__(self):
         self.cfg_writes: list[dict] = []
         self.maint_writes: list[dict] = []
+        self.egress_maint_writes: list[dict] = []
         self.bank_flips: list[tuple[int, int]] = []
         self.drop_changes: list[tuple[int, int]] = []
         self.active_bank = [0] * N_MODULES
@@ -257,7 +303,7 @@ class SequencerModel:
 
     def _inject(self, header: Header) -> tuple[int, int]:
         inj = self.injection
-        if inj.armed and header.res == inj.res and header.stage == inj.stage:
+        if inj.armed and header.res == inj.res and header.stage == inj.stage and header.egress == inj.egress:
             inj.armed = False
             return int(inj.single and not inj.double), int(inj.double)
         return 0, 0
@@ -266,7 +312,19 @@ class SequencerModel:
         header = record.header
         if header.opcode == OP_WRITE:
             single, double = self._inject(header)
-            if header.res == RES_STATEFUL:
+            if header.res == RES_STATEFUL and header.egress:
+                self.egress_maint_writes.append(
+                    dict(
+                        op=MAINT_WRITE,
+                        stage=header.stage,
+                        alu=header.index >> 13 & 1,
+                        addr=header.index & 0x1FFF,
+                        data=record.data & 0xFFFFFFFF,
+                        inject_single=single,
+                        inject_double=double,
+                    )
+                )
+            elif header.res == RES_STATEFUL:
                 self.maint_writes.append(
                     dict(
                         op=MAINT_WRITE,
@@ -281,6 +339,7 @@ class SequencerModel:
             else:
                 self.cfg_writes.append(
                     dict(
+                        egress=header.egress,
                         res=header.res,
                         stage=header.stage,
                         module=header.module,
@@ -309,13 +368,18 @@ CTR_RX_PACKETS = 0
 CTR_RX_BYTES = 1
 CTR_TX_PACKETS = 2
 CTR_TX_BYTES = 3
-N_COUNTERS = 21
+N_COUNTERS = 27
 INGRESS_REASONS = range(1, 12)
 PIPE_REASONS = range(12, 18)
+EGRESS_REASONS = (3, 12, 13, 14, 15, 16)
 
 
 def drop_index(reason: int) -> int:
     return 3 + reason
+
+
+def egress_drop_index(reason: int) -> int:
+    return 21 + EGRESS_REASONS.index(reason)
 
 
 class CounterModel:
@@ -341,6 +405,10 @@ class CounterModel:
     def drop(self, cycle, module, reason, reasons):
         if module < N_MODULES and reason in reasons:
             self.add(cycle, module, drop_index(reason), 1)
+
+    def egress_drop(self, cycle, module, reason):
+        if module < N_MODULES and reason in EGRESS_REASONS:
+            self.add(cycle, module, egress_drop_index(reason), 1)
 
     def value(self, module: int, index: int, last_cycle: int | None = None) -> int:
         total = self.preset.get((module, index), 0)
@@ -382,6 +450,7 @@ REG_DROP_MODE_LO = 0x05C
 REG_DROP_MODE_HI = 0x060
 REG_COMMIT_PENDING_LO = 0x064
 REG_COMMIT_PENDING_HI = 0x068
+REG_BANK_HOLD_LIMIT = 0x06C
 
 IRQ_COMMIT_DONE = 1 << 0
 IRQ_ECC_DOUBLE = 1 << 1
@@ -492,7 +561,7 @@ REGISTERS = [
     ("ECC_DOUBLE_HI", REG_ECC_DOUBLE_HI, "W1C", 0, 0x1),
     ("ECC_CORRECTED", REG_ECC_CORRECTED, "RO", 0, 0),
     ("ECC_LOG", REG_ECC_LOG, "RO", 0, 0),
-    ("ERR_INJECT", REG_ERR_INJECT, "RW", 0, 0x800307FF),
+    ("ERR_INJECT", REG_ERR_INJECT, "RW", 0, 0x80030FFF),
     ("MGMT_ERROR_COUNT", REG_MGMT_ERROR_COUNT, "RO", 0, 0),
     ("MGMT_ERROR_HEADER_LO", REG_MGMT_ERROR_HEADER_LO, "RO", 0, 0),
     ("MGMT_ERROR_HEADER_HI", REG_MGMT_ERROR_HEADER_HI, "RO", 0, 0),
@@ -507,6 +576,7 @@ REGISTERS = [
     ("DROP_MODE_HI", REG_DROP_MODE_HI, "RO", 0, 0),
     ("COMMIT_PENDING_LO", REG_COMMIT_PENDING_LO, "RO", 0, 0),
     ("COMMIT_PENDING_HI", REG_COMMIT_PENDING_HI, "RO", 0, 0),
+    ("BANK_HOLD_LIMIT", REG_BANK_HOLD_LIMIT, "RW", BANK_HOLD_LIMIT_RESET, 0xFFFFF),
     ("SCRUB_CONTROL", REG_SCRUB_CONTROL, "RW", 0, 0x1),
     ("SCRUB_INTERVAL", REG_SCRUB_INTERVAL, "RW", SCRUB_INTERVAL_RESET, 0xFFFF),
     ("SCRUB_SELECT", REG_SCRUB_SELECT, "RW", SCRUB_SELECT_RESET, SCRUB_SELECT_RESET),

@@ -275,7 +275,7 @@ async def test_malformed_records(dut):
     for opcode in (0, 6, 15):
         word = H(opcode=opcode, module=1).pack()
         cases.append((f"opcode {opcode}", [(word, 1, 1)], m.ERR_BAD_OPCODE, word))
-    for bit in (48, 51, 32, 37, 5, 15):
+    for bit in (49, 51, 32, 37, 5, 15):
         word = H(m.OP_WRITE, m.RES_VNI_MAP, index=1, length=0, reserved=1 << bit).pack()
         cases.append((f"reserved bit {bit}", [(word, 1, 1)], m.ERR_RESERVED_BITS, word))
     for module in (33, 63):
@@ -674,7 +674,7 @@ async def test_register_access(dut):
     await env.write(m.REG_ERR_INJECT, 0)
 
     # Unmapped offsets answer SLVERR, counters are read-only
-    for offset in (0x006C, 0x00A0, 0x0128, 0x0168, 0x0FFC, 0x10A8, 0x10FC, 0x3100, 0x3000 + 21 * 8, 0xFFFC):
+    for offset in (0x0070, 0x00A0, 0x0128, 0x0168, 0x0FFC, 0x10D8, 0x10FC, 0x3100, 0x3000 + 27 * 8, 0xFFFC):
         assert not m.is_mapped(offset)
         assert await env.read(offset, AxiResp.SLVERR) == 0
         await env.write(offset, 1, AxiResp.SLVERR)

@@ -40,6 +40,7 @@ module tb_cfg
 
     // Configuration bus, flattened
     output logic                   cfg_valid,
+    output logic                   cfg_egress,
     output logic [            7:0] cfg_res,
     output logic [    STAGE_W-1:0] cfg_stage,
     output logic [   MODULE_W-1:0] cfg_module,
@@ -62,15 +63,27 @@ module tb_cfg
     output logic                       maint_inject_single,
     output logic                       maint_inject_double,
 
+    // Egress maintenance slot, flattened
+    output logic                       egress_maint_valid,
+    input  logic                       egress_maint_ready,
+    output logic [                1:0] egress_maint_op,
+    output logic [        STAGE_W-1:0] egress_maint_stage,
+    output logic                       egress_maint_alu,
+    output logic [STATEFUL_ADDR_W-1:0] egress_maint_addr,
+    output logic [               31:0] egress_maint_data,
+    output logic                       egress_maint_inject_single,
+    output logic                       egress_maint_inject_double,
+
     // Scrub bus
-    output logic                       scrub_req_valid,
-    output logic [                3:0] scrub_req_class,
-    output logic [        STAGE_W-1:0] scrub_req_stage,
-    output logic [    CFG_INDEX_W-1:0] scrub_req_row,
-    input  logic                       scrub_rsp_valid,
-    input  logic                       scrub_rsp_single,
-    input  logic                       scrub_rsp_double,
-    input  logic [   SCRUB_DATA_W-1:0] scrub_rsp_data,
+    output logic                    scrub_req_valid,
+    output logic                    scrub_req_egress,
+    output logic [             3:0] scrub_req_class,
+    output logic [     STAGE_W-1:0] scrub_req_stage,
+    output logic [ CFG_INDEX_W-1:0] scrub_req_row,
+    input  logic                    scrub_rsp_valid,
+    input  logic                    scrub_rsp_single,
+    input  logic                    scrub_rsp_double,
+    input  logic [SCRUB_DATA_W-1:0] scrub_rsp_data,
 
     // Events
     input  logic                                       rx_valid,
@@ -85,6 +98,12 @@ module tb_cfg
     input  logic                                       drop_pipe_valid,
     input  logic [      MODULE_W-1:0]                  drop_pipe_module,
     input  logic [               4:0]                  drop_pipe_reason,
+    input  logic                                       drop_egress_valid,
+    input  logic [      MODULE_W-1:0]                  drop_egress_module,
+    input  logic [               4:0]                  drop_egress_reason,
+    input  logic [               2:0]                  bank_valid,
+    input  logic [               2:0][   MODULE_W-1:0] bank_module,
+    input  logic [               2:0]                  bank_bank,
     input  logic [ N_ECC_SOURCES-1:0]                  ecc_single,
     input  logic [ N_ECC_SOURCES-1:0]                  ecc_double,
     input  logic [ N_ECC_SOURCES-1:0]                  ecc_module_valid,
@@ -98,15 +117,18 @@ module tb_cfg
     input  logic [  CELL_COUNT_W-1:0]                  buffer_held_cells
 );
 
-  cfg_wr_t                       cfg;
-  maint_t                        maint;
-  scrub_req_t                    scrub_req;
-  scrub_rsp_t                    scrub_rsp;
-  count_ev_t                     rx_event;
-  count_ev_t                     tx_event;
-  drop_ev_t                      drop_event_ingress;
-  drop_ev_t                      drop_event_pipe;
-  ecc_ev_t   [N_ECC_SOURCES-1:0] ecc;
+  cfg_wr_t                        cfg;
+  maint_t                         maint;
+  maint_t                         egress_maint;
+  drop_ev_t                       drop_event_egress;
+  bank_ev_t   [              2:0] bank_event;
+  scrub_req_t                     scrub_req;
+  scrub_rsp_t                     scrub_rsp;
+  count_ev_t                      rx_event;
+  count_ev_t                      tx_event;
+  drop_ev_t                       drop_event_ingress;
+  drop_ev_t                       drop_event_pipe;
+  ecc_ev_t    [N_ECC_SOURCES-1:0] ecc;
 
   // Pack events
   assign rx_event = '{valid: rx_valid, module_id: rx_module, bytes: rx_bytes};
@@ -121,6 +143,21 @@ module tb_cfg
           module_id: drop_pipe_module,
           reason: drop_reason_t'(drop_pipe_reason)
       };
+
+  assign drop_event_egress = '{
+          valid: drop_egress_valid,
+          module_id: drop_egress_module,
+          reason: drop_reason_t'(drop_egress_reason)
+      };
+
+  // Bank events: 0 enter, 1 ingress leave, 2 egress leave
+  for (genvar port = 0; port < 3; port++) begin : g_bank
+    assign bank_event[port] = '{
+            valid: bank_valid[port],
+            module_id: bank_module[port],
+            bank: bank_bank[port]
+        };
+  end
 
   for (genvar source = 0; source < N_ECC_SOURCES; source++) begin : g_ecc
     assign ecc[source] = '{
@@ -141,26 +178,35 @@ module tb_cfg
       };
 
   // Unpack outputs
-  assign scrub_req_valid     = scrub_req.valid;
-  assign scrub_req_class     = scrub_req.ram_class;
-  assign scrub_req_stage     = scrub_req.stage;
-  assign scrub_req_row       = scrub_req.row;
-  assign cfg_valid           = cfg.valid;
-  assign cfg_res             = cfg.res;
-  assign cfg_stage           = cfg.stage;
-  assign cfg_module          = cfg.module_id;
-  assign cfg_bank            = cfg.bank;
-  assign cfg_index           = cfg.index;
-  assign cfg_inject_single   = cfg.inject_single;
-  assign cfg_inject_double   = cfg.inject_double;
-  assign cfg_data            = cfg.data;
-  assign maint_op            = maint.op;
-  assign maint_stage         = maint.stage;
-  assign maint_alu           = maint.alu;
-  assign maint_addr          = maint.addr;
-  assign maint_data          = maint.data;
+  assign scrub_req_valid = scrub_req.valid;
+  assign scrub_req_egress = scrub_req.egress;
+  assign scrub_req_class = scrub_req.ram_class;
+  assign scrub_req_stage = scrub_req.stage;
+  assign scrub_req_row = scrub_req.row;
+  assign cfg_valid = cfg.valid;
+  assign cfg_egress = cfg.egress;
+  assign cfg_res = cfg.res;
+  assign cfg_stage = cfg.stage;
+  assign cfg_module = cfg.module_id;
+  assign cfg_bank = cfg.bank;
+  assign cfg_index = cfg.index;
+  assign cfg_inject_single = cfg.inject_single;
+  assign cfg_inject_double = cfg.inject_double;
+  assign cfg_data = cfg.data;
+  assign maint_op = maint.op;
+  assign maint_stage = maint.stage;
+  assign maint_alu = maint.alu;
+  assign maint_addr = maint.addr;
+  assign maint_data = maint.data;
   assign maint_inject_single = maint.inject_single;
   assign maint_inject_double = maint.inject_double;
+  assign egress_maint_op = egress_maint.op;
+  assign egress_maint_stage = egress_maint.stage;
+  assign egress_maint_alu = egress_maint.alu;
+  assign egress_maint_addr = egress_maint.addr;
+  assign egress_maint_data = egress_maint.data;
+  assign egress_maint_inject_single = egress_maint.inject_single;
+  assign egress_maint_inject_double = egress_maint.inject_double;
 
   mns_cfg #(
       .N_ECC_SOURCES (N_ECC_SOURCES),
@@ -199,12 +245,19 @@ module tb_cfg
       .o_maint_valid          (maint_valid),
       .o_maint                (maint),
       .i_maint_ready          (maint_ready),
+      .o_egress_maint_valid   (egress_maint_valid),
+      .o_egress_maint         (egress_maint),
+      .i_egress_maint_ready   (egress_maint_ready),
       .o_scrub_req            (scrub_req),
       .i_scrub_rsp            (scrub_rsp),
       .i_rx_event             (rx_event),
       .i_tx_event             (tx_event),
       .i_drop_event_ingress   (drop_event_ingress),
       .i_drop_event_pipe      (drop_event_pipe),
+      .i_drop_event_egress    (drop_event_egress),
+      .i_bank_enter           (bank_event[0]),
+      .i_bank_leave_ingress   (bank_event[1]),
+      .i_bank_leave_egress    (bank_event[2]),
       .i_ecc                  (ecc),
       .i_unit_init_done       (unit_init_done),
       .o_init_done            (init_done),

@@ -31,6 +31,7 @@ def test_offsets_match_model():
     assert values["MNS_COUNTER_INDEX_STRIDE"] == m.counter_address(0, 1) - m.counter_address(0, 0)
     assert values["MNS_COUNTER_HIGH"] == m.counter_address(0, 0, high=True) - m.counter_address(0, 0)
     assert values["MNS_N_COUNTERS"] == m.N_COUNTERS
+    assert values["MNS_CTR_EGRESS_RELOADING"] == m.egress_drop_index(3)
     assert values["MNS_N_MODULES"] == m.N_MODULES
 
 
@@ -54,11 +55,15 @@ def test_fields_match_model():
     assert (inj & values["MNS_ERR_INJECT_STAGE_MASK"]) >> values["MNS_ERR_INJECT_STAGE_SHIFT"] == 5
     mask = values["MNS_ERR_INJECT_SINGLE"] | values["MNS_ERR_INJECT_DOUBLE"] | values["MNS_ERR_INJECT_ARM"]
     assert inj & mask == mask
+    egress = m.Injection(egress=True).word()
+    assert egress == values["MNS_ERR_INJECT_EGRESS"]
+    assert values["MNS_BANK_HOLD_LIMIT_MASK"] == dict((r[0], r[4]) for r in m.REGISTERS)["BANK_HOLD_LIMIT"]
     causes = {"BAD_OPCODE": m.ERR_BAD_OPCODE, "RESERVED_BITS": m.ERR_RESERVED_BITS,
               "BAD_MODULE": m.ERR_BAD_MODULE, "BAD_RESOURCE": m.ERR_BAD_RESOURCE,
               "BAD_LENGTH": m.ERR_BAD_LENGTH, "BAD_INDEX": m.ERR_BAD_INDEX, "EARLY_LAST": m.ERR_EARLY_LAST,
               "MISSING_LAST": m.ERR_MISSING_LAST, "START_IN_RECORD": m.ERR_START_IN_RECORD,
-              "MISSING_START": m.ERR_MISSING_START}
+              "MISSING_START": m.ERR_MISSING_START, "EGRESS_STAGE": m.ERR_EGRESS_STAGE,
+              "BANK_BUSY": m.ERR_BANK_BUSY}
     for name, code in causes.items():
         assert values[f"MNS_MGMT_{name}"] == code, name
 
@@ -95,7 +100,9 @@ def test_header_compiles(tmp_path):
     source = tmp_path / "check.c"
     source.write_text(
         '#include "mns_regs.h"\n'
-        "_Static_assert(MNS_COUNTER(32, MNS_CTR_DROP(17)) == 0x30A0u, \"last counter\");\n"
+        "_Static_assert(MNS_COUNTER(32, MNS_CTR_DROP(17)) == 0x30A0u, \"last ingress counter\");\n"
+        "_Static_assert(MNS_COUNTER(32, MNS_CTR_EGRESS_RELOADING) == 0x30A8u, \"egress reloading\");\n"
+        "_Static_assert(MNS_COUNTER(32, MNS_CTR_EGRESS_DROP(16)) + 7u == 0x30D7u, \"end of the map\");\n"
         "int main(void) { return 0; }\n"
     )
     subprocess.run([compiler, "-std=c11", "-Wall", "-Werror", "-I", str(HEADER.parent), "-c", str(source),

@@ -84,12 +84,32 @@ module mns_cfg_decoder_check
     endcase
   endfunction
 
+  // Rows of each egress resource code, zero for a code without an egress table
+  function automatic int unsigned egress_table_depth(logic [7:0] code);
+    case (code)
+      8'h04:   return 1;
+      8'h10:   return 16;
+      8'h11:   return 32;
+      8'h20:   return 1;
+      8'h21:   return 1;
+      8'h22:   return 1;
+      8'h23:   return 16;
+      8'h24:   return 512;
+      8'h25:   return 16;
+      8'h26:   return 64;
+      8'h27:   return 2128;
+      8'h28:   return 16384;
+      8'h30:   return 1;
+      default: return 0;
+    endcase
+  endfunction
+
   // Cause of a malformed header word, lowest code first
   function automatic mgmt_error_t header_cause(record_header_t header, logic last);
     logic        write;
     int unsigned depth;
     write = header.opcode == 4'd1;
-    depth = table_depth(header.res);
+    depth = header.egress ? egress_table_depth(header.res) : table_depth(header.res);
     if (header.opcode < 4'd1 || header.opcode > 4'd5) begin
       return MGMT_BAD_OPCODE;
     end
@@ -113,6 +133,10 @@ module mns_cfg_decoder_check
     end
     if (header.length == '0 && !last) begin
       return MGMT_MISSING_LAST;
+    end
+    if (write && header.egress && header.res >= 8'h20 && header.res <= 8'h28 &&
+        header.stage > 3'd3) begin
+      return MGMT_EGRESS_STAGE;
     end
     return MGMT_OK;
   endfunction

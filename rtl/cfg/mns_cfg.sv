@@ -46,6 +46,9 @@ module mns_cfg
     output logic                       o_maint_valid,
     output maint_t                     o_maint,
     input  logic                       i_maint_ready,
+    output logic                       o_egress_maint_valid,
+    output maint_t                     o_egress_maint,
+    input  logic                       i_egress_maint_ready,
     output scrub_req_t                 o_scrub_req,
     input  scrub_rsp_t                 i_scrub_rsp,
 
@@ -54,6 +57,10 @@ module mns_cfg
     input  count_ev_t                        i_tx_event,
     input  drop_ev_t                         i_drop_event_ingress,
     input  drop_ev_t                         i_drop_event_pipe,
+    input  drop_ev_t                         i_drop_event_egress,
+    input  bank_ev_t                         i_bank_enter,
+    input  bank_ev_t                         i_bank_leave_ingress,
+    input  bank_ev_t                         i_bank_leave_egress,
     input  ecc_ev_t     [ N_ECC_SOURCES-1:0] i_ecc,
     input  logic        [N_INIT_SOURCES-1:0] i_unit_init_done,
     output logic                             o_init_done,
@@ -63,71 +70,90 @@ module mns_cfg
 );
 
   // Decoder to sequencer
-  logic                                 record_valid;
-  record_header_t                       record_header;
-  logic           [     CFG_DATA_W-1:0] record_data;
-  logic                                 record_take;
-  logic                                 decoder_busy;
-  logic                                 mgmt_error;
-  logic           [               31:0] mgmt_error_count;
-  logic           [  RECORD_WORD_W-1:0] mgmt_error_header;
-  mgmt_error_t                          mgmt_error_cause;
+  logic                                   record_valid;
+  record_header_t                         record_header;
+  logic           [       CFG_DATA_W-1:0] record_data;
+  logic                                   record_take;
+  logic                                   decoder_busy;
+  logic                                   decoder_error;
+  logic           [                 31:0] decoder_error_count;
+  logic           [    RECORD_WORD_W-1:0] decoder_error_header;
+  mgmt_error_t                            decoder_error_cause;
+  logic                                   mgmt_error;
+  logic           [                 31:0] mgmt_error_count;
+  logic           [    RECORD_WORD_W-1:0] mgmt_error_header;
+  mgmt_error_t                            mgmt_error_cause;
+
+  // Holds in front of the sequencer
+  logic                                   sequencer_valid;
+  logic                                   sequencer_take;
+  logic                                   sequencer_free;
+  logic                                   sequencer_inject_armed;
+  logic                                   sequencer_inject_used;
+  logic                                   egress_inject_used;
+  logic           [BANK_HOLD_LIMIT_W-1:0] hold_limit;
+  logic                                   banks_busy;
 
   // Sequencer status
-  logic           [      N_MODULES-1:0] commit_pending;
-  logic           [      N_MODULES-1:0] commit_done;
-  logic                                 sync;
-  logic           [               31:0] sync_count;
-  logic                                 sequencer_busy;
+  logic           [        N_MODULES-1:0] unused_sequencer_pending;
+  logic           [        N_MODULES-1:0] sequencer_commit_done;
+  logic           [        N_MODULES-1:0] commit_pending;
+  logic           [        N_MODULES-1:0] commit_done;
+  logic                                   sync;
+  logic           [                 31:0] sync_count;
+  logic                                   sequencer_busy;
 
   // Control
-  logic                                 mgmt_pause;
-  logic                                 inject_armed;
-  logic           [                7:0] inject_res;
-  logic           [        STAGE_W-1:0] inject_stage;
-  logic                                 inject_single;
-  logic                                 inject_double;
-  logic                                 inject_used;
-  logic                                 sweep_done;
+  logic                                   mgmt_pause;
+  logic                                   inject_armed;
+  logic           [                  7:0] inject_res;
+  logic           [          STAGE_W-1:0] inject_stage;
+  logic                                   inject_egress;
+  logic                                   inject_single;
+  logic                                   inject_double;
+  logic                                   inject_used;
+  logic                                   sweep_done;
 
   // Interrupt block
-  logic           [          N_IRQ-1:0] irq_status;
-  logic           [          N_IRQ-1:0] irq_enable;
-  logic           [          N_IRQ-1:0] irq_status_clear;
-  logic                                 irq_enable_write;
-  logic           [          N_IRQ-1:0] irq_enable_data;
-  logic           [      N_MODULES-1:0] commit_done_flags;
-  logic           [      N_MODULES-1:0] commit_done_clear;
-  logic           [      N_MODULES-1:0] ecc_double_flags;
-  logic           [      N_MODULES-1:0] ecc_double_clear;
-  logic           [               31:0] ecc_corrected_count;
-  ecc_log_t                             ecc_log;
+  logic           [            N_IRQ-1:0] irq_status;
+  logic           [            N_IRQ-1:0] irq_enable;
+  logic           [            N_IRQ-1:0] irq_status_clear;
+  logic                                   irq_enable_write;
+  logic           [            N_IRQ-1:0] irq_enable_data;
+  logic           [        N_MODULES-1:0] commit_done_flags;
+  logic           [        N_MODULES-1:0] commit_done_clear;
+  logic           [        N_MODULES-1:0] ecc_double_flags;
+  logic           [        N_MODULES-1:0] ecc_double_clear;
+  logic           [                 31:0] ecc_corrected_count;
+  ecc_log_t                               ecc_log;
 
   // Scrubber
-  logic                                 write_go;
-  logic           [    AXIL_ADDR_W-1:2] write_addr;
-  logic           [    AXIL_DATA_W-1:0] write_data;
-  logic           [    AXIL_STRB_W-1:0] write_strb;
-  logic           [    AXIL_ADDR_W-1:2] read_addr;
-  logic           [    AXIL_DATA_W-1:0] scrub_value;
-  logic                                 sequencer_maint_valid;
-  maint_t                               sequencer_maint;
-  logic                                 slot_valid;
-  maint_t                               slot;
-  logic                                 slot_taken;
-  logic                                 scrub_corrected;
-  logic                                 scrub_double;
-  module_id_t                           scrub_module;
-  logic                                 scrub_pass;
+  logic                                   write_go;
+  logic           [      AXIL_ADDR_W-1:2] write_addr;
+  logic           [      AXIL_DATA_W-1:0] write_data;
+  logic           [      AXIL_STRB_W-1:0] write_strb;
+  logic           [      AXIL_ADDR_W-1:2] read_addr;
+  logic           [      AXIL_DATA_W-1:0] scrub_value;
+  logic                                   sequencer_maint_valid;
+  maint_t                                 sequencer_maint;
+  logic                                   slot_valid;
+  maint_t                                 slot;
+  logic                                   slot_taken;
+  logic                                   banks_maint_valid;
+  maint_t                                 banks_maint;
+  logic                                   scrub_corrected;
+  logic                                   scrub_double;
+  module_id_t                             scrub_module;
+  logic                                   scrub_pass;
 
   // Counter reads
-  logic                                 counter_read_valid;
-  module_id_t                           counter_read_module;
-  logic           [COUNTER_INDEX_W-1:0] counter_read_index;
-  logic           [      COUNTER_W-1:0] counter_read_data;
+  logic                                   counter_read_valid;
+  module_id_t                             counter_read_module;
+  logic           [  COUNTER_INDEX_W-1:0] counter_read_index;
+  logic           [        COUNTER_W-1:0] counter_read_data;
 
   // Protection bits carry no meaning for this slave
-  logic                                 unused_prot;
+  logic                                   unused_prot;
   assign unused_prot = ^{i_axil_awprot, i_axil_arprot};
 
   mns_cfg_decoder u_decoder (
@@ -143,34 +169,78 @@ module mns_cfg
       .o_record_header(record_header),
       .o_record_data  (record_data),
       .i_record_take  (record_take),
-      .o_error        (mgmt_error),
-      .o_error_count  (mgmt_error_count),
-      .o_error_header (mgmt_error_header),
-      .o_error_cause  (mgmt_error_cause),
+      .o_error        (decoder_error),
+      .o_error_count  (decoder_error_count),
+      .o_error_header (decoder_error_header),
+      .o_error_cause  (decoder_error_cause),
       .o_busy         (decoder_busy)
   );
+
+  mns_cfg_banks u_banks (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_record_valid         (record_valid),
+      .i_record_header        (record_header),
+      .i_record_data          (record_data),
+      .o_record_take          (record_take),
+      .o_sequencer_valid      (sequencer_valid),
+      .i_sequencer_take       (sequencer_take),
+      .i_sequencer_free       (sequencer_free),
+      .i_active_bank          (o_active_bank),
+      .i_sequencer_commit_done(sequencer_commit_done),
+      .i_inject_armed         (inject_armed),
+      .i_inject_res           (inject_res),
+      .i_inject_stage         (inject_stage),
+      .i_inject_egress        (inject_egress),
+      .i_inject_single        (inject_single),
+      .i_inject_double        (inject_double),
+      .o_inject_used          (egress_inject_used),
+      .o_egress_maint_valid   (banks_maint_valid),
+      .o_egress_maint         (banks_maint),
+      .i_egress_maint_ready   (i_egress_maint_ready),
+      .i_bank_enter           (i_bank_enter),
+      .i_bank_leave_ingress   (i_bank_leave_ingress),
+      .i_bank_leave_egress    (i_bank_leave_egress),
+      .i_hold_limit           (hold_limit),
+      .o_commit_pending       (commit_pending),
+      .o_commit_done          (commit_done),
+      .i_decoder_error        (decoder_error),
+      .i_decoder_error_count  (decoder_error_count),
+      .i_decoder_error_header (decoder_error_header),
+      .i_decoder_error_cause  (decoder_error_cause),
+      .o_error                (mgmt_error),
+      .o_error_count          (mgmt_error_count),
+      .o_error_header         (mgmt_error_header),
+      .o_error_cause          (mgmt_error_cause),
+      .o_busy                 (banks_busy)
+  );
+
+  // Injection selects one pipeline, so the sequencer sees it armed only for a record of that one
+  assign sequencer_inject_armed = inject_armed && inject_egress == record_header.egress;
+  assign inject_used = sequencer_inject_used || egress_inject_used;
 
   mns_cfg_sequencer u_sequencer (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_record_valid  (record_valid),
+      .i_record_valid  (sequencer_valid),
       .i_record_header (record_header),
       .i_record_data   (record_data),
-      .o_record_take   (record_take),
-      .i_inject_armed  (inject_armed),
+      .o_record_take   (sequencer_take),
+      .o_free          (sequencer_free),
+      .i_inject_armed  (sequencer_inject_armed),
       .i_inject_res    (inject_res),
       .i_inject_stage  (inject_stage),
       .i_inject_single (inject_single),
       .i_inject_double (inject_double),
-      .o_inject_used   (inject_used),
+      .o_inject_used   (sequencer_inject_used),
       .o_cfg           (o_cfg),
       .o_maint_valid   (sequencer_maint_valid),
       .o_maint         (sequencer_maint),
       .i_maint_ready   (i_maint_ready),
       .o_active_bank   (o_active_bank),
       .o_drop_mode     (o_drop_mode),
-      .o_commit_pending(commit_pending),
-      .o_commit_done   (commit_done),
+      .o_commit_pending(unused_sequencer_pending),
+      .o_commit_done   (sequencer_commit_done),
       .o_sync          (sync),
       .o_sync_count    (sync_count),
       .o_busy          (sequencer_busy)
@@ -200,9 +270,11 @@ module mns_cfg
       .o_inject_armed         (inject_armed),
       .o_inject_res           (inject_res),
       .o_inject_stage         (inject_stage),
+      .o_inject_egress        (inject_egress),
       .o_inject_single        (inject_single),
       .o_inject_double        (inject_double),
       .i_inject_used          (inject_used),
+      .o_hold_limit           (hold_limit),
       .o_write_go             (write_go),
       .o_write_addr           (write_addr),
       .o_write_data           (write_data),
@@ -210,7 +282,7 @@ module mns_cfg
       .o_read_addr            (read_addr),
       .i_scrub_value          (scrub_value),
       .i_init_done            (o_init_done),
-      .i_busy                 (decoder_busy || sequencer_busy),
+      .i_busy                 (decoder_busy || sequencer_busy || banks_busy),
       .i_active_bank          (o_active_bank),
       .i_drop_mode            (o_drop_mode),
       .i_commit_pending       (commit_pending),
@@ -294,6 +366,10 @@ module mns_cfg
       .o_pass_done    (scrub_pass)
   );
 
+  // Egress stateful writes leave on their own port, scrub slots join it later
+  assign o_egress_maint_valid = banks_maint_valid;
+  assign o_egress_maint       = banks_maint;
+
   mns_cfg_counters u_counters (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -301,6 +377,7 @@ module mns_cfg
       .i_tx_event          (i_tx_event),
       .i_drop_event_ingress(i_drop_event_ingress),
       .i_drop_event_pipe   (i_drop_event_pipe),
+      .i_drop_event_egress (i_drop_event_egress),
       .i_read_valid        (counter_read_valid),
       .i_read_module       (counter_read_module),
       .i_read_index        (counter_read_index),

@@ -10,6 +10,7 @@ module mns_cfg_counters
     input  count_ev_t                        i_tx_event,
     input  drop_ev_t                         i_drop_event_ingress,
     input  drop_ev_t                         i_drop_event_pipe,
+    input  drop_ev_t                         i_drop_event_egress,
     input  logic                             i_read_valid,
     input  module_id_t                       i_read_module,
     input  logic       [COUNTER_INDEX_W-1:0] i_read_index,
@@ -23,6 +24,8 @@ module mns_cfg_counters
   localparam int TRAFFIC_ROW_W = $clog2(TRAFFIC_ROWS);
   localparam int INGRESS_ROW_W = $clog2(INGRESS_ROWS);
   localparam int PIPE_ROW_W = $clog2(PIPE_ROWS);
+  localparam int EGRESS_ROWS = N_MODULES * N_EGRESS_REASONS;
+  localparam int EGRESS_ROW_W = $clog2(EGRESS_ROWS);
   localparam int SWEEP_ROW_W = INGRESS_ROW_W;
 
   typedef enum logic [2:0] {
@@ -30,7 +33,8 @@ module mns_cfg_counters
     SEL_RX      = 3'd1,
     SEL_TX      = 3'd2,
     SEL_INGRESS = 3'd3,
-    SEL_PIPE    = 3'd4
+    SEL_PIPE    = 3'd4,
+    SEL_EGRESS  = 3'd5
   } bank_select_t;
 
   // Init sweep
@@ -43,6 +47,12 @@ module mns_cfg_counters
   count_ev_t                                       tx_r;
   drop_ev_t                                        ingress_r;
   drop_ev_t                                        pipe_r;
+  drop_ev_t                                        egress_r;
+  logic                                            egress_valid;
+  logic         [ EGRESS_ROW_W-1:0]                egress_row;
+  logic         [ EGRESS_ROW_W-1:0]                egress_reason_row;
+  logic         [ EGRESS_ROW_W-1:0]                read_egress_row;
+  logic         [    COUNTER_W-1:0]                egress_data;
   logic                                            rx_valid;
   logic                                            tx_valid;
   logic                                            ingress_valid;
@@ -84,6 +94,7 @@ module mns_cfg_counters
       tx_r      <= '0;
       ingress_r <= '0;
       pipe_r    <= '0;
+      egress_r  <= '0;
     end else begin
       rx_r            <= i_rx_event;
       rx_r.valid      <= i_rx_event.valid && sweep_done_r;
@@ -93,6 +104,8 @@ module mns_cfg_counters
       ingress_r.valid <= i_drop_event_ingress.valid && sweep_done_r;
       pipe_r          <= i_drop_event_pipe;
       pipe_r.valid    <= i_drop_event_pipe.valid && sweep_done_r;
+      egress_r        <= i_drop_event_egress;
+      egress_r.valid  <= i_drop_event_egress.valid && sweep_done_r;
     end
   end
 
@@ -105,6 +118,17 @@ module mns_cfg_counters
   assign pipe_valid = pipe_r.valid && pipe_r.module_id <= module_id_t'(OPERATOR_MODULE) &&
       pipe_r.reason >= drop_reason_t'(FIRST_PIPE_REASON) &&
       pipe_r.reason < drop_reason_t'(FIRST_PIPE_REASON + N_PIPE_REASONS);
+  assign egress_valid = egress_r.valid && egress_r.module_id <= module_id_t'(OPERATOR_MODULE) &&
+      (egress_r.reason == drop_reason_t'(EGRESS_RELOAD_REASON) ||
+       (egress_r.reason >= drop_reason_t'(FIRST_EGRESS_PIPE_REASON) &&
+        egress_r.reason <= drop_reason_t'(LAST_EGRESS_PIPE_REASON)));
+
+  // Module reloading takes the first egress row, reasons 12 to 16 the rest
+  assign egress_reason_row = egress_r.reason == drop_reason_t'(EGRESS_RELOAD_REASON) ? '0 :
+      EGRESS_ROW_W'(egress_r.reason) - EGRESS_ROW_W'(FIRST_EGRESS_PIPE_REASON - 1);
+  assign egress_row = EGRESS_ROW_W'(egress_r.module_id) * EGRESS_ROW_W'(N_EGRESS_REASONS) +
+      egress_reason_row;
+
   assign ingress_row = INGRESS_ROW_W'(ingress_r.module_id) * INGRESS_ROW_W'(N_INGRESS_REASONS) +
       INGRESS_ROW_W'(ingress_r.reason) - INGRESS_ROW_W'(FIRST_INGRESS_REASON);
   assign pipe_row = PIPE_ROW_W'(pipe_r.module_id) * PIPE_ROW_W'(N_PIPE_REASONS) +
@@ -127,8 +151,10 @@ module mns_cfg_counters
         read_high_lane = 1'b1;
       end else if (i_read_index < COUNTER_INDEX_W'(CTR_FIRST_PIPE_DROP)) begin
         read_select = SEL_INGRESS;
-      end else if (i_read_index < COUNTER_INDEX_W'(N_COUNTERS)) begin
+      end else if (i_read_index < COUNTER_INDEX_W'(CTR_FIRST_EGRESS_DROP)) begin
         read_select = SEL_PIPE;
+      end else if (i_read_index < COUNTER_INDEX_W'(N_COUNTERS)) begin
+        read_select = SEL_EGRESS;
       end
     end
   end
@@ -137,6 +163,9 @@ module mns_cfg_counters
       INGRESS_ROW_W'(i_read_index) - INGRESS_ROW_W'(CTR_FIRST_INGRESS_DROP);
   assign read_pipe_row = PIPE_ROW_W'(i_read_module) * PIPE_ROW_W'(N_PIPE_REASONS) +
       PIPE_ROW_W'(i_read_index) - PIPE_ROW_W'(CTR_FIRST_PIPE_DROP);
+
+  assign read_egress_row = EGRESS_ROW_W'(i_read_module) * EGRESS_ROW_W'(N_EGRESS_REASONS) +
+      EGRESS_ROW_W'(i_read_index) - EGRESS_ROW_W'(CTR_FIRST_EGRESS_DROP);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -220,6 +249,24 @@ module mns_cfg_counters
       .o_read_data  (pipe_data)
   );
 
+  // Drops in the egress pipeline
+  mns_cfg_counter_bank #(
+      .ROWS (EGRESS_ROWS),
+      .LANES(1),
+      .INC_W(1)
+  ) u_drop_egress (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sweep_valid(sweep_active_r && sweep_row_r < SWEEP_ROW_W'(EGRESS_ROWS)),
+      .i_sweep_row  (EGRESS_ROW_W'(sweep_row_r)),
+      .i_event_valid(egress_valid),
+      .i_event_row  (egress_row),
+      .i_event_inc  (1'b1),
+      .i_read_valid (read_select == SEL_EGRESS),
+      .i_read_row   (read_egress_row),
+      .o_read_data  (egress_data)
+  );
+
   // Return the selected word
   always_comb begin
     case (read_select_r)
@@ -227,6 +274,7 @@ module mns_cfg_counters
       SEL_TX:      o_read_data = tx_data[read_high_lane_r];
       SEL_INGRESS: o_read_data = ingress_data;
       SEL_PIPE:    o_read_data = pipe_data;
+      SEL_EGRESS:  o_read_data = egress_data;
       default:     o_read_data = '0;
     endcase
   end

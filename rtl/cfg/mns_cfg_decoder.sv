@@ -63,6 +63,7 @@ module mns_cfg_decoder
   logic                                       opcode_known;
   logic                                       is_write;
   logic                                       word_missing;
+  logic                                       stage_missing;
 
   // Error log
   logic                                       partial_error;
@@ -97,13 +98,32 @@ module mns_cfg_decoder
 
   // Check header fields
   assign in_header = record_header_t'(in_data_r);
-  assign depth = resource_depth(in_header.res);
+
+  always_comb begin
+    if (in_header.egress) begin
+      depth = egress_resource_depth(in_header.res);
+    end else begin
+      depth = resource_depth(in_header.res);
+    end
+  end
+
   assign is_write = in_header.opcode == 4'(OP_WRITE);
 
   // Stateful rows are numbered by ALU and word, so a word that the array does
   // not hold is checked apart from the depth
-  assign word_missing = in_header.res == RES_STATEFUL &&
-      32'(in_header.index[STATEFUL_ADDR_W-1:0]) >= STATEFUL_ROWS;
+  always_comb begin
+    if (in_header.egress) begin
+      word_missing = in_header.res == RES_STATEFUL &&
+          32'(in_header.index[EGRESS_STATEFUL_ADDR_W-1:0]) >= EGRESS_STATEFUL_ROWS;
+    end else begin
+      word_missing = in_header.res == RES_STATEFUL &&
+          32'(in_header.index[STATEFUL_ADDR_W-1:0]) >= STATEFUL_ROWS;
+    end
+  end
+
+  // Egress stage resources exist in stages 0 to 3 only
+  assign stage_missing = in_header.egress && 32'(in_header.stage) >= N_EGRESS_STAGES &&
+      in_header.res >= RES_KEY_EXTRACT && in_header.res <= RES_STATEFUL;
 
   always_comb begin
     case (in_header.opcode)
@@ -151,22 +171,24 @@ module mns_cfg_decoder
       if (in_start_r) begin
         // A start word always opens a new record
         partial_error = state_r == ST_DATA;
+        // Framing causes 7 and 8 rank below the field checks and above cause 11
         if (field_error != MGMT_OK) begin
           header_error = field_error;
           state_nxt    = ST_DISCARD;
-        end else if (in_header.length == '0) begin
-          if (in_last_r) begin
-            record_valid_nxt  = 1'b1;
-            record_header_nxt = in_header;
-            buffer_nxt        = '0;
-            state_nxt         = ST_HEADER;
-          end else begin
-            header_error = MGMT_MISSING_LAST;
-            state_nxt    = ST_DISCARD;
-          end
-        end else if (in_last_r) begin
+        end else if (in_header.length == '0 && !in_last_r) begin
+          header_error = MGMT_MISSING_LAST;
+          state_nxt    = ST_DISCARD;
+        end else if (in_header.length != '0 && in_last_r) begin
           header_error = MGMT_EARLY_LAST;
           state_nxt    = ST_DISCARD;
+        end else if (is_write && stage_missing) begin
+          header_error = MGMT_EGRESS_STAGE;
+          state_nxt    = ST_DISCARD;
+        end else if (in_header.length == '0) begin
+          record_valid_nxt  = 1'b1;
+          record_header_nxt = in_header;
+          buffer_nxt        = '0;
+          state_nxt         = ST_HEADER;
         end else begin
           header_nxt     = in_header;
           words_left_nxt = in_header.length;

@@ -9,7 +9,8 @@ package mns_cfg_pkg;
   typedef struct packed {
     logic [3:0]             opcode;
     logic [7:0]             res;
-    logic [3:0]             zero_high;
+    logic [2:0]             zero_high;
+    logic                   egress;
     logic [STAGE_W-1:0]     stage;
     module_id_t             module_id;
     logic                   bank;
@@ -35,7 +36,9 @@ package mns_cfg_pkg;
     MGMT_EARLY_LAST      = 4'd7,
     MGMT_MISSING_LAST    = 4'd8,
     MGMT_START_IN_RECORD = 4'd9,
-    MGMT_MISSING_START   = 4'd10
+    MGMT_MISSING_START   = 4'd10,
+    MGMT_EGRESS_STAGE    = 4'd11,
+    MGMT_BANK_BUSY       = 4'd12
   } mgmt_error_t;
 
   // Rows of each resource, zero for an unknown code
@@ -69,6 +72,64 @@ package mns_cfg_pkg;
     return depth;
   endfunction
 
+  // Egress table sizes, each capped by the reduced ingress size under MNS_LAYOUT_SMALL
+  localparam int EGRESS_BUCKETS = BUCKETS < 256 ? BUCKETS : 256;
+  localparam int EGRESS_BUCKET_W = $clog2(EGRESS_BUCKETS);
+  localparam int EGRESS_STASH = STASH_DEPTH < 16 ? STASH_DEPTH : 16;
+  localparam int EGRESS_STASH_SEL_W = $clog2(EGRESS_STASH);
+  localparam int EGRESS_TERNARY = TERNARY_DEPTH < 64 ? TERNARY_DEPTH : 64;
+  localparam int EGRESS_TERNARY_SEL_W = $clog2(EGRESS_TERNARY);
+  localparam int EGRESS_ACTION_STASH_FIRST = EXACT_WAYS * EGRESS_BUCKETS * SLOTS;
+  localparam int EGRESS_ACTION_TERNARY_FIRST = EGRESS_ACTION_STASH_FIRST + EGRESS_STASH;
+  localparam int EGRESS_ACTION_ROWS = EGRESS_ACTION_TERNARY_FIRST + EGRESS_TERNARY;
+  localparam int EGRESS_STATEFUL_WORDS = 8192;
+  localparam int EGRESS_STATEFUL_ADDR_W = 13;
+  localparam int EGRESS_STATEFUL_ROWS = STATEFUL_ROWS < EGRESS_STATEFUL_WORDS ?
+      STATEFUL_ROWS : EGRESS_STATEFUL_WORDS;
+  localparam int EGRESS_STAGE_CLASS_FIRST = 3;
+
+  // Rows of each egress resource, zero for a code that has no egress table
+  function automatic logic [DEPTH_W-1:0] egress_resource_depth(logic [7:0] res);
+    logic [DEPTH_W-1:0] depth;
+    case (res)
+      RES_MODULE_ENABLE: depth = DEPTH_W'(1);
+      RES_PARSE_STATE:   depth = DEPTH_W'(N_PARSE_STATES);
+      RES_PARSE_TRANS:   depth = DEPTH_W'(N_PARSE_TRANSITIONS);
+      RES_KEY_EXTRACT:   depth = DEPTH_W'(1);
+      RES_KEY_MASK:      depth = DEPTH_W'(1);
+      RES_SEGMENT:       depth = DEPTH_W'(1);
+      RES_VLIW:          depth = DEPTH_W'(N_ACTIONS);
+      RES_EXACT_BUCKET:  depth = DEPTH_W'(EXACT_WAYS * EGRESS_BUCKETS);
+      RES_STASH:         depth = DEPTH_W'(EGRESS_STASH);
+      RES_TERNARY:       depth = DEPTH_W'(EGRESS_TERNARY);
+      RES_ACTION:        depth = DEPTH_W'(EGRESS_ACTION_ROWS);
+      RES_STATEFUL:      depth = DEPTH_W'(N_STATEFUL * EGRESS_STATEFUL_WORDS);
+      RES_DEPARSE:       depth = DEPTH_W'(1);
+      default:           depth = '0;
+    endcase
+    return depth;
+  endfunction
+
+  // Egress segment entry, each field as wide as the egress sizes need
+  typedef struct packed {
+    logic [WORD_SEL_W-1:0]             container;
+    logic [EGRESS_STATEFUL_ADDR_W:0]   range;
+    logic [EGRESS_STATEFUL_ADDR_W-1:0] offset;
+  } egress_stateful_segment_t;
+
+  typedef struct packed {
+    egress_stateful_segment_t [N_STATEFUL-1:0] stateful;
+    logic [3:0]                                default_action;
+    logic [EGRESS_TERNARY_SEL_W:0]             ternary_count;
+    logic [EGRESS_TERNARY_SEL_W-1:0]           ternary_base;
+    logic [EGRESS_STASH_SEL_W:0]               stash_count;
+    logic [EGRESS_STASH_SEL_W-1:0]             stash_base;
+    logic [EGRESS_BUCKET_W:0]                  exact_count;
+    logic [EGRESS_BUCKET_W-1:0]                exact_base;
+  } egress_segment_t;
+
+  localparam int EGRESS_SEGMENT_W = $bits(egress_segment_t);
+
   // Sequencing delays in cycles
   localparam int PIPE_DRAIN = T_AHEAD + INGRESS_LATENCY + PARSER_LATENCY +
       N_STAGES * STAGE_LATENCY + DEPARSER_LATENCY;
@@ -77,7 +138,7 @@ package mns_cfg_pkg;
   localparam int SETTLE_W = 2;
 
   // Counter layout per module
-  localparam int N_COUNTERS = 21;
+  localparam int N_COUNTERS = 27;
   localparam int COUNTER_INDEX_W = 5;
   localparam int COUNTER_W = 64;
   localparam int CTR_RX_PACKETS = 0;
@@ -91,6 +152,11 @@ package mns_cfg_pkg;
   localparam int N_PIPE_REASONS = 6;
   localparam int CTR_FIRST_INGRESS_DROP = CTR_DROP_BASE + FIRST_INGRESS_REASON;
   localparam int CTR_FIRST_PIPE_DROP = CTR_DROP_BASE + FIRST_PIPE_REASON;
+  localparam int CTR_FIRST_EGRESS_DROP = CTR_FIRST_PIPE_DROP + N_PIPE_REASONS;
+  localparam int N_EGRESS_REASONS = 6;
+  localparam int EGRESS_RELOAD_REASON = 3;
+  localparam int FIRST_EGRESS_PIPE_REASON = 12;
+  localparam int LAST_EGRESS_PIPE_REASON = 16;
 
   // Interrupt causes
   localparam int IRQ_COMMIT_DONE = 0;
@@ -133,6 +199,7 @@ package mns_cfg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_DROP_MODE_HI = 16'h0060;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_PENDING_LO = 16'h0064;
   localparam logic [AXIL_ADDR_W-1:0] REG_COMMIT_PENDING_HI = 16'h0068;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BANK_HOLD_LIMIT = 16'h006C;
   localparam logic [AXIL_ADDR_W-1:0] REG_COUNTER_BASE = 16'h1000;
 
   localparam int COUNTER_MODULE_SHIFT = 8;
@@ -147,6 +214,7 @@ package mns_cfg_pkg;
   localparam int STATUS_BUSY = 1;
   localparam int INJECT_RES_LSB = 0;
   localparam int INJECT_STAGE_LSB = 8;
+  localparam int INJECT_EGRESS = 11;
   localparam int INJECT_SINGLE = 16;
   localparam int INJECT_DOUBLE = 17;
   localparam int INJECT_ARM = 31;
@@ -162,14 +230,20 @@ package mns_cfg_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_LAST = 16'h009C;
   localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_CORRECTED = 16'h0100;
   localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_UNCORRECTABLE = 16'h0140;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_EGRESS_SELECT = 16'h00A0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_EGRESS_CORRECTED = 16'h0180;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_EGRESS_UNCORRECTABLE = 16'h01C0;
+  localparam logic [31:0] SCRUB_EGRESS_SELECT_RESET = 32'h000F_03FE;
   localparam int SCRUB_STATUS_ACTIVE = 0;
   localparam int SCRUB_STATUS_OWNER = 1;
   localparam int SCRUB_STATUS_CLASS_LSB = 16;
   localparam int SCRUB_STATUS_STAGE_LSB = 20;
+  localparam int SCRUB_STATUS_EGRESS = 23;
   localparam int SCRUB_LAST_CLASS_LSB = 16;
   localparam int SCRUB_LAST_STAGE_LSB = 20;
   localparam int SCRUB_LAST_MODULE_LSB = 23;
   localparam int SCRUB_LAST_DOUBLE = 29;
+  localparam int SCRUB_LAST_EGRESS = 30;
   localparam int SCRUB_LAST_VALID = 31;
   localparam int SCRUB_INTERVAL_RESET = 64;
   localparam int SCRUB_INTERVAL_MIN = 16;

@@ -27,13 +27,15 @@ module mns_cfg_regs
     output logic [            1:0] o_axil_rresp,
 
     // Control
-    output logic               o_mgmt_pause,
-    output logic               o_inject_armed,
-    output logic [        7:0] o_inject_res,
-    output logic [STAGE_W-1:0] o_inject_stage,
-    output logic               o_inject_single,
-    output logic               o_inject_double,
-    input  logic               i_inject_used,
+    output logic                         o_mgmt_pause,
+    output logic                         o_inject_armed,
+    output logic [                  7:0] o_inject_res,
+    output logic [          STAGE_W-1:0] o_inject_stage,
+    output logic                         o_inject_egress,
+    output logic                         o_inject_single,
+    output logic                         o_inject_double,
+    input  logic                         i_inject_used,
+    output logic [BANK_HOLD_LIMIT_W-1:0] o_hold_limit,
 
     // Scrubber registers
     output logic                   o_write_go,
@@ -89,56 +91,58 @@ module mns_cfg_regs
   end
 
   // Write channel holding registers
-  logic                          aw_full_r;
-  logic        [AXIL_ADDR_W-1:2] aw_addr_r;
-  logic                          w_full_r;
-  word_t                         w_data_r;
-  logic        [AXIL_STRB_W-1:0] w_strb_r;
-  logic                          write_go;
-  word_t                         write_mask;
-  word_t                         write_bits;
-  logic                          write_known;
-  logic                          bvalid_r;
-  axil_resp_t                    bresp_r;
+  logic                                aw_full_r;
+  logic        [      AXIL_ADDR_W-1:2] aw_addr_r;
+  logic                                w_full_r;
+  word_t                               w_data_r;
+  logic        [      AXIL_STRB_W-1:0] w_strb_r;
+  logic                                write_go;
+  word_t                               write_mask;
+  word_t                               write_bits;
+  logic                                write_known;
+  logic                                bvalid_r;
+  axil_resp_t                          bresp_r;
 
   // Read pipeline
-  logic                          read_busy_r;
-  logic                          decode_valid_r;
-  logic        [AXIL_ADDR_W-1:2] decode_addr_r;
-  logic                          fetch_valid_r;
-  logic                          fetch_counter_r;
-  logic                          fetch_high_r;
-  word_t                         fetch_value_r;
-  axil_resp_t                    fetch_resp_r;
-  word_t                         register_value;
-  logic                          register_known;
-  logic                          counter_hit;
-  logic                          rvalid_r;
-  word_t                         rdata_r;
-  axil_resp_t                    rresp_r;
-  word_t                         counter_high_r;
+  logic                                read_busy_r;
+  logic                                decode_valid_r;
+  logic        [      AXIL_ADDR_W-1:2] decode_addr_r;
+  logic                                fetch_valid_r;
+  logic                                fetch_counter_r;
+  logic                                fetch_high_r;
+  word_t                               fetch_value_r;
+  axil_resp_t                          fetch_resp_r;
+  word_t                               register_value;
+  logic                                register_known;
+  logic                                counter_hit;
+  logic                                rvalid_r;
+  word_t                               rdata_r;
+  axil_resp_t                          rresp_r;
+  word_t                               counter_high_r;
 
   // Control registers
-  logic                          mgmt_pause_r;
-  logic                          inject_armed_r;
-  logic        [            7:0] inject_res_r;
-  logic        [    STAGE_W-1:0] inject_stage_r;
-  logic                          inject_single_r;
-  logic                          inject_double_r;
-  word_t                         inject_word;
-  cell_count_t                   buffer_free_r;
-  cell_count_t                   buffer_reserved_r;
-  cell_count_t                   buffer_held_r;
+  logic                                mgmt_pause_r;
+  logic                                inject_armed_r;
+  logic        [                  7:0] inject_res_r;
+  logic        [          STAGE_W-1:0] inject_stage_r;
+  logic                                inject_egress_r;
+  logic        [BANK_HOLD_LIMIT_W-1:0] hold_limit_r;
+  logic                                inject_single_r;
+  logic                                inject_double_r;
+  word_t                               inject_word;
+  cell_count_t                         buffer_free_r;
+  cell_count_t                         buffer_reserved_r;
+  cell_count_t                         buffer_held_r;
 
   // Module flag registers
-  flag_pair_t                    commit_done_pair;
-  flag_pair_t                    ecc_double_pair;
-  flag_pair_t                    active_bank_pair;
-  flag_pair_t                    drop_mode_pair;
-  flag_pair_t                    commit_pending_pair;
+  flag_pair_t                          commit_done_pair;
+  flag_pair_t                          ecc_double_pair;
+  flag_pair_t                          active_bank_pair;
+  flag_pair_t                          drop_mode_pair;
+  flag_pair_t                          commit_pending_pair;
 
   // Accesses are whole words, so the byte offset is ignored
-  logic                          unused_byte_offset;
+  logic                                unused_byte_offset;
   assign unused_byte_offset = ^{i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
   // Decode counter addresses
@@ -217,7 +221,7 @@ module mns_cfg_regs
       REG_MGMT_ERROR_HEADER_LO, REG_MGMT_ERROR_HEADER_HI, REG_MGMT_ERROR_CAUSE, REG_SYNC_COUNT,
       REG_BUFFER_FREE, REG_BUFFER_RESERVED, REG_BUFFER_HELD, REG_ACTIVE_BANK_LO,
       REG_ACTIVE_BANK_HI, REG_DROP_MODE_LO, REG_DROP_MODE_HI, REG_COMMIT_PENDING_LO,
-      REG_COMMIT_PENDING_HI, REG_CONTROL, REG_ERR_INJECT: begin
+      REG_COMMIT_PENDING_HI, REG_CONTROL, REG_ERR_INJECT, REG_BANK_HOLD_LIMIT: begin
       end
       REG_IRQ_STATUS: begin
         o_irq_status_clear = write_go ? write_bits[N_IRQ-1:0] : '0;
@@ -246,7 +250,14 @@ module mns_cfg_regs
 
   // Control and injection registers
   assign inject_word = {
-    inject_armed_r, 13'b0, inject_double_r, inject_single_r, 5'b0, inject_stage_r, inject_res_r
+    inject_armed_r,
+    13'b0,
+    inject_double_r,
+    inject_single_r,
+    4'b0,
+    inject_egress_r,
+    inject_stage_r,
+    inject_res_r
   };
 
   always_ff @(posedge i_clk) begin
@@ -255,9 +266,16 @@ module mns_cfg_regs
       inject_armed_r  <= 1'b0;
       inject_res_r    <= '0;
       inject_stage_r  <= '0;
+      inject_egress_r <= 1'b0;
       inject_single_r <= 1'b0;
       inject_double_r <= 1'b0;
+      hold_limit_r    <= BANK_HOLD_LIMIT_W'(BANK_HOLD_LIMIT_RESET);
     end else begin
+      if (write_go && {aw_addr_r, 2'b00} == REG_BANK_HOLD_LIMIT) begin
+        hold_limit_r <= (hold_limit_r & ~write_mask[BANK_HOLD_LIMIT_W-1:0]) |
+            write_bits[BANK_HOLD_LIMIT_W-1:0];
+      end
+
       if (write_go && {aw_addr_r, 2'b00} == REG_CONTROL && w_strb_r[0]) begin
         mgmt_pause_r <= w_data_r[CONTROL_MGMT_PAUSE];
       end
@@ -268,7 +286,8 @@ module mns_cfg_regs
           inject_res_r <= w_data_r[INJECT_RES_LSB+:8];
         end
         if (w_strb_r[1]) begin
-          inject_stage_r <= w_data_r[INJECT_STAGE_LSB+:STAGE_W];
+          inject_stage_r  <= w_data_r[INJECT_STAGE_LSB+:STAGE_W];
+          inject_egress_r <= w_data_r[INJECT_EGRESS];
         end
         if (w_strb_r[2]) begin
           inject_single_r <= w_data_r[INJECT_SINGLE];
@@ -357,6 +376,7 @@ module mns_cfg_regs
       REG_ECC_CORRECTED:        register_value = i_ecc_corrected_count;
       REG_ECC_LOG:              register_value = i_ecc_log;
       REG_ERR_INJECT:           register_value = inject_word;
+      REG_BANK_HOLD_LIMIT:      register_value = word_t'(hold_limit_r);
       REG_MGMT_ERROR_COUNT:     register_value = i_mgmt_error_count;
       REG_MGMT_ERROR_HEADER_LO: register_value = i_mgmt_error_header[AXIL_DATA_W-1:0];
       REG_MGMT_ERROR_HEADER_HI: register_value = i_mgmt_error_header[RECORD_WORD_W-1:AXIL_DATA_W];
@@ -424,6 +444,8 @@ module mns_cfg_regs
   assign o_inject_armed  = inject_armed_r;
   assign o_inject_res    = inject_res_r;
   assign o_inject_stage  = inject_stage_r;
+  assign o_inject_egress = inject_egress_r;
+  assign o_hold_limit    = hold_limit_r;
   assign o_inject_single = inject_single_r;
   assign o_inject_double = inject_double_r;
   assign o_write_go      = write_go;

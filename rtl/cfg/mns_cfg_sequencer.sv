@@ -10,6 +10,7 @@ module mns_cfg_sequencer
     input  record_header_t                  i_record_header,
     input  logic           [CFG_DATA_W-1:0] i_record_data,
     output logic                            o_record_take,
+    output logic                            o_free,
     input  logic                            i_inject_armed,
     input  logic           [           7:0] i_inject_res,
     input  logic           [   STAGE_W-1:0] i_inject_stage,
@@ -66,7 +67,8 @@ module mns_cfg_sequencer
                            i_record_header.zero_low, i_record_header.length};
 
   assign is_write = i_record_header.opcode == 4'(OP_WRITE);
-  assign is_stateful = is_write && i_record_header.res == 8'(RES_STATEFUL);
+  assign is_stateful = is_write && !i_record_header.egress &&
+      i_record_header.res == 8'(RES_STATEFUL);
   assign is_commit = i_record_header.opcode == 4'(OP_COMMIT);
   assign is_drop_on = i_record_header.opcode == 4'(OP_DROP_ON);
   assign is_drop_off = i_record_header.opcode == 4'(OP_DROP_OFF);
@@ -97,6 +99,20 @@ module mns_cfg_sequencer
     end
   end
 
+  // Whether the record could go but for a pending commit of its module
+  always_comb begin
+    o_free = 1'b0;
+    if (drain_timer_r == '0) begin
+      if (is_stateful) begin
+        o_free = !maint_valid_r;
+      end else if (is_commit || is_sync) begin
+        o_free = writes_settled;
+      end else begin
+        o_free = 1'b1;
+      end
+    end
+  end
+
   assign take = i_record_valid && can_take;
   assign inject_match = i_inject_armed && is_write && i_record_header.res == i_inject_res &&
       i_record_header.stage == i_inject_stage;
@@ -112,6 +128,7 @@ module mns_cfg_sequencer
     end
 
     if (take && is_write && !is_stateful) begin
+      cfg_r.egress        <= i_record_header.egress;
       cfg_r.res           <= cfg_res_t'(i_record_header.res);
       cfg_r.stage         <= i_record_header.stage;
       cfg_r.module_id     <= i_record_header.module_id;
