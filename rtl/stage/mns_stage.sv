@@ -5,6 +5,7 @@ module mns_stage
   import mns_stage_pkg::*;
 #(
     parameter int STAGE_ID        = 0,
+    parameter bit EGRESS          = 1'b0,
     parameter int EXACT_BUCKETS   = BUCKETS,
     parameter int STASH_ENTRIES   = STASH_DEPTH,
     parameter int TERNARY_ENTRIES = TERNARY_DEPTH,
@@ -41,11 +42,57 @@ module mns_stage
   localparam int ACTION_DEPTH = ACTION_TERNARY_BASE + TERNARY_ENTRIES;
   localparam int ROW_ADDR_W = $clog2(ACTION_DEPTH);
 
-  // Layout runs cut the stateful arrays but keep the full address width, as
-  // the package does, so the reduced stage keeps its ECC row numbers.
-  localparam int STATEFUL_INDEX_W = LAYOUT_SMALL ? STATEFUL_ADDR_W : $clog2(STATEFUL_DEPTH);
+  // Layout runs cut the stateful arrays but keep the full-size address
+  // width, so the reduced stage keeps its ECC row numbers. The ingress
+  // segment also keeps its full-size stateful fields, as the package does.
+  localparam int STATEFUL_DEPTH_W = $clog2(STATEFUL_DEPTH);
+  localparam int STATEFUL_FULL_W = EGRESS ? EGRESS_STATEFUL_ADDR_W : STATEFUL_ADDR_W;
+  localparam int STATEFUL_INDEX_W = LAYOUT_SMALL ? STATEFUL_FULL_W : STATEFUL_DEPTH_W;
+  localparam int SEGMENT_STATEFUL_W = LAYOUT_SMALL && !EGRESS ? STATEFUL_ADDR_W : STATEFUL_DEPTH_W;
 
-  // The segment entry keeps its default layout, so no table may outgrow its fields
+  // RAM numbers in ECC events, with bit 7 set at egress
+  localparam logic [RAM_ID_W-1:0] RAM_FIRST =
+      {RAM_STAGE_TAG, STAGE_W'(STAGE_ID), 3'd0} | (EGRESS ? RAM_EGRESS : '0);
+
+  // Segment entry row, each field as wide as the table sizes need
+  typedef struct packed {
+    word_sel_t                     container;
+    logic [SEGMENT_STATEFUL_W:0]   range;
+    logic [SEGMENT_STATEFUL_W-1:0] offset;
+  } stateful_row_t;
+
+  typedef struct packed {
+    stateful_row_t [N_STATEFUL-1:0] stateful;
+    logic [ACTION_INDEX_W-1:0]      default_action;
+    logic [TERNARY_INDEX_W:0]       ternary_count;
+    logic [TERNARY_INDEX_W-1:0]     ternary_base;
+    logic [STASH_INDEX_W:0]         stash_count;
+    logic [STASH_INDEX_W-1:0]       stash_base;
+    logic [BUCKET_INDEX_W:0]        exact_count;
+    logic [BUCKET_INDEX_W-1:0]      exact_base;
+  } segment_row_t;
+
+  localparam int SEGMENT_ROW_W = $bits(segment_row_t);
+
+  // Widen a segment row to the stage's own segment fields
+  function automatic segment_t segment_decode(segment_row_t row);
+    segment_t decoded;
+    decoded.exact_base     = BUCKET_W'(row.exact_base);
+    decoded.exact_count    = (BUCKET_W + 1)'(row.exact_count);
+    decoded.stash_base     = STASH_SEL_W'(row.stash_base);
+    decoded.stash_count    = (STASH_SEL_W + 1)'(row.stash_count);
+    decoded.ternary_base   = TERNARY_SEL_W'(row.ternary_base);
+    decoded.ternary_count  = (TERNARY_SEL_W + 1)'(row.ternary_count);
+    decoded.default_action = row.default_action;
+    for (int alu = 0; alu < N_STATEFUL; alu++) begin
+      decoded.stateful[alu].offset    = STATEFUL_ADDR_W'(row.stateful[alu].offset);
+      decoded.stateful[alu].range     = STATEFUL_RANGE_W'(row.stateful[alu].range);
+      decoded.stateful[alu].container = row.stateful[alu].container;
+    end
+    return decoded;
+  endfunction
+
+  // The stage's own segment fields are as wide as the default sizes need, so no table may outgrow them
   if (EXACT_BUCKETS != 2 ** BUCKET_INDEX_W || EXACT_BUCKETS > BUCKETS) begin : g_bad_buckets
     $error("mns_stage needs EXACT_BUCKETS a power of two up to %0d", BUCKETS);
   end
@@ -117,17 +164,21 @@ module mns_stage
   logic            [                 3:0]                       scrub_valid;
   logic            [                 3:0]                       scrub_single;
   logic            [                 3:0]                       scrub_double;
-  segment_t                                                     scrub_segment;
+  segment_row_t                                                 scrub_segment;
 
   // Overlays and key
   key_extract_t                                                 key_extract;
   key_t                                                         key_mask;
+  segment_row_t                                                 segment_row;
+  // The exact lookup takes its base and count from the row at their own width
+  /* verilator lint_off UNUSEDSIGNAL */
   segment_t                                                     segment;
+  /* verilator lint_on UNUSEDSIGNAL */
   stage_ecc_t                                                   overlay_ecc;
   lookup_key_t                                                  key;
   logic            [      N_STATEFUL-1:0]                       stateful_violation;
-  logic            [        BUCKET_W-1:0]                       exact_base_r;
-  logic            [          BUCKET_W:0]                       exact_count_r;
+  logic            [  BUCKET_INDEX_W-1:0]                       exact_base_r;
+  logic            [    BUCKET_INDEX_W:0]                       exact_count_r;
   logic            [     STASH_SEL_W-1:0]                       stash_base_r;
   logic            [       STASH_SEL_W:0]                       stash_count_r;
   logic            [   TERNARY_SEL_W-1:0]                       ternary_base_r;
@@ -212,6 +263,7 @@ module mns_stage
 
   mns_stage_cfg #(
       .STAGE_ID       (STAGE_ID),
+      .EGRESS         (EGRESS),
       .EXACT_BUCKETS  (EXACT_BUCKETS),
       .STASH_ENTRIES  (STASH_ENTRIES),
       .TERNARY_ENTRIES(TERNARY_ENTRIES),
@@ -237,6 +289,7 @@ module mns_stage
   // Scrub requests of this stage
   mns_stage_scrub #(
       .STAGE_ID      (STAGE_ID),
+      .EGRESS        (EGRESS),
       .BUCKET_INDEX_W(BUCKET_INDEX_W),
       .ROW_ADDR_W    (ROW_ADDR_W)
   ) u_scrub (
@@ -255,7 +308,10 @@ module mns_stage
       .o_scrub        (o_scrub)
   );
 
-  mns_stage_overlay u_overlay (
+  mns_stage_overlay #(
+      .EGRESS       (EGRESS),
+      .SEGMENT_ROW_W(SEGMENT_ROW_W)
+  ) u_overlay (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_ahead           (ahead_r[0]),
@@ -274,10 +330,12 @@ module mns_stage
       .o_scrub_segment   (scrub_segment),
       .o_key_extract     (key_extract),
       .o_key_mask        (key_mask),
-      .o_segment         (segment),
+      .o_segment         (segment_row),
       .o_ecc             (overlay_ecc),
       .o_init_done       (overlay_init_done)
   );
+
+  assign segment = segment_decode(segment_row);
 
   // Cycle 0: key, stateful range check, packet state
   mns_stage_key u_key (
@@ -304,7 +362,7 @@ module mns_stage
   always_comb begin
     control_in                = '0;
     control_in.valid          = i_side.valid;
-    control_in.live           = i_side.valid && !i_side.drop;
+    control_in.live           = i_side.valid && !i_side.drop && !(EGRESS && i_side.bypass);
     control_in.drop           = i_side.drop;
     control_in.reason         = i_side.reason;
     control_in.module_id      = i_side.module_id;
@@ -316,8 +374,8 @@ module mns_stage
   end
 
   always_ff @(posedge i_clk) begin
-    exact_base_r    <= segment.exact_base;
-    exact_count_r   <= segment.exact_count;
+    exact_base_r    <= segment_row.exact_base;
+    exact_count_r   <= segment_row.exact_count;
     stash_base_r    <= segment.stash_base;
     stash_count_r   <= segment.stash_count;
     ternary_base_r  <= segment.ternary_base;
@@ -629,7 +687,9 @@ module mns_stage
         drop_packet(control_stateful, (stateful_use & stateful_double) != '0, DROP_ECC);
   end
 
-  mns_stage_alu_array u_alu_array (
+  mns_stage_alu_array #(
+      .EGRESS(EGRESS)
+  ) u_alu_array (
       .i_clk           (i_clk),
       .i_apply         (control_stateful.live),
       .i_hv            (hv_alu_r),
@@ -693,7 +753,7 @@ module mns_stage
       ecc_out_r.double_bit   <= control_r[LAST_CYCLE].ecc.double_bit;
       ecc_out_r.module_id    <= control_r[LAST_CYCLE].valid ? control_r[LAST_CYCLE].module_id : '0;
       ecc_out_r.module_valid <= control_r[LAST_CYCLE].valid;
-      ecc_out_r.ram          <= {RAM_STAGE_TAG, STAGE_W'(STAGE_ID), control_r[LAST_CYCLE].ecc.ram};
+      ecc_out_r.ram          <= RAM_FIRST | RAM_ID_W'(control_r[LAST_CYCLE].ecc.ram);
       ecc_out_r.row          <= control_r[LAST_CYCLE].ecc.row;
     end
   end
@@ -723,7 +783,8 @@ module mns_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_side.valid |-> ahead_r[T_AHEAD_STAGE-1].valid &&
                    ahead_r[T_AHEAD_STAGE-1].module_id == i_side.module_id &&
-                   ahead_r[T_AHEAD_STAGE-1].bank == i_side.bank);
+                   ahead_r[T_AHEAD_STAGE-1].bank == i_side.bank &&
+                   (!EGRESS || ahead_r[T_AHEAD_STAGE-1].bypass == i_side.bypass));
   a_no_traffic_during_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.valid |-> o_init_done);
   a_live_is_valid :
@@ -798,7 +859,8 @@ module mns_stage
         check_segment_table[row] <= '0;
       end
     end else if (wr_en[TABLE_SEGMENT]) begin
-      check_segment_table[wr_row[OVERLAY_ADDR_W-1:0]] <= segment_t'(wr_data[SEGMENT_W-1:0]);
+      check_segment_table[wr_row[OVERLAY_ADDR_W-1:0]] <=
+          segment_decode(segment_row_t'(wr_data[SEGMENT_ROW_W-1:0]));
     end
   end
 

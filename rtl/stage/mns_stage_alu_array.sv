@@ -3,7 +3,9 @@
 module mns_stage_alu_array
   import mns_pkg::*;
   import mns_stage_pkg::*;
-(
+#(
+    parameter bit EGRESS = 1'b0
+) (
     input  logic                               i_clk,
     input  logic                               i_apply,
     input  hv_t                                i_hv,
@@ -29,6 +31,7 @@ module mns_stage_alu_array
   hv_t                                    hv_r;
   logic [N_CONTAINERS-1:0]                written_r;
   logic [  N_STATEFUL-1:0][M_INDEX_W-1:0] m_dst;
+  logic [         N_M-1:0]                m_writable;
 
   for (genvar alu = 0; alu < N_H; alu++) begin : g_h
     mns_stage_alu #(
@@ -78,6 +81,18 @@ module mns_stage_alu_array
     );
   end
 
+  // Mark the M words an action may write. M0 never is, and at egress M3
+  // and M4 carry the queueing delay and buffer usage.
+  always_comb begin
+    m_writable = '1;
+    m_writable[0] = 1'b0;
+    for (int index = 0; index < N_M; index++) begin
+      if (EGRESS && (index == M_EGRESS_DELAY || index == M_EGRESS_USAGE)) begin
+        m_writable[index] = 1'b0;
+      end
+    end
+  end
+
   // Write results back and mark written containers
   always_comb begin
     hv      = i_hv;
@@ -101,20 +116,20 @@ module mns_stage_alu_array
       end
     end
     for (int index = 0; index < N_WRITABLE_M; index++) begin
-      if (i_apply && m_write[index]) begin
+      if (i_apply && m_write[index] && m_writable[index+1]) begin
         hv.m[index+1] = m_result[index];
       end
     end
 
     // Stateful returns land last, over any ALU result. The destination counts
-    // W then M like a 32-bit operand, and M0 is never written.
+    // W then M like a 32-bit operand.
     for (int alu = 0; alu < N_STATEFUL; alu++) begin
       m_dst[alu] = M_INDEX_W'(i_stateful_dst[alu] - 5'(N_W));
       if (i_stateful_write[alu] && 32'(i_stateful_dst[alu]) < N_W) begin
         hv.w[W_INDEX_W'(i_stateful_dst[alu])] = i_stateful_value[alu];
         written[FIRST_W+32'(W_INDEX_W'(i_stateful_dst[alu]))] = 1'b1;
       end else if (i_stateful_write[alu] && 32'(i_stateful_dst[alu]) > N_W &&
-                   32'(i_stateful_dst[alu]) < N_WIDE) begin
+                   32'(i_stateful_dst[alu]) < N_WIDE && m_writable[m_dst[alu]]) begin
         hv.m[m_dst[alu]] = i_stateful_value[alu];
       end
     end

@@ -5,6 +5,7 @@ module mns_stage_cfg
   import mns_stage_pkg::*;
 #(
     parameter int STAGE_ID        = 0,
+    parameter bit EGRESS          = 1'b0,
     parameter int EXACT_BUCKETS   = BUCKETS,
     parameter int STASH_ENTRIES   = STASH_DEPTH,
     parameter int TERNARY_ENTRIES = TERNARY_DEPTH,
@@ -43,12 +44,12 @@ module mns_stage_cfg
   logic                          module_ok;
   logic     [OVERLAY_ADDR_W-1:0] overlay_row;
 
-  // Register the bus, keeping only this stage's writes
+  // Register the bus, keeping only this stage's writes of its own pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_valid_r <= 1'b0;
     end else begin
-      cfg_valid_r <= i_cfg.valid && i_cfg.stage == STAGE_W'(STAGE_ID);
+      cfg_valid_r <= i_cfg.valid && i_cfg.egress == EGRESS && i_cfg.stage == STAGE_W'(STAGE_ID);
     end
   end
 

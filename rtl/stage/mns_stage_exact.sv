@@ -12,8 +12,8 @@ module mns_stage_exact
     input  logic                           i_rst_n,
     input  logic                           i_live,
     input  lookup_key_t                    i_key,
-    input  logic        [    BUCKET_W-1:0] i_base,
-    input  logic        [      BUCKET_W:0] i_count,
+    input  logic        [     INDEX_W-1:0] i_base,
+    input  logic        [       INDEX_W:0] i_count,
     input  logic        [  EXACT_WAYS-1:0] i_wr_en,
     input  logic        [     INDEX_W-1:0] i_wr_row,
     input  logic        [BUCKET_ROW_W-1:0] i_wr_data,
@@ -33,9 +33,9 @@ module mns_stage_exact
 
   localparam logic [2:0] WAY_RAM[EXACT_WAYS] = '{RAM_BUCKET_0, RAM_BUCKET_1};
 
-  logic        [    BUCKET_W:0]                   bucket_mask;
+  logic        [     INDEX_W:0]                   bucket_mask;
   logic        [EXACT_WAYS-1:0]                   bucket_over;
-  logic        [EXACT_WAYS-1:0][      BUCKET_W:0] bucket;
+  logic        [EXACT_WAYS-1:0][       INDEX_W:0] bucket;
   logic        [EXACT_WAYS-1:0][     INDEX_W-1:0] bucket_r;
   logic        [EXACT_WAYS-1:0][     INDEX_W-1:0] bucket_read_r;
   logic                                           read_r;
@@ -61,8 +61,8 @@ module mns_stage_exact
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [EXACT_WAYS-1:0]                   init_done;
 
-  // Hash to buckets inside the module's partition
-  assign bucket_mask = i_count - (BUCKET_W + 1)'(1);
+  // Hash to buckets inside the module's partition, one bit wider than a bucket number
+  assign bucket_mask = i_count - (INDEX_W + 1)'(1);
 
   for (genvar way = 0; way < EXACT_WAYS; way++) begin : g_hash
     logic [INDEX_W-1:0] hash;
@@ -75,14 +75,10 @@ module mns_stage_exact
         .o_hash(hash)
     );
 
-    assign bucket[way] = (BUCKET_W + 1)'(i_base) + ((BUCKET_W + 1)'(hash) & bucket_mask);
+    assign bucket[way] = (INDEX_W + 1)'(i_base) + ((INDEX_W + 1)'(hash) & bucket_mask);
 
-    // A bucket past the table is a violation, also where the segment fields are wider
-    if (INDEX_W == BUCKET_W) begin : g_full
-      assign bucket_over[way] = bucket[way][BUCKET_W];
-    end else begin : g_narrow
-      assign bucket_over[way] = bucket[way][BUCKET_W:INDEX_W] != '0;
-    end
+    // Flag a bucket past the table
+    assign bucket_over[way] = bucket[way][INDEX_W];
   end
 
   assign read = i_live && i_count != '0 && bucket_over == '0;

@@ -3,7 +3,10 @@
 module mns_stage_overlay
   import mns_pkg::*;
   import mns_stage_pkg::*;
-(
+#(
+    parameter bit EGRESS        = 1'b0,
+    parameter int SEGMENT_ROW_W = SEGMENT_W
+) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  ahead_t                            i_ahead,
@@ -19,10 +22,10 @@ module mns_stage_overlay
     output logic                              o_scrub_valid,
     output logic                              o_scrub_single,
     output logic                              o_scrub_double,
-    output segment_t                          o_scrub_segment,
+    output logic         [ SEGMENT_ROW_W-1:0] o_scrub_segment,
     output key_extract_t                      o_key_extract,
     output key_t                              o_key_mask,
-    output segment_t                          o_segment,
+    output logic         [ SEGMENT_ROW_W-1:0] o_segment,
     output stage_ecc_t                        o_ecc,
     output logic                              o_init_done
 );
@@ -32,13 +35,13 @@ module mns_stage_overlay
   logic         [OVERLAY_ADDR_W-1:0] rd_row_r;
   key_extract_t                      key_extract;
   key_t                              key_mask;
-  segment_t                          segment;
+  logic         [ SEGMENT_ROW_W-1:0] segment;
   logic         [               2:0] single_bit;
   logic         [               2:0] double_bit;
   stage_ecc_t                        ecc;
   key_extract_t                      key_extract_r;
   key_t                              key_mask_r;
-  segment_t                          segment_r;
+  logic         [ SEGMENT_ROW_W-1:0] segment_r;
   stage_ecc_t                        ecc_r;
   logic         [               2:0] scrub_valid;
   logic         [               2:0] scrub_single;
@@ -48,11 +51,11 @@ module mns_stage_overlay
   key_extract_t                      scrub_key_extract;
   key_t                              scrub_key_mask;
   /* verilator lint_on UNUSEDSIGNAL */
-  segment_t                          scrub_segment;
+  logic         [ SEGMENT_ROW_W-1:0] scrub_segment;
   logic         [               2:0] init_done;
 
-  // Read the rows of the module and bank ahead of the vector
-  assign rd_en  = i_ahead.valid && 32'(i_ahead.module_id) < N_MODULES;
+  // Read the rows of the module and bank ahead of the vector, none for a bypassed packet
+  assign rd_en = i_ahead.valid && !(EGRESS && i_ahead.bypass) && 32'(i_ahead.module_id) < N_MODULES;
   assign rd_row = {module_index_t'(i_ahead.module_id), i_ahead.bank};
 
   always_ff @(posedge i_clk) begin
@@ -115,14 +118,14 @@ module mns_stage_overlay
 
   mns_ecc_ram #(
       .DEPTH      (OVERLAY_ROWS),
-      .DATA_W     (SEGMENT_W),
+      .DATA_W     (SEGMENT_ROW_W),
       .FORCE_MACRO(1'b1)
   ) u_segment (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_wr_en           (i_wr_segment),
       .i_wr_addr         (i_wr_row),
-      .i_wr_data         (i_wr_data[SEGMENT_W-1:0]),
+      .i_wr_data         (i_wr_data[SEGMENT_ROW_W-1:0]),
       .i_wr_inject_single(i_wr_inject_single),
       .i_wr_inject_double(i_wr_inject_double),
       .i_rd_en           (rd_en),

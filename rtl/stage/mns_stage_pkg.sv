@@ -75,7 +75,11 @@ package mns_stage_pkg;
   localparam int STATEFUL_ROWS = LAYOUT_SMALL ? 1024 : STATEFUL_WORDS;
   localparam int STATEFUL_ROW_W = $clog2(STATEFUL_ROWS);
 
-  // Segment entry
+  // Egress stateful rows are numbered on 8,192 words per ALU at every size
+  localparam int EGRESS_STATEFUL_ADDR_W = 13;
+
+  // Segment entry as the stage uses it. A row of a smaller table has
+  // narrower fields and is zero-extended into this one.
   localparam int STATEFUL_RANGE_W = STATEFUL_ADDR_W + 1;
 
   typedef struct packed {
@@ -176,6 +180,10 @@ package mns_stage_pkg;
   localparam int FORWARD_DEPTH = 8;
 
   localparam int N_WRITABLE_M = N_M - 1;
+
+  // M words that an egress action does not write: queueing delay and buffer usage
+  localparam int M_EGRESS_DELAY = 3;
+  localparam int M_EGRESS_USAGE = 4;
   localparam int N_WIDE = N_W + N_M;
 
   typedef struct packed {

@@ -5,6 +5,7 @@ module mns_stage_scrub
   import mns_stage_pkg::*;
 #(
     parameter int STAGE_ID       = 0,
+    parameter bit EGRESS         = 1'b0,
     parameter int BUCKET_INDEX_W = BUCKET_W,
     parameter int ROW_ADDR_W     = ACTION_ADDR_W
 ) (
@@ -40,7 +41,8 @@ module mns_stage_scrub
   end
 
   // Route the request to the RAM of its class
-  assign here = request_r.valid && request_r.stage == STAGE_W'(STAGE_ID);
+  assign here = request_r.valid && request_r.egress == EGRESS &&
+      request_r.stage == STAGE_W'(STAGE_ID);
 
   always_comb begin
     o_overlay_en = '0;
