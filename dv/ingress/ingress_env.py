@@ -108,6 +108,7 @@ class IngressEnv:
         self.bank_log = {}
         self.launches = []
         self.aheads = []
+        self.bypass_aheads = []
         self.admits = []
         self.payloads = []
         self.ends = []
@@ -185,8 +186,8 @@ class IngressEnv:
         for _ in range(cycles):
             self.queue.append(None)
 
-    def write(self, res, data, module=0, index=0, inject_single=False, inject_double=False):
-        self.cfg_queue.append(CfgWrite(-1, res, module, index, data, inject_single, inject_double))
+    def write(self, res, data, module=0, index=0, inject_single=False, inject_double=False, egress=False):
+        self.cfg_queue.append(CfgWrite(-1, res, module, index, data, inject_single, inject_double, egress))
 
     def maint(self, op, addr, data):
         self.maint_queue.append(t.MAINT.pack(op=op, stage=addr % 8, alu=addr & 1, addr=addr, data=data))
@@ -235,6 +236,7 @@ class IngressEnv:
                 write.cycle = cycle
                 self.cfg_log.append(write)
                 dut.i_cfg.value = t.CFG.pack(
+                    egress=int(write.egress),
                     valid=1,
                     res=write.res,
                     module_id=write.module,
@@ -283,13 +285,16 @@ class IngressEnv:
             self.maint_sent.append((cycle, self.maint_queue.popleft()))
 
         ahead = t.AHEAD.unpack(int(dut.o_ahead.value))
+        if ahead["bypass"]:
+            self.bypass_aheads.append(cycle)
         if ahead["valid"]:
             self.aheads.append((cycle, ahead["module_id"], ahead["bank"]))
 
         side = t.SIDE.unpack(int(dut.o_side.value))
         if side["valid"]:
             window = int(dut.o_window.value).to_bytes(t.WINDOW_BYTES, "little")
-            self.launches.append({"cycle": cycle, "side": side, "window": window})
+            window_len = int(dut.o_window_len.value)
+            self.launches.append({"cycle": cycle, "side": side, "window": window, "window_len": window_len})
         if side["maint"]["op"] != t.MAINT_NONE:
             self.maint_seen.append((cycle, t.MAINT.pack(**side["maint"]), side["valid"]))
 
@@ -363,6 +368,10 @@ class IngressEnv:
                     errors.append(f"cycle {cycle}: launch {name} {value}, model {want[name]}")
             if side["drop"] or side["reason"] or side["extracted"] or side["written"]:
                 errors.append(f"cycle {cycle}: launch sideband carries drop, reason or container bits")
+            if side["bypass"] or t.EGRESS_DESC.pack(**side["egress_desc"]):
+                errors.append(f"cycle {cycle}: launch sideband carries bypass or egress fields")
+            if got["window_len"] != want["window_len"]:
+                errors.append(f"cycle {cycle}: window length {got['window_len']}, model {want['window_len']}")
             if got["window"] != want["window"]:
                 first = next(i for i in range(t.WINDOW_BYTES) if got["window"][i] != want["window"][i])
                 errors.append(f"cycle {cycle}: window differs from byte {first} (length {want['length']})")
@@ -375,6 +384,8 @@ class IngressEnv:
 
         # Module ahead of every frame end, bank sampled there
         aheads = {(cycle, module): bank for cycle, module, bank in self.aheads}
+        for cycle in self.bypass_aheads:
+            errors.append(f"cycle {cycle}: ahead_t.bypass set at ingress")
         for cycle, module, bank in prediction.aheads:
             if aheads.get((cycle, module)) != bank:
                 errors.append(f"cycle {cycle}: no ahead for module {module} bank {bank}")

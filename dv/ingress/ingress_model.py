@@ -41,6 +41,7 @@ class CfgWrite:
     data: int
     inject_single: bool = False
     inject_double: bool = False
+    egress: bool = False
 
 
 @dataclass
@@ -87,7 +88,7 @@ class Tables:
 
     def _rows(self, res, cycle):
         for write in self.writes:
-            if write.res == res and write.cycle + CFG_EFFECT <= cycle:
+            if write.res == res and not write.egress and write.cycle + CFG_EFFECT <= cycle:
                 yield write
 
     def vlan(self, vid, cycle):
@@ -312,7 +313,9 @@ class IngressModel:
 
         # End checks in cycle order, policers and configuration writes interleaved
         policers = Policers()
-        policer_writes = [write for write in cfg_writes if write.res == t.RES_POLICER and write.module <= 32]
+        policer_writes = [
+            write for write in cfg_writes if write.res == t.RES_POLICER and write.module <= 32 and not write.egress
+        ]
         events = [(write.cycle + 1, 1, write) for write in policer_writes]
         events += [((frame.cut_cycle if frame.cut else frame.end_cycle) + CHECK_DELAY, 0, frame) for frame in frames]
         events.sort(key=lambda item: (item[0], item[1]))
@@ -408,5 +411,6 @@ class IngressModel:
                 "payload_cells": payload_cells,
                 "long": frame.long,
                 "window": window,
+                "window_len": min(length, t.WINDOW_BYTES),
             }
         )

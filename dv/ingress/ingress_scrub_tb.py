@@ -67,3 +67,19 @@ async def scrub_vlan_map(dut):
     for ram_class in (1, 2, 3, 9):
         assert await scrub(dut, ram_class, 0) is None, f"class {ram_class} answered"
     dut._log.info("only the VLAN map class answers")
+
+
+@cocotb.test()
+async def egress_scrub_ignored(dut):
+    """A scrub request with the egress select gets no answer from ingress."""
+    await start(dut)
+    await write_row(dut, 77, 0x5, inject="single")
+    await FallingEdge(dut.i_clk)
+    dut.i_scrub.value = 1 << 24 | 1 << 23 | SCRUB_VLAN_MAP << 19 | 77
+    await FallingEdge(dut.i_clk)
+    dut.i_scrub.value = 0
+    for _ in range(ANSWER_LIMIT):
+        await FallingEdge(dut.i_clk)
+        assert not int(dut.o_scrub.value) >> 130 & 1, "ingress answered an egress scrub request"
+    assert await scrub(dut, SCRUB_VLAN_MAP, 77) == (1, 0), "the ingress scrub after it did not find the error"
+    dut._log.info("egress scrub ignored, the row still holds its single-bit error")

@@ -470,3 +470,46 @@ async def random_traffic(dut):
     await env.drain(60)
     env.check()
     assert env.beats[0].cycle == env.first_ready
+
+
+@cocotb.test()
+async def window_length(dut):
+    """The window length is the frame length up to 256 bytes and 256 beyond, in the cycle of the window."""
+    env = await started(dut)
+    enable(env, 1)
+    vlan(env, 11, 1)
+    await env.drain(4)
+    sizes = [60, 61, 64, 128, 129, 200, 255, 256, 257, 300, 383, 384, 385, 1000, 1500, 9212]
+    for size in sizes:
+        env.send(tagged(11, size, fill=size & 0xFF), gap=size % 3)
+    await env.drain(60)
+    prediction = env.check()
+    lengths = [(launch["side"]["desc"]["length"], launch["window_len"]) for launch in env.launches]
+    dut._log.info("frame and window lengths %s", lengths)
+    assert [length for length, _ in lengths] == sizes, "not every frame was launched"
+    for length, window_len in lengths:
+        assert window_len == min(length, t.WINDOW_BYTES), f"{length}-byte frame has window length {window_len}"
+    assert len(prediction.launches) == len(sizes)
+
+
+@cocotb.test()
+async def egress_records_ignored(dut):
+    """Records with the egress select, among them the egress enable of code 0x04, leave the ingress tables alone."""
+    env = await started(dut)
+    env.write(t.RES_MODULE_ENABLE, 1, module=2, egress=True)
+    env.write(t.RES_VLAN_MAP, t.MAP_ROW.pack(module_id=1, valid=1), index=12, egress=True)
+    env.write(t.RES_PORT_DEFAULT, t.MAP_ROW.pack(module_id=2, valid=1), index=0, egress=True)
+    env.write(t.RES_RESERVED_PORT, t.RESERVED_ROW.pack(port=0x1234, enable=1), egress=True)
+    enable(env, 1)
+    vlan(env, 11, 2)
+    vlan(env, 13, 1)
+    await env.drain(4)
+    env.send(tagged(11, 100))  # module 2, enabled only by the egress record
+    env.send(tagged(12, 100))  # VID 12 mapped only by the egress record
+    env.send(p.tcp_ipv4(100))  # port default set only by the egress record
+    env.send(p.udp_ipv4(0x1234, 100, vlans=((0x8100, 13),)))  # reserved port set only by the egress record
+    await env.drain()
+    prediction = env.check()
+    verdicts = [reason for _, reason in prediction.verdicts]
+    dut._log.info("verdicts %s", [t.REASON_NAMES[reason] for reason in verdicts])
+    assert verdicts == [t.DROP_MODULE_DISABLED, t.DROP_UNCLASSIFIED, t.DROP_UNCLASSIFIED, t.DROP_NONE]

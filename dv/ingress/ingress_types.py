@@ -106,7 +106,7 @@ RES_RESERVED_PORT = 0x05
 RES_POLICER = 0x06
 RAM_ID_VLAN_MAP = 0x01
 
-AHEAD = Packed("ahead_t", [("valid", 1), ("module_id", MODULE_W), ("bank", 1)])
+AHEAD = Packed("ahead_t", [("bypass", 1), ("valid", 1), ("module_id", MODULE_W), ("bank", 1)])
 CELL = Packed("cell_t", [("bank", 2), ("row", 11)])
 DESC = Packed(
     "desc_t",
@@ -124,9 +124,15 @@ MAINT = Packed(
         ("inject_double", 1),
     ],
 )
+EGRESS_DESC = Packed(
+    "egress_desc_t",
+    [("out_port", 2), ("slot", 7), ("header_len", 9), ("header_cell1", CELL), ("credit_spent", 1)],
+)
 SIDE = Packed(
     "hv_side_t",
     [
+        ("bypass", 1),
+        ("egress_desc", EGRESS_DESC),
         ("valid", 1),
         ("module_id", MODULE_W),
         ("bank", 1),
@@ -142,6 +148,7 @@ SIDE = Packed(
 CFG = Packed(
     "cfg_wr_t",
     [
+        ("egress", 1),
         ("valid", 1),
         ("res", 8),
         ("stage", 3),

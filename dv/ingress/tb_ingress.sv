@@ -24,6 +24,7 @@ module tb_ingress
     // Parser
     output ahead_t                           o_ahead,
     output logic          [    WINDOW_W-1:0] o_window,
+    output window_len_t                      o_window_len,
     output hv_side_t                         o_side,
     // Buffer
     output logic                             o_admit_valid,
@@ -83,6 +84,7 @@ module tb_ingress
       .o_maint_ready      (o_maint_ready),
       .o_ahead            (o_ahead),
       .o_window           (o_window),
+      .o_window_len       (o_window_len),
       .o_side             (o_side),
       .o_admit_valid      (o_admit_valid),
       .o_admit_module     (o_admit_module),

@@ -83,7 +83,8 @@ class SwitchIngressEnv(SwitchPortEnv):
         side = t.SIDE.unpack(int(dut.o_side.value))
         if side["valid"]:
             window = int(dut.o_window.value).to_bytes(t.WINDOW_BYTES, "little")
-            self.launches.append({"cycle": cycle, "side": side, "window": window})
+            window_len = int(dut.o_window_len.value)
+            self.launches.append({"cycle": cycle, "side": side, "window": window, "window_len": window_len})
         self.pending_admit = None
         if int(dut.o_admit_valid.value):
             request = (cycle, int(dut.o_admit_module.value), int(dut.o_admit_cells.value), int(dut.o_admit_port.value))
@@ -139,6 +140,10 @@ class SwitchIngressEnv(SwitchPortEnv):
                     errors.append(f"cycle {cycle}: launch {name} {value}, model {want[name]}")
             if got["window"] != want["window"]:
                 errors.append(f"cycle {cycle}: window of a {want['length']}-byte frame differs")
+            if got["window_len"] != want["window_len"]:
+                errors.append(f"cycle {cycle}: window length {got['window_len']} of a {want['length']}-byte frame, model {want['window_len']}")
+            if side["bypass"] or t.EGRESS_DESC.pack(**side["egress_desc"]):
+                errors.append(f"cycle {cycle}: launch sideband carries bypass or egress fields")
 
         # A long request may wait one cycle behind another port's short request
         got_admits = sorted(self.admits)

@@ -22,6 +22,7 @@ module mns_ingress
     // Parser
     output ahead_t                           o_ahead,
     output logic          [    WINDOW_W-1:0] o_window,
+    output window_len_t                      o_window_len,
     output hv_side_t                         o_side,
     // Buffer admission
     output logic                             o_admit_valid,
@@ -192,6 +193,7 @@ module mns_ingress
 
   // Launch registers
   logic         [                WINDOW_W-1:0] window_r;
+  window_len_t                                 window_len_r;
   hv_side_t                                    side_r;
   logic                                        side_long_r;
 
@@ -350,6 +352,7 @@ module mns_ingress
 
   // Sample the bank as the module goes ahead
   assign ahead_bank        = i_active_bank[module_index_t'(ahead_module_r)];
+  assign o_ahead.bypass    = 1'b0;
   assign o_ahead.valid     = ahead_valid_r;
   assign o_ahead.module_id = ahead_module_r;
   assign o_ahead.bank      = ahead_bank;
@@ -634,6 +637,8 @@ module mns_ingress
   always_ff @(posedge i_clk) begin
     if (launch3) begin
       window_r <= s3_window_r;
+      window_len_r <= s3_length_r > len_t'(WINDOW_BYTES) ? window_len_t'(WINDOW_BYTES) :
+          window_len_t'(s3_length_r);
     end
   end
 
@@ -646,12 +651,13 @@ module mns_ingress
     end
   end
 
-  assign o_window = window_r;
+  assign o_window     = window_r;
+  assign o_window_len = window_len_r;
 
   // Events, a cut frame waits for a slot without its own events
-  assign primary3 = s3_end_r || s3_stray_r;
-  assign cut_push = s3_cut_r && primary3;
-  assign cut_pop  = !primary3 && !s3_cut_r && !cut_empty;
+  assign primary3     = s3_end_r || s3_stray_r;
+  assign cut_push     = s3_cut_r && primary3;
+  assign cut_pop      = !primary3 && !s3_cut_r && !cut_empty;
 
   mns_fifo #(
       .WIDTH(CUT_ENTRY_W),

@@ -95,7 +95,7 @@ module mns_ingress_tables
     if (!i_rst_n) begin
       cfg_valid_r <= 1'b0;
     end else begin
-      cfg_valid_r <= i_cfg.valid;
+      cfg_valid_r <= i_cfg.valid && !i_cfg.egress;
     end
   end
 
@@ -166,7 +166,7 @@ module mns_ingress_tables
       .o_rd_data         (ram_rd_data),
       .o_rd_single       (ram_single),
       .o_rd_double       (ram_double),
-      .i_scrub_en        (scrub_r.valid && scrub_r.ram_class == SCRUB_VLAN_MAP),
+      .i_scrub_en        (scrub_r.valid && !scrub_r.egress && scrub_r.ram_class == SCRUB_VLAN_MAP),
       .i_scrub_addr      (scrub_r.row[VID_W-1:0]),
       .o_scrub_valid     (scrub_valid),
       .o_scrub_single    (scrub_single),

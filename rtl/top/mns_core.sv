@@ -162,6 +162,10 @@ module mns_core
       .o_maint_ready      (maint_ready),
       .o_ahead            (launch_ahead),
       .o_window           (launch_window),
+      // Not used until the parser takes the window length
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_window_len       (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_side             (launch_side),
       .o_admit_valid      (admit_valid),
       .o_admit_module     (admit_module),

@@ -22,6 +22,7 @@ module mns_ingress
     // Parser
     output ahead_t                           o_ahead,
     output logic          [    WINDOW_W-1:0] o_window,
+    output window_len_t                      o_window_len,
     output hv_side_t                         o_side,
     // Buffer admission
     output logic                             o_admit_valid,
