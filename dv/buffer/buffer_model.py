@@ -22,6 +22,7 @@ from dv.buffer.buffer_types import (
     N_BANKS,
     N_CELLS,
     N_MODULES,
+    N_READ_PORTS,
     QUOTA_ALPHA_LSB,
     QUOTA_ALPHA_W,
     QUOTA_CELLS_LSB,
@@ -45,10 +46,10 @@ class Inputs:
     admit: tuple | None = None  # (module, cells, port)
     word: tuple | None = None  # (port, last)
     end: tuple | None = None  # (port, module, keep)
-    header: dict | None = None  # release, len, module, port, header_cells, payload_head,
-    # payload_cells, length, chain_banks
-    read: tuple | None = None  # (cell, release, module)
-    cfg: tuple | None = None  # (res, module, index, data)
+    header: dict | None = None  # release, len, module, port, bank, bridged, header_cells,
+    # payload_head, payload_cells, length, chain_banks
+    reads: list = field(default_factory=lambda: [None] * N_READ_PORTS)  # (cell, release, module) per port
+    cfg: tuple | None = None  # (res, module, index, data, egress)
 
 
 @dataclass
@@ -56,15 +57,16 @@ class Outputs:
     """What the testbench samples in the same cycle."""
 
     admit_result: int = 0
-    read_ready: int = 0
+    read_ready: list = field(default_factory=lambda: [0] * N_READ_PORTS)
     end_head: int = 0
     end_cells: int = 0
     enq_valid: int = 0
     enq: dict = field(default_factory=dict)
-    read_data_valid: int = 0
+    read_data_valid: list = field(default_factory=lambda: [0] * N_READ_PORTS)
     free_cells: int = 0
     reserved_cells: int = 0
     held_cells: int = 0
+    module_usage: list = field(default_factory=lambda: [0] * N_MODULES)
 
 
 @dataclass
@@ -72,15 +74,15 @@ class StepResult:
     """What the model tells the testbench about one cycle."""
 
     admit_result: int | None = None
-    read_taken: bool = False
+    read_port: int | None = None
     end_chain: list | None = None
     header_banks: list | None = None
     writes: int = 0
 
 
-def rank_banks(free, reader_bank):
-    """Most free first, ties away from the bank of last cycle's read, then lowest index."""
-    return sorted(range(N_BANKS), key=lambda bank: (-free[bank], bank == reader_bank, bank))
+def rank_banks(free, reader_banks):
+    """Most free first, ties away from the banks of last cycle's reads, then lowest index."""
+    return sorted(range(N_BANKS), key=lambda bank: (-free[bank], bank in reader_banks, bank))
 
 
 class BufferModel:
@@ -93,7 +95,8 @@ class BufferModel:
         self.quota = [N_CELLS] * N_MODULES
         self.alpha_shift = [(1 << QUOTA_ALPHA_W) - 1] * N_MODULES
         self.cycle = 0
-        self.last_read_bank = None
+        self.last_read_banks = set()
+        self.prefer_port = 0
 
         # Registered stages
         self.cfg_stage = None
@@ -120,6 +123,14 @@ class BufferModel:
         self.writes_per_cycle = [0] * 4
         self.blocked_reads = 0
         self.queue_full_reads = 0
+        self.writer_refusals = [0] * N_READ_PORTS
+        self.arbitration_losses = [0] * N_READ_PORTS
+        self.both_able = 0
+        self.both_able_grants = []
+        self.other_port_taken_on_refusal = 0
+        self.reads_taken = [0] * N_READ_PORTS
+        self.releases_taken = [0] * N_READ_PORTS
+        self.usage_checks = 0
         self.answers = [0, 0, 0]
         self.full_boundary_hits = 0
         self.lowest_bank = BANK_ROWS
@@ -159,6 +170,10 @@ class BufferModel:
         if free_cells < 0:
             raise ModelMismatch(f"cycle {self.cycle}: reservations exceed the free cells")
 
+        for module in range(N_MODULES):
+            self.check(f"o_module_usage[{module}]", outputs.module_usage[module], self.usage[module])
+        self.usage_checks += 1
+
         if self.admit_pending is not None:
             self.check("o_admit_result", outputs.admit_result, self.admit_pending)
             result.admit_result = self.admit_pending
@@ -168,7 +183,7 @@ class BufferModel:
             self.check("o_enq_valid", outputs.enq_valid, 1)
             expected = self.enq_expected
             enq = outputs.enq
-            for name in ("module_id", "port", "header_len", "payload_head", "payload_cells", "length"):
+            for name in ("bank", "bridged", "module_id", "port", "header_len", "payload_head", "payload_cells", "length"):
                 self.check(f"o_enq.{name}", enq[name], expected[name])
             self.check("o_enq.header_cell[0] bank", cell_bank(enq["header_cell0"]), expected["banks"][0])
             if len(expected["banks"]) > 1:
@@ -179,8 +194,9 @@ class BufferModel:
         else:
             self.check("o_enq_valid", outputs.enq_valid, 0)
 
-        read_returning = self.reads_in_flight[-1]
-        self.check("o_read_data_valid", outputs.read_data_valid, int(read_returning is not None))
+        returning_port = self.reads_in_flight[-1][0] if self.reads_in_flight[-1] is not None else None
+        for port in range(N_READ_PORTS):
+            self.check(f"o_read_data_valid[{port}]", outputs.read_data_valid[port], int(returning_port == port))
 
         # End request registered last cycle
         end_return = None
@@ -226,8 +242,8 @@ class BufferModel:
             port, last = self.word_stage
             payload_cell = (self.half[port] or last) and len(self.chain[port]) < MAX_PAYLOAD_CELLS
 
-        order = rank_banks(self.free, self.last_read_bank)
-        self.last_read_bank = cell_bank(inputs.read[0]) if inputs.read is not None else None
+        order = rank_banks(self.free, self.last_read_banks)
+        self.last_read_banks = {cell_bank(read[0]) for read in inputs.reads if read is not None}
         writes = header_cells + int(payload_cell)
         written = order[:writes]
         for bank in written:
@@ -238,17 +254,35 @@ class BufferModel:
         self.writes_per_cycle[writes] += 1
         result.writes = writes
 
-        # Reader
-        read_taken = False
-        if inputs.read is not None:
-            cell, release, _ = inputs.read
-            queue_full = len(self.cell_queue) >= RELEASE_QUEUE_DEPTH
-            read_taken = cell_bank(cell) not in written and not (release and queue_full)
-            if not read_taken:
+        # Reader: a port can go unless a writer takes its bank or its release
+        # finds the queue full, and the preferred port goes first
+        queue_full = len(self.cell_queue) >= RELEASE_QUEUE_DEPTH
+        able = [False] * N_READ_PORTS
+        for port, read in enumerate(inputs.reads):
+            if read is None:
+                continue
+            cell, release, _ = read
+            on_written = cell_bank(cell) in written
+            able[port] = not on_written and not (release and queue_full)
+            if not able[port]:
                 self.blocked_reads += 1
                 self.queue_full_reads += int(release and queue_full)
-        self.check("o_read_ready", outputs.read_ready, int(read_taken))
-        result.read_taken = read_taken
+                self.writer_refusals[port] += int(on_written)
+        read_port = None
+        if any(able):
+            read_port = self.prefer_port if able[self.prefer_port] else 1 - self.prefer_port
+            self.prefer_port = 1 - read_port
+            self.reads_taken[read_port] += 1
+            self.releases_taken[read_port] += int(inputs.reads[read_port][1])
+        if all(able):
+            self.both_able += 1
+            self.both_able_grants.append((self.cycle, read_port))
+            self.arbitration_losses[1 - read_port] += 1
+        if read_port is not None and inputs.reads[1 - read_port] is not None and not able[1 - read_port]:
+            self.other_port_taken_on_refusal += 1
+        for port in range(N_READ_PORTS):
+            self.check(f"o_read_ready[{port}]", outputs.read_ready[port], int(read_port == port))
+        result.read_port = read_port
 
         # Admission
         admit_result = None
@@ -299,8 +333,8 @@ class BufferModel:
         self.free_stage = next_free
 
         # Pushes into the release queues
-        if read_taken and inputs.read[1]:
-            cell, _, module = inputs.read
+        if read_port is not None and inputs.reads[read_port][1]:
+            cell, _, module = inputs.reads[read_port]
             self.cell_queue.append((cell_bank(cell), module))
         if header_chain is not None:
             self.chain_queues[0].append(header_chain)
@@ -324,6 +358,8 @@ class BufferModel:
         if self.header_stage is not None and not self.header_stage["release"]:
             header = self.header_stage
             self.enq_expected = {
+                "bank": header["bank"],
+                "bridged": header["bridged"],
                 "module_id": header["module"],
                 "port": header["port"],
                 "header_len": header["len"],
@@ -340,8 +376,8 @@ class BufferModel:
             self.alpha_shift[module] = (data >> QUOTA_ALPHA_LSB) & ((1 << QUOTA_ALPHA_W) - 1)
         self.cfg_stage = None
         if inputs.cfg is not None:
-            res, module, index, data = inputs.cfg
-            if res == RES_BUFFER_QUOTA and index == 0 and module < N_MODULES:
+            res, module, index, data, egress = inputs.cfg
+            if res == RES_BUFFER_QUOTA and index == 0 and module < N_MODULES and not egress:
                 self.cfg_stage = (module, data)
 
         # Shift the input registers
@@ -350,7 +386,7 @@ class BufferModel:
         self.end_stage = inputs.end
         self.header_stage = inputs.header
         self.reads_in_flight.rotate(1)
-        self.reads_in_flight[0] = inputs.read if read_taken else None
+        self.reads_in_flight[0] = (read_port, inputs.reads[read_port]) if read_port is not None else None
         self.cycle += 1
         return result
 

@@ -20,6 +20,9 @@ from dv.buffer.buffer_types import (
     LONG_RESERVE_CELLS,
     N_CELLS,
     N_MODULES,
+    N_READ_PORTS,
+    READ_PORT_JOIN,
+    READ_PORT_LAUNCH,
     PUSH_MAX_BYTES,
     RES_BUFFER_QUOTA,
     RES_VLAN_MAP,
@@ -29,6 +32,10 @@ from dv.buffer.buffer_types import (
     cell_bank,
     quota_row,
 )
+
+CELL_ID_W = 13
+MODULE_W = 6
+CELL_COUNT_W = 14
 from dv.common.tb import parameter, reset, start_clock
 
 IDLE_INPUTS = {
@@ -49,6 +56,17 @@ def cell_image(data: bytes, index: int) -> int:
     return little(data[index * CELL_BYTES : (index + 1) * CELL_BYTES])
 
 
+def pack_ports(values, width):
+    word = 0
+    for port, value in enumerate(values):
+        word |= value << (port * width)
+    return word
+
+
+def unpack_fields(word, count, width):
+    return [(word >> (index * width)) & ((1 << width) - 1) for index in range(count)]
+
+
 @dataclass
 class Packet:
     pid: int
@@ -57,6 +75,8 @@ class Packet:
     frame: bytes
     push: int
     out_port: int
+    bank: int = 0
+    bridged: int = 0
     keep: bool = True
     release: bool = False
     result: int | None = None
@@ -66,7 +86,7 @@ class Packet:
     chain_banks: list = field(default_factory=list)
     chain_cells: list = field(default_factory=list)
     header_cells: list = field(default_factory=list)
-    read_plan: deque = field(default_factory=deque)
+    plans: list = field(default_factory=lambda: [deque(), deque()])
     no_release_reads: int = 0
     cut_words: int | None = None
 
@@ -112,6 +132,7 @@ class Knobs:
     egress_stall: float = 0.0
     read_without_release: float = 0.0
     read_retarget: float = 0.0
+    read_ports: tuple = (READ_PORT_LAUNCH, READ_PORT_JOIN)
 
 
 class BufferBench:
@@ -163,8 +184,10 @@ class BufferBench:
         self.header_queue = []
         self.header_sent = deque([None, None])
         self.egress = []
-        self.read_current = None
+        self.read_current = [None] * N_READ_PORTS
         self.reads_in_flight = deque([None, None])
+        self.grants = []
+        self.enq_seen = []
         self.egress_enabled = True
         self.held_ids = {}
         self.pending_cfg = deque()
@@ -188,6 +211,8 @@ class BufferBench:
             push = rng.choice([0, 0, 0, rng.randrange(PUSH_MAX_BYTES + 1), PUSH_MAX_BYTES])
         frame = rng.randbytes(length)
         packet = Packet(self.next_pid, module, port, frame, push, rng.randrange(4))
+        packet.bank = rng.randrange(2)
+        packet.bridged = rng.choice([0, 0xFFFFFFFF, rng.getrandbits(32)])
         self.next_pid += 1
         packet.keep = rng.random() >= self.knobs.drop_at_end if keep is None else keep
         if release is None:
@@ -284,10 +309,11 @@ class BufferBench:
             length=packet.length,
             in_port=packet.port,
         )
-        side = SIDE.pack(valid=1, module_id=packet.module, desc=desc)
+        side = SIDE.pack(valid=1, module_id=packet.module, bank=packet.bank, desc=desc)
         self.drive("i_header_release", int(packet.release))
         self.drive("i_header_data", little(packet.header))
         self.drive("i_header_len", len(packet.header))
+        self.drive("i_header_bridged", packet.bridged)
         self.drive("i_header_side", side)
         self.drive("i_header_port", packet.out_port)
         inputs.header = {
@@ -295,6 +321,8 @@ class BufferBench:
             "len": len(packet.header),
             "module": packet.module,
             "port": packet.out_port,
+            "bank": packet.bank,
+            "bridged": packet.bridged,
             "header_cells": packet.reserved_header_cells,
             "payload_head": packet.payload_head,
             "payload_cells": packet.payload_cells,
@@ -303,63 +331,79 @@ class BufferBench:
         }
         return packet
 
-    # Egress agent
+    # Egress agents: the launch reads header cell 0 on port 0, the join reads
+    # header cell 1 and the payload chain on port 1 once the launch read is taken
+    def read_candidates(self, port):
+        candidates = []
+        for packet in self.egress[:8]:
+            if port == READ_PORT_JOIN and packet.plans[READ_PORT_LAUNCH]:
+                continue
+            plan = packet.plans[port]
+            if plan and plan[0][2] is not None and not plan[0][3]:
+                candidates.append(packet)
+        return candidates
+
     def egress_inputs(self, inputs):
         rng = self.rng
-        if self.read_current is None or rng.random() < self.knobs.read_retarget:
-            if not self.egress_enabled or rng.random() < self.knobs.egress_stall:
-                self.read_current = None
-                return
-            candidates = [packet for packet in self.egress[:8] if packet.read_plan and packet.read_plan[0][2] is not None]
-            candidates = [packet for packet in candidates if not packet.read_plan[0][3]]
-            if not candidates:
-                self.read_current = None
-                return
-            packet = rng.choice(candidates)
-            kind, index, cell, _ = packet.read_plan[0]
-            release = 1
-            if rng.random() < self.knobs.read_without_release and packet.no_release_reads < 2:
-                release = 0
-            self.read_current = (packet, kind, index, cell, release)
-        packet, kind, index, cell, release = self.read_current
-        inputs.read = (cell, release, packet.module)
-        self.drive("i_read_cell", cell)
-        self.drive("i_read_release", release)
-        self.drive("i_read_module", packet.module)
+        for port in range(N_READ_PORTS):
+            if self.read_current[port] is None or rng.random() < self.knobs.read_retarget:
+                self.read_current[port] = None
+                if port not in self.knobs.read_ports:
+                    continue
+                if not self.egress_enabled or rng.random() < self.knobs.egress_stall:
+                    continue
+                candidates = self.read_candidates(port)
+                if not candidates:
+                    continue
+                packet = rng.choice(candidates)
+                kind, index, cell, _ = packet.plans[port][0]
+                release = 1
+                if port == READ_PORT_JOIN and rng.random() < self.knobs.read_without_release and packet.no_release_reads < 2:
+                    release = 0
+                self.read_current[port] = (packet, kind, index, cell, release)
+            packet, kind, index, cell, release = self.read_current[port]
+            inputs.reads[port] = (cell, release, packet.module)
+        present = [read if read is not None else (0, 0, 0) for read in inputs.reads]
+        self.drive("i_read_valid", pack_ports([int(read is not None) for read in inputs.reads], 1))
+        self.drive("i_read_cell", pack_ports([read[0] for read in present], CELL_ID_W))
+        self.drive("i_read_release", pack_ports([read[1] for read in present], 1))
+        self.drive("i_read_module", pack_ports([read[2] for read in present], MODULE_W))
 
-    def read_taken(self):
-        packet, kind, index, cell, release = self.read_current
-        self.read_current = None
-        packet.read_plan[0] = (kind, index, cell, True)
+    def read_taken(self, port):
+        packet, kind, index, cell, release = self.read_current[port]
+        self.read_current[port] = None
+        packet.plans[port][0] = (kind, index, cell, True)
         if release:
             self.held_ids.pop(cell, None)
         else:
             packet.no_release_reads += 1
-        self.reads_in_flight[0] = (packet, kind, index, cell, release)
+        self.grants.append(port)
+        self.reads_in_flight[0] = (port, packet, kind, index, cell, release)
 
     def read_returned(self, returning, data, next_cell):
-        packet, kind, index, cell, release = returning
+        port, packet, kind, index, cell, release = returning
+        plan = packet.plans[port]
         if kind == "header":
             expected = cell_image(packet.header, index)
         else:
             expected = cell_image(packet.payload, index)
         if data != expected:
             raise ModelMismatch(
-                f"cycle {self.cycle}: packet {packet.pid} {kind} cell {index} ({cell:#06x}) read back wrong data"
+                f"cycle {self.cycle}: packet {packet.pid} {kind} cell {index} ({cell:#06x}) read back wrong data on port {port}"
             )
         self.bytes_checked += CELL_BYTES
         self.cells_read += 1
         if kind == "payload" and index + 1 < packet.payload_cells and release:
             self.learn(next_cell, packet, f"payload cell {index + 1}", packet.chain_banks[index + 1])
             packet.chain_cells.append(next_cell)
-            packet.read_plan.popleft()
-            packet.read_plan.appendleft(("payload", index + 1, next_cell, False))
+            plan.popleft()
+            plan.appendleft(("payload", index + 1, next_cell, False))
             return
         if not release:
-            packet.read_plan[0] = (kind, index, cell, False)
+            plan[0] = (kind, index, cell, False)
             return
-        packet.read_plan.popleft()
-        if not packet.read_plan:
+        plan.popleft()
+        if not any(packet.plans):
             self.egress.remove(packet)
             self.done.append(packet)
 
@@ -383,7 +427,6 @@ class BufferBench:
         self.drive("i_payload_valid", 0)
         self.drive("i_end_valid", 0)
         self.drive("i_header_valid", 0)
-        self.drive("i_read_valid", 0)
         self.drive("i_cfg", 0)
 
         self.ingress_inputs(inputs)
@@ -401,23 +444,22 @@ class BufferBench:
         if header_packet is not None:
             self.drive("i_header_valid", 1)
         self.egress_inputs(inputs)
-        if inputs.read is not None:
-            self.drive("i_read_valid", 1)
         if self.pending_cfg:
-            res, module, index, data = self.pending_cfg.popleft()
-            inputs.cfg = (res, module, index, data)
-            self.drive("i_cfg", CFG.pack(valid=1, res=res, module_id=module, index=index, data=data))
+            res, module, index, data, egress = self.pending_cfg.popleft()
+            inputs.cfg = (res, module, index, data, egress)
+            self.drive("i_cfg", CFG.pack(egress=egress, valid=1, res=res, module_id=module, index=index, data=data))
 
         await ReadOnly()
         dut = self.dut
         outputs = Outputs(
             admit_result=int(dut.o_admit_result.value),
-            read_ready=int(dut.o_read_ready.value),
+            read_ready=unpack_fields(int(dut.o_read_ready.value), N_READ_PORTS, 1),
             enq_valid=int(dut.o_enq_valid.value),
-            read_data_valid=int(dut.o_read_data_valid.value),
+            read_data_valid=unpack_fields(int(dut.o_read_data_valid.value), N_READ_PORTS, 1),
             free_cells=int(dut.o_free_cells.value),
             reserved_cells=int(dut.o_reserved_cells.value),
             held_cells=int(dut.o_held_cells.value),
+            module_usage=unpack_fields(int(dut.o_module_usage.value), N_MODULES, CELL_COUNT_W),
         )
         if self.end_waiting_now is not None:
             outputs.end_head = int(dut.o_end_payload_head.value)
@@ -425,7 +467,7 @@ class BufferBench:
         if outputs.enq_valid:
             outputs.enq = ENQ.unpack(int(dut.o_enq.value))
         returning = self.reads_in_flight[-1]
-        read_data = int(dut.o_read_data.value) if returning is not None and outputs.read_data_valid else None
+        read_data = int(dut.o_read_data.value) if returning is not None and any(outputs.read_data_valid) else None
         read_next = int(dut.o_read_next.value) if read_data is not None else None
 
         result = self.model.step(inputs, outputs)
@@ -461,16 +503,17 @@ class BufferBench:
             for index, cell in enumerate(cells):
                 self.learn(cell, packet, f"header cell {index}", result.header_banks[index])
             packet.header_cells = cells
-            plan = [("header", index, cell, False) for index, cell in enumerate(cells)]
+            join = [("header", index, cell, False) for index, cell in enumerate(cells)][1:]
             if packet.payload_cells:
-                plan.append(("payload", 0, packet.payload_head, False))
-            packet.read_plan = deque(plan)
+                join.append(("payload", 0, packet.payload_head, False))
+            packet.plans = [deque([("header", 0, cells[0], False)]), deque(join)]
             self.egress.append(packet)
+            self.enq_seen.append((enq["bank"], enq["bridged"]))
         if returning is not None:
             self.read_returned(returning, read_data, read_next)
-        if result.read_taken:
+        if result.read_port is not None:
             self.reads_in_flight.rotate(1)
-            self.read_taken()
+            self.read_taken(result.read_port)
         else:
             self.reads_in_flight.rotate(1)
             self.reads_in_flight[0] = None
@@ -546,8 +589,8 @@ class BufferBench:
             model.queue_full_reads,
         )
 
-    def configure_quota(self, module, cells, alpha_shift):
-        self.pending_cfg.append((RES_BUFFER_QUOTA, module, 0, quota_row(cells, alpha_shift)))
+    def configure_quota(self, module, cells, alpha_shift, egress=0):
+        self.pending_cfg.append((RES_BUFFER_QUOTA, module, 0, quota_row(cells, alpha_shift), egress))
 
 
 
@@ -693,7 +736,8 @@ async def admission_at_the_limit(dut):
     assert bench.dropped[ADMIT_FULL] == full_before + 1, "the buffer did not answer full"
 
     dut._log.info("trickle traffic while the banks are almost empty")
-    bench.knobs = Knobs(header_delay=(1, 2), egress_stall=0.7)
+    # Each read port stalls on its own, so 0.85 per port keeps about the read rate of one port at 0.7
+    bench.knobs = Knobs(header_delay=(1, 2), egress_stall=0.85)
     bench.egress_enabled = True
     for index in range(1200):
         length = bench.rng.choice([64, 64, 128, 200, 600])
@@ -886,9 +930,10 @@ async def reset_in_mid_traffic(dut):
 async def other_resources_ignored(dut):
     """Configuration writes to other resources or indices leave the quota alone."""
     bench = await begin(dut, 9)
-    bench.pending_cfg.append((RES_VLAN_MAP, 5, 0, quota_row(0, 0)))
-    bench.pending_cfg.append((RES_BUFFER_QUOTA, 5, 1, quota_row(0, 0)))
-    bench.pending_cfg.append((RES_BUFFER_QUOTA, 40, 0, quota_row(0, 0)))
+    bench.pending_cfg.append((RES_VLAN_MAP, 5, 0, quota_row(0, 0), 0))
+    bench.pending_cfg.append((RES_BUFFER_QUOTA, 5, 1, quota_row(0, 0), 0))
+    bench.pending_cfg.append((RES_BUFFER_QUOTA, 40, 0, quota_row(0, 0), 0))
+    bench.configure_quota(5, 0, 7, egress=1)
     await bench.run(cycles=6)
     packet = bench.add(bench.packet(64, module=5, push=0))
     await bench.run(cycles=3)
@@ -899,3 +944,91 @@ async def other_resources_ignored(dut):
     await bench.run(cycles=3)
     assert refused.result == ADMIT_QUOTA
     await bench.audit()
+
+
+@cocotb.test()
+async def two_read_ports(dut):
+    """Launch and join reads together: alternation, refusal on a writer's bank, data valid and release per port."""
+    bench = await begin(dut, 11, Knobs(header_delay=(1, 3), end_delay=(1, 2)))
+    bench.egress_enabled = False
+    dut._log.info("store 40 long packets, then read them with no writer running")
+    for _ in range(40):
+        bench.add(bench.packet(1500, push=0))
+    await bench.run(until=lambda: len(bench.egress) == 40 and bench.model.idle(), limit=20000)
+    bench.egress_enabled = True
+    await bench.run(until=lambda: not bench.egress, limit=20000)
+    grants = bench.model.both_able_grants
+    pairs = [(first, second) for first, second in zip(grants, grants[1:]) if second[0] == first[0] + 1]
+    dut._log.info("%d cycles with both ports able, %d of them back to back", len(grants), len(pairs))
+    assert len(pairs) > 20, "the two ports rarely asked together"
+    for first, second in pairs:
+        assert first[1] != second[1], f"cycles {first[0]} and {second[0]} both took port {first[1]}"
+    await bench.audit()
+
+    dut._log.info("random traffic with writers on every cycle, reads without release on the join port")
+    bench.knobs = Knobs(
+        header_delay=(1, 2),
+        end_delay=(1, 2),
+        drop_at_end=0.05,
+        release_after_launch=0.05,
+        egress_stall=0.1,
+        read_without_release=0.1,
+        read_retarget=0.05,
+    )
+    for _ in range(400):
+        bench.add(bench.packet(random_length(bench.rng, 0.6)))
+    await bench.audit()
+    model = bench.model
+    dut._log.info(
+        "reads taken %s with release %s, refused on a writer's bank %s, lost to the other port %s, "
+        "other port taken on a refusal %d",
+        model.reads_taken,
+        model.releases_taken,
+        model.writer_refusals,
+        model.arbitration_losses,
+        model.other_port_taken_on_refusal,
+    )
+    for port in range(N_READ_PORTS):
+        assert model.writer_refusals[port] > 0, f"no read on port {port} met a writer's bank"
+        assert model.arbitration_losses[port] > 0, f"port {port} never waited for the other port"
+        assert model.releases_taken[port] > 0, f"no read with release on port {port}"
+    assert model.releases_taken[READ_PORT_JOIN] < model.reads_taken[READ_PORT_JOIN], "no join read without release"
+    assert model.other_port_taken_on_refusal > 0, "no refused read let the other port through"
+
+
+@cocotb.test()
+async def module_usage_every_cycle(dut):
+    """Each module's usage output against the model in every cycle, through grants, trims, releases and frees."""
+    knobs = Knobs(word_gap=0.1, drop_at_end=0.2, release_after_launch=0.2, egress_stall=0.3)
+    bench = await begin(dut, 12, knobs)
+    peak = [0] * N_MODULES
+    for index in range(400):
+        bench.add(bench.packet(random_length(bench.rng), module=index % N_MODULES))
+    while bench.busy() or not bench.model.idle():
+        await bench.step()
+        peak = [max(high, usage) for high, usage in zip(peak, bench.model.usage)]
+    await bench.audit()
+    dut._log.info("usage compared in %d of %d cycles, peaks from %d to %d", bench.model.usage_checks, bench.cycle, min(peak), max(peak))
+    assert bench.model.usage_checks == bench.cycle, "a cycle went without a usage check"
+    assert min(peak) > 0, "a module never held a cell"
+    usage = unpack_fields(int(dut.o_module_usage.value), N_MODULES, CELL_COUNT_W)
+    assert usage == [0] * N_MODULES, f"usage left after draining: {usage}"
+
+
+@cocotb.test()
+async def bridged_word_and_bank(dut):
+    """The bridged word and the bank of each header reach the descriptor, also for back-to-back headers."""
+    bench = await begin(dut, 13, Knobs(header_delay=(1, 1), end_delay=(1, 1), release_after_launch=0.1))
+    words = [0, 1, 0x80000000, 0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A]
+    for index in range(120):
+        packet = bench.packet(bench.rng.choice([60, 128, 256, 300, 1500]))
+        packet.bank = index % 2
+        packet.bridged = words[index % len(words)] if index < 4 * len(words) else bench.rng.getrandbits(32)
+        bench.add(packet)
+    await bench.audit()
+    banks = {bank for bank, _ in bench.enq_seen}
+    bridged = {word for _, word in bench.enq_seen}
+    dut._log.info("%d descriptors, banks %s, %d distinct bridged words", len(bench.enq_seen), sorted(banks), len(bridged))
+    assert banks == {0, 1}, "a bank value never reached the descriptor"
+    assert set(words) <= bridged, "a directed bridged word never reached the descriptor"
+

@@ -16,6 +16,10 @@ MAX_HEADER_CELLS = 2
 LONG_RESERVE_CELLS = MAX_PAYLOAD_CELLS + MAX_HEADER_CELLS
 N_MODULES = 33
 BUFFER_READ_LATENCY = 2
+N_READ_PORTS = 2
+READ_PORT_LAUNCH = 0
+READ_PORT_JOIN = 1
+BRIDGED_W = 32
 
 ADMIT_OK = 0
 ADMIT_QUOTA = 1
@@ -56,6 +60,8 @@ DESC = Layout(
 ENQ = Layout(
     "enq_t",
     [
+        ("bank", 1),
+        ("bridged", BRIDGED_W),
         ("module_id", 6),
         ("port", 2),
         ("header_cell1", 13),
@@ -67,9 +73,15 @@ ENQ = Layout(
     ],
 )
 MAINT_W = 2 + 3 + 1 + 15 + 32 + 1 + 1
+EGRESS_DESC = Layout(
+    "egress_desc_t",
+    [("out_port", 2), ("slot", 7), ("header_len", 9), ("header_cell1", 13), ("credit_spent", 1)],
+)
 SIDE = Layout(
     "hv_side_t",
     [
+        ("bypass", 1),
+        ("egress_desc", EGRESS_DESC.width),
         ("valid", 1),
         ("module_id", 6),
         ("bank", 1),
@@ -85,6 +97,7 @@ SIDE = Layout(
 CFG = Layout(
     "cfg_wr_t",
     [
+        ("egress", 1),
         ("valid", 1),
         ("res", 8),
         ("stage", 3),

@@ -33,24 +33,26 @@ module mns_buffer
     input  logic                                   i_header_release,
     input  logic          [HEADER_MAX_BYTES*8-1:0] i_header_data,
     input  logic          [      HEADER_LEN_W-1:0] i_header_len,
+    input  logic          [         BRIDGED_W-1:0] i_header_bridged,
     input  hv_side_t                               i_header_side,
     input  port_t                                  i_header_port,
     // Descriptor to egress
     output logic                                   o_enq_valid,
     output enq_t                                   o_enq,
-    // Egress cell reader
-    input  logic                                   i_read_valid,
-    input  cell_t                                  i_read_cell,
-    input  logic                                   i_read_release,
-    input  module_id_t                             i_read_module,
-    output logic                                   o_read_ready,
-    output logic                                   o_read_data_valid,
+    // Cell reads, port 0 the egress launch and port 1 the output join
+    input  logic          [      N_READ_PORTS-1:0] i_read_valid,
+    input  cell_t         [      N_READ_PORTS-1:0] i_read_cell,
+    input  logic          [      N_READ_PORTS-1:0] i_read_release,
+    input  module_id_t    [      N_READ_PORTS-1:0] i_read_module,
+    output logic          [      N_READ_PORTS-1:0] o_read_ready,
+    output logic          [      N_READ_PORTS-1:0] o_read_data_valid,
     output logic          [            CELL_W-1:0] o_read_data,
     output cell_t                                  o_read_next,
     // Cell counts
     output cell_count_t                            o_free_cells,
     output cell_count_t                            o_reserved_cells,
     output cell_count_t                            o_held_cells,
+    output cell_count_t   [         N_MODULES-1:0] o_module_usage,
     output logic                                   o_init_done
 );
 
@@ -85,10 +87,10 @@ module mns_buffer
   cell_t                                           link_data;
 
   // Reader
-  logic                                            last_read_valid_r;
-  logic         [          BANK_W-1:0]             last_read_bank_r;
-  logic                                            read_clear;
+  logic         [    N_READ_PORTS-1:0]             last_read_valid_r;
+  logic         [    N_READ_PORTS-1:0][BANK_W-1:0] last_read_bank_r;
   logic                                            store_read;
+  cell_t                                           store_cell;
   logic         [          CELL_W-1:0]             store_data;
   logic                                            read_release_valid;
   release_t                                        read_release;
@@ -150,17 +152,19 @@ module mns_buffer
   assign write_data[WRITER_HEADER1] = header_cell_data[1];
   assign write_data[WRITER_PAYLOAD] = payload_cell_data;
 
-  // Keep the read request of last cycle for the bank choice
+  // Keep the read requests of last cycle for the bank choice
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_read_valid_r <= 1'b0;
+      last_read_valid_r <= '0;
     end else begin
       last_read_valid_r <= i_read_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    last_read_bank_r <= i_read_cell.bank;
+    for (int port = 0; port < N_READ_PORTS; port++) begin
+      last_read_bank_r[port] <= i_read_cell[port].bank;
+    end
   end
 
   // Choose a bank for each writer
@@ -169,12 +173,10 @@ module mns_buffer
       .i_rst_n          (i_rst_n),
       .i_count          (bank_count),
       .i_want           (write_want),
-      .i_read_bank      (i_read_cell.bank),
       .i_last_read_valid(last_read_valid_r),
       .i_last_read_bank (last_read_bank_r),
       .o_bank           (write_bank),
-      .o_bank_written   (bank_take),
-      .o_read_clear     (read_clear)
+      .o_bank_written   (bank_take)
   );
 
   // Hand each writer the head of its bank's free list
@@ -198,7 +200,7 @@ module mns_buffer
       .i_write_data (write_data),
       .i_bank_row   (bank_head),
       .i_read_valid (store_read),
-      .i_read_cell  (i_read_cell),
+      .i_read_cell  (store_cell),
       .o_read_data  (store_data)
   );
 
@@ -238,6 +240,7 @@ module mns_buffer
       .i_header_release(i_header_release),
       .i_header_data   (i_header_data),
       .i_header_len    (i_header_len),
+      .i_header_bridged(i_header_bridged),
       .i_header_side   (i_header_side),
       .i_header_port   (i_header_port),
       .o_cell_want     (header_want),
@@ -250,7 +253,7 @@ module mns_buffer
       .o_chain         (header_chain)
   );
 
-  // Reader port
+  // Reader ports
   mns_buffer_reader u_reader (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -260,9 +263,10 @@ module mns_buffer
       .i_read_release   (i_read_release),
       .i_read_module    (i_read_module),
       .o_read_ready     (o_read_ready),
-      .i_bank_clear     (read_clear),
+      .i_bank_written   (bank_take),
       .i_release_full   (release_full),
       .o_store_read     (store_read),
+      .o_store_cell     (store_cell),
       .i_store_data     (store_data),
       .i_link_valid     (link_valid),
       .i_link_addr      (link_addr),
@@ -312,7 +316,8 @@ module mns_buffer
       .i_free_module   (free_cell.module_id),
       .o_free_cells    (o_free_cells),
       .o_reserved_cells(o_reserved_cells),
-      .o_held_cells    (o_held_cells)
+      .o_held_cells    (o_held_cells),
+      .o_module_usage  (o_module_usage)
   );
 
 `ifndef SYNTHESIS
@@ -361,7 +366,7 @@ module mns_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !put_of_free);
   // A read or a descriptor in cycle t needs its cells written before t
   a_read_of_written_cell :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_read |-> held_r[i_read_cell]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_read |-> held_r[store_cell]);
   a_enq_of_written_cells :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_enq_valid |-> held_r[o_enq.header_cell[0]] &&

@@ -31,7 +31,9 @@ module mns_buffer_admission
     // Cell counts
     output cell_count_t                        o_free_cells,
     output cell_count_t                        o_reserved_cells,
-    output cell_count_t                        o_held_cells
+    output cell_count_t                        o_held_cells,
+    // Reserved plus held cells of each module
+    output cell_count_t   [     N_MODULES-1:0] o_module_usage
 );
 
   localparam int DEMAND_W = CELL_COUNT_W + 1;
@@ -81,8 +83,8 @@ module mns_buffer_admission
     if (!i_rst_n) begin
       cfg_valid_r <= 1'b0;
     end else begin
-      cfg_valid_r <= i_cfg.valid && i_cfg.res == RES_BUFFER_QUOTA && i_cfg.index == '0 &&
-          32'(i_cfg.module_id) < N_MODULES;
+      cfg_valid_r <= i_cfg.valid && !i_cfg.egress && i_cfg.res == RES_BUFFER_QUOTA &&
+          i_cfg.index == '0 && 32'(i_cfg.module_id) < N_MODULES;
     end
   end
 
@@ -206,6 +208,12 @@ module mns_buffer_admission
   assign o_free_cells     = unreserved;
   assign o_reserved_cells = reserved_r;
   assign o_held_cells     = held_r;
+
+  always_comb begin
+    for (int module_index = 0; module_index < N_MODULES; module_index++) begin
+      o_module_usage[module_index] = usage_r[module_index];
+    end
+  end
 
 `ifndef SYNTHESIS
   int bank_sum;

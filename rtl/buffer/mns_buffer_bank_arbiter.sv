@@ -4,20 +4,18 @@ module mns_buffer_bank_arbiter
   import mns_pkg::*;
   import mns_buffer_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
     // Free cells per bank
-    input  bank_count_t [  N_BANKS-1:0]             i_count,
+    input  bank_count_t [     N_BANKS-1:0]             i_count,
     // Cells wanted this cycle, by writer
-    input  logic        [N_WRITERS-1:0]             i_want,
-    // Bank the reader wants, this cycle and last cycle
-    input  logic        [   BANK_W-1:0]             i_read_bank,
-    input  logic                                    i_last_read_valid,
-    input  logic        [   BANK_W-1:0]             i_last_read_bank,
+    input  logic        [   N_WRITERS-1:0]             i_want,
+    // Banks the read ports asked for last cycle
+    input  logic        [N_READ_PORTS-1:0]             i_last_read_valid,
+    input  logic        [N_READ_PORTS-1:0][BANK_W-1:0] i_last_read_bank,
     // Bank of each writer
-    output logic        [N_WRITERS-1:0][BANK_W-1:0] o_bank,
-    output logic        [  N_BANKS-1:0]             o_bank_written,
-    output logic                                    o_read_clear
+    output logic        [   N_WRITERS-1:0][BANK_W-1:0] o_bank,
+    output logic        [     N_BANKS-1:0]             o_bank_written
 );
 
   localparam int RANK_W = BANK_W;
@@ -27,12 +25,17 @@ module mns_buffer_bank_arbiter
   logic [N_WRITERS-1:0][ RANK_W-1:0] writer_rank;
   logic [N_WRITERS-1:0][N_BANKS-1:0] writer_onehot;
 
-  // Mark the bank of last cycle's read. A refused read comes again, so the
-  // writers avoid it on a tie. The read of this cycle comes from a port and
+  // Mark the banks of last cycle's reads. A refused read comes again, so the
+  // writers avoid it on a tie. The reads of this cycle come from ports and
   // would reach the free-list macros through the ranks.
   always_comb begin
     for (int bank = 0; bank < N_BANKS; bank++) begin
-      reader_on[bank] = i_last_read_valid && i_last_read_bank == BANK_W'(bank);
+      reader_on[bank] = 1'b0;
+      for (int port = 0; port < N_READ_PORTS; port++) begin
+        if (i_last_read_valid[port] && i_last_read_bank[port] == BANK_W'(bank)) begin
+          reader_on[bank] = 1'b1;
+        end
+      end
     end
   end
 
@@ -76,8 +79,6 @@ module mns_buffer_bank_arbiter
       o_bank_written = o_bank_written | writer_onehot[writer];
     end
   end
-
-  assign o_read_clear = !o_bank_written[i_read_bank];
 
 `ifndef SYNTHESIS
   logic [N_WRITERS-1:0] writer_empty;

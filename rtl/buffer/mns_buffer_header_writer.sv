@@ -11,7 +11,8 @@ module mns_buffer_header_writer
     input  logic                                              i_header_release,
     input  logic         [HEADER_MAX_BYTES*8-1:0]             i_header_data,
     input  logic         [      HEADER_LEN_W-1:0]             i_header_len,
-    // Only the module and the descriptor of the sideband are used
+    input  logic         [         BRIDGED_W-1:0]             i_header_bridged,
+    // Only the module, the bank and the descriptor of the sideband are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  hv_side_t                                          i_header_side,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -40,6 +41,8 @@ module mns_buffer_header_writer
   logic       [    HEADER_W-1:0] data_mask;
   logic       [HEADER_LEN_W-1:0] len_r;
   module_id_t                    module_r;
+  logic                          bank_r;
+  logic       [   BRIDGED_W-1:0] bridged_r;
   cell_t                         payload_head_r;
   logic       [             5:0] payload_cells_r;
   logic       [             1:0] header_cells_r;
@@ -74,6 +77,8 @@ module mns_buffer_header_writer
       data_r          <= i_header_data & data_mask;
       len_r           <= i_header_len;
       module_r        <= i_header_side.module_id;
+      bank_r          <= i_header_side.bank;
+      bridged_r       <= i_header_bridged;
       payload_head_r  <= i_header_side.desc.payload_head;
       payload_cells_r <= i_header_side.desc.payload_cells;
       header_cells_r  <= i_header_side.desc.header_cells;
@@ -94,6 +99,8 @@ module mns_buffer_header_writer
   assign tail_bytes = length_r > WINDOW_LEN ? length_r - WINDOW_LEN : '0;
 
   always_comb begin
+    enq_nxt.bank           = bank_r;
+    enq_nxt.bridged        = bridged_r;
     enq_nxt.module_id      = module_r;
     enq_nxt.port           = port_r;
     enq_nxt.header_cell[0] = i_cell[0];

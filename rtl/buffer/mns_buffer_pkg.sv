@@ -15,6 +15,12 @@ package mns_buffer_pkg;
   localparam int WRITER_PAYLOAD = 2;
   localparam int WRITER_COUNT_W = 2;
 
+  // Read request ports, the egress launch and the output join
+  localparam int N_READ_PORTS = 2;
+  localparam int READ_PORT_W = 1;
+  localparam int READ_PORT_LAUNCH = 0;
+  localparam int READ_PORT_JOIN = 1;
+
   // Payload chain length
   localparam int CHAIN_CELLS_W = 6;
   typedef logic [CHAIN_CELLS_W-1:0] chain_cells_t;

@@ -136,6 +136,11 @@ module mns_core
   module_id_t                             read_module;
   logic                                   read_ready;
   logic                                   read_data_valid;
+  // The join port stays idle until the output join is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [                   1:0] buffer_read_ready;
+  logic          [                   1:0] buffer_read_data_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [            CELL_W-1:0] read_data;
   cell_t                                  read_next;
 
@@ -317,23 +322,31 @@ module mns_core
       .i_header_release   (header_release),
       .i_header_data      (header_data),
       .i_header_len       (header_len),
+      .i_header_bridged   ('0),
       .i_header_side      (header_side),
       .i_header_port      (header_port),
       .o_enq_valid        (enq_valid),
       .o_enq              (enq),
-      .i_read_valid       (read_valid),
-      .i_read_cell        (read_cell),
-      .i_read_release     (read_release),
-      .i_read_module      (read_module),
-      .o_read_ready       (read_ready),
-      .o_read_data_valid  (read_data_valid),
+      .i_read_valid       ({1'b0, read_valid}),
+      .i_read_cell        ({cell_t'('0), read_cell}),
+      .i_read_release     ({1'b0, read_release}),
+      .i_read_module      ({module_id_t'('0), read_module}),
+      .o_read_ready       (buffer_read_ready),
+      .o_read_data_valid  (buffer_read_data_valid),
       .o_read_data        (read_data),
       .o_read_next        (read_next),
       .o_free_cells       (free_cells),
       .o_reserved_cells   (reserved_cells),
       .o_held_cells       (held_cells),
+      // Not used until the egress launch samples it
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_module_usage     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_init_done        (unit_init_done[3])
   );
+
+  assign read_ready      = buffer_read_ready[0];
+  assign read_data_valid = buffer_read_data_valid[0];
 
   // Egress
   mns_egress #(

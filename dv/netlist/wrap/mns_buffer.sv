@@ -33,24 +33,26 @@ module mns_buffer
     input  logic                                   i_header_release,
     input  logic          [HEADER_MAX_BYTES*8-1:0] i_header_data,
     input  logic          [      HEADER_LEN_W-1:0] i_header_len,
+    input  logic          [         BRIDGED_W-1:0] i_header_bridged,
     input  hv_side_t                               i_header_side,
     input  port_t                                  i_header_port,
     // Descriptor to egress
     output logic                                   o_enq_valid,
     output enq_t                                   o_enq,
-    // Egress cell reader
-    input  logic                                   i_read_valid,
-    input  cell_t                                  i_read_cell,
-    input  logic                                   i_read_release,
-    input  module_id_t                             i_read_module,
-    output logic                                   o_read_ready,
-    output logic                                   o_read_data_valid,
+    // Cell reads, port 0 the egress launch and port 1 the output join
+    input  logic          [      N_READ_PORTS-1:0] i_read_valid,
+    input  cell_t         [      N_READ_PORTS-1:0] i_read_cell,
+    input  logic          [      N_READ_PORTS-1:0] i_read_release,
+    input  module_id_t    [      N_READ_PORTS-1:0] i_read_module,
+    output logic          [      N_READ_PORTS-1:0] o_read_ready,
+    output logic          [      N_READ_PORTS-1:0] o_read_data_valid,
     output logic          [            CELL_W-1:0] o_read_data,
     output cell_t                                  o_read_next,
     // Cell counts
     output cell_count_t                            o_free_cells,
     output cell_count_t                            o_reserved_cells,
     output cell_count_t                            o_held_cells,
+    output cell_count_t   [         N_MODULES-1:0] o_module_usage,
     output logic                                   o_init_done
 );
 
