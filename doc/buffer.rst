@@ -6,8 +6,11 @@ has read it. It holds 8,192 cells in four single-port banks of 2,048 rows
 by 2,048 bits, and each bank has its own free list. Four clients use it:
 the payload writer, which stores the bytes of a long packet beyond its
 256-byte window as they arrive from ingress, the header writer, which
-stores the deparser's new header after the pipeline, the cell reader in
-egress, and the release path, which returns cells to the free lists.
+stores the deparser's new header after the pipeline, the cell reader, and
+the release path, which returns cells to the free lists. The reader has two
+request ports. Port 0 is the egress launch, which reads header cell 0 of
+each packet with release, and port 1 is the output join, which reads header
+cell 1 and the payload cells.
 Admission reserves every cell a packet can need before the packet is
 launched, so the writers never wait and the header path never stalls. The
 quota rows are given in :doc:`rows/buffer`.
@@ -34,7 +37,8 @@ Ports
      - clock, synchronous reset active low
    * - ``i_cfg``
      - ``cfg_wr_t``
-     - configuration bus, ``RES_BUFFER_QUOTA`` rows
+     - configuration bus, ``RES_BUFFER_QUOTA`` rows with the egress select
+       clear
    * - ``i_admit_valid``
      - ``logic``
      - reserve cells for one packet
@@ -92,9 +96,12 @@ Ports
    * - ``i_header_len``
      - ``logic [8:0]``
      - header bytes, 1 to 320
+   * - ``i_header_bridged``
+     - ``logic [31:0]``
+     - bridged word, copied to the descriptor
    * - ``i_header_side``
      - ``hv_side_t``
-     - ``module_id`` and ``desc`` are used
+     - ``module_id``, ``bank`` and ``desc`` are used
    * - ``i_header_port``
      - ``port_t``
      - output port, copied to the descriptor
@@ -105,29 +112,29 @@ Ports
      - ``enq_t``
      - the descriptor
    * - ``i_read_valid``
-     - ``logic``
-     - read one cell
+     - ``logic [1:0]``
+     - read one cell, per port
    * - ``i_read_cell``
-     - ``cell_t``
+     - ``cell_t [1:0]``
      - cell to read
    * - ``i_read_release``
-     - ``logic``
+     - ``logic [1:0]``
      - free the cell after the read
    * - ``i_read_module``
-     - ``module_id_t``
+     - ``module_id_t [1:0]``
      - module credited when the cell is freed
    * - ``o_read_ready``
-     - ``logic``
-     - the read is taken this cycle
+     - ``logic [1:0]``
+     - the read of the port is taken this cycle
    * - ``o_read_data_valid``
-     - ``logic``
-     - returned data, two cycles after a taken read
+     - ``logic [1:0]``
+     - returned data of the port, two cycles after its taken read
    * - ``o_read_data``
      - ``logic [2047:0]``
-     - the cell
+     - the cell, shared by both ports
    * - ``o_read_next``
      - ``cell_t``
-     - cell linked after it in its payload chain
+     - cell linked after it in its payload chain, shared by both ports
    * - ``o_free_cells``
      - ``cell_count_t``
      - cells on the free lists that no reservation covers
@@ -137,22 +144,28 @@ Ports
    * - ``o_held_cells``
      - ``cell_count_t``
      - cells taken and not yet back on a free list
+   * - ``o_module_usage``
+     - ``cell_count_t [32:0]``
+     - each module's reserved plus held cells
    * - ``o_init_done``
      - ``logic``
      - the init sweep has finished
 
 The parameter ``N_PORTS`` (1 or 4) sets the number of payload ports. The
 three counts are registered and add up to 8,192 in every cycle. Reserved
-cells are not part of ``o_free_cells`` (Cell accounting below).
+cells are not part of ``o_free_cells`` (Cell accounting below). The module
+usages are registered as well, so in cycle ``t`` they show the counts of
+the start of the cycle, before the grants, takes, returns and frees of
+``t``. They add up to ``o_reserved_cells + o_held_cells``.
 
 Timing
 ------
 
 Cycle ``t`` below is the cycle in which a request is on the inputs. Every
-input but the read request is registered before use, and every count
-reflects the events of earlier cycles only. The read request is answered
-on ``o_read_ready`` in its own cycle and registered before it reaches a
-bank.
+input but the read requests is registered before use, and every count
+reflects the events of earlier cycles only. A read request is answered on
+``o_read_ready`` of its port in its own cycle and registered before it
+reaches a bank.
 
 .. list-table::
    :header-rows: 1
@@ -172,15 +185,18 @@ bank.
    * - header
      - its cells are taken in ``t + 1`` and written in ``t + 2``, the spare
        reservation is returned in ``t + 1``, and ``o_enq_valid`` is high
-       in ``t + 2``
+       in ``t + 2``, with ``o_enq.bank`` and ``o_enq.bridged`` taken from
+       ``i_header_side.bank`` and ``i_header_bridged`` of ``t``
    * - release request
      - the header reservation is returned in ``t + 1`` and the chain is
        queued for the release path
-   * - read taken (``o_read_ready`` high)
-     - ``o_read_data``, ``o_read_next`` and ``o_read_data_valid`` in
+   * - read taken (``o_read_ready[p]`` high)
+     - ``o_read_data``, ``o_read_next`` and ``o_read_data_valid[p]`` in
        ``t + 2``
    * - quota row on ``i_cfg``
      - used by admission requests from ``t + 2``
+   * - grant, take, return or free of module ``m``
+     - ``o_module_usage[m]`` changes in ``t + 1``
 
 With the header leaving the deparser in cycle ``L + 98``, its descriptor
 is on ``o_enq`` in ``L + 100`` and egress links it in ``L + 101``.
@@ -276,15 +292,15 @@ gets at most one word per cycle) and one or two header cells (a header over
 banks.
 
 The banks are ranked by free count, most free first. A tie is broken
-against the bank the reader asked for in the cycle before
-(``i_read_cell.bank`` while ``i_read_valid`` was high), then by the lower
-bank number. A refused read is presented again, so it meets the tie-break
-on its retry. The read of the same cycle is not used, because the ranks
-choose the free list that is popped, and the free lists are macros. The
-first header cell takes rank 0, the second rank 1, and the payload cell
-the next rank. A less-free bank is never chosen to avoid the reader. A
-reader whose bank is written in that cycle sees ``o_read_ready`` low and
-retries.
+against the banks the two read ports asked for in the cycle before
+(``i_read_cell[p].bank`` of each port ``p`` whose ``i_read_valid[p]`` was
+high), then by the lower bank number. A refused read is presented again, so
+it meets the tie-break on its retry. The reads of the same cycle are not
+used, because the ranks choose the free list that is popped, and the free
+lists are macros. The first header cell takes rank 0, the second rank 1,
+and the payload cell the next rank. A less-free bank is never chosen to
+avoid a reader. A read whose bank is written in that cycle sees
+``o_read_ready`` low and retries.
 
 The payload writer keeps, per port, the first word of the cell being built
 and the chain so far. A cell is written on its second word, or on the last
@@ -337,11 +353,23 @@ the others have caught up.
 Reader and release path
 -----------------------
 
-The reader takes at most one read per cycle. A read is taken unless a
-writer uses its bank in that cycle, the init sweep is running, or it asks
-for a release while the release queue holds 16 cells. The data and the
-cell's link come back two cycles later. The link of the last cell of a
-chain is stale, so egress must stop after ``payload_cells`` cells.
+The reader takes at most one read per cycle from its two ports. A port can
+go unless a writer uses the bank of its read in that cycle, the init sweep
+is running, or it asks for a release while the release queue holds 16
+cells. When only one port can go, its read is taken, also while the other
+port's read is refused. When both can go, the port that was not taken last
+goes first, so ports that both ask every cycle alternate. The priority
+moves only when a read is taken, and port 0 has it after reset. A refused
+read does not take its turn away, so a launch read refused on a writer's
+bank goes first once its bank is free.
+
+The data and the cell's link come back two cycles after the read is taken,
+on the shared ``o_read_data`` and ``o_read_next``, with
+``o_read_data_valid`` of the port whose read it was. The link of the last
+cell of a chain is stale, so egress must stop after ``payload_cells``
+cells. At 200 Gb/s both ports together need at most about 0.75 reads per
+cycle, reached with 60-byte frames that read one cell each (computed, not
+measured).
 
 The release path frees one cell per cycle. Cells read with release wait in
 the 16-entry release queue. Chains of dropped packets, from release
@@ -392,7 +420,7 @@ Rules for the neighbours
   that is not written.
 * A header needs at most the header cells reserved for it.
 * A cell is read only after its descriptor was enqueued, and a cell read
-  with release is never read again.
+  with release is never read again, on either port.
 
 The buffer carries no ECC. The cell banks have no spare bits, and the link
 RAMs and free lists are rewritten for every packet. The quota rows are
@@ -412,7 +440,11 @@ follows the grants, takes and returns of the cycle before, that the cells
 taken and returned in a cycle never exceed ``R``, that no cell is taken
 twice or freed while free, and that no read or descriptor names a cell
 that was not written in an earlier cycle. The queues assert that they
-never overflow.
+never overflow. The reader asserts that it takes at most one read per
+cycle, only from a port that asks and never on a bank being written, that
+the preferred port goes when both can, that the priority passes to the
+other port after every read taken, and that each port's data valid follows
+its taken read by two cycles.
 
 A second group books every event to the packet's own module, kept apart
 from the admission counters. A payload cell belongs to the oldest granted
@@ -432,10 +464,14 @@ Verification
 ------------
 
 ``dv/buffer`` has its own testbench. A cycle model written from this page
-predicts the counts, every admission answer, ``o_read_ready``, the bank of
-every cell handed out and every descriptor field, and a scoreboard checks
-every byte read back and that no cell is handed out twice. Every test ends
-with a cell-count audit after draining.
+predicts the counts, every module usage in every cycle, every admission
+answer, ``o_read_ready`` and ``o_read_data_valid`` of each port, the bank
+of every cell handed out and every descriptor field, and a scoreboard
+checks every byte read back and that no cell is handed out twice. Every
+test ends with a cell-count audit after draining. The egress agent reads
+header cell 0 of each packet with release on port 0, and header cell 1 and
+the payload chain on port 1 once that read was taken. Reads without release
+come only on port 1.
 
 .. list-table::
    :header-rows: 1
@@ -473,6 +509,18 @@ with a cell-count audit after draining.
      - reset with cells held, then a clean start and an admission in the
        first cycle after init
    * - ``other_resources_ignored``
-     - quota writes with another resource, index or module number
+     - quota writes with another resource, index or module number, or with
+       the egress select
+   * - ``two_read_ports``
+     - both ports asking with no writer, every back-to-back pair of cycles
+       with both able taking different ports, then random traffic with
+       refusals on a writer's bank on each port, the other port taken in a
+       refused read's cycle, and reads with release on each port
+   * - ``module_usage_every_cycle``
+     - 400 packets over all 33 modules, each module's usage compared with
+       the model in every cycle and zero after draining
+   * - ``bridged_word_and_bank``
+     - back-to-back headers with both banks and bridged words of all zeros,
+       all ones and single bits, each checked in the descriptor
    * - ``test_bank_invariant.py``
      - the bank supply invariant, exhaustively

@@ -110,7 +110,10 @@ Ports
      - maintenance slot request (``maint_t``)
    * - ``o_ahead``, ``o_window``, ``o_side``
      - out
-     - to the parser, see ``doc/units.rst``
+     - to the parser, see :doc:`units`
+   * - ``o_window_len``
+     - out
+     - ``window_len_t``, ``min(frame length, 256)``, with ``o_window``
    * - ``o_admit_*``, ``i_admit_result``
      - out, in
      - buffer admission
@@ -161,11 +164,14 @@ Every figure below is fixed and does not depend on other traffic.
      - last word: ``o_end_*`` of a long frame, ``i_admit_result`` of a short
        request
    * - ``A + 5``
-     - last word: launch on ``o_window`` and ``o_side``, ``o_rx_event`` and
-       ``o_drop_event``
+     - last word: launch on ``o_window``, ``o_window_len`` and ``o_side``,
+       ``o_rx_event`` and ``o_drop_event``
 
 A configuration record driven on ``i_cfg`` in cycle ``c`` is seen by every
-lookup and check from cycle ``c + 2``. A maintenance request taken in cycle
+lookup and check from cycle ``c + 2``. Ingress takes only records with the
+egress select clear, so an egress enable row (code 0x04 with the select set)
+does not enable a module here. Scrub requests with the egress select get no
+answer. A maintenance request taken in cycle
 ``m`` (``i_maint_valid`` and ``o_maint_ready``) drives ``o_ahead`` with module
 32 in cycle ``m + 1`` and appears on ``o_side.maint`` in cycle ``m + 3``.
 
@@ -324,7 +330,10 @@ On one port the buffer can rely on this order:
   previous frame was cut, so the buffer must keep the two apart
 
 The ``desc`` of a launched frame holds its length, port and header cells (two
-for a long frame).
+for a long frame). ``o_window_len`` of the launch is the stream length up to
+256 and 256 for a longer frame. ``ahead_t.bypass``, ``hv_side_t.bypass`` and
+``hv_side_t.egress_desc`` are always zero at ingress, because they belong to
+the egress pipeline.
 
 Maintenance slots
 -----------------
@@ -366,11 +375,14 @@ the core) and runs the cocotb tests of ``dv/ingress/ingress_tb.py``. Frames
 are built with scapy. A small buffer stub answers admission by a fixed
 policy per module, collects payload per port and answers end requests. Every
 output is compared with ``dv/ingress/ingress_model.py``, written from this
-page: launch cycle and content, ahead, admission, payload and end requests,
-receive, drop and ECC events. The whole run takes about 30 seconds. The
+page: launch cycle and content (window length included), ahead,
+admission, payload and end requests, receive, drop and ECC events. The
+whole run takes about 30 seconds. The
 assertion ``a_vlan_read_from_head`` of ``mns_ingress_classify`` checks in
 every run, the top-level ones included, that the VLAN read made from the
 registered head equals the read that the first word itself asks for.
+``dv/ingress/test_ingress_scrub.py`` checks the scrub answers of the VLAN
+map, and that a request with the egress select gets none.
 
 .. list-table::
    :header-rows: 1
@@ -388,6 +400,12 @@ registered head equals the read that the first word itself asks for.
        per cycle, launched five cycles after acceptance
    * - ``window_zeroing``
      - zero window bytes beyond the length after longer frames
+   * - ``window_length``
+     - window length of frames from 60 to 9,212 bytes, around 256 bytes in
+       single steps
+   * - ``egress_records_ignored``
+     - egress enable, VLAN, port default and reserved port records with the
+       egress select leave the ingress tables unchanged
    * - ``start_bit_rules``
      - reset in mid-frame, cut frames of one to four beats, stray runs
    * - ``long_frames``
