@@ -82,6 +82,7 @@ M0_PORT_LSB = 16
 M0_MODULE_LSB = 24
 
 DROP_NONE = 0
+DROP_MODULE_RELOAD = 3
 DROP_PARSE_ERROR = 12
 DROP_ECC = 15
 
@@ -90,9 +91,19 @@ MAINT_NONE, MAINT_WRITE, MAINT_SCRUB = 0, 1, 2
 RES_PARSE_STATE = 0x10
 RES_PARSE_TRANS = 0x11
 
+# An egress RAM has the number of its ingress counterpart with bit 7 set
+RAM_EGRESS = 0x80
+
+# Metadata words of the egress parser
+M_BRIDGED, M_DELAY, M_USAGE = 2, 3, 4
+USAGE_BITS = 14
+
+# Scrub request egress bit, above valid at bit 23
+SCRUB_EGRESS = 1 << 24
+
 HDR_OTHER, HDR_IPV4, HDR_IPV6, HDR_TCP, HDR_UDP = 0, 1, 2, 3, 4
 
-AHEAD = Packed("ahead_t", [("valid", 1), ("module_id", MODULE_W), ("bank", 1)])
+AHEAD = Packed("ahead_t", [("bypass", 1), ("valid", 1), ("module_id", MODULE_W), ("bank", 1)])
 
 CELL = Packed("cell_t", [("bank", 2), ("row", 11)])
 
@@ -114,9 +125,18 @@ MAINT = Packed(
     ],
 )
 
+EGRESS_DESC = Packed(
+    "egress_desc_t",
+    [("out_port", 2), ("slot", 7), ("header_len", 9), ("header_cell1", CELL), ("credit_spent", 1)],
+)
+
+META = Packed("egress_meta_t", [("bridged", 32), ("delay", 32), ("usage", 14)])
+
 SIDE = Packed(
     "hv_side_t",
     [
+        ("bypass", 1),
+        ("egress_desc", EGRESS_DESC),
         ("valid", 1),
         ("module_id", MODULE_W),
         ("bank", 1),
@@ -146,6 +166,7 @@ RECORD = Packed(
 CFG = Packed(
     "cfg_wr_t",
     [
+        ("egress", 1),
         ("valid", 1),
         ("res", 8),
         ("stage", 3),

@@ -7,18 +7,23 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from dv.common.tb import parameter
 from dv.parser import mns_types as t
-from dv.parser.parser_model import ProgramStore, expected_outputs
+from dv.parser.parser_model import ProgramStore, expected_outputs, window_length
 
 CLOCK_NS = 2.5
 INIT_TIMEOUT = 400
 
 
-def packet_item(module, bank, frame, port=0, garbage=None, name="", rng=None):
-    """A launched packet. garbage fills the window beyond the frame end,
-    which ingress would zero, to show the parser never reads it."""
+def packet_item(module, bank, frame, port=0, garbage=None, name="", rng=None, window_len=None, **egress):
+    """A launched packet. garbage fills the window beyond the frame end, or
+    beyond window_len when given, which the launch would zero, to show the
+    parser never reads it. egress may give out_port, meta, bypass,
+    entry_drop and entry_reason, which the egress environment fills in
+    when missing."""
     length = len(frame)
-    window = bytearray(frame[: t.WINDOW_BYTES])
+    visible = length if window_len is None else window_len
+    window = bytearray(frame[: min(visible, t.WINDOW_BYTES)])
     if garbage is not None:
         window += bytes(garbage.randrange(256) for _ in range(t.WINDOW_BYTES - len(window)))
     window = bytes(window.ljust(t.WINDOW_BYTES, b"\0"))
@@ -30,7 +35,7 @@ def packet_item(module, bank, frame, port=0, garbage=None, name="", rng=None):
         "length": length,
         "in_port": port,
     }
-    return {
+    item = {
         "kind": "packet",
         "module": module,
         "bank": bank,
@@ -40,7 +45,11 @@ def packet_item(module, bank, frame, port=0, garbage=None, name="", rng=None):
         "desc": desc,
         "slot_in": rng.randrange(t.HC_DEPTH),
         "name": name,
+        **egress,
     }
+    if window_len is not None:
+        item["window_len"] = window_len
+    return item
 
 
 def maint_item(rng, module=32):
@@ -62,7 +71,9 @@ class ParserEnv:
     def __init__(self, dut):
         self.dut = dut
         self.log = dut._log
-        self.store = ProgramStore()
+        self.egress = bool(parameter("EGRESS", 0))
+        self.rng = random.Random(8 + self.egress)
+        self.store = ProgramStore(self.egress)
         self.future = deque()
         self.cfg_queue = deque()
         self.cycle = 0
@@ -77,8 +88,9 @@ class ParserEnv:
         self.quiet = (-1, -1)
         self.skip_check = -1
         self.results = []
+        self.ecc_seen = []
         self.checked = {"packets": 0, "drops": 0, "maint": 0, "idle": 0, "reads": 0, "ecc": 0}
-        for signal in ("i_ahead", "i_window", "i_side", "i_cfg", "i_scrub", "i_rd_en", "i_rd_slot"):
+        for signal in ("i_ahead", "i_window", "i_window_len", "i_side", "i_meta", "i_cfg", "i_scrub", "i_rd_en", "i_rd_slot"):
             getattr(dut, signal).value = 0
         dut.i_rst_n.value = 0
 
@@ -107,10 +119,13 @@ class ParserEnv:
 
     # Configuration
 
-    def write_row(self, resource, module, bank, index, row, inject_single=0, inject_double=0):
+    def write_row(self, resource, module, bank, index, row, inject_single=0, inject_double=0, egress=None):
+        """Queue one record. egress is its egress bit, the unit's own mode unless given."""
+        egress = self.egress if egress is None else bool(egress)
         self.cfg_queue.append(
             (
                 t.CFG.pack(
+                    egress=int(egress),
                     valid=1,
                     res=resource,
                     module_id=module,
@@ -120,13 +135,13 @@ class ParserEnv:
                     inject_double=inject_double,
                     data=row,
                 ),
-                (resource, module, bank, index, row, inject_single and not inject_double, inject_double),
+                (resource, module, bank, index, row, inject_single and not inject_double, inject_double, egress),
             )
         )
 
-    def load(self, program, module, bank):
+    def load(self, program, module, bank, egress=None):
         for resource, index, row in program.records():
-            self.write_row(resource, module, bank, index, row)
+            self.write_row(resource, module, bank, index, row, egress=egress)
 
     async def flush_cfg(self):
         while self.cfg_queue:
@@ -180,10 +195,10 @@ class ParserEnv:
 
         # Configuration bus
         if self.cfg_queue and not self.reset_cycles:
-            word, (resource, module, bank, index, row, single, double) = self.cfg_queue.popleft()
+            word, (resource, module, bank, index, row, single, double, egress) = self.cfg_queue.popleft()
             dut.i_cfg.value = word
-            self.store.write(resource, module, bank, index, row)
-            for kind, flag in (("double", double), ("single", single)):
+            taken = self.store.write(resource, module, bank, index, row, egress=egress)
+            for kind, flag in (("double", double), ("single", single)) if taken else ():
                 rows = self.bad_rows.setdefault((kind, module, bank), set())
                 if flag:
                     rows.add((resource, index))
@@ -195,7 +210,8 @@ class ParserEnv:
         # Module ID ahead of the window
         ahead_item = self.future[t.T_AHEAD] if len(self.future) > t.T_AHEAD else None
         if ahead_item is not None and not self.reset_cycles:
-            ahead = t.AHEAD.pack(valid=1, module_id=ahead_item["module"], bank=ahead_item["bank"])
+            bypass = int(bool(ahead_item.get("bypass") or ahead_item.get("entry_drop")))
+            ahead = t.AHEAD.pack(bypass=bypass, valid=1, module_id=ahead_item["module"], bank=ahead_item["bank"])
         else:
             ahead = 0
         dut.i_ahead.value = ahead
@@ -218,31 +234,74 @@ class ParserEnv:
         self.check_outputs(cycle)
         self.cycle += 1
 
+    def egress_fields(self, item):
+        """Fill in the launch's fields of an egress packet. The descriptor's
+        input port is changed, so that M0 must take the output port."""
+        rng = self.rng
+        item.setdefault("out_port", item["port"])
+        item.setdefault(
+            "meta",
+            {"bridged": rng.getrandbits(32), "delay": rng.getrandbits(32), "usage": rng.getrandbits(t.USAGE_BITS)},
+        )
+        item.setdefault(
+            "egress_desc",
+            {
+                "out_port": item["out_port"],
+                "slot": rng.randrange(128),
+                "header_len": rng.randrange(1, 321),
+                "header_cell1": {"bank": rng.randrange(4), "row": rng.randrange(2048)},
+                "credit_spent": rng.randrange(2),
+            },
+        )
+        item.setdefault("entry_reason", t.DROP_MODULE_RELOAD)
+        item["desc"]["in_port"] = (item["port"] + 1) % 4
+
     def drive_item(self, cycle, item):
         dut = self.dut
         if item is None or item["kind"] == "ahead_only":
             dut.i_side.value = 0
             dut.i_window.value = 0
+            dut.i_window_len.value = 0
+            dut.i_meta.value = 0
             self.inflight[cycle] = {"kind": "idle", "side": 0}
             return
         if item["kind"] == "maint":
             dut.i_side.value = item["side"]
             dut.i_window.value = 0
+            dut.i_window_len.value = 0
+            dut.i_meta.value = 0
             self.inflight[cycle] = {"kind": "maint", "side": item["side"]}
             return
+        if self.egress and "egress_desc" not in item:
+            self.egress_fields(item)
+        entry_drop = bool(item.get("entry_drop"))
+        bypass = bool(item.get("bypass"))
         side = t.SIDE.pack(
+            bypass=int(bypass),
+            egress_desc=item.get("egress_desc", 0),
             valid=1,
             module_id=item["module"],
             bank=item["bank"],
             slot=item["slot_in"],
             desc=item["desc"],
+            drop=int(entry_drop),
+            reason=item.get("entry_reason", 0) if entry_drop else 0,
         )
         dut.i_side.value = side
         dut.i_window.value = int.from_bytes(item["window"], "little")
-        doubles = self.bad_rows.get(("double", item["module"], item["bank"]))
-        singles = self.bad_rows.get(("single", item["module"], item["bank"]))
+        dut.i_window_len.value = window_length(item)
+        # Ingress gets metadata too, which it must ignore
+        meta = item.get("meta") or {
+            "bridged": self.rng.getrandbits(32),
+            "delay": self.rng.getrandbits(32),
+            "usage": self.rng.getrandbits(t.USAGE_BITS),
+        }
+        dut.i_meta.value = t.META.pack(meta)
+        walked = not (entry_drop or bypass)
+        doubles = self.bad_rows.get(("double", item["module"], item["bank"])) if walked else None
+        singles = self.bad_rows.get(("single", item["module"], item["bank"])) if walked else None
         packet = dict(item, ecc_double=bool(doubles))
-        hv, side_fields, record, result = expected_outputs(self.store, packet)
+        hv, side_fields, record, result = expected_outputs(self.store, packet, self.egress)
         self.inflight[cycle] = {
             "kind": "packet",
             "item": item,
@@ -259,7 +318,7 @@ class ParserEnv:
                 "double_bit": 1 if doubles else 0,
                 "module_id": item["module"],
                 "module_valid": 1,
-                "ram": resource,
+                "ram": resource | (t.RAM_EGRESS if self.egress else 0),
                 "row": (index << 7) | (item["module"] << 1) | item["bank"],
             }
 
@@ -291,15 +350,18 @@ class ParserEnv:
         else:
             got = t.ECC_EV.unpack(ecc_word)
             assert got == expected_ecc, f"cycle {cycle}: o_ecc {got} expected {expected_ecc}"
+            self.ecc_seen.append(got)
             self.checked["ecc"] += 1
 
         # Header cache read data
         read = self.reads.pop(cycle, None)
         if read is not None:
-            slot, window, record = read
+            slot, window, window_len, record = read
             got_window = dut.o_rd_window.value.to_unsigned()
+            got_window_len = dut.o_rd_window_len.value.to_unsigned()
             got_record = t.RECORD.unpack(dut.o_rd_record.value.to_unsigned())
             assert got_window == int.from_bytes(window, "little"), f"cycle {cycle}: cache window of slot {slot}"
+            assert got_window_len == window_len, f"cycle {cycle}: cache window length {got_window_len}, sent {window_len}"
             assert got_record == record, f"cycle {cycle}: cache record of slot {slot}: {got_record} expected {record}"
             self.checked["reads"] += 1
 
@@ -323,6 +385,9 @@ class ParserEnv:
             assert side[name] == item["module" if name == "module_id" else "bank"], f"{label}: {name}"
         assert side["desc"] == item["desc"], f"{label}: descriptor {side['desc']} expected {item['desc']}"
         assert side["maint"]["op"] == t.MAINT_NONE, f"{label}: maint op set"
+        assert side["bypass"] == int(bool(item.get("bypass"))), f"{label}: bypass {side['bypass']}"
+        want_desc = item.get("egress_desc") or t.EGRESS_DESC.unpack(0)
+        assert side["egress_desc"] == want_desc, f"{label}: egress_desc {side['egress_desc']} expected {want_desc}"
         for name, value in expected["side"].items():
             assert side[name] == value, (
                 f"{label}: side.{name} = {side[name]:#x} expected {value:#x} "
@@ -345,7 +410,7 @@ class ParserEnv:
             self.slot_ref = (input_cycle, side["slot"])
         want = (self.slot_ref[1] + input_cycle - self.slot_ref[0]) % t.HC_DEPTH
         assert side["slot"] == want, f"{label}: slot {side['slot']} expected {want}"
-        self.read_next = (side["slot"], item["window"], expected["record"])
+        self.read_next = (side["slot"], item["window"], window_length(item), expected["record"])
 
         self.results.append((item, t.HV.unpack(hv_word), side))
         self.checked["drops" if side["drop"] else "packets"] += 1

@@ -10,12 +10,19 @@ N_STEPS = 8
 
 
 class ProgramStore:
-    """Overlay contents per (module, bank), as rows. The init sweep leaves zero rows."""
+    """Overlay contents per (module, bank), as rows. The init sweep leaves zero rows.
 
-    def __init__(self):
+    egress is the unit's mode. A record whose egress bit differs is not
+    taken, and write returns False for it.
+    """
+
+    def __init__(self, egress=False):
+        self.egress = bool(egress)
         self.rows = {}
 
-    def write(self, resource, module, bank, index, row):
+    def write(self, resource, module, bank, index, row, egress=None):
+        if egress is not None and bool(egress) != self.egress:
+            return False
         states, transitions = self.rows.setdefault((module, bank), ([0] * N_STATES, [0] * N_TRANSITIONS))
         if resource == t.RES_PARSE_STATE:
             states[index] = row
@@ -23,6 +30,7 @@ class ProgramStore:
             transitions[index] = row
         else:
             raise ValueError(f"resource {resource:#x} is not the parser's")
+        return True
 
     def clear(self):
         self.rows = {}
@@ -44,10 +52,11 @@ def _ternary(value, reference, mask):
     return (value ^ reference) & mask == 0
 
 
-def parse(window, length, states, transitions):
-    """Walk the program over a 256-byte window of a frame of length bytes."""
+def parse(window, window_len, states, transitions):
+    """Walk the program over a 256-byte window whose first window_len bytes
+    may be read, min(frame length, 256) at ingress."""
     window = bytes(window).ljust(WINDOW_BYTES, b"\0")[:WINDOW_BYTES]
-    limit = min(length, WINDOW_BYTES)
+    limit = min(window_len, WINDOW_BYTES)
     state, start = 0, 0
     containers = {}
     headers = []
@@ -105,16 +114,28 @@ def parse(window, length, states, transitions):
     return ParseResult(True, "no accept within eight headers")
 
 
-def expected_outputs(store, packet):
+def window_length(packet):
+    """The window length input, min(frame length, 256) unless the packet names one."""
+    return packet.get("window_len", min(packet["length"], WINDOW_BYTES))
+
+
+def expected_outputs(store, packet, egress=False):
     """Expected vector, sideband fields and parse record of one valid packet.
 
-    packet holds module, bank, length, port, window and optionally ecc_double.
-    Returns (hv dict, side fields dict, record dict, ParseResult or None).
+    packet holds module, bank, length, port, window and optionally
+    window_len and ecc_double. At egress it also holds out_port, meta
+    (bridged, delay, usage) and may hold bypass or entry_drop with
+    entry_reason. Returns (hv dict, side fields dict, record dict,
+    ParseResult or None).
     """
     hv = {"h": [0] * t.N_H, "w": [0] * t.N_W, "d": [0] * t.N_D, "m": [0] * t.N_M}
-    hv["m"][0] = (
-        (packet["length"] << t.M0_LEN_LSB) | (packet["port"] << t.M0_PORT_LSB) | (packet["module"] << t.M0_MODULE_LSB)
-    )
+    port = packet["out_port"] if egress else packet["port"]
+    hv["m"][0] = (packet["length"] << t.M0_LEN_LSB) | (port << t.M0_PORT_LSB) | (packet["module"] << t.M0_MODULE_LSB)
+    if egress:
+        meta = packet["meta"]
+        hv["m"][t.M_BRIDGED] = meta["bridged"]
+        hv["m"][t.M_DELAY] = meta["delay"]
+        hv["m"][t.M_USAGE] = meta["usage"] & ((1 << t.USAGE_BITS) - 1)
     record = {
         "offset": [0] * t.N_CONTAINERS,
         "header_valid": 0,
@@ -123,12 +144,20 @@ def expected_outputs(store, packet):
         "header_kind": [0] * N_STEPS,
     }
     side = {"drop": 0, "reason": t.DROP_NONE, "extracted": 0, "written": 0}
+
+    # Dropped at the egress launch or bypassed: no walk and an all-zero record
+    if packet.get("entry_drop"):
+        side.update(drop=1, reason=packet["entry_reason"])
+        return hv, side, record, None
+    if packet.get("bypass"):
+        return hv, side, record, None
+
     if packet.get("ecc_double"):
         side.update(drop=1, reason=t.DROP_ECC)
         return hv, side, record, None
 
     states, transitions = store.program(packet["module"], packet["bank"])
-    result = parse(packet["window"], packet["length"], states, transitions)
+    result = parse(packet["window"], window_length(packet), states, transitions)
     if result.error:
         side.update(drop=1, reason=t.DROP_PARSE_ERROR)
         return hv, side, record, result

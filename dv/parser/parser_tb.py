@@ -226,7 +226,11 @@ async def short_frame_after_long(dut):
             assert side["extracted"] == 1 << container_id("H0"), f"{item['name']} extracted {side['extracted']:#x}"
             for c in range(1, t.N_CONTAINERS):
                 assert t.hv_container(hv, c) == 0, f"{item['name']}: {t.container_name(c)} holds a stale field"
-            assert hv["m"][1:] == [0] * 7
+            # The egress parser also fills M2 to M4 from its metadata input
+            meta = [0] * 7
+            if env.egress:
+                meta[1:4] = [item["meta"]["bridged"], item["meta"]["delay"], item["meta"]["usage"]]
+            assert hv["m"][1:] == meta
             assert t.hv_container(hv, 0).to_bytes(2, "big") not in long_bytes
         if item["name"].startswith("long"):
             assert side["extracted"].bit_count() == 13

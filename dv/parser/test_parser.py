@@ -14,6 +14,28 @@ def test_parser():
     )
 
 
+def test_parser_window_and_selection():
+    """Window length and record selection on the ingress build."""
+    run_unit(
+        toplevel="tb_parser",
+        sources=["rtl/common/common.f", "rtl/parser/parser.f", "dv/parser/tb_parser.sv"],
+        test_module="dv.parser.parser_egress_tb",
+        build_dir="parser_select",
+        testcase=["window_length_limit", "record_selection"],
+    )
+
+
+def test_parser_egress():
+    """Every parser test, and the egress ones, on the egress build."""
+    run_unit(
+        toplevel="tb_parser",
+        sources=["rtl/common/common.f", "rtl/parser/parser.f", "dv/parser/tb_parser.sv"],
+        test_module=["dv.parser.parser_tb", "dv.parser.parser_egress_tb"],
+        build_dir="parser_egress",
+        parameters={"EGRESS": 1},
+    )
+
+
 def test_program_image():
     """The configuration image lines of a program decode back to its rows."""
     program = standard_program()
