@@ -88,7 +88,7 @@ class CfgEnv:
         self.maint_ready = 1
         self.egress_maint_ready_rate = 1.0
         self.egress_maint_ready = 1
-        self.bank_queue: list[list[tuple[int, int] | None]] = []
+        self.bank_schedule: dict[int, list[tuple[int, int, int]]] = {}
         self.bank_seen: list[tuple[int, int, int, int]] = []
         self.expect_refused: list[int] = []
         self.ecc_queue: list[list[dict | None]] = []
@@ -151,6 +151,7 @@ class CfgEnv:
         self.refused = []
         self.expect_refused = []
         self.bank_seen = []
+        self.bank_schedule = {}
         self.flips_seen = []
         self.drops_seen = []
 
@@ -399,13 +400,10 @@ class CfgEnv:
         self.egress_maint_ready = int(rng.random() < self.egress_maint_ready_rate)
         dut.egress_maint_ready.value = self.egress_maint_ready
 
-        # Bank events: enter, ingress leave and egress leave, each (module, bank) or None
-        events = self.bank_queue.pop(0) if self.bank_queue else [None, None, None]
+        # Bank events (port, module, bank), port 0 enter, 1 ingress leave, 2 egress leave
         valid = modules = banks = 0
-        for port, event in enumerate(events):
-            if event is None:
-                continue
-            module, bank = event
+        for port, module, bank in self.bank_schedule.pop(cycle, []):
+            assert not valid >> port & 1, f"two events on bank port {port} in cycle {cycle}"
             valid |= 1 << port
             modules |= module << (6 * port)
             banks |= bank << port
@@ -444,6 +442,11 @@ class CfgEnv:
         address = int(regs.aw_full_r.value) or (int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value))
         data = int(regs.w_full_r.value) or (int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value))
         return bool(address and data and not int(dut.s_axil_bvalid.value))
+
+    def bank_event(self, cycle, port, module, bank):
+        """Drive one bank count event in a later cycle."""
+        assert cycle > self.cycle, f"bank event for cycle {cycle} scheduled in cycle {self.cycle}"
+        self.bank_schedule.setdefault(cycle, []).append((port, module, bank))
 
     # Management stream
 

@@ -38,3 +38,14 @@ def test_scrub():
         build_dir="cfg/scrub",
         parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},
     )
+
+
+def test_egress():
+    """The cocotb tests of the egress records, bank counts and holds in one simulation with flop counters."""
+    run_unit(
+        toplevel="tb_cfg",
+        sources=[*SOURCES, *FORMAL_CHECKS],
+        test_module="dv.cfg.egress_tb",
+        build_dir="cfg/egress",
+        parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},
+    )

@@ -45,7 +45,8 @@ module mns_cfg_sequencer_check
 
   typedef logic [AGE_W-1:0] age_t;
 
-  // Record decode
+  // Record decode. Egress stateful writes leave on the egress port in front
+  // of the sequencer and are never offered to it.
   logic                      is_write;
   logic                      is_stateful;
   logic                      is_commit;
@@ -289,6 +290,7 @@ module mns_cfg_sequencer_check
       if (i_record_valid) begin
         assume (module_known);
         assume (is_write || is_commit || is_drop_on || is_drop_off || is_sync);
+        assume (!(is_stateful && i_record_header.egress));
       end
     end
   end
@@ -344,6 +346,9 @@ module mns_cfg_sequencer_check
   a_record_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_record_valid |-> module_known && (is_write || is_commit || is_drop_on || is_drop_off || is_sync));
+  a_no_egress_stateful :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_record_valid |-> !(is_stateful && i_record_header.egress));
   a_take_needs_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_take |-> i_record_valid);
   a_inject_once :
