@@ -2,6 +2,7 @@
 
 module mns_cfg_banks
   import mns_pkg::*;
+  import mns_stage_pkg::*;
   import mns_cfg_pkg::*;
 (
     input logic i_clk,
