@@ -38,6 +38,8 @@ def packet_side(module_id, bank, rng=None, **extra):
         "extracted": rng.getrandbits(sm.N_CONTAINERS) if rng else 0,
         "written": 0,
         "maint": 0,
+        "egress_desc": 0,
+        "bypass": 0,
     }
     side.update(extra)
     return side
@@ -96,18 +98,19 @@ class Stimulus:
         self.packets[cycle] = (copy_hv(hv), dict(side))
         if side["valid"] or side["maint"]:
             self.ahead[cycle - sm.T_AHEAD_STAGE] = sm.AHEAD.pack(
-                valid=1, module_id=side["module_id"], bank=side["bank"]
+                valid=1, module_id=side["module_id"], bank=side["bank"], bypass=side.get("bypass", 0)
             )
 
     def spurious_ahead(self, cycle, module_id, bank):
         """An ahead_t that no vector follows."""
         self.ahead.setdefault(cycle, sm.AHEAD.pack(valid=1, module_id=module_id, bank=bank))
 
-    def config(self, cycle, res, module_id, bank, index, data, inject=None, stage=None):
+    def config(self, cycle, res, module_id, bank, index, data, inject=None, stage=None, egress=None):
         if cycle in self.cfg:
             raise ValueError(f"two records in cycle {cycle}")
         self.cfg[cycle] = dict(
-            res=res, module_id=module_id, bank=bank, index=index, data=data, inject=inject, stage=stage
+            res=res, module_id=module_id, bank=bank, index=index, data=data, inject=inject, stage=stage,
+            egress=egress,
         )
 
     def last_cycle(self):
@@ -129,12 +132,16 @@ class TableBuilder:
         self.segment = {}
         self.cycle = 0
 
-    def write(self, res, module_id, bank, index, data, inject=None, stage=None):
-        """Queue one record on the next free cycle and enter it in the model."""
+    def write(self, res, module_id, bank, index, data, inject=None, stage=None, egress=None):
+        """Queue one record on the next free cycle and enter it in the model if
+        it is for this stage and pipeline. Stage and egress default to the
+        stage's own."""
         while self.cycle in self.stim.cfg:
             self.cycle += 1
-        self.stim.config(self.cycle, res, module_id, bank, index, data, inject, stage)
-        if stage is None or stage == self.stage_id:
+        self.stim.config(self.cycle, res, module_id, bank, index, data, inject, stage, egress)
+        own_stage = stage is None or stage == self.stage_id
+        own_pipeline = egress is None or bool(egress) == self.model.egress
+        if own_stage and own_pipeline:
             self.model.cfg_write(self.cycle, res, module_id, bank, index, data, inject)
         self.cycle += 1
         return self.cycle - 1
@@ -147,7 +154,7 @@ class TableBuilder:
         self.segment[(module_id, bank)] = dict(segment)
         self.write(sm.RES_KEY_EXTRACT, module_id, bank, 0, sm.KEY_EXTRACT.pack(**extract))
         self.write(sm.RES_KEY_MASK, module_id, bank, 0, key_mask)
-        self.write(sm.RES_SEGMENT, module_id, bank, 0, sm.SEGMENT.pack(**segment))
+        self.write(sm.RES_SEGMENT, module_id, bank, 0, self.model.segment_layout.pack(**segment))
 
     def vliw(self, module_id, bank, index, row):
         self.write(sm.RES_VLIW, module_id, bank, index, row)
@@ -208,10 +215,11 @@ class TableBuilder:
         )
 
 
-def pack_cfg(record, stage_id):
+def pack_cfg(record, stage_id, egress=False):
     inject = record["inject"]
     return sm.CFG.pack(
         valid=1,
+        egress=int(egress if record.get("egress") is None else record["egress"]),
         res=record["res"],
         stage=stage_id if record["stage"] is None else record["stage"],
         module_id=record["module_id"],
@@ -226,9 +234,10 @@ def pack_cfg(record, stage_id):
 class Bench:
     """Drives one stimulus into the stage and checks every output cycle."""
 
-    def __init__(self, dut, stage_id):
+    def __init__(self, dut, stage_id, egress=False):
         self.dut = dut
         self.stage_id = stage_id
+        self.egress = egress
         self.log = dut._log
         self.cycle = 0
 
@@ -240,10 +249,11 @@ class Bench:
         self.dut.i_scrub.value = 0
 
     async def wait_init(self, limit=40000):
-        for _ in range(limit):
+        """Wait for o_init_done; returns the cycles waited."""
+        for cycle in range(limit):
             await FallingEdge(self.dut.i_clk)
             if int(self.dut.o_init_done.value):
-                return
+                return cycle + 1
         raise AssertionError("init sweep did not finish")
 
     async def run(self, stim, model, label, check=True, stop_at=None):
@@ -272,7 +282,7 @@ class Bench:
                 self.dut.i_hv.value = 0
                 self.dut.i_side.value = 0
             if cycle in stim.cfg:
-                self.dut.i_cfg.value = pack_cfg(stim.cfg[cycle], self.stage_id)
+                self.dut.i_cfg.value = pack_cfg(stim.cfg[cycle], self.stage_id, self.egress)
             else:
                 self.dut.i_cfg.value = 0
             ahead_out[cycle + sm.STAGE_LATENCY] = stim.ahead.get(cycle, 0)

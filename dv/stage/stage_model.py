@@ -6,6 +6,7 @@ the row stood when the hardware read it.
 """
 
 from dataclasses import dataclass, field
+from functools import lru_cache
 
 # Vector shape
 N_H, N_W, N_D, N_M = 16, 16, 8, 8
@@ -38,8 +39,8 @@ H3_SEEDS = (0x6D6E735F68335F30, 0x6D6E735F68335F31)
 
 @dataclass(frozen=True)
 class Sizes:
-    """Table sizes of one stage, the parameters of mns_stage. The segment
-    entry keeps its layout at every size."""
+    """Table sizes of one stage, the parameters of mns_stage. The fields of
+    the segment entry are as wide as the sizes need."""
 
     buckets: int = BUCKETS
     stash: int = STASH_DEPTH
@@ -69,6 +70,18 @@ class Sizes:
     @property
     def stateful_addr_w(self):
         return (self.stateful_words - 1).bit_length()
+
+    @property
+    def stash_w(self):
+        return (self.stash - 1).bit_length()
+
+    @property
+    def ternary_w(self):
+        return (self.ternary - 1).bit_length()
+
+    @property
+    def segment(self):
+        return segment_layout(self)
 
     def parameters(self):
         return {
@@ -113,7 +126,9 @@ ALU_NOP, ALU_SET, ALU_ADD, ALU_SUB, ALU_AND, ALU_OR, ALU_XOR, ALU_SHL, ALU_SHR =
 # Predicate operations
 PRED_FALSE, PRED_EQ, PRED_NE, PRED_LT, PRED_GE, PRED_GT, PRED_LE, PRED_TRUE = range(8)
 
-# RAM numbers in ECC events
+# RAM numbers in ECC events, the stage's first RAM and the egress flag
+RAM_STAGE_FIRST = 0x40
+RAM_EGRESS = 0x80
 RAM_KEY_EXTRACT, RAM_KEY_MASK, RAM_SEGMENT = 0, 1, 2
 RAM_BUCKET = (3, 4)
 RAM_ACTION, RAM_VLIW, RAM_STATEFUL = 5, 6, 7
@@ -195,23 +210,32 @@ KEY_EXTRACT = Layout(
     ]
 )
 
-SEGMENT = Layout(
-    [
-        ("exact_base", 10),
-        ("exact_count", 11),
-        ("stash_base", 4),
-        ("stash_count", 5),
-        ("ternary_base", 8),
-        ("ternary_count", 9),
-        ("default_action", 4),
-        ("sf0_offset", 15),
-        ("sf0_range", 16),
-        ("sf0_container", 6),
-        ("sf1_offset", 15),
-        ("sf1_range", 16),
-        ("sf1_container", 6),
-    ]
-)
+
+@lru_cache(maxsize=None)
+def segment_layout(sizes):
+    """Segment entry of a stage with the given sizes: 125 bits at the ingress
+    sizes and 109 at the egress sizes."""
+    return Layout(
+        [
+            ("exact_base", sizes.hash_w),
+            ("exact_count", sizes.hash_w + 1),
+            ("stash_base", sizes.stash_w),
+            ("stash_count", sizes.stash_w + 1),
+            ("ternary_base", sizes.ternary_w),
+            ("ternary_count", sizes.ternary_w + 1),
+            ("default_action", 4),
+            ("sf0_offset", sizes.stateful_addr_w),
+            ("sf0_range", sizes.stateful_addr_w + 1),
+            ("sf0_container", 6),
+            ("sf1_offset", sizes.stateful_addr_w),
+            ("sf1_range", sizes.stateful_addr_w + 1),
+            ("sf1_container", 6),
+        ]
+    )
+
+
+SEGMENT = segment_layout(INGRESS_SIZES)
+EGRESS_SEGMENT = segment_layout(EGRESS_SIZES)
 
 SLOT = Layout([("valid", 1), ("key", KEY_W), ("module_id", MODULE_W)])
 TERNARY = Layout([("valid", 1), ("key", KEY_W), ("module_id", MODULE_W), ("mask", KEY_W)])
@@ -243,6 +267,15 @@ MAINT = Layout(
         ("op", 2),
     ]
 )
+EGRESS_DESC = Layout(
+    [
+        ("credit_spent", 1),
+        ("header_cell1", 13),
+        ("header_len", 9),
+        ("slot", 7),
+        ("out_port", 2),
+    ]
+)
 DESC = Layout(
     [
         ("in_port", 2),
@@ -264,9 +297,11 @@ SIDE = Layout(
         ("bank", 1),
         ("module_id", MODULE_W),
         ("valid", 1),
+        ("egress_desc", EGRESS_DESC.width),
+        ("bypass", 1),
     ]
 )
-AHEAD = Layout([("bank", 1), ("module_id", MODULE_W), ("valid", 1)])
+AHEAD = Layout([("bank", 1), ("module_id", MODULE_W), ("valid", 1), ("bypass", 1)])
 ECC_EV = Layout(
     [
         ("row", 16),
@@ -288,6 +323,7 @@ CFG = Layout(
         ("stage", 3),
         ("res", 8),
         ("valid", 1),
+        ("egress", 1),
     ]
 )
 
@@ -321,11 +357,13 @@ def h3_hash(way, lookup_key):
 
 
 def bucket_index(way, lookup_key, segment, sizes=INGRESS_SIZES):
-    """Bucket of a way, 11 bits wide, so one at or past the table size is out
-    of the table. A smaller table hashes to the low bits of the H3 function."""
-    count_mask = (segment["exact_count"] - 1) & mask(11)
+    """Bucket of a way, one bit wider than a bucket number, so one at or past
+    the table size is out of the table. A smaller table hashes to the low
+    bits of the H3 function."""
+    width = sizes.hash_w + 1
+    count_mask = (segment["exact_count"] - 1) & mask(width)
     hash_value = h3_hash(way, lookup_key) & mask(sizes.hash_w)
-    return segment["exact_base"] + (hash_value & count_mask)
+    return (segment["exact_base"] + (hash_value & count_mask)) & mask(width)
 
 
 def in_range(index, base, count, width):
@@ -446,17 +484,21 @@ def stateful_alu(op, old, operand, predicate):
     return old, False
 
 
-def stateful_return(hv, written, dst, value):
-    """Return a stateful value to W0-W15 or M1-M7."""
+# M words that an egress action leaves alone: queueing delay and buffer usage
+EGRESS_READ_ONLY_M = (3, 4)
+
+
+def stateful_return(hv, written, dst, value, read_only=()):
+    """Return a stateful value to W0-W15 or M1-M7, except a read-only M word."""
     if dst < 16:
         hv["w"][dst] = value
         written |= 1 << (16 + dst)
-    elif 17 <= dst < 24:
+    elif 17 <= dst < 24 and dst - 16 not in read_only:
         hv["m"][dst - 16] = value
     return written
 
 
-def apply_action(hv, written, vliw, action_data):
+def apply_action(hv, written, vliw, action_data, read_only=()):
     """Every ALU reads the vector as it arrived, then all results are written."""
     out = {name: list(values) for name, values in hv.items()}
     for slot, (target_class, index) in enumerate(ALU_TARGETS):
@@ -464,6 +506,8 @@ def apply_action(hv, written, vliw, action_data):
         a = operand(hv, target_class, instr["a"], action_data)
         b = operand(hv, target_class, instr["b"], action_data)
         result, write = alu(instr["op"], a, b, WIDTH[target_class])
+        if target_class == "m" and index in read_only:
+            write = False
         if write:
             out[target_class][index] = result
             if target_class == "h":
@@ -529,12 +573,19 @@ class Result:
 
 
 class StageModel:
-    def __init__(self, stage_id, sizes=INGRESS_SIZES):
+    """One stage. An egress stage takes only egress records, numbers its RAMs
+    with bit 7 set, passes a bypassed packet untouched and never writes M3
+    and M4."""
+
+    def __init__(self, stage_id, sizes=INGRESS_SIZES, egress=False):
         self.stage_id = stage_id
         self.sizes = sizes
+        self.egress = egress
+        self.read_only = EGRESS_READ_ONLY_M if egress else ()
+        self.segment_layout = segment_layout(sizes)
         self.key_extract = Table(KEY_EXTRACT.width)
         self.key_mask = Table(KEY_W)
-        self.segment = Table(SEGMENT.width)
+        self.segment = Table(self.segment_layout.width)
         self.vliw = Table(VLIW.width)
         self.buckets = (Table(SLOTS * SLOT_W), Table(SLOTS * SLOT_W))
         self.stash = Table(SLOT_W)
@@ -604,7 +655,7 @@ class StageModel:
             if MAINT.unpack(side["maint"])["op"] != MAINT_NONE:
                 ecc = self.maintenance(cycle, side)
             return Result(hv, side, ecc)
-        if side["drop"]:
+        if side["drop"] or (self.egress and side.get("bypass")):
             return Result(hv, side, ecc)
 
         module_id, bank = side["module_id"], side["bank"]
@@ -626,7 +677,7 @@ class StageModel:
         if ecc.double_bit:
             return drop(DROP_ECC)
         extract = KEY_EXTRACT.unpack(extract_row.value)
-        segment = SEGMENT.unpack(segment_row.value)
+        segment = self.segment_layout.unpack(segment_row.value)
         key = build_key(hv, extract, mask_row.value, module_id)
         sizes = self.sizes
         stateful = [stateful_violation(hv, segment, alu_index, sizes) for alu_index in range(2)]
@@ -722,7 +773,7 @@ class StageModel:
         if any(word is not None and word[1] == "double" for word in words):
             return drop(DROP_ECC, hit)
 
-        new_hv, written = apply_action(hv, side["written"], vliw, action_data)
+        new_hv, written = apply_action(hv, side["written"], vliw, action_data, self.read_only)
         for alu_index, instr in enumerate(instrs):
             if words[alu_index] is None:
                 continue
@@ -732,9 +783,14 @@ class StageModel:
             if write:
                 self.stateful_write(alu_index, addresses[alu_index], cycle, new)
             if instr["dst_en"]:
-                written = stateful_return(new_hv, written, instr["dst"], new if instr["return_new"] else old)
+                value = new if instr["return_new"] else old
+                written = stateful_return(new_hv, written, instr["dst"], value, self.read_only)
         side["written"] = written
         return Result(new_hv, side, ecc, hit)
+
+    def ram_number(self, ram):
+        """RAM number of table ram of this stage in an ECC event."""
+        return (RAM_EGRESS if self.egress else 0) | RAM_STAGE_FIRST | (self.stage_id << 3) | ram
 
     def ecc_event(self, result):
         """ecc_ev_t driven with the vector."""
@@ -747,6 +803,6 @@ class StageModel:
             double_bit=int(ecc.double_bit),
             module_id=result.side["module_id"] if valid else 0,
             module_valid=valid,
-            ram=0x40 | (self.stage_id << 3) | ecc.ram,
+            ram=self.ram_number(ecc.ram),
             row=ecc.row,
         )

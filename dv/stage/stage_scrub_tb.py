@@ -10,41 +10,43 @@ from dv.stage import stage_model as sm
 from dv.stage.stage_env import Bench
 
 STAGE_ID = parameter("STAGE_ID", 0)
+EGRESS = parameter("EGRESS", 0)
+SIZES = sm.Sizes.from_parameters({name: parameter(name, value) for name, value in sm.INGRESS_SIZES.parameters().items()})
 ANSWER_LIMIT = 12
 
 # Scrub classes of the stage tables
 SCRUB_KEY_EXTRACT, SCRUB_KEY_MASK, SCRUB_SEGMENT, SCRUB_VLIW, SCRUB_BUCKET, SCRUB_ACTION = 3, 4, 5, 6, 7, 8
 
 
-def scrub_request(ram_class, stage, row):
-    """scrub_req_t: valid, class, stage, row from the top bit down."""
-    return 1 << 23 | ram_class << 19 | stage << 16 | row
+def scrub_request(ram_class, stage, row, egress=EGRESS):
+    """scrub_req_t: egress, valid, class, stage, row from the top bit down."""
+    return egress << 24 | 1 << 23 | ram_class << 19 | stage << 16 | row
 
 
 async def start(dut):
     start_clock(dut.i_clk)
-    bench = Bench(dut, STAGE_ID)
+    bench = Bench(dut, STAGE_ID, bool(EGRESS))
     bench.idle_inputs()
     await reset(dut.i_clk, dut.i_rst_n)
     await bench.wait_init()
     return bench
 
 
-async def write(dut, res, index, data, module=0, bank=0, inject=None):
+async def write(dut, res, index, data, module=0, bank=0, inject=None, egress=EGRESS):
     await FallingEdge(dut.i_clk)
-    dut.i_cfg.value = sm.CFG.pack(valid=1, res=res, stage=STAGE_ID, module_id=module, bank=bank, index=index,
-                                  inject_single=int(inject == "single"), inject_double=int(inject == "double"),
-                                  data=data)
+    dut.i_cfg.value = sm.CFG.pack(valid=1, egress=egress, res=res, stage=STAGE_ID, module_id=module, bank=bank,
+                                  index=index, inject_single=int(inject == "single"),
+                                  inject_double=int(inject == "double"), data=data)
     await FallingEdge(dut.i_clk)
     dut.i_cfg.value = 0
     for _ in range(3):
         await FallingEdge(dut.i_clk)
 
 
-async def scrub(dut, ram_class, row, stage=STAGE_ID):
+async def scrub(dut, ram_class, row, stage=STAGE_ID, egress=EGRESS):
     """One request; returns (single, double, data) of its one answer, or None."""
     await FallingEdge(dut.i_clk)
-    dut.i_scrub.value = scrub_request(ram_class, stage, row)
+    dut.i_scrub.value = scrub_request(ram_class, stage, row, egress)
     await FallingEdge(dut.i_clk)
     dut.i_scrub.value = 0
     answers = []
@@ -69,8 +71,8 @@ async def scrub_every_stage_table(dut):
         (sm.RES_SEGMENT, 0, 32, 1, SCRUB_SEGMENT, 65),
         (sm.RES_VLIW, 3, 5, 1, SCRUB_VLIW, (5 * 2 + 1) * 16 + 3),
         (sm.RES_EXACT_BUCKET, 7, 0, 0, SCRUB_BUCKET, 7),
-        (sm.RES_EXACT_BUCKET, 1024 + 7, 0, 0, SCRUB_BUCKET, 1024 + 7),
-        (sm.RES_ACTION, 8300, 0, 0, SCRUB_ACTION, 8300),
+        (sm.RES_EXACT_BUCKET, SIZES.buckets + 7, 0, 0, SCRUB_BUCKET, SIZES.buckets + 7),
+        (sm.RES_ACTION, SIZES.action_rows - 164, 0, 0, SCRUB_ACTION, SIZES.action_rows - 164),
     ]
     for res, index, module, bank, ram_class, row in cases:
         data = rng.getrandbits(16) | 1 << 8
@@ -96,3 +98,20 @@ async def scrub_other_stage_ignored(dut):
         assert await scrub(dut, ram_class, 0) is None, f"class {ram_class} answered"
     assert await scrub(dut, SCRUB_VLIW, 0) == (0, 0, 0)
     dut._log.info("only this stage's table classes answer")
+
+
+@cocotb.test()
+async def scrub_other_pipeline_ignored(dut):
+    """A request or a record with the other pipeline's egress bit is ignored."""
+    await start(dut)
+    other = 1 - EGRESS
+    for ram_class in (SCRUB_KEY_EXTRACT, SCRUB_SEGMENT, SCRUB_VLIW, SCRUB_BUCKET, SCRUB_ACTION):
+        assert await scrub(dut, ram_class, 0, egress=other) is None, f"class {ram_class} answered the other pipeline"
+    await write(dut, sm.RES_VLIW, 2, 0x77, 4, 1, inject="double", egress=other)
+    await write(dut, sm.RES_SEGMENT, 0, 0x55, 4, 1, inject="single", egress=other)
+    assert await scrub(dut, SCRUB_VLIW, (4 * 2 + 1) * 16 + 2) == (0, 0, 0), "record of the other pipeline written"
+    assert await scrub(dut, SCRUB_SEGMENT, 4 * 2 + 1) == (0, 0, 0), "record of the other pipeline written"
+    await write(dut, sm.RES_SEGMENT, 0, 0x55, 4, 1, inject="single")
+    assert await scrub(dut, SCRUB_SEGMENT, 4 * 2 + 1) == (1, 0, 0x55)
+    dut._log.info("%s stage: only records and requests with egress bit %d are taken",
+                  "egress" if EGRESS else "ingress", EGRESS)

@@ -18,6 +18,7 @@ from dv.stage.stage_env import (
 )
 
 STAGE_ID = parameter("STAGE_ID", 0)
+EGRESS = bool(parameter("EGRESS", 0))
 SIZES = sm.Sizes(
     buckets=parameter("EXACT_BUCKETS", sm.BUCKETS),
     stash=parameter("STASH_ENTRIES", sm.STASH_DEPTH),
@@ -36,7 +37,7 @@ MARKER_VLIW = sm.VLIW.pack(
 
 
 def segment(**fields):
-    values = {name: 0 for name, _, _, _ in sm.SEGMENT.fields}
+    values = {name: 0 for name, _, _, _ in SIZES.segment.fields}
     values.update(fields)
     return values
 
@@ -44,12 +45,13 @@ def segment(**fields):
 async def start(dut):
     """Clock, reset and init sweep; returns a bench, a model and an empty stimulus."""
     start_clock(dut.i_clk)
-    bench = Bench(dut, STAGE_ID)
+    bench = Bench(dut, STAGE_ID, EGRESS)
     bench.idle_inputs()
     await reset(dut.i_clk, dut.i_rst_n)
-    await bench.wait_init()
-    dut._log.info("init sweep done, table sizes %s", SIZES)
-    model = sm.StageModel(STAGE_ID, SIZES)
+    sweep = await bench.wait_init()
+    dut._log.info("init sweep done after %d cycles, %s stage, table sizes %s", sweep, "egress" if EGRESS else "ingress",
+                  SIZES)
+    model = sm.StageModel(STAGE_ID, SIZES, EGRESS)
     return bench, model, Stimulus()
 
 
@@ -113,7 +115,7 @@ async def random_traffic(dut):
     # Records for other stages must leave this one alone
     for (module_id, bank) in layout:
         other = (STAGE_ID + 1 + rng.randrange(7)) % 8
-        tables.write(sm.RES_SEGMENT, module_id, bank, 0, rng.getrandbits(sm.SEGMENT.width), stage=other)
+        tables.write(sm.RES_SEGMENT, module_id, bank, 0, rng.getrandbits(SIZES.segment.width), stage=other)
         tables.write(sm.RES_KEY_MASK, module_id, bank, 0, 0, stage=other)
         tables.write(sm.RES_TERNARY, 0, 0, layout[(module_id, bank)]["ternary_base"], 0, stage=other)
     assert tables.cycle < TRAFFIC_START
@@ -383,10 +385,10 @@ async def partitions(dut):
     for action_index, ops in enumerate([(0, 0), (1, 0), (0, 6), (5, 5)]):
         tables.vliw(3, 1, action_index, random_vliw(rng, stateful=ops))
     tables.vliw(4, 0, 1, random_vliw(rng, stateful=(2, 0)))
-    # Module 6: a base past a table smaller than the segment field allows
+    # Module 6: a smaller table with its base on the last bucket, so about half its packets hash past it
     narrow = buckets < sm.BUCKETS
     if narrow:
-        tables.module(6, 0, segment(exact_base=buckets + 8, exact_count=4, default_action=0))
+        tables.module(6, 0, segment(exact_base=buckets - 1, exact_count=2, default_action=0))
 
     cycle = TRAFFIC_START
     expected = {}
@@ -399,7 +401,7 @@ async def partitions(dut):
         expected[cycle] = sm.DROP_PARTITION if over else 0
         cycle += 1
     for default_action, ops in enumerate([(0, 0), (1, 0), (0, 6), (5, 5)]):
-        tables.write(sm.RES_SEGMENT, 3, 1, 0, sm.SEGMENT.pack(**dict(
+        tables.write(sm.RES_SEGMENT, 3, 1, 0, SIZES.segment.pack(**dict(
             tables.segment[(3, 1)], default_action=default_action)))
         tables.cycle = max(tables.cycle, cycle)
         cycle = tables.cycle + 5
@@ -431,8 +433,12 @@ async def partitions(dut):
         cycle += 1
     if narrow:
         for _ in range(20):
-            stim.packet(cycle, random_hv(rng), packet_side(6, 0, rng))
-            expected[cycle] = sm.DROP_PARTITION
+            hv = random_hv(rng)
+            stim.packet(cycle, hv, packet_side(6, 0, rng))
+            over = any(
+                sm.bucket_index(w, tables.key_of(hv, 6, 0), tables.segment[(6, 0)], SIZES) >= buckets for w in (0, 1)
+            )
+            expected[cycle] = sm.DROP_PARTITION if over else 0
             cycle += 1
 
     results = await bench.run(stim, model, "partitions")
@@ -540,8 +546,8 @@ async def ecc_errors(dut):
     bench, model, stim = await start(dut)
     rng = new_rng(505)
     tables = TableBuilder(model, stim, rng, STAGE_ID)
-    seg = segment(exact_base=0, exact_count=1024, stash_base=0, stash_count=16, ternary_base=0,
-                  ternary_count=256, default_action=0)
+    seg = segment(exact_base=0, exact_count=SIZES.buckets, stash_base=0, stash_count=SIZES.stash, ternary_base=0,
+                  ternary_count=SIZES.ternary, default_action=0)
     for module_id in (6, 8, 10, 11, 13):
         tables.module(module_id, 0, dict(seg, default_action=module_id & 15),
                       extract=random_key_extract(rng))
@@ -555,8 +561,9 @@ async def ecc_errors(dut):
         entries.append((hv, row))
     (hv_a, row_a), (hv_b, row_b), (hv_c, row_c), (hv_d, row_d) = entries[:4]
     # Bucket rows: single on A's, double on B's
-    tables.write_bucket(row_a // 4096, (row_a // 4) % 1024, inject="single")
-    tables.write_bucket(row_b // 4096, (row_b // 4) % 1024, inject="double")
+    way_rows, buckets = SIZES.way_rows, SIZES.buckets
+    tables.write_bucket(row_a // way_rows, (row_a // sm.SLOTS) % buckets, inject="single")
+    tables.write_bucket(row_b // way_rows, (row_b // sm.SLOTS) % buckets, inject="double")
     # Action rows: single on C's, double on D's
     for row, inject in ((row_c, "single"), (row_d, "double")):
         data = tables.model.action.read(row, 10**9).value
@@ -566,7 +573,7 @@ async def ecc_errors(dut):
     tables.write(sm.RES_VLIW, 10, 0, 10, MARKER_VLIW, "double")
     # Overlays: single on module 11's key mask, double on module 13's segment
     tables.write(sm.RES_KEY_MASK, 11, 0, 0, sm.mask(sm.KEY_W), "single")
-    tables.write(sm.RES_SEGMENT, 13, 0, 0, sm.SEGMENT.pack(**dict(seg, default_action=13)), "double")
+    tables.write(sm.RES_SEGMENT, 13, 0, 0, SIZES.segment.pack(**dict(seg, default_action=13)), "double")
 
     cycle = max(tables.cycle, TRAFFIC_START)
     for _ in range(300):
@@ -584,7 +591,7 @@ async def ecc_errors(dut):
         if ecc.single_bit or ecc.double_bit:
             events[(ecc.ram, "double" if ecc.double_bit else "single")] = True
     dut._log.info("ECC cases seen: %s", sorted(events))
-    for case in [(3 + row_a // 4096, "single"), (3 + row_b // 4096, "double"), (sm.RAM_ACTION, "single"),
+    for case in [(3 + row_a // way_rows, "single"), (3 + row_b // way_rows, "double"), (sm.RAM_ACTION, "single"),
                  (sm.RAM_ACTION, "double"), (sm.RAM_VLIW, "single"), (sm.RAM_VLIW, "double"),
                  (sm.RAM_KEY_MASK, "single"), (sm.RAM_SEGMENT, "double")]:
         assert case in events, f"ECC case {case} not exercised"
@@ -674,7 +681,7 @@ async def reset_in_traffic(dut):
     await bench.wait_init()
     dut._log.info("sweep done after reset, tables cleared")
     # Configuration and traffic from the first cycle after the sweep
-    model = sm.StageModel(STAGE_ID)
+    model = sm.StageModel(STAGE_ID, SIZES, EGRESS)
     stim = Stimulus()
     tables = TableBuilder(model, stim, rng, STAGE_ID)
     tables.module(module_id, bank, segment(exact_base=0, exact_count=16, default_action=2))
@@ -723,7 +730,7 @@ async def stateful(dut):
         module_id,
         bank,
         segment(ternary_base=0, ternary_count=16, sf0_offset=1000, sf0_range=64, sf0_container=16 + 1,
-                sf1_offset=32760, sf1_range=8, sf1_container=2),
+                sf1_offset=SIZES.stateful_words - 8, sf1_range=8, sf1_container=2),
         extract=extract,
         key_mask=0xF,
     )
@@ -792,7 +799,7 @@ async def stateful(dut):
         cycle += 1
     stim.packet(cycle, {}, maint_side(sm.MAINT_WRITE, 0, 1012, 0x99, "double"))
     packet(cycle + 1, 0, 12, 0)
-    stim.packet(cycle + 2, {}, maint_side(sm.MAINT_WRITE, 1, 32761, 0x55, "double"))
+    stim.packet(cycle + 2, {}, maint_side(sm.MAINT_WRITE, 1, SIZES.stateful_words - 7, 0x55, "double"))
     cycle += 15
     ecc_cycles = {}
     for name, entry, w1 in (("single", 3, 10), ("double", 0, 11), ("superseded", 3, 12)):
@@ -801,7 +808,7 @@ async def stateful(dut):
         cycle += 1
     stim.packet(cycle, {}, maint_side(sm.MAINT_SCRUB, 0, 1013))
     ecc_cycles["scrub single"] = cycle
-    stim.packet(cycle + 1, {}, maint_side(sm.MAINT_SCRUB, 1, 32761))
+    stim.packet(cycle + 1, {}, maint_side(sm.MAINT_SCRUB, 1, SIZES.stateful_words - 7))
     ecc_cycles["scrub double"] = cycle + 1
     cycle += 15
     packet(cycle, 3, 13, 0)
@@ -855,3 +862,258 @@ async def stateful(dut):
     drops = dropped(results, sm.DROP_STATEFUL_RANGE)
     dut._log.info("stateful: %d range drops, counter %d..%d", len(drops), counts[0], counts[-1])
     assert drops
+
+
+# Segment entry width at the sizes of each build, from the row tables
+SEGMENT_ROW_BITS = {sm.INGRESS_SIZES: 125, sm.EGRESS_SIZES: 109}
+
+
+@cocotb.test()
+async def segment_fields(dut):
+    """Every segment field near the top of its range, with entries just inside and just outside each range."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(1001)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    buckets, stash, ternary, words = SIZES.buckets, SIZES.stash, SIZES.ternary, SIZES.stateful_words
+    width = SIZES.segment.width
+    dut._log.info("segment entry of %d bits", width)
+    if SIZES in SEGMENT_ROW_BITS:
+        assert width == SEGMENT_ROW_BITS[SIZES], f"segment entry of {width} bits"
+    module_id, bank, other = 7, 1, 8
+    # Keep W2 and M5, which index the stateful arrays, out of the key
+    extract = dict(random_key_extract(rng), w0_sel=0, w1_sel=1, pred_op=sm.PRED_FALSE)
+    seg = segment(exact_base=buckets - 4, exact_count=4, stash_base=stash - 2, stash_count=2,
+                  ternary_base=ternary - 3, ternary_count=3, default_action=15, sf0_offset=words - 3, sf0_range=3,
+                  sf0_container=16 + 2, sf1_offset=words - 1, sf1_range=1, sf1_container=40 + 5)
+    tables.module(module_id, bank, seg, extract=extract)
+    tables.module(other, bank, segment(stash_base=0, stash_count=stash, ternary_base=0, ternary_count=ternary),
+                  extract=extract)
+    # Action 15 counts on both stateful ALUs and returns the new words to W5 and W6
+    counter = sm.VLIW.unpack(MARKER_VLIW)
+    counter["stateful"] = [stateful_instr(sm.SF_ADD, 0x41, dst=5, return_new=1),
+                           stateful_instr(sm.SF_ADD, 0x41, dst=6, return_new=1)]
+    for index in range(sm.N_ACTIONS):
+        tables.vliw(module_id, bank, index, sm.VLIW.pack(**counter) if index == 15 else MARKER_VLIW)
+        tables.vliw(other, bank, index, MARKER_VLIW)
+    stored = []
+    while len(stored) < 12:
+        hv = random_hv(rng)
+        if tables.exact(tables.key_of(hv, module_id, bank), module_id, bank, 1, 0xE000 + len(stored)) is not None:
+            stored.append(hv)
+    # Stash and ternary entries of the module's key at the edges of its ranges, inside and outside
+    for index in (stash - 3, stash - 2, stash - 1):
+        hv = random_hv(rng)
+        tables.stash(index, tables.key_of(hv, module_id, bank), 2, 0x5000 + index)
+        stored.append(hv)
+    for index in (ternary - 4, ternary - 3, ternary - 1):
+        hv = random_hv(rng)
+        tables.ternary(index, tables.key_of(hv, module_id, bank), sm.mask(sm.KEY_W), 3, 0x7000 + index)
+        stored.append(hv)
+    assert tables.cycle < TRAFFIC_START
+
+    cycle = TRAFFIC_START
+    for _ in range(400):
+        hv = copy_hv(rng.choice(stored)) if rng.random() < 0.7 else random_hv(rng)
+        hv["w"][2] = rng.choice([0, 1, 2, 3, 0xFFFFFFFF])
+        hv["m"][5] = rng.choice([0, 0, 1])
+        stim.packet(cycle, hv, packet_side(rng.choice([module_id, module_id, other]), bank, rng))
+        cycle += rng.choice([1, 1, 2])
+    results = await bench.run(stim, model, "segment fields")
+    counts = hits({c: r for c, r in results.items() if r.side["module_id"] == module_id})
+    dut._log.info("segment fields: hit kinds %s", counts)
+    for kind in ("exact", "stash", "ternary", "miss"):
+        assert counts.get(kind, 0) >= 10, f"too few {kind} lookups: {counts}"
+    markers = {r.hv["h"][0] for r in results.values() if r.side["module_id"] == module_id and not r.side["drop"]}
+    assert 0x5000 + stash - 3 not in markers and 0x7000 + ternary - 4 not in markers, "entry outside its range hit"
+    assert {0x5000 + stash - 2, 0x5000 + stash - 1, 0x7000 + ternary - 3, 0x7000 + ternary - 1} <= markers
+    assert len(dropped(results, sm.DROP_STATEFUL_RANGE)) >= 20
+    kept = [r for r in results.values() if r.side["module_id"] == module_id and r.hit == "miss" and not r.side["drop"]]
+    assert kept, "no packet used both stateful ALUs"
+
+
+@cocotb.test()
+async def pipeline_select(dut):
+    """Records with the other pipeline's egress bit, or for another stage, leave every table alone."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(1002)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    module_id, bank = 3, 0
+    foreign = not EGRESS
+    seg = segment(exact_base=0, exact_count=8, stash_base=0, stash_count=4, ternary_base=0, ternary_count=4,
+                  default_action=1)
+    tables.module(module_id, bank, seg)
+    for index in range(sm.N_ACTIONS):
+        tables.vliw(module_id, bank, index, MARKER_VLIW)
+    stored = []
+    for number in range(6):
+        hv = random_hv(rng)
+        if tables.exact(tables.key_of(hv, module_id, bank), module_id, bank, 2, 0xA000 + number) is not None:
+            stored.append(hv)
+    hv = random_hv(rng)
+    tables.stash(1, tables.key_of(hv, module_id, bank), 2, 0xA100)
+    stored.append(hv)
+    hv = random_hv(rng)
+    tables.ternary(2, tables.key_of(hv, module_id, bank), sm.mask(sm.KEY_W), 2, 0xA200)
+    stored.append(hv)
+
+    # The same rows written for the other pipeline of this stage and for another stage of this pipeline
+    bad_vliw = sm.VLIW.pack(alu=[sm.ALU_INSTR.pack(op=sm.ALU_SET, a=0x40 | 0x3F)] * sm.N_ALUS)
+    wrong = [
+        (sm.RES_KEY_MASK, module_id, bank, 0, 0),
+        (sm.RES_KEY_EXTRACT, module_id, bank, 0, sm.KEY_EXTRACT.pack(**random_key_extract(rng))),
+        (sm.RES_SEGMENT, module_id, bank, 0, SIZES.segment.pack(**dict(seg, default_action=9, exact_count=0))),
+        (sm.RES_VLIW, module_id, bank, 2, bad_vliw),
+        (sm.RES_VLIW, module_id, bank, 1, bad_vliw),
+        (sm.RES_STASH, 0, 0, 1, 0),
+        (sm.RES_TERNARY, 0, 0, 2, 0),
+        (sm.RES_ACTION, 0, 0, SIZES.action_stash_first + 1, sm.ACTION.pack(index=9, data=0xBAD)),
+    ]
+    for bucket in range(8):
+        wrong.append((sm.RES_EXACT_BUCKET, 0, 0, bucket, 0))
+        wrong.append((sm.RES_EXACT_BUCKET, 0, 0, SIZES.buckets + bucket, 0))
+    for res, module, bank_bit, index, data in wrong:
+        tables.write(res, module, bank_bit, index, data, egress=foreign)
+        tables.write(res, module, bank_bit, index, data, stage=(STAGE_ID + 2) % 8)
+    dut._log.info("%d records for the other pipeline and %d for another stage", len(wrong), len(wrong))
+    assert tables.cycle < TRAFFIC_START
+
+    cycle = TRAFFIC_START
+    for _ in range(300):
+        hv = copy_hv(rng.choice(stored)) if rng.random() < 0.8 else random_hv(rng)
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+        cycle += 1
+    results = await bench.run(stim, model, "pipeline select")
+    counts = hits(results)
+    dut._log.info("pipeline select: hit kinds %s", counts)
+    for kind in ("exact", "stash", "ternary", "miss"):
+        assert counts.get(kind, 0) > 5, f"too few {kind} lookups: {counts}"
+    assert all(r.hv["h"][0] != 0x3F and r.hv["h"][0] != 0xBAD for r in results.values())
+
+
+@cocotb.test()
+async def bypass(dut):
+    """At egress a bypassed packet reads no table, raises no ECC event and is never dropped. An ingress stage
+    ignores the bypass bit."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(1003)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    # Module 9: a double-bit error in its segment row. Module 10: an ALU 0 with no words.
+    # Module 11: a bucket range past the table. Module 12: a counter on one stateful word.
+    tables.module(9, 0, segment(default_action=1))
+    tables.write(sm.RES_SEGMENT, 9, 0, 0, SIZES.segment.pack(**segment(default_action=1)), "double")
+    tables.module(10, 1, segment(default_action=2))
+    tables.module(11, 0, segment(exact_base=SIZES.buckets - 1, exact_count=2, default_action=3))
+    tables.module(12, 1, segment(default_action=4, sf0_offset=40, sf0_range=1, sf0_container=48))
+    counter = sm.VLIW.unpack(MARKER_VLIW)
+    counter["stateful"] = [stateful_instr(sm.SF_ADD, 0x41, dst=5, return_new=1), stateful_instr(sm.SF_NONE)]
+    tables.vliw(10, 1, 2, sm.VLIW.pack(**counter))
+    tables.vliw(11, 0, 3, MARKER_VLIW)
+    tables.vliw(12, 1, 4, sm.VLIW.pack(**counter))
+    modules = ((9, 0), (10, 1), (11, 0), (12, 1))
+    assert tables.cycle < TRAFFIC_START
+
+    cycle = TRAFFIC_START
+    kinds = {}
+    for _ in range(600):
+        module_id, bank = rng.choice(modules)
+        pick = rng.random()
+        extra = dict(egress_desc=rng.getrandbits(sm.EGRESS_DESC.width))
+        if pick < 0.4:
+            kinds[cycle] = "bypass"
+            extra["bypass"] = 1
+        elif pick < 0.5:
+            # A packet dropped at the egress launch comes with drop and bypass
+            kinds[cycle] = "dropped"
+            extra.update(bypass=1, drop=1, reason=3)
+        else:
+            kinds[cycle] = "normal"
+        stim.packet(cycle, random_hv(rng), packet_side(module_id, bank, rng, **extra))
+        cycle += rng.choice([1, 1, 1, 2])
+    results = await bench.run(stim, model, "bypass")
+
+    ram_segment = (0xC0 if EGRESS else 0x40) + 8 * STAGE_ID + sm.RAM_SEGMENT
+    assert model.ram_number(sm.RAM_SEGMENT) == ram_segment
+    events = [sm.ECC_EV.unpack(model.ecc_event(r)) for r in results.values() if r.ecc.double_bit]
+    assert events and all(event["ram"] == ram_segment for event in events), "segment errors not seen"
+    normal = [c for c, kind in kinds.items() if kind == "normal"]
+    assert len([c for c in normal if results[c].side["drop"]]) > 50
+    for packet_cycle, kind in kinds.items():
+        result = results[packet_cycle]
+        _, side_in = stim.packets[packet_cycle]
+        if kind == "normal" or not EGRESS:
+            continue
+        assert result.hv == stim.packets[packet_cycle][0] and result.side == side_in, (
+            f"cycle {packet_cycle}: bypassed packet changed"
+        )
+        assert not result.ecc.single_bit and not result.ecc.double_bit
+    bypassed = [c for c, kind in kinds.items() if kind == "bypass"]
+    bypass_drops = [c for c in bypassed if results[c].side["drop"]]
+    dut._log.info("bypass: %d bypassed, %d of them dropped, %d normal packets dropped", len(bypassed),
+                  len(bypass_drops), len([c for c in normal if results[c].side["drop"]]))
+    if EGRESS:
+        assert not bypass_drops
+    else:
+        assert bypass_drops, "an ingress stage must ignore bypass"
+    # Only packets that are not bypassed count, except at ingress, which ignores bypass
+    counted = [c for c, kind in kinds.items() if kind == "normal" or (kind == "bypass" and not EGRESS)]
+    counts = [results[c].hv["w"][5] for c in counted if results[c].side["module_id"] == 12]
+    assert len(counts) > 50 and counts == list(range(1, len(counts) + 1)), "stateful counter"
+
+
+@cocotb.test()
+async def read_only_m(dut):
+    """At egress no ALU and no stateful return writes M3 or M4. The other M words are written as at ingress."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(1004)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    module_id, bank = 13, 1
+    extract = dict(random_key_extract(rng), h0_sel=0, pred_op=sm.PRED_FALSE)
+    tables.module(module_id, bank, segment(ternary_base=0, ternary_count=4, default_action=0, sf0_offset=100,
+                                           sf0_range=1, sf0_container=48, sf1_offset=200, sf1_range=1,
+                                           sf1_container=48),
+                  extract=extract, key_mask=0xF)
+    # Action 1: every M ALU sets an immediate. Action 2: reads returned to M3 and M4.
+    # Action 3: reads returned to M1 and M5, with the M3 and M4 ALUs adding action data.
+    m_first = sm.N_H + sm.N_W + sm.N_D
+    alus = [0] * sm.N_ALUS
+    for word in range(1, sm.N_M):
+        alus[m_first + word - 1] = sm.ALU_INSTR.pack(op=sm.ALU_SET, a=0x40 | (10 + word))
+    tables.vliw(module_id, bank, 1, sm.VLIW.pack(alu=alus))
+    tables.vliw(module_id, bank, 2, sm.VLIW.pack(
+        alu=[0] * sm.N_ALUS,
+        stateful=[stateful_instr(sm.SF_ADD, 0x41, dst=19, return_new=1),
+                  stateful_instr(sm.SF_ADD, 0x42, dst=20, return_new=1)]))
+    adders = [0] * sm.N_ALUS
+    for word in (3, 4):
+        adders[m_first + word - 1] = sm.ALU_INSTR.pack(op=sm.ALU_ADD, a=word + 16, b=0x20)
+    tables.vliw(module_id, bank, 3, sm.VLIW.pack(
+        alu=adders,
+        stateful=[stateful_instr(sm.SF_ADD, 0x41, dst=17, return_new=1),
+                  stateful_instr(sm.SF_ADD, 0x41, dst=21)]))
+    for entry in (1, 2, 3):
+        tables.ternary(entry, (module_id << sm.KEY_W) | entry, 0xF, entry, 0x1234_5678_0000_0000 + entry)
+
+    cycle = TRAFFIC_START
+    entries = {}
+    for _ in range(200):
+        hv = random_hv(rng)
+        entry = rng.choice([0, 1, 2, 3])
+        hv["h"][0] = (rng.getrandbits(12) << 4) | entry
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+        entries[cycle] = entry
+        cycle += rng.choice([1, 1, 2])
+    results = await bench.run(stim, model, "read-only M words")
+    changed = {word: 0 for word in range(1, sm.N_M)}
+    for packet_cycle, result in results.items():
+        before = stim.packets[packet_cycle][0]["m"]
+        for word in range(1, sm.N_M):
+            changed[word] += result.hv["m"][word] != before[word]
+        if EGRESS:
+            assert result.hv["m"][3] == before[3] and result.hv["m"][4] == before[4], (
+                f"cycle {packet_cycle}: M3 or M4 written at egress"
+            )
+    dut._log.info("read-only M words: packets that changed each M word %s", changed)
+    assert changed[1] > 20 and changed[5] > 20 and changed[7] > 20
+    if not EGRESS:
+        assert changed[3] > 20 and changed[4] > 20
+    assert len(set(entries.values())) == 4
