@@ -6,7 +6,9 @@ ternary table, reads the action that the lookup selects and applies it to
 the vector with one ALU per container. It never stalls, and every vector
 leaves exactly ``STAGE_LATENCY`` (10) cycles after it arrives. Eight
 stages are chained in ``mns_core``, each with its own ``STAGE_ID``. The
-row layouts of the stage's tables are given in :doc:`rows/stage`.
+egress pipeline of :doc:`egress_pipeline` chains four more with
+``EGRESS`` set and smaller tables. The row layouts of the stage's tables
+are given in :doc:`rows/stage`.
 
 Every per-module table is either an overlay, addressed by the packet's
 module ID and bank bit, or a partition of a shared table, described by the
@@ -31,7 +33,8 @@ Ports
      - synchronous reset, active low
    * - ``i_ahead``
      - ``ahead_t``
-     - module and bank, ``T_AHEAD_STAGE`` (3) cycles before the vector
+     - module, bank and ``bypass``, ``T_AHEAD_STAGE`` (3) cycles before
+       the vector
    * - ``i_hv``
      - ``hv_t``
      - header vector
@@ -77,6 +80,11 @@ Parameters
      - 0
      - stage number, matched against the stage of configuration records,
        scrub requests and maintenance slots
+   * - ``EGRESS``
+     - 0
+     - 1 makes an egress stage, which takes the egress records and scrub
+       requests, sets bit 7 of its RAM numbers, handles ``bypass`` and
+       does not write M3 and M4
    * - ``EXACT_BUCKETS``
      - 1,024
      - buckets in each of the two exact ways, a power of two
@@ -95,9 +103,9 @@ The defaults are the ingress sizes that ``mns_stage_pkg`` gives. Under
 buckets of two slots, 2 stash entries, 4 ternary entries and 1,024
 stateful words. No size may exceed its default, and ``EXACT_BUCKETS`` and
 ``TERNARY_ENTRIES`` must be powers of two. The stage stops elaboration
-with an error otherwise. The egress stages of
-:doc:`egress_pipeline` will use 256 buckets, 16 stash entries, 64 ternary
-entries and 8,192 stateful words.
+with an error otherwise. The egress stages use 256 buckets, 16 stash
+entries, 64 ternary entries and 8,192 stateful words, and under
+``MNS_LAYOUT_SMALL`` the smaller of these and the reduced sizes.
 
 The widths that follow from the sizes are derived inside ``mns_stage``
 and passed to its submodules as parameters. Package constants are never
@@ -131,21 +139,30 @@ changed per instance.
      - 14
      - 12
    * - stateful address width
-     - ``log2(STATEFUL_DEPTH)``, kept at 15 under ``MNS_LAYOUT_SMALL``
+     - ``log2(STATEFUL_DEPTH)``, kept at 15 (13 with ``EGRESS``) under
+       ``MNS_LAYOUT_SMALL``
      - 15
      - 13
+   * - segment entry
+     - the fields below
+     - 125 bits
+     - 109 bits
 
-The segment entry keeps the layout of :doc:`rows/stage` at every size, so
-the configuration controller and the models pack one format for every
-stage. Its fields are as wide as the default sizes need, and the stage
-checks their values against the parameters instead:
+The segment entry row follows the sizes. Each base field is as wide as an
+index of its table and each count one bit wider, and each stateful offset
+is ``log2(STATEFUL_DEPTH)`` bits wide with its range one bit wider. Under
+``MNS_LAYOUT_SMALL`` an ingress stage keeps 15-bit stateful offsets, as
+the package does, and an egress stage follows its reduced size.
+:doc:`rows/stage` gives the ingress and the egress row. The stage widens
+the row into its own segment fields, which are as wide as the default
+sizes need, so the checks are the same at every size:
 
-* The bucket number is computed on 11 bits from the low
-  ``log2(EXACT_BUCKETS)`` bits of the H3 hashes. A bucket number of
-  ``EXACT_BUCKETS`` or more drops the packet with ``DROP_PARTITION``, which
-  also covers an ``exact_base`` past a smaller table.
-* Stash and ternary ranges are compared at the width of their fields, so
-  a range that runs past a smaller table matches no entry there.
+* The bucket number is computed one bit wider than a bucket index, from
+  the low ``log2(EXACT_BUCKETS)`` bits of the H3 hashes. A bucket number
+  of ``EXACT_BUCKETS`` or more drops the packet with ``DROP_PARTITION``.
+* Stash and ternary ranges are compared on 5 and 9 bits, so an entry below
+  the base is never in the range, and a range that runs past a smaller
+  table matches no entry there.
 * ``sfk_offset + index`` must lie below ``STATEFUL_DEPTH``.
 
 The row numbers follow the sizes. Bucket way 1 starts at configuration
@@ -156,14 +173,19 @@ ignored. The stage keeps only the low bits of a maintenance slot's
 address, so the configuration controller must keep ``maint.addr`` below
 ``STATEFUL_DEPTH``.
 
-At the default sizes the stage is the same hardware as before its sizes
+At the default sizes the stage was the same hardware as before its sizes
 became parameters, which was checked at the reduced sizes by elaborating
 both versions with Yosys (``read_slang -D MNS_LAYOUT_SMALL
 --keep-hierarchy``, ``hierarchy``, ``proc``) to the same ``stat`` for all
 70 modules and the same width for every named signal and memory, and by
 an equivalence check of the flattened designs (``equiv_make``,
 ``equiv_simple``, ``equiv_induct``) that proved all 84,435 ``$equiv``
-cells in 6.5 minutes, with the RAM macros as black boxes.
+cells in 6.5 minutes, with the RAM macros as black boxes. That check
+predates ``EGRESS`` and the sized segment row and was not repeated for
+them. With ``EGRESS`` clear and the default sizes the row is copied into
+the segment fields bit for bit, and the only new logic compares the
+``egress`` bit of records and scrub requests, which is zero on a release
+1.0 bus.
 
 Lookup
 ------
@@ -242,9 +264,11 @@ ALU. Each ALU takes two operands through a crossbar from the containers of
 its own width (M0 to M7 count as 32-bit containers), from a slice of the
 action data, or from a 6-bit immediate. Every ALU reads the vector as it
 arrived in the stage, and all results are written together. Writing a
-container sets its bit in ``o_side.written``. M0 is read-only. The control
-requests in M1 (drop, pop, push, egress port) are ordinary writes of M1,
-acted on by the deparser.
+container sets its bit in ``o_side.written``. M0 is read-only. In an
+egress stage M3 and M4 (queueing delay and buffer usage) are read-only as
+well, so an ALU instruction for them and a stateful return to ``dst`` 19
+or 20 write nothing. The control requests in M1 (drop, pop, push, egress
+port) are ordinary writes of M1, acted on by the deparser.
 
 Pipeline
 --------
@@ -292,8 +316,10 @@ reads them. The RAM is a macro, and the register keeps ``i_hv`` and
 ``i_side`` off its pins, as ``ahead_t`` is kept off the overlay pins (see
 :doc:`pnr`, Ports and macros).
 
-A record on ``i_cfg`` in cycle ``t`` is registered in cycle ``t`` and
-written to its table in cycle ``t + 1``. A read issued in cycle ``t + 2``
+The stage takes a record on ``i_cfg`` only when its ``stage`` equals
+``STAGE_ID`` and its ``egress`` bit equals ``EGRESS``. Egress records
+carry the egress stage (0 to 3) in ``stage``. A record in cycle ``t`` is
+registered in cycle ``t`` and written to its table in cycle ``t + 1``. A read issued in cycle ``t + 2``
 or later sees the new row, and a read issued earlier sees the old one,
 because every table RAM returns the old row when a row is read and written
 in the same cycle. The table below gives the cycle of each read, relative
@@ -321,7 +347,10 @@ Drops and range checks
 ----------------------
 
 A packet that arrives with ``drop`` set, or with ``valid`` clear, passes
-unchanged. The stage makes no table read for it and reports no event. A
+unchanged. The stage makes no table read for it and reports no event. In
+an egress stage a packet with ``bypass`` set passes the same way and is
+never dropped, and its ``ahead_t``, which has ``bypass`` set too, reads
+no overlay row. An ingress stage ignores ``bypass``, which is zero there. A
 maintenance slot (``valid`` clear, ``maint.op`` not ``MAINT_NONE``) passes
 with the same latency and acts on its stateful word as described below.
 
@@ -340,8 +369,8 @@ names the reason, in pipeline order:
      - double-bit error in the key extractor, key mask or segment row
      - ``DROP_ECC``
    * - 2
-     - either bucket number is ``EXACT_BUCKETS`` (1,024) or more
-       (``exact_count`` not zero)
+     - either bucket number is ``EXACT_BUCKETS`` (1,024, at egress 256)
+       or more (``exact_count`` not zero)
      - ``DROP_PARTITION``
    * - 3
      - double-bit error in either bucket row
@@ -376,7 +405,7 @@ Stateful addresses
 The index for stateful ALU ``k`` is the word named by ``sfk_container``
 in the segment entry. At cycle 0 it is checked: the index must be below
 ``sfk_range`` and ``sfk_offset + index`` below ``STATEFUL_DEPTH``
-(32,768). The address is
+(32,768, at egress 8,192). The address is
 ``sfk_offset + index``. Only the VLIW instruction, read at cycle 7, tells
 whether the stateful ALU runs, so the violation flag of each stateful ALU
 travels with the packet to cycle 7. The packet is dropped with
@@ -392,7 +421,7 @@ Stateful ALUs
 -------------
 
 Each of the two stateful ALUs owns an array of ``STATEFUL_DEPTH``
-(32,768) words of 32 bits.
+(32,768, at egress 8,192) words of 32 bits.
 The word of a packet is read at cycle 1, updated at cycle 8 and written
 back at cycle 9. The operations are below, with ``old`` the word as left
 by every earlier packet and maintenance slot, ``operand`` the 32-bit
@@ -456,7 +485,10 @@ flipped as ``maint.inject_single`` and ``maint.inject_double`` ask.
 ``MAINT_SCRUB`` reads the word at cycle 1. If the word was not superseded
 by the window and has a single-bit error, the corrected word is written
 back unchanged at cycle 9. A scrub reports its error in ``o_ecc`` with
-``module_valid`` clear. Other stages pass the slot on unchanged.
+``module_valid`` clear. Other stages pass the slot on unchanged. The
+stage keeps only the low stateful address bits of ``maint.addr`` (13 at
+egress). An egress stage gets its slots from the egress launch, with
+``maint.stage`` 0 to 3, in the same sideband field.
 
 ECC
 ---
@@ -471,8 +503,9 @@ and carry no check bits. A record with ``inject_single`` or
 ``inject_double`` flips bit 0, or bits 0 and 1, of the code word it
 writes. These bits are ignored for the stash and ternary entries.
 
-Each table RAM is an ``mns_ecc_ram``. A scrub request for this stage on
-``i_scrub`` is registered, read in the first cycle in which no packet reads
+Each table RAM is an ``mns_ecc_ram``. A scrub request on ``i_scrub`` whose
+``stage`` equals ``STAGE_ID`` and whose ``egress`` bit equals ``EGRESS``
+is registered, read in the first cycle in which no packet reads
 that RAM, and answered on ``o_scrub`` two cycles after the read. A
 corrected row is written back as :doc:`units` (Scrub bus) describes.
 Stateful words are scrubbed through maintenance slots instead.
@@ -519,7 +552,13 @@ two RAMs is counted once.
    * - ``0x40 + 8 * STAGE_ID + 7``
      - stateful words
      - ``alu * 2^w + address`` with ``w`` the stateful address width,
-       so ``alu * 32768 + address`` at the default sizes
+       so ``alu * 32768 + address`` at the default sizes and ``alu *
+       8192 + address`` in an egress stage
+
+An egress stage sets bit 7 of every number, so its RAMs are ``0xC0 + 8 *
+STAGE_ID + k``. Its rows are numbered as above with the egress sizes, and
+its stateful rows are ``alu * 8192 + address`` also under
+``MNS_LAYOUT_SMALL``.
 
 Reset and init sweep
 --------------------
@@ -532,7 +571,9 @@ data with valid check bits to each of their own rows, all starting
 together. The action RAM and the stateful arrays write one row of each of
 their 128-row macro tiles per cycle and finish after 128 cycles (see
 ``mns_ecc_ram`` in :doc:`units`). The other RAMs write one row per cycle,
-and the VLIW RAM takes longest, at 1,056 cycles. ``o_init_done`` rises in
+and the VLIW RAM takes longest, at 1,056 cycles, in an egress stage too.
+The stage testbench waits 1,058 cycles from the release of reset for
+``o_init_done`` in both modes. ``o_init_done`` rises in
 the cycle after the last one finishes, because the stage registers the AND
 of the RAMs' own init flags. The stage must
 see no vector and no configuration record for its stage before
@@ -602,7 +643,9 @@ The figure includes every path of the stage, the macros' library timing
 ``syn/orfs/constraints.sdc`` (600 ps in and out). It leaves out
 placement, wire delay (no wire load model is applied), the clock tree (the
 clock is ideal), the reset net (a false path, because it is buffered at
-placement), hold and the fast corner. The macros are black boxes.
+placement), hold and the fast corner. The macros are black boxes. A stage
+with ``EGRESS`` set and the egress sizes has not been synthesized or
+timed.
 
 The blocks were also timed alone with the same script (``TOPS`` set to
 the block's module). A block alone gets 600 ps at each port, while inside
@@ -697,11 +740,33 @@ The stage has its own cocotb testbench in ``dv/stage``, which you run with
 ``dv/stage/stage_model.py``, which is written from this page and
 :doc:`rows/stage`. The model's functions for the key, the H3 hashes, the
 lookup and the action are meant to be reused by the top-level reference
-model. Every test uses a fixed seed. The tests run on a build with the
-default sizes, and ``random_traffic`` and ``partitions`` run again on a
-second build with the egress sizes (``test_stage_egress_sizes``), with
-the model sized from the same parameters. The second build adds about one
-minute of CPU time, most of it the Verilator build.
+model. Every test uses a fixed seed. The model is sized and set to its
+mode from the parameters of the build. Three builds run the tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pytest test
+     - build
+     - tests
+   * - ``test_stage``
+     - default sizes, ``STAGE_ID`` 3
+     - all
+   * - ``test_stage_egress_sizes``
+     - egress sizes, ``EGRESS`` clear
+     - ``random_traffic``, ``partitions``, ``segment_fields``
+   * - ``test_stage_egress``
+     - egress sizes, ``EGRESS`` set, ``STAGE_ID`` 2
+     - ``random_traffic``, ``partitions``, ``ecc_errors``,
+       ``reset_in_traffic``, ``stateful``, ``segment_fields``,
+       ``pipeline_select``, ``bypass``, ``read_only_m``
+
+The other tests hold entries at indices that the egress tables do not
+have. ``dv/stage/stage_scrub_tb.py`` runs on its own build at the default
+sizes (``test_stage_scrub``) and on one in egress mode
+(``test_stage_scrub_egress``). The five builds of ``pytest dv/stage``
+take 45 seconds on two workers when the Verilator object files are in
+the compiler cache.
 
 .. list-table::
    :header-rows: 1
@@ -730,9 +795,9 @@ minute of CPU time, most of it the Verilator build.
    * - ``partitions``
      - a bucket range that runs past the last bucket with a stateful add
        that only the kept packets make, stateful indices on and around the
-       range and the array end, and a stateful range of zero with and
-       without an instruction that uses the ALU. At the egress sizes also
-       a bucket base past the table, which the segment field allows
+       range and the array end (8,192 at the egress sizes), and a stateful
+       range of zero with and without an instruction that uses the ALU. At
+       the egress sizes also a base on the last bucket with a count of two
    * - ``shadow_swap``
      - stash and ternary entries loaded into a shadow range under traffic
        on the active bank and then flipped, with the shadow range below
@@ -747,7 +812,7 @@ minute of CPU time, most of it the Verilator build.
        above
    * - ``stateful``
      - every stateful operation returning the old and the new word (both
-       read codes), a counter updated in 20 consecutive cycles, the same
+       read codes, and at egress a return to M3 that writes nothing), a counter updated in 20 consecutive cycles, the same
        word updated around a maintenance write and a scrub in consecutive
        cycles, random same-word traffic with maintenance writes and
        scrubs, single, double and superseded double errors, a read that
@@ -756,3 +821,23 @@ minute of CPU time, most of it the Verilator build.
    * - ``reset_in_traffic``
      - reset with vectors in flight, no output after it, a new sweep, and
        configuration and traffic from the first cycle after the sweep
+   * - ``segment_fields``
+     - the width of the segment entry (125 or 109 bits), and a module whose
+       partitions end at the last bucket, stash entry, ternary entry and
+       stateful word, with stash and ternary entries on both sides of its
+       range edges and stateful indices at and past both ranges
+   * - ``pipeline_select``
+     - every table row written again with the other pipeline's ``egress``
+       bit, and again for another stage, before traffic that would show
+       any of them
+   * - ``bypass``
+     - packets with ``bypass`` set, and with ``bypass`` and ``drop`` set as
+       after a drop at the egress launch, among packets of modules with a
+       double-bit error in the segment row, a stateful ALU without words,
+       buckets past the table and a stateful counter. At egress they pass
+       unchanged with no event and do not count, and an ingress stage
+       processes them as any packet. The segment row's RAM number is
+       checked against ``0x40`` or ``0xC0 + 8 * STAGE_ID + 2``
+   * - ``read_only_m``
+     - ALU instructions and stateful returns for every M word. At egress
+       M3 and M4 keep their values and M1, M5 and M7 change

@@ -5,7 +5,13 @@ Every row below is written whole by one record on the configuration bus.
 Bit 0 of a row is bit 0 of data word 0 of the record, and a field occupies
 the bits given, least significant bit at the lower number. Reserved bits
 must be written as zero. The stage takes only records whose ``stage``
-field equals its own number.
+field equals its own number and whose ``egress`` bit (header bit 48)
+equals its mode.
+
+The layouts and row numbers below are those of the ingress stages. An
+egress stage (``egress`` set, ``stage`` 0 to 3) has smaller tables. Its
+rows keep the ingress layouts except the segment entry, and its row
+numbers follow its sizes, as `Egress stages`_ gives.
 
 Key
 ---
@@ -120,7 +126,8 @@ Segment entry (resource 0x22)
 -----------------------------
 
 One row per module and bank, 125 bits. The record's index must be zero.
-Ranges are a base and a count. An index ``i`` lies in a range when
+Each field is as wide as the table sizes need, which at the ingress sizes
+gives the layout below. Ranges are a base and a count. An index ``i`` lies in a range when
 ``base <= i < base + count``, so a count of zero gives the module nothing.
 
 .. list-table::
@@ -339,3 +346,103 @@ ignores records of this resource. A record with index ``k * 32768 + a``
 and one data word (bits 31:0) writes word ``a`` of array ``k``. It reaches
 the stage as a maintenance slot with ``maint.alu`` = ``k``, ``maint.addr``
 = ``a`` and ``maint.data`` = bits 31:0.
+
+Egress stages
+-------------
+
+An egress stage has 256 buckets in each way, 16 stash entries, 64 ternary
+entries and 8,192 words in each stateful array. Its key extractor, key
+mask, VLIW rows, bucket rows, stash entries, ternary entries and action
+rows have the ingress layouts. The VLIW row is the same, but its
+instructions for M3 and M4 and a stateful return to ``dst`` 19 or 20
+write nothing.
+
+.. list-table:: Egress rows
+   :header-rows: 1
+
+   * - resource
+     - rows
+     - index
+   * - segment entry (0x22)
+     - one per module and bank
+     - 0, with the layout below
+   * - exact bucket row (0x24)
+     - 512
+     - ``way * 256 + bucket``
+   * - stash entry (0x25)
+     - 16
+     - 0 to 15
+   * - ternary entry (0x26)
+     - 64
+     - 0 to 63
+   * - action row (0x27)
+     - 2,128
+     - exact slots at ``way * 1024 + bucket * 4 + slot`` (0 to 2,047),
+       stash entries at 2,048 to 2,063, ternary entries at 2,064 to 2,127
+   * - stateful word (0x28)
+     - 16,384
+     - ``alu * 8192 + word``
+
+The segment entry has the fields of the ingress entry in the same order,
+each as wide as the egress sizes need.
+
+.. list-table:: Egress segment entry (109 bits)
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``exact_base``
+     - 7:0
+     - first bucket of the module in both ways
+   * - ``exact_count``
+     - 16:8
+     - buckets, a power of two up to 256. Zero means no exact table
+   * - ``stash_base``
+     - 20:17
+     - first stash entry
+   * - ``stash_count``
+     - 25:21
+     - stash entries (0 to 16)
+   * - ``ternary_base``
+     - 31:26
+     - first ternary entry
+   * - ``ternary_count``
+     - 38:32
+     - ternary entries (0 to 64)
+   * - ``default_action``
+     - 42:39
+     - action index used on a miss, with all-zero action data
+   * - ``sf0_offset``
+     - 55:43
+     - first word of stateful array 0
+   * - ``sf0_range``
+     - 69:56
+     - words of array 0 (0 to 8,192)
+   * - ``sf0_container``
+     - 75:70
+     - word number of the container holding the array 0 index
+   * - ``sf1_offset``
+     - 88:76
+     - first word of stateful array 1
+   * - ``sf1_range``
+     - 102:89
+     - words of array 1
+   * - ``sf1_container``
+     - 108:103
+     - word number of the container holding the array 1 index
+
+The bucket of way ``w`` is ``exact_base + (hash_w AND (exact_count -
+1))`` on 9 bits, with ``hash_w`` the low 8 bits of the ingress H3 function
+of the way. A bucket of 256 or more drops the packet as a partition
+violation. A stateful index must be below ``sfk_range`` and
+``sfk_offset + index`` below 8,192.
+
+An egress stateful word is written by a record with the egress select and
+index ``alu * 8192 + word``. It reaches the egress stage as an egress
+maintenance slot with ``maint.alu`` from index bit 13 and ``maint.addr``
+from bits 12:0.
+
+Under ``MNS_LAYOUT_SMALL`` each egress size is the smaller of its egress
+value and the reduced ingress size, and the segment fields follow those
+sizes. The stateful rows keep the numbering ``alu * 8192 + word``.
