@@ -194,7 +194,7 @@ module mns_deparser
     packet_c1_r.header_len <= '0;
     packet_c1_r.push       <= push_bytes;
     packet_c1_r.pop        <= '0;
-    packet_c1_r.bridged    <= EGRESS ? '0 : i_hv.m[BRIDGED_WORD];
+    packet_c1_r.bridged    <= i_hv.m[BRIDGED_WORD];
     pop_enable_c1_r        <= control_word[M1_POP_EN];
     pop_header_c1_r        <= HEADER_W'(control_word[M1_POP_HDR_LSB+:M1_POP_HDR_W]);
     port_invalid_c1_r      <= port_invalid;
@@ -318,7 +318,7 @@ module mns_deparser
   assign o_header_len     = header_len_r;
   assign o_header_side    = header_side_r;
   assign o_header_port    = header_port_r;
-  assign o_header_bridged = header_bridged_r;
+  assign o_header_bridged = EGRESS ? '0 : header_bridged_r;
   assign o_drop_event     = drop_event_r;
 
 `ifndef SYNTHESIS
@@ -371,10 +371,6 @@ module mns_deparser
   if (N_OUTPUTS == 1 || EGRESS) begin : g_single_port_check
     a_nic_port_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |-> o_header_port == '0);
-  end
-  if (EGRESS) begin : g_egress_checks
-    a_bridged_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_bridged == '0);
   end
 `endif
 
