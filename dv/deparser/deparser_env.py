@@ -1,6 +1,7 @@
 """Deparser testbench: packet items, header cache model, driver and checker."""
 
 import collections
+import random
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -9,7 +10,7 @@ from scapy.layers.inet6 import IPv6
 from scapy.layers.l2 import Ether
 from scapy.packet import NoPayload, Padding, Raw
 
-from dv.common.tb import reset, start_clock
+from dv.common.tb import parameter, reset, start_clock
 from dv.deparser.deparser_model import DROP_EV, Header, Packet, Program, deparse
 from dv.parser import mns_types as t
 
@@ -84,6 +85,8 @@ class DeparserEnv:
         self.dut = dut
         self.log = dut._log
         self.n_outputs = n_outputs
+        self.egress = bool(parameter("EGRESS", 0))
+        self.rng = random.Random(31 + self.egress)
         self.cycle = 0
         self.items = collections.deque()
         self.ahead = collections.deque([None] * t.T_AHEAD_STAGE)
@@ -116,6 +119,7 @@ class DeparserEnv:
         dut.i_cfg.value = 0
         dut.i_scrub.value = 0
         dut.i_hc_window.value = 0
+        dut.i_hc_window_len.value = 0
         dut.i_hc_record.value = 0
 
     async def wait_init(self, limit=200):
@@ -126,9 +130,14 @@ class DeparserEnv:
                 return
         raise AssertionError("o_init_done did not rise")
 
-    async def write_program(self, module, bank, program, inject_single=False, inject_double=False):
+    async def write_program(self, module, bank, program, inject_single=False, inject_double=False, egress=None):
+        """Write one program row. egress is the record's egress bit, the
+        unit's own mode unless given. A record of the other pipeline is
+        sent but changes nothing in the expected programs."""
+        egress = self.egress if egress is None else bool(egress)
         await FallingEdge(self.dut.i_clk)
         self.dut.i_cfg.value = t.CFG.pack(
+            egress=int(egress),
             valid=1,
             res=RES_DEPARSE,
             module_id=module,
@@ -140,11 +149,12 @@ class DeparserEnv:
         )
         await FallingEdge(self.dut.i_clk)
         self.dut.i_cfg.value = 0
-        self.programs[(module, bank)] = program
-        if inject_double:
-            self.double_rows.add((module, bank))
-        else:
-            self.double_rows.discard((module, bank))
+        if egress == self.egress:
+            self.programs[(module, bank)] = program
+            if inject_double:
+                self.double_rows.add((module, bank))
+            else:
+                self.double_rows.discard((module, bank))
         for _ in range(3):
             await FallingEdge(self.dut.i_clk)
 
@@ -191,11 +201,13 @@ class DeparserEnv:
             self.cycle += 1
             self._check_outputs()
             if request is not None and request in self.cache:
-                window, record = self.cache.pop(request)
+                window, window_len, record = self.cache.pop(request)
                 dut.i_hc_window.value = window
+                dut.i_hc_window_len.value = window_len
                 dut.i_hc_record.value = record
             else:
                 dut.i_hc_window.value = 0
+                dut.i_hc_window_len.value = 0
                 dut.i_hc_record.value = 0
             self._drive()
 
@@ -212,7 +224,9 @@ class DeparserEnv:
         self.ahead.append(upcoming)
         current = self.ahead.popleft()
         if isinstance(upcoming, Packet):
-            dut.i_ahead.value = t.AHEAD.pack(valid=1, module_id=upcoming.module_id, bank=upcoming.bank)
+            dut.i_ahead.value = t.AHEAD.pack(
+                bypass=int(upcoming.ahead_bypass), valid=1, module_id=upcoming.module_id, bank=upcoming.bank
+            )
         elif upcoming == "maint":
             dut.i_ahead.value = t.AHEAD.pack(valid=1, module_id=32, bank=0)
         else:
@@ -230,6 +244,7 @@ class DeparserEnv:
 
     def _launch(self, packet, slot):
         dut = self.dut
+        # Frame bytes past the window length stay in the window, and the header must end before them
         window = int.from_bytes(packet.frame[: t.WINDOW_BYTES].ljust(t.WINDOW_BYTES, b"\0"), "little")
         offsets = [packet.offsets.get(c, 0) for c in range(t.N_CONTAINERS)]
         headers = packet.headers + [Header(0, 0, 0)] * (t.N_PARSE_STEPS - len(packet.headers))
@@ -240,7 +255,7 @@ class DeparserEnv:
             header_len=[h.length for h in headers],
             header_kind=[h.kind for h in headers],
         )
-        self.cache[slot] = (window, record)
+        self.cache[slot] = (window, packet.window_bytes, record)
 
         h = [0] * t.N_H
         w = [0] * t.N_W
@@ -255,10 +270,24 @@ class DeparserEnv:
         m = [0] * t.N_M
         m[0] = len(packet.frame) | (packet.module_id << t.M0_MODULE_LSB)
         m[1] = packet.m1
+        if packet.m7 is None:
+            packet.m7 = self.rng.getrandbits(32)
+        m[7] = packet.m7
         dut.i_hv.value = t.HV.pack(h=h, w=w, d=d, m=m)
+        egress_desc = 0
+        if self.egress:
+            egress_desc = {
+                "out_port": self.rng.randrange(4),
+                "slot": self.rng.randrange(128),
+                "header_len": self.rng.randrange(1, 321),
+                "header_cell1": {"bank": self.rng.randrange(4), "row": self.rng.randrange(2048)},
+                "credit_spent": self.rng.randrange(2),
+            }
 
         mask = lambda containers: sum(1 << c for c in containers)  # noqa: E731
-        dut.i_side.value = t.SIDE.pack(
+        side_word = t.SIDE.pack(
+            bypass=int(packet.bypass),
+            egress_desc=egress_desc,
             valid=1,
             module_id=packet.module_id,
             bank=packet.bank,
@@ -269,15 +298,17 @@ class DeparserEnv:
             extracted=mask(packet.extracted),
             written=mask(packet.written),
         )
+        dut.i_side.value = side_word
 
         row = (packet.module_id, packet.bank)
         expected = deparse(
             packet,
             self.program(*row),
             n_outputs=self.n_outputs,
-            ecc_double=row in self.double_rows,
+            ecc_double=row in self.double_rows and not packet.ahead_bypass,
+            egress=self.egress,
         )
-        self.expected[self.cycle + LATENCY] = (packet, expected, slot)
+        self.expected[self.cycle + LATENCY] = (packet, expected, slot, t.SIDE.unpack(side_word))
 
     def _check_outputs(self):
         dut = self.dut
@@ -298,11 +329,16 @@ class DeparserEnv:
         if entry is None:
             self.errors.append(f"cycle {self.cycle}: unexpected header")
             return
-        packet, expected, slot = entry
+        packet, expected, slot, side_in = entry
         release = int(dut.o_header_release.value)
         side = t.SIDE.unpack(int(dut.o_header_side.value))
         if side["slot"] != slot or side["module_id"] != packet.module_id:
             self.errors.append(f"cycle {self.cycle}: sideband of another packet")
+        if side["egress_desc"] != side_in["egress_desc"] or side["bypass"] != side_in["bypass"]:
+            self.errors.append(f"cycle {self.cycle}: egress_desc or bypass changed: {side['egress_desc']}")
+        bridged = int(dut.o_header_bridged.value)
+        if bridged != expected.bridged:
+            self.errors.append(f"cycle {self.cycle}: bridged word {bridged:#x}, model says {expected.bridged:#x}")
         if side["desc"]["length"] != len(packet.frame) or side["desc"]["payload_cells"] != 3:
             self.errors.append(f"cycle {self.cycle}: descriptor changed")
         if release != int(expected.release):

@@ -97,6 +97,19 @@ class Packet:
     reason: int = 0
     module_id: int = 0
     bank: int = 0
+    window_len: int | None = None  # min(frame length, 256) unless given
+    bypass: bool = False
+    launch_drop: bool = False  # dropped at the egress launch, with drop and reason set
+    m7: int | None = None  # random when None
+
+    @property
+    def ahead_bypass(self) -> bool:
+        """The module ahead tells the unit to read no program."""
+        return self.bypass or self.launch_drop
+
+    @property
+    def window_bytes(self) -> int:
+        return min(len(self.frame), WINDOW_BYTES) if self.window_len is None else self.window_len
 
 
 @dataclass
@@ -106,6 +119,7 @@ class Result:
     data: bytes
     length: int
     port: int
+    bridged: int = 0
 
 
 def container_byte_list(container: int, value: int) -> list:
@@ -196,10 +210,24 @@ def build_template(program: Program, packet: Packet, frame_len: int) -> list:
     return template
 
 
-def deparse(packet: Packet, program: Program, n_outputs: int = 1, ecc_double: bool = False) -> Result:
+def deparse(
+    packet: Packet, program: Program, n_outputs: int = 1, ecc_double: bool = False, egress: bool = False
+) -> Result:
+    """The deparser's output for one packet. At egress there is no egress
+    port and no bridged word, and a bypassed packet reads no program."""
     length = len(packet.frame)
-    frame_bytes = min(length, WINDOW_BYTES)
+    frame_bytes = packet.window_bytes
     old = list(packet.frame[:frame_bytes]) + [0] * (WINDOW_BYTES - frame_bytes)
+    bridged = 0 if egress else packet.m7 or 0
+    if egress:
+        n_outputs = 1
+
+    # A bypassed packet leaves with its window bytes, or released if the launch dropped it
+    if packet.bypass:
+        if packet.drop:
+            return Result(True, packet.reason, b"", 0, 0, bridged)
+        data = bytes(old[:frame_bytes])
+        return Result(False, 0, data.ljust(HEADER_MAX_BYTES, b"\0"), frame_bytes, 0, bridged)
 
     # Write back containers both extracted and written, the higher number wins
     new = list(old)
@@ -276,7 +304,7 @@ def deparse(packet: Packet, program: Program, n_outputs: int = 1, ecc_double: bo
     elif n_outputs > 1 and port >= n_outputs:
         reason = DROP_INVALID_PORT
     if reason:
-        return Result(True, reason, b"", 0, port & 3 if n_outputs > 1 else 0)
+        return Result(True, reason, b"", 0, port & 3 if n_outputs > 1 else 0, bridged)
 
     new_frame_len = length - pop + push
     template = build_template(program, packet, new_frame_len)
@@ -287,6 +315,7 @@ def deparse(packet: Packet, program: Program, n_outputs: int = 1, ecc_double: bo
         data.ljust(HEADER_MAX_BYTES, b"\0"),
         len(data),
         port & 3 if n_outputs > 1 else 0,
+        bridged,
     )
 
 

@@ -156,7 +156,7 @@ def confirm(env, expected_bytes=None):
     """Check the last header with scapy and, when given, against scapy's bytes."""
     packet, result, data = env.results[-1]
     assert data is not None, "packet was released"
-    full = data + packet.frame[t.WINDOW_BYTES :]
+    full = data + packet.frame[packet.window_bytes :]
     assert checksums_ok(full), f"scapy disagrees with a checksum in {Ether(full).summary()}"
     if expected_bytes is not None:
         assert full == expected_bytes, f"header differs from scapy: {Ether(full).summary()}"
@@ -635,7 +635,7 @@ async def test_random_rewrites_confirmed(dut):
     await env.drain()
     assert env.checked == count
     for packet, _, data in env.results[-count:]:
-        full = data + packet.frame[t.WINDOW_BYTES :]
+        full = data + packet.frame[packet.window_bytes :]
         assert len(full) == len(packet.frame)
         assert checksums_ok(full), f"scapy disagrees with a checksum in {Ether(full).summary()}"
     dut._log.info("%d random rewrites matched the model and scapy", count)
