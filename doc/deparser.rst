@@ -11,6 +11,11 @@ cycle, never stalls, and every packet leaves exactly ``DEPARSER_LATENCY``
 (7) cycles after its vector arrives, at ``L + 98``. The row layout of the
 program is given in :doc:`rows/deparser`.
 
+The egress pipeline uses a second instance with the parameter ``EGRESS``
+set, whose headers and release requests go to ``mns_landing`` in ``K +
+60``. It has its own programs and ignores the egress port, and it passes
+bypassed packets unchanged, as `Egress mode`_ describes.
+
 Ports
 -----
 
@@ -37,7 +42,8 @@ Ports
      - sideband of the vector
    * - ``i_cfg``
      - ``cfg_wr_t``
-     - configuration bus, ``RES_DEPARSE`` records only
+     - configuration bus, ``RES_DEPARSE`` records whose ``egress`` bit
+       equals ``EGRESS``
    * - ``i_scrub``
      - ``scrub_req_t``
      - scrub bus request (see :doc:`units`, Scrub bus)
@@ -53,6 +59,9 @@ Ports
    * - ``i_hc_window``
      - ``logic [WINDOW_W-1:0]``
      - raw window, one cycle after the read
+   * - ``i_hc_window_len``
+     - ``window_len_t``
+     - window length, with ``i_hc_window``
    * - ``i_hc_record``
      - ``parse_record_t``
      - parse record, one cycle after the read
@@ -76,6 +85,11 @@ Ports
    * - ``o_header_port``
      - ``port_t``
      - output port, M1 bits 9:8 on the switch build and zero on the NIC
+       and at egress
+   * - ``o_header_bridged``
+     - ``logic [31:0]``
+     - bridged word, M7 of the vector as it arrived, with
+       ``o_header_valid``. Zero at egress
    * - ``o_drop_event``
      - ``drop_ev_t``
      - one event per release request, in the same cycle
@@ -87,7 +101,8 @@ Ports
      - the program rows have been swept after reset
 
 The parameter ``N_OUTPUTS`` is 1 for the NIC build and 4 for the switch
-build.
+build. The parameter ``EGRESS`` is 0 for the ingress deparser and 1 for the
+egress deparser.
 
 Pipeline
 --------
@@ -123,17 +138,20 @@ in cycle -2 and is corrected by cycle 0. The program RAM is a macro, so
 Header
 ------
 
-The header is built from the first ``min(frame length, 256)`` bytes of the
-window. You get the following steps, in order:
+The header is built from the first window length (``i_hc_window_len``)
+bytes of the window. The window length is ``min(frame length, 256)`` at
+ingress and ``min(header_len, 256)`` at egress. You get the following
+steps, in order:
 
 #. Write-back of the containers.
 #. IPv4 header checksums, then TCP and UDP checksums.
 #. Pop of the leading bytes.
 #. Push of the template in front.
 
-The header length is the window bytes minus the popped bytes plus the
-pushed bytes. Frame bytes past the window stay in the buffer and are
-appended by egress, so the frame length in the descriptor is not changed.
+The header length is the window length minus the popped bytes plus the
+pushed bytes. Frame bytes past the window length stay in the buffer and
+are appended on output, so the frame length in the descriptor is not
+changed.
 
 Write-back
 ~~~~~~~~~~
@@ -148,7 +166,8 @@ extracted has no offset, and it is used only by the push template.
 
 When two written-back containers cover the same byte, the container with
 the higher number wins (H0 to H15 are 0 to 15, W0 to W15 are 16 to 31, D0
-to D7 are 32 to 39). Bytes at or past the frame length are never written.
+to D7 are 32 to 39). Bytes at or past the window length are never
+written.
 
 Checksums
 ~~~~~~~~~
@@ -218,7 +237,7 @@ M1 controls the editor (``mns_pkg`` field positions):
      - output port on the switch build
 
 A pop removes the first ``record.header_start[k]`` bytes. Popping to a
-header that was not parsed, or that starts at or past the window bytes,
+header that was not parsed, or that starts at or past the window length,
 drops the packet as a program drop. A push puts ``push_len`` template
 bytes in front of the header, built as described in :doc:`rows/deparser`,
 and the pushed IPv4 total length and UDP length count the new frame
@@ -254,10 +273,10 @@ same cycle. The first reason in the table below names the drop.
      - pop to a header that was not parsed
      - program drop (16)
    * - 5
-     - egress port of ``N_OUTPUTS`` or more, switch build only
+     - egress port of ``N_OUTPUTS`` or more, ingress switch build only
      - invalid egress port (17)
 
-On the NIC build the egress port field is ignored. A vector whose sideband
+On the NIC build and at egress the egress port field is ignored. A vector whose sideband
 ``valid`` is clear, such as a maintenance slot, produces no output.
 
 Configuration and errors
@@ -272,13 +291,36 @@ sees a half-written program.
 
 A single-bit error is corrected and reported on ``o_ecc``. A double-bit
 error is reported and drops the packet. The event carries ``RAM_ID``
-0x30 and the row ``module * 2 + bank``.
+0x30 at ingress and 0xB0 at egress, and the row ``module * 2 + bank``. A
+packet whose ``i_ahead`` has ``bypass`` set reads no program row and
+raises no event. A scrub request is answered only when its ``egress`` bit
+equals ``EGRESS``, so each instance answers for its own program rows.
 
 After reset the deparser writes zero to every program row, one row per
 cycle, and then raises ``o_init_done``. No packet or configuration write
 may arrive before that, which ``mns_cfg`` ensures by holding the streams.
 A reset clears every packet in flight, and no header of a packet that
 arrived before the reset leaves after it.
+
+Egress mode
+-----------
+
+With ``EGRESS`` set the deparser takes only records with the egress
+select, names its RAM 0xB0, never drives an output port and never drops
+for reason 17. ``o_header_bridged`` is zero. ``side.egress_desc`` and
+``side.bypass`` pass to ``o_header_side`` unchanged, as every other
+sideband field of a header does.
+
+The egress launch marks two kinds of packet with ``bypass`` in
+``i_ahead``, so that no program row is read for them:
+
+* A passed-through packet also has ``bypass`` set in ``i_side``. M1 and
+  the containers are ignored, the parse record is not used for
+  checksums, and the header is the first window length bytes of the
+  window, unchanged. It is never dropped.
+* A packet dropped at the launch has ``drop`` set in ``i_side`` with
+  reason 3 (module reloading). It leaves as a release request with its
+  drop event in the deparser's fixed latency, as any dropped packet does.
 
 Timing
 ------
@@ -331,7 +373,10 @@ push shifters of ``mns_deparser_editor`` had more than 300 ps. The sums
 were then kept in carry-save form with end-around carries, so cycle 5 has
 no carry chain and cycle 6 adds one 16-bit pair, and the third run meets
 the clock. The runs leave out placement, wire delay, the clock tree, hold and
-the fast corner.
+the fast corner. These runs timed the deparser before the window length
+input and the egress mode were added, and they have not been repeated
+since. The window length now comes from the header cache output in cycle
+1 instead of the descriptor length.
 
 Verification
 ------------
@@ -391,6 +436,38 @@ appended for long frames.
      - rewrites of 1,400-byte frames, checksums over the whole frame
    * - ``test_reset_mid_traffic``
      - reset with packets in flight, the sweep, traffic afterwards
+   * - ``test_window_length``
+     - headers cut at a window length below the frame length, with the
+       frame bytes behind it in the window: rewrites, checksums, pop and
+       push, and a pop to the header at the window length
+   * - ``test_record_selection``
+     - records with the other pipeline's egress bit, one with a
+       double-bit error, change nothing
+   * - ``test_bridged_word``
+     - ``o_header_bridged`` is M7, also for a release request, and zero
+       at egress
+   * - ``test_bypass``
+     - bypassed packets with every M1 command and written containers
+       leave unchanged, with no program read from a row with a
+       double-bit error
+   * - ``test_dropped_at_launch``
+     - launch drops leave as release requests with reason 3 and no ECC
+       event
+   * - ``test_egress_port_ignored``
+     - ports 0 to 255 in M1 pass on port 0 at egress
+   * - ``test_ecc_ram_number``
+     - single-bit and double-bit events name RAM 0xB0
+   * - ``test_egress_random``
+     - 300 random processed, bypassed and launch-dropped packets one per
+       cycle, with window lengths below the frame length
+   * - ``scrub_egress_select``
+     - scrub requests and records with the other egress bit are ignored
 
-``dv/deparser/test_deparser.py`` runs all of them on the NIC build and
-the port, drop and random tests on the switch build, in about one minute.
+Every test also checks the bridged word, ``side.bypass`` and
+``side.egress_desc`` of each header against the model.
+``dv/deparser/test_deparser.py`` and ``dv/deparser/test_deparser_scrub.py``
+run the tests of ``deparser_tb`` on the NIC build, the port, drop and
+random tests on the switch build, the window, selection and bridged word
+tests on the NIC build, and every test of ``deparser_tb`` and of
+``deparser_egress_tb`` on an egress build (``EGRESS = 1``, one output), in
+about one minute.

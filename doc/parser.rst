@@ -14,6 +14,13 @@ holds 16 states and 32 ternary transitions. The walk is unrolled into eight
 parse steps, one header each, so the walk of one packet takes eight
 pipeline cycles while the next packet follows one cycle behind it.
 
+The same module parses at egress with the parameter ``EGRESS`` set. The
+egress parser has its own programs and its own ``mns_header_cache``, fills
+the egress metadata into the vector and passes bypassed packets and
+packets dropped at the egress launch without a walk. `Egress mode`_
+describes the differences. Everything else on this page applies to both
+pipelines.
+
 Ports
 -----
 
@@ -36,9 +43,18 @@ Ports
    * - ``i_window``
      - ``logic [2047:0]``
      - first 256 bytes of the frame, byte 0 in bits 7:0
+   * - ``i_window_len``
+     - ``window_len_t``
+     - window length, 1 to 256, with ``i_window``. It is ``min(frame
+       length, 256)`` at ingress and ``min(header_len, 256)`` at egress
    * - ``i_side``
      - ``hv_side_t``
-     - sideband from ingress, with ``desc.length`` and ``desc.in_port``
+     - sideband from ingress, with ``desc.length`` and ``desc.in_port``,
+       or from the egress launch
+   * - ``i_meta``
+     - ``egress_meta_t``
+     - bridged word, delay and usage for M2 to M4, with ``i_window``. Used
+       only with ``EGRESS``
    * - ``o_ahead``
      - ``ahead_t``
      - ``i_ahead`` delayed by 10 cycles, so ``T_AHEAD_STAGE`` (3) cycles
@@ -58,6 +74,9 @@ Ports
    * - ``o_hc_wr_window``
      - ``logic [2047:0]``
      - window of the packet, as received
+   * - ``o_hc_wr_window_len``
+     - ``window_len_t``
+     - window length of the packet, as received
    * - ``o_hc_wr_record``
      - ``parse_record_t``
      - parse record of the packet
@@ -87,7 +106,8 @@ Ports
    * - ``i_clk``, ``i_rst_n``
      - ``logic``
      - clock and reset. The reset only disables the assertions
-   * - ``i_wr_en``, ``i_wr_slot``, ``i_wr_window``, ``i_wr_record``
+   * - ``i_wr_en``, ``i_wr_slot``, ``i_wr_window``,
+       ``i_wr_window_len``, ``i_wr_record``
      - 
      - write port, driven by the parser's ``o_hc_wr_*``
    * - ``i_rd_en``
@@ -99,6 +119,9 @@ Ports
    * - ``o_rd_window``
      - ``logic [2047:0]``
      - window, one cycle after ``i_rd_en``, held until the next read
+   * - ``o_rd_window_len``
+     - ``window_len_t``
+     - window length, with ``o_rd_window``
    * - ``o_rd_record``
      - ``parse_record_t``
      - parse record, with ``o_rd_window``
@@ -192,7 +215,8 @@ Parse record and header cache
 -----------------------------
 
 The header cache is a delay line of ``HC_DEPTH`` (128) entries in one 1R1W
-RAM. Every valid packet writes its window and parse record to the slot given
+RAM. Every valid packet writes its window, window length and parse record
+to the slot given
 by a free-running counter of its input cycle, and ``side.slot`` carries the
 slot to the deparser. The counter restarts at zero after reset. Because the
 path to the deparser has a fixed length of well under 128 cycles, a slot is
@@ -219,14 +243,14 @@ not a table RAM and the scrubber does not cover it.
      - kind from the state row
 
 Steps past the accepting one have every field zero. A dropped packet writes
-its window and an all-zero record.
+its window and an all-zero record, and so does a bypassed packet.
 
 Parse errors
 ------------
 
 A packet is dropped with ``DROP_PARSE_ERROR`` when any of the following
-holds. The limit is the smaller of the frame length (``desc.length``) and
-256.
+holds. The limit is the window length input ``i_window_len``, which is the
+smaller of the frame length and 256 at ingress.
 
 .. list-table::
    :header-rows: 1
@@ -249,8 +273,11 @@ holds. The limit is the smaller of the frame length (``desc.length``) and
      - an enabled extraction ends beyond the limit (container bytes 2, 4 or
        8)
 
-The checks use the frame length, so a program never reads bytes beyond the
-frame end, even though ingress zeroes them in the window. For example, when
+The checks use the window length, so a program never reads bytes beyond the
+frame end, even though ingress zeroes them in the window. At egress the
+window length is the enqueued header length cut at 256, so a header that
+crosses the end of the header written by the ingress deparser is a parse
+error, even when payload bytes follow it in the frame. For example, when
 module 1 sends a 256-byte frame and module 2 then sends a 64-byte frame whose
 program has a state of constant length 128, the 64-byte frame is dropped in
 its first step, and none of the 256-byte frame's bytes can reach module 2's
@@ -261,10 +288,10 @@ Errors, maintenance and configuration
 -------------------------------------
 
 **Drop precedence.** Ingress launches only admitted packets, so a packet
-always arrives with ``drop`` clear, and the assertion
+always arrives with ``drop`` clear at ingress, and the assertion
 ``a_no_drop_at_entry`` fails otherwise. An uncorrectable ECC error in its
 program drops it with ``DROP_ECC``, and only then can a parse error drop
-it.
+it. At egress a packet may arrive dropped, as described in `Egress mode`_.
 
 **ECC.** Every program row is stored as a SECDED code word. A single-bit
 error is corrected on read. A double-bit error in any row of the program
@@ -272,15 +299,20 @@ drops the packet with ``DROP_ECC``. One event is reported per packet on
 ``o_ecc`` in cycle ``L + 2``, with ``module_id`` and ``module_valid`` set.
 It names a double-bit error before a single-bit one, state rows before
 transition rows, and the lowest index first. The ``ram`` field is the
-resource code (0x10 or 0x11), and ``row`` is ``index * 128 + module * 2 +
-bank``. The parser does not write corrected rows back.
+resource code (0x10 or 0x11) at ingress and the code with bit 7 set (0x90
+or 0x91) at egress, and ``row`` is ``index * 128 + module * 2 + bank``.
+The parser does not write corrected rows back. A packet whose ``i_ahead``
+has ``bypass`` set reads no program row and raises no event.
 
 **Maintenance and idle slots.** A slot with ``side.valid`` clear passes
 through with the same latency, its sideband unchanged and a zero vector.
 Nothing is written to the header cache and no ECC event is raised for it.
 
-**Configuration.** The parser registers ``i_cfg`` and writes the row in the
-next cycle. A row written on ``i_cfg`` in cycle ``W`` is used by packets
+**Configuration.** The parser takes a record only when ``i_cfg.egress``
+equals ``EGRESS``, and answers a scrub request only when
+``i_scrub.egress`` does, so an ingress record never reaches the egress
+parser and the reverse. The parser registers ``i_cfg`` and writes the row
+in the next cycle. A row written on ``i_cfg`` in cycle ``W`` is used by packets
 whose window arrives in cycle ``W + 3`` or later, and earlier packets read
 the old row. Rewriting the bank in use therefore changes the program between
 two packets and never inside one walk. The usual update writes the inactive
@@ -293,6 +325,58 @@ code words to all 66 program rows in 66 cycles and then raises
 ``mns_cfg`` must hold them back until ``o_init_done`` is high. A packet of
 a module whose program has not been written after reset has no valid
 transition, so it is dropped with a parse error.
+
+Egress mode
+-----------
+
+With ``EGRESS`` set the parser runs the walk above on the egress window,
+which is the header written by the ingress deparser, and the following
+differs.
+
+.. list-table:: Metadata at egress
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - M0
+     - 13:0
+     - enqueued length (``desc.length``)
+   * - M0
+     - 17:16
+     - output port (``side.egress_desc.out_port``)
+   * - M0
+     - 29:24
+     - module ID
+   * - M2
+     - 31:0
+     - ``i_meta.bridged``
+   * - M3
+     - 31:0
+     - ``i_meta.delay``
+   * - M4
+     - 13:0
+     - ``i_meta.usage``. Bits 31:14 are zero
+
+The other bits of M0 and the words M1 and M5 to M7 are zero. A dropped or
+bypassed packet keeps M0, M2, M3 and M4 and has no extracted container.
+
+The launch marks two kinds of packet that must not be walked:
+
+* A packet dropped at the launch (module reloading) arrives with
+  ``side.drop`` set and ``bypass`` set in ``i_ahead``. It keeps its drop
+  reason, writes its window and an all-zero record to the header cache,
+  and raises no ECC event.
+* A passed-through packet arrives with ``bypass`` set in ``i_ahead`` and
+  in ``i_side``. No program row is read for it, and it is never dropped. It
+  writes its window and an all-zero record to the header cache, and it
+  leaves with ``drop`` clear and ``side.extracted`` zero.
+
+In both cases the sideband, including ``side.bypass`` and
+``side.egress_desc``, passes unchanged except for ``side.slot``, which the
+parser assigns in both modes. The assertion ``a_no_drop_at_entry`` is
+checked at ingress only. ``i_meta`` is not used at ingress, and M2 to M4
+stay zero there.
 
 Implementation notes
 --------------------
@@ -390,3 +474,40 @@ The step keeps 139 ps of slack after placement before ``repair_timing``.
 The two step rows come from earlier runs and were not run again when the
 transition tables moved onto macros at full size, which left the step RTL
 unchanged. The whole parser is not placed by the script.
+
+The figures above were measured on the ingress parser before the window
+length input and the egress mode were added, and they have not been
+measured again since. The parse limit now comes from a flop loaded from
+``i_window_len`` instead of a compare of the frame length, and the egress
+build adds the metadata flops beside the walk.
+
+Verification
+------------
+
+The testbench in ``dv/parser`` drives ``mns_parser`` and
+``mns_header_cache`` through ``tb_parser`` and checks every vector,
+sideband, ECC event and header cache entry against the model in
+``parser_model.py``. ``dv/parser/test_parser.py`` and
+``dv/parser/test_parser_scrub.py`` run the following builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - tests
+   * - ingress
+     - every test of ``parser_tb`` and the scrub tests, with
+       ``window_length_limit`` and ``record_selection``
+   * - egress (``EGRESS = 1``)
+     - every test of ``parser_tb`` with egress records, output ports and
+       metadata, and ``egress_metadata``, ``window_length_limit``,
+       ``record_selection``, ``dropped_at_entry``, ``bypass_packets``,
+       ``ecc_ram_numbers`` and ``scrub_egress_select``
+
+``window_length_limit`` sends frames longer than their window length with
+random bytes past it, and checks that a header, lookahead, length field or
+extraction that ends at the window length is accepted and one that crosses
+it is a parse error. The selection tests write records and scrub requests
+with the other pipeline's egress bit, including injected errors, and check
+that the unit ignores them.
+
