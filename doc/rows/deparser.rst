@@ -6,7 +6,9 @@ The deparser owns one resource, the deparser program (``RES_DEPARSE``,
 names the module and bank and must carry index 0. A record with another
 index, or with a module number above 32, is ignored. The row is written
 whole. Bit 0 of the row is bit 0 of data word 0 of the record, and a field
-occupies the bits given, least significant bit at the lower number.
+occupies the bits given, least significant bit at the lower number. A
+record with the egress select set writes the same row of the egress
+deparser's programs, and the ingress deparser ignores it.
 
 The row is 637 bits wide and is stored with 11 SECDED check bits. The
 init sweep leaves every row zero, which pushes nothing.

@@ -9,7 +9,8 @@ transition (0 to 31). A record with an index at or above the depth, or a
 module above 32, is ignored. Every record writes one whole row. Bit 0 of the
 row is bit 0 of data word 0 of the record, and a field occupies the bits
 given, least significant bit at the lower number. Data bits past the row
-width are ignored.
+width are ignored. A record with the egress select set writes the same
+rows of the egress parser's programs, and the ingress parser ignores it.
 
 A row that has never been written holds zero after the init sweep. A zero
 state row is a header of length 0 with no lookahead and no extraction, and a
