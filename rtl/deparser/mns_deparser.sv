@@ -306,9 +306,12 @@ module mns_deparser
 
   always_ff @(posedge i_clk) begin
     header_data_r <= header;
-    header_len_r <= packet_r[LAST_CYCLE].drop ? '0 : packet_r[LAST_CYCLE].header_len;
+    header_len_r  <= packet_r[LAST_CYCLE].drop ? '0 : packet_r[LAST_CYCLE].header_len;
     header_side_r <= packet_r[LAST_CYCLE].side;
     header_port_r <= !EGRESS && N_OUTPUTS > 1 ? port_t'(packet_r[LAST_CYCLE].port) : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
     header_bridged_r <= packet_r[LAST_CYCLE].bridged;
   end
 
