@@ -382,6 +382,7 @@ class LandingEnv:
             if not freed:
                 continue
             packet = self.model.free(output)
+            packet.free_cycle = self.cycle
             self.freed[output].append(packet)
             if packet.dropped:
                 for cell in packet.cells():

@@ -34,6 +34,7 @@ class LandedPacket:
     serial: int = 0
     land_cycle: int = 0
     end_cycle: int | None = None
+    free_cycle: int | None = None
 
     @property
     def enq_length(self) -> int:

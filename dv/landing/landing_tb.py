@@ -103,6 +103,58 @@ async def dropped_packets(dut):
 
 
 @cocotb.test()
+async def drop_output_time(dut):
+    """A dropped packet holds its output for the time of its enqueued length."""
+    env = await started(dut, 31)
+    shapes = [(60, 0), (64, 100), (200, 57), (256, 0), (257, 0), (300, 0), (320, 1000), (290, 8900), (1, 255)]
+    for output in range(env.n_outputs):
+        for enq_len, payload_len in shapes:
+            times = []
+            for dropped in (False, True):
+                packet = env.make_packet(12, output, enq_len, payload_len, dropped=dropped)
+                env.send(packet)
+                await env.wait_idle()
+                times.append(packet.free_cycle - packet.land_cycle)
+            assert times[0] == times[1], (
+                f"output {output}: {enq_len}-byte header and {payload_len} payload bytes held the output"
+                f" {times[0]} cycles when sent and {times[1]} when dropped"
+            )
+        dut._log.info("output %d: dropped packets take the output time of their enqueued length", output)
+    env.audit()
+
+
+@cocotb.test()
+async def event_burst(dut):
+    """Every output ends packets at once after a stall, and no transmit event is lost."""
+    env = await started(dut, 32)
+    env.tready_rate = [0.0] * env.n_outputs
+    peaks = {"open": 0, "queued": 0}
+
+    def probe():
+        if env.n_outputs == 1:
+            return
+        for output in range(env.n_outputs):
+            peaks["open"] = max(peaks["open"], value(dut.open_r[output]))
+            queue = dut.g_event_queues.g_queue[output].u_events
+            peaks["queued"] = max(peaks["queued"], value(queue.o_count))
+
+    env.probe = probe
+    for index in range(4 * 128):
+        env.send(env.make_packet(env.rng.randrange(N_MODULES), output_of(env, index), 60, 0))
+    await env.wait_cycles(300)
+    env.tready_rate = [1.0] * env.n_outputs
+    await env.wait_idle()
+    env.probe = None
+    env.audit()
+    dut._log.info(
+        "peak packets open on an output %d, peak events queued on an output %d, events up to %d cycles late",
+        peaks["open"],
+        peaks["queued"],
+        env.event_delay,
+    )
+
+
+@cocotb.test()
 async def ring_order(dut):
     """Each output sends its slots in ring order, whatever the landing order between outputs."""
     env = await started(dut, 23)
@@ -256,6 +308,19 @@ async def single_queue_rate(dut):
     target = 1.0 / beats
     dut._log.info("single output: %.3f packets per cycle, beat limit %.3f", rate, target)
     assert rate >= 0.98 * target, f"{rate:.3f} packets per cycle, needed {target:.3f}"
+
+    # Frames past the window, whose payload cell is read from the buffer
+    for frame_len in (257, 300, 600):
+        first = len(env.end_cycles[0])
+        for _ in range(300):
+            env.send(env.make_packet(7, 0, 256, frame_len - 256))
+        await env.wait_idle()
+        window = env.end_cycles[0][first + 20 :]
+        rate = (len(window) - 1) / (window[-1] - window[0])
+        target = 1.0 / -(-frame_len // env.out_bytes)
+        dut._log.info("%d-byte frames: %.3f packets per cycle, beat limit %.3f", frame_len, rate, target)
+        assert rate >= 0.98 * target, f"{frame_len}-byte frames at {rate:.3f} packets per cycle, needed {target:.3f}"
+    env.audit()
 
     # Every output at once, sharing the landing RAM read
     if env.n_outputs > 1:
