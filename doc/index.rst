@@ -15,6 +15,7 @@ Minas-RMT
    deparser
    egress
    egress_pipeline
+   landing
    cfg
    verification
    pnr
