@@ -336,3 +336,4 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | egress match-action pipeline not built | it is specified for the next release in `doc/egress_pipeline.rst`. No RTL, register or top-level test of it exists, and release 1.0 refuses a record with the egress select as malformed with cause 2. The reference model's egress pass is tested on its own (`dv/model/test_egress_model.py`) |
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass) |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
+| switch build: a transmit event can trail its last beat | `mns_landing` has one `o_tx_event` port for four outputs, so when several outputs end a packet in one cycle their events queue and leave one per cycle. The egress pipeline specification asks for each event one cycle after its last beat, which one port cannot give. The unit tests saw events up to 16 cycles after the last beat (`pytest dv/landing`, `event_burst`), and the NIC build sends every event one cycle after (`doc/landing.rst`, Packet end) |
