@@ -475,6 +475,11 @@ REG_SCRUB_PASS_CYCLES = 0x098
 REG_SCRUB_LAST = 0x09C
 REG_SCRUB_CORRECTED = 0x100
 REG_SCRUB_UNCORRECTABLE = 0x140
+REG_SCRUB_EGRESS_SELECT = 0x0A0
+REG_SCRUB_EGRESS_CORRECTED = 0x180
+REG_SCRUB_EGRESS_UNCORRECTABLE = 0x1C0
+SCRUB_EGRESS_SELECT_RESET = 0x000F03FE
+SCRUB_STATUS_EGRESS = 1 << 23
 SCRUB_INTERVAL_RESET = 0x40
 SCRUB_INTERVAL_MIN = 16
 SCRUB_SELECT_RESET = 0x00FF03FF
@@ -491,6 +496,15 @@ MAINT_SCRUB = 2
 ACTION_STASH_FIRST = 8192
 ACTION_TERNARY_FIRST = 8208
 OPERATOR_MODULE = 32
+
+# Egress walk (doc/egress_pipeline.rst, ECC, scrubbing and init). A test
+# names an egress stage s as stage key s + EGRESS_STAGE_KEY.
+EGRESS_SCRUB_CLASSES = range(1, N_SCRUB_CLASSES)
+EGRESS_SCRUB_CLASS_ROWS = [0, 66, 66, 66, 66, 66, 1056, 512, 2128, 16384]
+EGRESS_STAGE_KEY = 8
+EGRESS_ACTION_STASH_FIRST = 2048
+EGRESS_ACTION_TERNARY_FIRST = 2064
+RAM_EGRESS = 0x80
 
 
 def scrub_walk(class_select=(1 << N_SCRUB_CLASSES) - 1, stage_select=0xFF, row_limit=0xFFFF):
@@ -509,6 +523,25 @@ def scrub_walk(class_select=(1 << N_SCRUB_CLASSES) - 1, stage_select=0xFF, row_l
             else:
                 rows = range(min(SCRUB_CLASS_ROWS[ram_class], row_limit + 1))
             walk += [(ram_class, stage, row) for row in rows]
+    return walk
+
+
+def egress_scrub_walk(class_select=0x3FE, stage_select=0xF, row_limit=0xFFFF):
+    """(class, stage key, row) of every egress row read in one pass, in order, after the ingress walk."""
+    walk = []
+    for ram_class in EGRESS_SCRUB_CLASSES:
+        if not class_select >> ram_class & 1:
+            continue
+        stages = range(N_EGRESS_STAGES) if ram_class in SCRUB_STAGE_CLASSES else [0]
+        for stage in stages:
+            if ram_class in SCRUB_STAGE_CLASSES and not stage_select >> stage & 1:
+                continue
+            if ram_class == SCRUB_STATEFUL:
+                words = min(EGRESS_STATEFUL_WORDS, row_limit + 1)
+                rows = [alu * EGRESS_STATEFUL_WORDS + word for alu in range(2) for word in range(words)]
+            else:
+                rows = range(min(EGRESS_SCRUB_CLASS_ROWS[ram_class], row_limit + 1))
+            walk += [(ram_class, stage + EGRESS_STAGE_KEY, row) for row in rows]
     return walk
 
 
@@ -540,8 +573,26 @@ def segment_holds(ram_class, row, segment: dict) -> bool:
     return within(word, segment[f"sf{alu}_offset"], segment[f"sf{alu}_range"])
 
 
-def scrub_last_word(ram_class, stage, row, module, double) -> int:
-    return row | ram_class << 16 | stage << 20 | module << 23 | int(double) << 29 | 1 << 31
+def egress_segment_holds(ram_class, row, segment: dict) -> bool:
+    """An egress segment entry holds a row of a partitioned egress class."""
+    def within(index, base, count):
+        return base <= index < base + count
+
+    if ram_class == SCRUB_BUCKET:
+        return within(row % 256, segment["exact_base"], segment["exact_count"])
+    if ram_class == SCRUB_ACTION:
+        if row < EGRESS_ACTION_STASH_FIRST:
+            return within((row >> 2) % 256, segment["exact_base"], segment["exact_count"])
+        if row < EGRESS_ACTION_TERNARY_FIRST:
+            return within(row - EGRESS_ACTION_STASH_FIRST, segment["stash_base"], segment["stash_count"])
+        return within(row - EGRESS_ACTION_TERNARY_FIRST, segment["ternary_base"], segment["ternary_count"])
+    alu, word = divmod(row, EGRESS_STATEFUL_WORDS)
+    return within(word, segment[f"sf{alu}_offset"], segment[f"sf{alu}_range"])
+
+
+def scrub_last_word(ram_class, stage, row, module, double, egress=False) -> int:
+    return (row | ram_class << 16 | stage << 20 | module << 23 | int(double) << 29 | int(egress) << 30
+            | 1 << 31)
 
 
 ID_VALUE = 0x4D4E5352
@@ -585,11 +636,14 @@ REGISTERS = [
     ("SCRUB_PASS_COUNT", REG_SCRUB_PASS_COUNT, "RO", 0, 0),
     ("SCRUB_PASS_CYCLES", REG_SCRUB_PASS_CYCLES, "RO", 0, 0),
     ("SCRUB_LAST", REG_SCRUB_LAST, "RO", 0, 0),
+    ("SCRUB_EGRESS_SELECT", REG_SCRUB_EGRESS_SELECT, "RW", SCRUB_EGRESS_SELECT_RESET, SCRUB_EGRESS_SELECT_RESET),
 ]
 
 # Scrubber counters per RAM class, read-only and zero after reset
 SCRUB_COUNTERS = [REG_SCRUB_CORRECTED + 4 * c for c in range(N_SCRUB_CLASSES)] + [
     REG_SCRUB_UNCORRECTABLE + 4 * c for c in range(N_SCRUB_CLASSES)
+] + [REG_SCRUB_EGRESS_CORRECTED + 4 * c for c in EGRESS_SCRUB_CLASSES] + [
+    REG_SCRUB_EGRESS_UNCORRECTABLE + 4 * c for c in EGRESS_SCRUB_CLASSES
 ]
 
 

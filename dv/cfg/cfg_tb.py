@@ -674,7 +674,8 @@ async def test_register_access(dut):
     await env.write(m.REG_ERR_INJECT, 0)
 
     # Unmapped offsets answer SLVERR, counters are read-only
-    for offset in (0x0070, 0x00A0, 0x0128, 0x0168, 0x0FFC, 0x10D8, 0x10FC, 0x3100, 0x3000 + 27 * 8, 0xFFFC):
+    for offset in (0x0070, 0x00A4, 0x0128, 0x0168, 0x0180, 0x01C0, 0x01E8, 0x0FFC, 0x10D8, 0x10FC, 0x3100,
+                   0x3000 + 27 * 8, 0xFFFC):
         assert not m.is_mapped(offset)
         assert await env.read(offset, AxiResp.SLVERR) == 0
         await env.write(offset, 1, AxiResp.SLVERR)
@@ -787,6 +788,8 @@ async def test_counters(dut):
         (5, m.CTR_RX_PACKETS): (1 << 32) - 3,
         (7, m.drop_index(4)): (1 << 64) - 2,
         (12, m.drop_index(15)): 0x1234_5678_9ABC_DEF0,
+        (9, m.egress_drop_index(16)): (1 << 64) - 1,
+        (31, m.egress_drop_index(3)): (1 << 32) - 1,
     }
     for (module, index), value in presets.items():
         env.preset_counter(module, index, value)

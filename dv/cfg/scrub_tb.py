@@ -4,6 +4,7 @@ The testbench answers the scrub bus like the units do: each request gets one
 answer a few cycles later, with the errors and segment entries that the test
 placed in its table RAM model. Stateful results are ECC reports from the
 stage of the word, placed a fixed time after the scrub slot's handshake.
+An egress stage s is keyed as stage s + 8 in the tables and request log.
 """
 
 import random
@@ -13,10 +14,33 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from dv.cfg import cfg_model as m
 from dv.cfg.cfg_env import N_ECC_SOURCES, CfgEnv, write_record
-from dv.stage.stage_model import SEGMENT
+from dv.stage.stage_model import SEGMENT, Layout
 
 STATEFUL_RESULT_DELAY = 60
 RAM_STAGE_STATEFUL = 0x40 | 7
+
+# Egress segment entry, each field as wide as the egress sizes need
+EGRESS_SEGMENT = Layout(
+    [
+        ("exact_base", 8),
+        ("exact_count", 9),
+        ("stash_base", 4),
+        ("stash_count", 5),
+        ("ternary_base", 6),
+        ("ternary_count", 7),
+        ("default_action", 4),
+        ("sf0_offset", 13),
+        ("sf0_range", 14),
+        ("sf0_container", 6),
+        ("sf1_offset", 13),
+        ("sf1_range", 14),
+        ("sf1_container", 6),
+    ]
+)
+
+
+def segment_layout(stage_key):
+    return EGRESS_SEGMENT if stage_key >= m.EGRESS_STAGE_KEY else SEGMENT
 
 
 class ScrubResponder:
@@ -33,10 +57,11 @@ class ScrubResponder:
         self.outstanding = None
         self.stateful_errors: dict[tuple[int, int], str] = {}
         self.slots_seen = 0
+        self.egress_slots_seen = 0
         cocotb.start_soon(self._run())
 
     def segment(self, stage, module, bank, **fields):
-        self.segments[(stage, module * 2 + bank)] = SEGMENT.pack(**fields)
+        self.segments[(stage, module * 2 + bank)] = segment_layout(stage).pack(**fields)
 
     async def _run(self):
         dut = self.dut
@@ -49,8 +74,8 @@ class ScrubResponder:
             dut.scrub_rsp_double.value = 0
             dut.scrub_rsp_data.value = 0
             if int(dut.scrub_req_valid.value):
-                request = (int(dut.scrub_req_class.value), int(dut.scrub_req_stage.value),
-                           int(dut.scrub_req_row.value))
+                stage = int(dut.scrub_req_stage.value) + m.EGRESS_STAGE_KEY * int(dut.scrub_req_egress.value)
+                request = (int(dut.scrub_req_class.value), stage, int(dut.scrub_req_row.value))
                 assert self.outstanding is None, f"request {request} while {self.outstanding} has no answer"
                 self.outstanding = request
                 self.requests.append((cycle, *request))
@@ -82,16 +107,26 @@ class ScrubResponder:
         while self.slots_seen < len(seen):
             _, handshake, slot = seen[self.slots_seen]
             self.slots_seen += 1
-            if slot["op"] != m.MAINT_SCRUB:
-                continue
-            row = slot["alu"] * m.STATEFUL_WORDS + slot["addr"]
-            kind = self.stateful_errors.get((slot["stage"], row))
+            self._stateful_result(slot, egress=False)
+        seen = self.env.egress_maint_seen
+        while self.egress_slots_seen < len(seen):
+            _, handshake, slot = seen[self.egress_slots_seen]
+            self.egress_slots_seen += 1
+            self._stateful_result(slot, egress=True)
+
+    def _stateful_result(self, slot, egress):
+        if slot["op"] == m.MAINT_SCRUB:
+            words = m.EGRESS_STATEFUL_WORDS if egress else m.STATEFUL_WORDS
+            row = slot["alu"] * words + slot["addr"]
+            key = (slot["stage"] + m.EGRESS_STAGE_KEY * egress, row)
+            kind = self.stateful_errors.get(key)
             if kind is None:
-                continue
+                return
             if kind == "single":
-                del self.stateful_errors[(slot["stage"], row)]
+                del self.stateful_errors[key]
+            ram = RAM_STAGE_STATEFUL | slot["stage"] << 3 | (m.RAM_EGRESS if egress else 0)
             report = dict(single=int(kind == "single"), double=int(kind == "double"), module_valid=0, module=0,
-                          ram=RAM_STAGE_STATEFUL | slot["stage"] << 3, row=row)
+                          ram=ram, row=row)
             queue = self.env.ecc_queue
             while len(queue) < STATEFUL_RESULT_DELAY:
                 queue.append([None] * N_ECC_SOURCES)
@@ -119,6 +154,8 @@ def expected_requests(walk, errors, stateful_errors, segments):
         if kind is None:
             continue
         owner = m.scrub_owner_from_row(ram_class, row)
+        egress = stage >= m.EGRESS_STAGE_KEY
+        holds = m.egress_segment_holds if egress else m.segment_holds
         if owner is None:
             owner = m.OPERATOR_MODULE
             for segment_row in range(66):
@@ -127,18 +164,20 @@ def expected_requests(walk, errors, stateful_errors, segments):
                 if segment_kind == "single":
                     del errors[(m.SCRUB_SEGMENT, stage, segment_row)]
                     results.append((m.SCRUB_SEGMENT, stage, segment_row, segment_row >> 1, False))
-                fields = SEGMENT.unpack(segments.get((stage, segment_row), 0))
-                if segment_kind != "double" and m.segment_holds(ram_class, row, fields):
+                fields = segment_layout(stage).unpack(segments.get((stage, segment_row), 0))
+                if segment_kind != "double" and holds(ram_class, row, fields):
                     owner = segment_row >> 1
                     break
         results.append((ram_class, stage, row, owner, kind == "double"))
     return requests, results
 
 
-async def start_env(dut, seed):
+async def start_env(dut, seed, egress_select=0):
+    """Start the controller, with the egress walk off unless a test selects it."""
     env = CfgEnv(dut, seed=seed)
     await env.start()
     responder = ScrubResponder(env, seed)
+    await env.write(m.REG_SCRUB_EGRESS_SELECT, egress_select)
     return env, responder
 
 
@@ -150,29 +189,43 @@ async def wait_passes(env, count, limit):
     raise AssertionError(f"fewer than {count} scrub passes in {limit} cycles")
 
 
-async def check_results(env, results):
-    corrected = [0] * m.N_SCRUB_CLASSES
-    uncorrectable = [0] * m.N_SCRUB_CLASSES
+async def check_results(env, results, egress=False):
+    corrected = [[0] * m.N_SCRUB_CLASSES for _ in range(2)]
+    uncorrectable = [[0] * m.N_SCRUB_CLASSES for _ in range(2)]
     flagged = 0
-    for ram_class, _, _, owner, double in results:
+    for ram_class, stage, _, owner, double in results:
+        egress = int(stage >= m.EGRESS_STAGE_KEY)
         if double:
-            uncorrectable[ram_class] += 1
+            uncorrectable[egress][ram_class] += 1
             flagged |= 1 << owner
         else:
-            corrected[ram_class] += 1
+            corrected[egress][ram_class] += 1
     for ram_class in range(m.N_SCRUB_CLASSES):
-        assert await env.read(m.REG_SCRUB_CORRECTED + 4 * ram_class) == corrected[ram_class], ram_class
-        assert await env.read(m.REG_SCRUB_UNCORRECTABLE + 4 * ram_class) == uncorrectable[ram_class], ram_class
+        assert await env.read(m.REG_SCRUB_CORRECTED + 4 * ram_class) == corrected[0][ram_class], ram_class
+        assert await env.read(m.REG_SCRUB_UNCORRECTABLE + 4 * ram_class) == uncorrectable[0][ram_class], ram_class
+    egress_corrected = corrected[1]
+    egress_uncorrectable = uncorrectable[1]
+    corrected = [a + b for a, b in zip(*corrected)]
     assert await env.read(m.REG_ECC_CORRECTED) == sum(corrected)
     assert await env.read(m.REG_ECC_DOUBLE_LO) == flagged & 0xFFFFFFFF
     assert await env.read(m.REG_ECC_DOUBLE_HI) == flagged >> 32
     if results:
         ram_class, stage, row, owner, double = results[-1]
-        assert await env.read(m.REG_SCRUB_LAST) == m.scrub_last_word(ram_class, stage, row, owner, double)
+        egress = stage >= m.EGRESS_STAGE_KEY
+        expected = m.scrub_last_word(ram_class, stage % m.EGRESS_STAGE_KEY, row, owner, double, egress)
+        assert await env.read(m.REG_SCRUB_LAST) == expected
     status = await env.read(m.REG_IRQ_STATUS)
     assert status & m.IRQ_SCRUB_PASS
     assert bool(status & m.IRQ_ECC_CORRECTED) == (sum(corrected) > 0)
     assert bool(status & m.IRQ_ECC_DOUBLE) == (flagged != 0)
+
+    # The egress counters last, so that a test that keeps walking reads the others in time
+    if egress:
+        for ram_class in m.EGRESS_SCRUB_CLASSES:
+            value = await env.read(m.REG_SCRUB_EGRESS_CORRECTED + 4 * ram_class)
+            assert value == egress_corrected[ram_class], ram_class
+            value = await env.read(m.REG_SCRUB_EGRESS_UNCORRECTABLE + 4 * ram_class)
+            assert value == egress_uncorrectable[ram_class], ram_class
 
 
 @cocotb.test()
@@ -475,3 +528,116 @@ async def test_scrub_stop_and_restart(dut):
     assert responder.requests[stopped][1:] == (m.SCRUB_VLIW, 0, 0), "restart not at the first row"
     assert await env.read(m.REG_SCRUB_STATUS) & m.SCRUB_STATUS_ACTIVE
     dut._log.info("stopped after %d rows and restarted at row 0", stopped)
+
+
+# Egress classes
+
+
+@cocotb.test()
+async def test_scrub_egress_walk_and_owners(dut):
+    """The egress classes follow the ingress ones in a pass, selected by
+    SCRUB_EGRESS_SELECT, with owners found in the egress segment entries of
+    the same egress stage and results in the egress counters."""
+    class_select = 1 << m.SCRUB_DEPARSER
+    egress_classes = 1 << m.SCRUB_PARSER | 1 << m.SCRUB_VLIW | 1 << m.SCRUB_BUCKET | 1 << m.SCRUB_ACTION
+    egress_stages = 0b1010
+    env, responder = await start_env(dut, seed=38, egress_select=egress_classes | egress_stages << 16)
+    limit = 6
+    key = m.EGRESS_STAGE_KEY
+    errors = {
+        (m.SCRUB_DEPARSER, 0, 3): "double",
+        (m.SCRUB_PARSER, key, 3): "single",
+        (m.SCRUB_VLIW, key + 1, 5): "double",
+        (m.SCRUB_BUCKET, key + 3, 4): "double",
+        (m.SCRUB_ACTION, key + 1, 5): "single",
+        (m.SCRUB_SEGMENT, key + 3, 2): "double",
+    }
+    responder.errors = dict(errors)
+
+    # Bucket 4 of egress stage 3 in module 7 bank 1, behind a broken entry of module 1
+    responder.segment(key + 3, 1, 0, exact_base=4, exact_count=2)
+    responder.segment(key + 3, 7, 1, exact_base=4, exact_count=2)
+    # An ingress entry of stage 3 that would hold the bucket is not read
+    responder.segment(3, 2, 0, exact_base=0, exact_count=8)
+    # Action row 5 of egress stage 1 is bucket 1, held by module 20 bank 0
+    responder.segment(key + 1, 20, 0, exact_base=1, exact_count=1)
+    await env.write(m.REG_SCRUB_SELECT, class_select)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+    assert await env.read(m.REG_SCRUB_EGRESS_SELECT) == egress_classes | egress_stages << 16
+
+    walk = m.scrub_walk(class_select, 0xFF, limit) + m.egress_scrub_walk(egress_classes, egress_stages, limit)
+    requests, results = expected_requests(walk, errors, {}, dict(responder.segments))
+    owners = {(r[0], r[1], r[2]): r[3] for r in results}
+    assert owners[(m.SCRUB_BUCKET, key + 3, 4)] == 7 and owners[(m.SCRUB_ACTION, key + 1, 5)] == 20
+    dut._log.info("walking %d rows, %d of them egress, with %d requests", len(walk),
+                  sum(stage >= key for _, stage, _ in walk), len(requests))
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+
+    # The status names the egress part of the walk while it runs
+    for _ in range(400):
+        status = await env.read(m.REG_SCRUB_STATUS)
+        if status & m.SCRUB_STATUS_EGRESS:
+            break
+    assert status & m.SCRUB_STATUS_EGRESS, "SCRUB_STATUS never showed the egress walk"
+    assert (status >> 16 & 0xF) in m.EGRESS_SCRUB_CLASSES
+    await wait_passes(env, 1, 40 * len(requests) + 500)
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+    seen = [request[1:] for request in responder.requests[: len(requests)]]
+    assert seen == requests, "egress walk and owner searches"
+    await check_results(env, results, egress=True)
+    last = await env.read(m.REG_SCRUB_LAST)
+    assert last >> 30 & 1, "SCRUB_LAST does not name an egress RAM"
+    dut._log.info("egress owners %s", sorted(set(owners.values())))
+
+
+@cocotb.test()
+async def test_scrub_egress_stateful_words(dut):
+    """Egress stateful words go out as slots on the egress maintenance port
+    with the ALU in index bit 13, an egress stateful write takes the port
+    from a waiting slot, and the results come back as egress stage reports."""
+    class_select = 1 << m.SCRUB_STATEFUL
+    env, responder = await start_env(dut, seed=39, egress_select=class_select | 1 << 2 << 16)
+    key = m.EGRESS_STAGE_KEY + 2
+    limit = 2
+    stateful_errors = {(key, m.EGRESS_STATEFUL_WORDS + 1): "single", (key, 2): "double"}
+    responder.stateful_errors = dict(stateful_errors)
+    responder.segment(key, 5, 0, sf1_offset=0, sf1_range=16)
+    responder.segment(key, 12, 1, sf0_offset=1, sf0_range=2)
+    await env.write(m.REG_SCRUB_SELECT, 0)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+
+    # Hold the egress port, let the first slot wait, then send an egress stateful write
+    env.egress_maint_ready_rate = 0.0
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        if int(dut.egress_maint_valid.value):
+            break
+    assert int(dut.egress_maint_op.value) == m.MAINT_SCRUB
+    await env.send(write_record(m.RES_STATEFUL, 0x2123, [0xBEEF], stage=3, egress=1))
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+        assert int(dut.egress_maint_valid.value), "egress maintenance valid dropped while a slot waited"
+        if int(dut.egress_maint_op.value) == m.MAINT_WRITE:
+            break
+    assert int(dut.egress_maint_op.value) == m.MAINT_WRITE, "egress stateful write did not take the port"
+    env.egress_maint_ready_rate = 1.0
+
+    walk = m.egress_scrub_walk(class_select, 1 << 2, limit)
+    requests, results = expected_requests(walk, {}, stateful_errors, dict(responder.segments))
+    await wait_passes(env, 1, 200 * len(walk) + 2000)
+    slots = [slot for _, _, slot in env.egress_maint_seen]
+    assert slots[0] == dict(op=m.MAINT_WRITE, stage=3, alu=1, addr=0x123, data=0xBEEF, inject_single=0,
+                            inject_double=0)
+    scrub_slots = [(s["stage"] + m.EGRESS_STAGE_KEY, s["alu"] * m.EGRESS_STATEFUL_WORDS + s["addr"])
+                   for s in slots if s["op"] == m.MAINT_SCRUB]
+    assert scrub_slots[: len(walk)] == [(stage, row) for _, stage, row in walk], "egress stateful walk"
+    assert not env.maint_seen, "an egress scrub slot reached the ingress port"
+    seen = [request[1:] for request in responder.requests[: len(requests)]]
+    assert seen == requests, "owner searches of egress stateful words"
+    owners = {(r[1], r[2]): r[3] for r in results}
+    assert owners == {(key, m.EGRESS_STATEFUL_WORDS + 1): 5, (key, 2): 12}, owners
+    await check_results(env, results, egress=True)
+    dut._log.info("egress stateful walk of %d words, owners %s", len(walk), owners)

@@ -90,6 +90,13 @@ def test_scrub_fields_match_model():
     assert word & values["MNS_SCRUB_LAST_DOUBLE"] and word & values["MNS_SCRUB_LAST_VALID"]
     select = values["MNS_SCRUB_SELECT_CLASS_MASK"] | values["MNS_SCRUB_SELECT_STAGE_MASK"]
     assert select == m.SCRUB_SELECT_RESET
+    select = values["MNS_SCRUB_EGRESS_SELECT_CLASS_MASK"] | values["MNS_SCRUB_EGRESS_SELECT_STAGE_MASK"]
+    assert select == m.SCRUB_EGRESS_SELECT_RESET
+    assert values["MNS_SCRUB_EGRESS_CORRECTED_BASE"] == m.REG_SCRUB_EGRESS_CORRECTED
+    assert values["MNS_SCRUB_EGRESS_UNCORRECTABLE_BASE"] == m.REG_SCRUB_EGRESS_UNCORRECTABLE
+    assert values["MNS_SCRUB_STATUS_EGRESS"] == m.SCRUB_STATUS_EGRESS
+    word = m.scrub_last_word(ram_class=9, stage=3, row=0x2001, module=4, double=False, egress=True)
+    assert word & values["MNS_SCRUB_LAST_EGRESS"] and not word & values["MNS_SCRUB_LAST_DOUBLE"]
     print("scrubber offsets and fields match")
 
 

@@ -139,6 +139,7 @@ module mns_cfg
   logic                                   slot_valid;
   maint_t                                 slot;
   logic                                   slot_taken;
+  logic                                   slot_egress;
   logic                                   banks_maint_valid;
   maint_t                                 banks_maint;
   logic                                   scrub_corrected;
@@ -337,10 +338,13 @@ module mns_cfg
       .o_irq                (o_irq)
   );
 
-  // A stateful write takes the maintenance port ahead of a scrub slot
-  assign o_maint_valid = sequencer_maint_valid || slot_valid;
-  assign o_maint       = sequencer_maint_valid ? sequencer_maint : slot;
-  assign slot_taken    = slot_valid && !sequencer_maint_valid && i_maint_ready;
+  // A stateful write takes its maintenance port ahead of a scrub slot
+  assign o_maint_valid = sequencer_maint_valid || (slot_valid && !slot_egress);
+  assign o_maint = sequencer_maint_valid ? sequencer_maint : slot;
+  assign o_egress_maint_valid = banks_maint_valid || (slot_valid && slot_egress);
+  assign o_egress_maint = banks_maint_valid ? banks_maint : slot;
+  assign slot_taken = slot_valid && (slot_egress ? !banks_maint_valid && i_egress_maint_ready :
+      !sequencer_maint_valid && i_maint_ready);
 
   mns_cfg_scrub #(
       .N_ECC_SOURCES(N_ECC_SOURCES)
@@ -358,6 +362,7 @@ module mns_cfg
       .i_scrub_rsp    (i_scrub_rsp),
       .o_slot_valid   (slot_valid),
       .o_slot         (slot),
+      .o_slot_egress  (slot_egress),
       .i_slot_taken   (slot_taken),
       .i_ecc          (i_ecc),
       .o_corrected    (scrub_corrected),
@@ -365,10 +370,6 @@ module mns_cfg
       .o_double_module(scrub_module),
       .o_pass_done    (scrub_pass)
   );
-
-  // Egress stateful writes leave on their own port, scrub slots join it later
-  assign o_egress_maint_valid = banks_maint_valid;
-  assign o_egress_maint       = banks_maint;
 
   mns_cfg_counters u_counters (
       .i_clk               (i_clk),

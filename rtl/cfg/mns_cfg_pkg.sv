@@ -256,16 +256,22 @@ package mns_cfg_pkg;
     logic [AXIL_ADDR_W-1:0] byte_addr;
     byte_addr = {addr, 2'b00};
     return (byte_addr >= REG_SCRUB_CONTROL && byte_addr <= REG_SCRUB_LAST) ||
+        byte_addr == REG_SCRUB_EGRESS_SELECT ||
         (byte_addr >= REG_SCRUB_CORRECTED &&
          byte_addr < REG_SCRUB_CORRECTED + AXIL_ADDR_W'(4 * N_SCRUB_CLASSES)) ||
         (byte_addr >= REG_SCRUB_UNCORRECTABLE &&
-         byte_addr < REG_SCRUB_UNCORRECTABLE + AXIL_ADDR_W'(4 * N_SCRUB_CLASSES));
+         byte_addr < REG_SCRUB_UNCORRECTABLE + AXIL_ADDR_W'(4 * N_SCRUB_CLASSES)) ||
+        (byte_addr > REG_SCRUB_EGRESS_CORRECTED &&
+         byte_addr < REG_SCRUB_EGRESS_CORRECTED + AXIL_ADDR_W'(4 * N_SCRUB_CLASSES)) ||
+        (byte_addr > REG_SCRUB_EGRESS_UNCORRECTABLE &&
+         byte_addr < REG_SCRUB_EGRESS_UNCORRECTABLE + AXIL_ADDR_W'(4 * N_SCRUB_CLASSES));
   endfunction
 
-  // A stage reports the result of a stateful scrub slot with no module, any stage
+  // A stage of either pipeline reports the result of a stateful scrub slot
+  // with no module, any stage
   function automatic logic ecc_is_stateful_scrub(logic module_valid, logic [RAM_ID_W-1:0] ram);
     logic [RAM_ID_W-1:0] stage_blind;
-    stage_blind = ram & ~(RAM_ID_W'((1 << STAGE_W) - 1) << 3);
+    stage_blind = ram & ~(RAM_ID_W'((1 << STAGE_W) - 1) << 3) & ~RAM_EGRESS;
     return !module_valid &&
         stage_blind == {mns_stage_pkg::RAM_STAGE_TAG, STAGE_W'(0), mns_stage_pkg::RAM_STATEFUL};
   endfunction

@@ -20,6 +20,7 @@ module mns_cfg_scrub
     input  scrub_rsp_t                     i_scrub_rsp,
     output logic                           o_slot_valid,
     output maint_t                         o_slot,
+    output logic                           o_slot_egress,
     input  logic                           i_slot_taken,
     input  ecc_ev_t    [N_ECC_SOURCES-1:0] i_ecc,
     output logic                           o_corrected,
@@ -34,6 +35,9 @@ module mns_cfg_scrub
   localparam int WAIT_W = $clog2(SCRUB_STATEFUL_WAIT + 1);
   localparam logic [OVERLAY_ADDR_W-1:0] LAST_SEGMENT_ROW = OVERLAY_ADDR_W'(OVERLAY_ROWS - 1);
   localparam logic [STATEFUL_ADDR_W-1:0] LAST_WORD = STATEFUL_ADDR_W'(STATEFUL_ROWS - 1);
+  localparam logic [EGRESS_STATEFUL_ADDR_W-1:0] LAST_EGRESS_WORD =
+      EGRESS_STATEFUL_ADDR_W'(EGRESS_STATEFUL_ROWS - 1);
+  localparam int FIRST_EGRESS_CLASS = 1;
 
   // Rows of each class, the stateful class counted per array
   localparam int CLASS_ROWS[N_SCRUB_CLASSES] = '{
@@ -47,6 +51,20 @@ module mns_cfg_scrub
       2 * BUCKETS,
       ACTION_ROWS,
       STATEFUL_ROWS
+  };
+
+  // Rows of each egress class, class 0 has no egress RAM
+  localparam int EGRESS_CLASS_ROWS[N_SCRUB_CLASSES] = '{
+      1,
+      OVERLAY_ROWS,
+      OVERLAY_ROWS,
+      OVERLAY_ROWS,
+      OVERLAY_ROWS,
+      OVERLAY_ROWS,
+      VLIW_ROWS,
+      2 * EGRESS_BUCKETS,
+      EGRESS_ACTION_ROWS,
+      EGRESS_STATEFUL_ROWS
   };
 
   typedef enum logic [3:0] {
@@ -66,62 +84,70 @@ module mns_cfg_scrub
   typedef logic [AXIL_DATA_W-1:0] word_t;
 
   // Registers
-  logic                                     enable_r;
-  logic                                     stop_r;
-  logic         [               15:0]       interval_r;
-  logic         [N_SCRUB_CLASSES-1:0]       class_select_r;
-  logic         [       N_STAGES-1:0]       stage_select_r;
-  logic         [    SCRUB_ROW_W-1:0]       row_limit_r;
-  logic         [               31:0]       pass_count_r;
-  logic         [               31:0]       pass_cycles_r;
-  logic         [               31:0]       pass_timer_r;
-  word_t                                    last_r;
-  logic         [N_SCRUB_CLASSES-1:0][31:0] corrected_count_r;
-  logic         [N_SCRUB_CLASSES-1:0][31:0] uncorrectable_count_r;
+  logic                                                         enable_r;
+  logic                                                         stop_r;
+  logic            [                                15:0]       interval_r;
+  logic            [                 N_SCRUB_CLASSES-1:0]       class_select_r;
+  logic            [                        N_STAGES-1:0]       stage_select_r;
+  logic            [                     SCRUB_ROW_W-1:0]       row_limit_r;
+  logic            [                                31:0]       pass_count_r;
+  logic            [                                31:0]       pass_cycles_r;
+  logic            [                                31:0]       pass_timer_r;
+  word_t                                                        last_r;
+  logic            [                 N_SCRUB_CLASSES-1:0][31:0] corrected_count_r;
+  logic            [                 N_SCRUB_CLASSES-1:0][31:0] uncorrectable_count_r;
+  logic            [N_SCRUB_CLASSES-1:FIRST_EGRESS_CLASS]       egress_class_select_r;
+  logic            [                 N_EGRESS_STAGES-1:0]       egress_stage_select_r;
+  logic            [N_SCRUB_CLASSES-1:FIRST_EGRESS_CLASS][31:0] egress_corrected_count_r;
+  logic            [N_SCRUB_CLASSES-1:FIRST_EGRESS_CLASS][31:0] egress_uncorrectable_count_r;
   // Scrubber fields end at bit 23
   /* verilator lint_off UNUSEDSIGNAL */
-  word_t                                    write_mask;
-  word_t                                    write_bits;
+  word_t                                                        write_mask;
+  word_t                                                        write_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Walk
-  state_t                                   state_r;
-  scrub_class_t                             class_r;
-  logic         [        STAGE_W-1:0]       stage_r;
-  logic         [    SCRUB_ROW_W-1:0]       row_r;
-  logic         [               15:0]       since_issue_r;
-  logic         [               15:0]       interval;
-  logic         [         WAIT_W-1:0]       wait_r;
-  logic                                     found_single_r;
-  logic                                     found_double_r;
-  module_id_t                               owner_r;
-  logic         [ OVERLAY_ADDR_W-1:0]       segment_row_r;
-  logic                                     selected;
-  logic         [    SCRUB_ROW_W-1:0]       last_row;
-  logic                                     row_last;
-  logic         [    SCRUB_ROW_W-1:0]       row_next;
-  logic                                     stage_class;
-  logic                                     class_last;
-  scrub_req_t                               request_r;
-  scrub_rsp_t                               answer_r;
-  logic         [  N_ECC_SOURCES-1:0]       event_single;
-  logic         [  N_ECC_SOURCES-1:0]       event_double;
-  logic                                     event_single_r;
-  logic                                     event_double_r;
+  state_t                                                       state_r;
+  logic                                                         egress_r;
+  scrub_class_t                                                 class_r;
+  logic            [                         STAGE_W-1:0]       stage_r;
+  logic            [                     SCRUB_ROW_W-1:0]       row_r;
+  logic            [                                15:0]       since_issue_r;
+  logic            [                                15:0]       interval;
+  logic            [                          WAIT_W-1:0]       wait_r;
+  logic                                                         found_single_r;
+  logic                                                         found_double_r;
+  module_id_t                                                   owner_r;
+  logic            [                  OVERLAY_ADDR_W-1:0]       segment_row_r;
+  logic                                                         selected;
+  logic            [                     SCRUB_ROW_W-1:0]       last_row;
+  logic                                                         row_last;
+  logic            [                     SCRUB_ROW_W-1:0]       row_next;
+  logic                                                         stage_class;
+  logic                                                         class_last;
+  logic                                                         stage_last;
+  logic                                                         word_last;
+  scrub_req_t                                                   request_r;
+  scrub_rsp_t                                                   answer_r;
+  logic            [                   N_ECC_SOURCES-1:0]       event_single;
+  logic            [                   N_ECC_SOURCES-1:0]       event_double;
+  logic                                                         event_single_r;
+  logic                                                         event_double_r;
   // The owner search needs only the ranges of a segment entry
   /* verilator lint_off UNUSEDSIGNAL */
-  segment_t                                 segment;
+  segment_t                                                     segment;
+  egress_segment_t                                              egress_segment;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     segment_holds;
-  logic                                     lookup_corrected;
-  logic                                     report;
-  scrub_class_t                             report_class;
-  logic         [    SCRUB_ROW_W-1:0]       report_row;
-  module_id_t                               report_owner;
-  logic                                     report_double;
-  logic                                     corrected_r;
-  logic                                     double_r;
-  logic                                     pass_done_r;
+  logic                                                         segment_holds;
+  logic                                                         lookup_corrected;
+  logic                                                         report;
+  scrub_class_t                                                 report_class;
+  logic            [                     SCRUB_ROW_W-1:0]       report_row;
+  module_id_t                                                   report_owner;
+  logic                                                         report_double;
+  logic                                                         corrected_r;
+  logic                                                         double_r;
+  logic                                                         pass_done_r;
 
   // Register writes with byte strobes
   for (genvar lane = 0; lane < AXIL_STRB_W; lane++) begin : g_strobe
@@ -132,11 +158,13 @@ module mns_cfg_scrub
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r       <= 1'b0;
-      interval_r     <= 16'(SCRUB_INTERVAL_RESET);
-      class_select_r <= '1;
-      stage_select_r <= '1;
-      row_limit_r    <= '1;
+      enable_r              <= 1'b0;
+      interval_r            <= 16'(SCRUB_INTERVAL_RESET);
+      class_select_r        <= '1;
+      stage_select_r        <= '1;
+      row_limit_r           <= '1;
+      egress_class_select_r <= SCRUB_EGRESS_SELECT_RESET[N_SCRUB_CLASSES-1:FIRST_EGRESS_CLASS];
+      egress_stage_select_r <= SCRUB_EGRESS_SELECT_RESET[16+:N_EGRESS_STAGES];
     end else if (i_write) begin
       unique case ({
         i_write_addr, 2'b00
@@ -154,6 +182,13 @@ module mns_cfg_scrub
         end
         REG_SCRUB_ROW_LIMIT: begin
           row_limit_r <= (row_limit_r & ~write_mask[SCRUB_ROW_W-1:0]) | write_bits[SCRUB_ROW_W-1:0];
+        end
+        REG_SCRUB_EGRESS_SELECT: begin
+          egress_class_select_r <=
+              (egress_class_select_r & ~write_mask[N_SCRUB_CLASSES-1:FIRST_EGRESS_CLASS]) |
+              write_bits[N_SCRUB_CLASSES-1:FIRST_EGRESS_CLASS];
+          egress_stage_select_r <= (egress_stage_select_r & ~write_mask[16+:N_EGRESS_STAGES]) |
+              write_bits[16+:N_EGRESS_STAGES];
         end
         default: begin
         end
@@ -174,26 +209,48 @@ module mns_cfg_scrub
   end
 
   // Position of the walk
+  // The egress classes follow the ingress ones in a pass
   assign stage_class = 32'(class_r) >= FIRST_STAGE_CLASS;
-  assign selected = class_select_r[class_r] && (!stage_class || stage_select_r[stage_r]);
   assign class_last = 32'(class_r) == LAST_STAGE_CLASS;
+  assign stage_last = egress_r ? 32'(stage_r) == N_EGRESS_STAGES - 1 : 32'(stage_r) == N_STAGES - 1;
+
+  always_comb begin
+    if (egress_r) begin
+      selected = class_r != SCRUB_VLAN_MAP && egress_class_select_r[class_r] &&
+          (!stage_class || egress_stage_select_r[EGRESS_STAGE_W'(stage_r)]);
+    end else begin
+      selected = class_select_r[class_r] && (!stage_class || stage_select_r[stage_r]);
+    end
+  end
+
   assign interval = interval_r < 16'(SCRUB_INTERVAL_MIN) ? 16'(SCRUB_INTERVAL_MIN) : interval_r;
 
   always_comb begin
-    last_row = SCRUB_ROW_W'(CLASS_ROWS[class_r] - 1);
+    last_row = egress_r ? SCRUB_ROW_W'(EGRESS_CLASS_ROWS[class_r] - 1) :
+        SCRUB_ROW_W'(CLASS_ROWS[class_r] - 1);
     if (row_limit_r < last_row) begin
       last_row = row_limit_r;
     end
   end
 
-  // A stateful word index carries the ALU in bit 15, each array is walked alone
+  // A stateful word index carries the ALU in bit 15, or in bit 13 at egress,
+  // and each array is walked alone
+  always_comb begin
+    if (egress_r) begin
+      word_last = row_r[EGRESS_STATEFUL_ADDR_W-1:0] == LAST_EGRESS_WORD ||
+          SCRUB_ROW_W'(row_r[EGRESS_STATEFUL_ADDR_W-1:0]) >= row_limit_r;
+    end else begin
+      word_last = row_r[STATEFUL_ADDR_W-1:0] == LAST_WORD ||
+          SCRUB_ROW_W'(row_r[STATEFUL_ADDR_W-1:0]) >= row_limit_r;
+    end
+  end
+
   always_comb begin
     if (class_r == SCRUB_STATEFUL) begin
-      row_last = row_r[STATEFUL_ADDR_W] &&
-          (row_r[STATEFUL_ADDR_W-1:0] == LAST_WORD || SCRUB_ROW_W'(row_r[STATEFUL_ADDR_W-1:0]) >= row_limit_r);
-      if (row_r[STATEFUL_ADDR_W-1:0] == LAST_WORD ||
-          SCRUB_ROW_W'(row_r[STATEFUL_ADDR_W-1:0]) >= row_limit_r) begin
-        row_next = SCRUB_ROW_W'(1) << STATEFUL_ADDR_W;
+      row_last = word_last && (egress_r ? row_r[EGRESS_STATEFUL_ADDR_W] : row_r[STATEFUL_ADDR_W]);
+      if (word_last) begin
+        row_next = egress_r ? SCRUB_ROW_W'(1) << EGRESS_STATEFUL_ADDR_W :
+            SCRUB_ROW_W'(1) << STATEFUL_ADDR_W;
       end else begin
         row_next = row_r + SCRUB_ROW_W'(1);
       end
@@ -208,7 +265,8 @@ module mns_cfg_scrub
     logic match;
     assign match = ecc_is_stateful_scrub(
         i_ecc[source].module_valid, i_ecc[source].ram
-    ) && i_ecc[source].ram == {RAM_STAGE_TAG, stage_r, RAM_STATEFUL} && i_ecc[source].row == row_r;
+    ) && i_ecc[source].ram == ({RAM_STAGE_TAG, stage_r, RAM_STATEFUL} |
+                               (egress_r ? RAM_EGRESS : '0)) && i_ecc[source].row == row_r;
     assign event_single[source] = match && i_ecc[source].single_bit;
     assign event_double[source] = match && i_ecc[source].double_bit;
   end
@@ -227,6 +285,7 @@ module mns_cfg_scrub
 
   // Owner search, a segment entry holds the row of the class being walked
   assign segment = segment_t'(answer_r.data[SEGMENT_W-1:0]);
+  assign egress_segment = egress_segment_t'(answer_r.data[EGRESS_SEGMENT_W-1:0]);
 
   function automatic logic holds_index(int index, int base, int count);
     return index >= base && index < base + count;
@@ -234,43 +293,87 @@ module mns_cfg_scrub
 
   always_comb begin
     segment_holds = 1'b0;
-    unique case (class_r)
-      SCRUB_BUCKET: begin
-        segment_holds = holds_index(int'(row_r[BUCKET_W-1:0]), int'(segment.exact_base),
-                                    int'(segment.exact_count));
-      end
-      SCRUB_ACTION: begin
-        if (32'(row_r) < ACTION_STASH_FIRST) begin
-          segment_holds = holds_index(int'(row_r[SLOT_SEL_W+:BUCKET_W]), int'(segment.exact_base),
-                                      int'(segment.exact_count));
-        end else if (32'(row_r) < ACTION_TERNARY_FIRST) begin
-          segment_holds = holds_index(int'(row_r) - ACTION_STASH_FIRST, int'(segment.stash_base),
-                                      int'(segment.stash_count));
-        end else begin
+    if (egress_r) begin
+      unique case (class_r)
+        SCRUB_BUCKET: begin
           segment_holds = holds_index(
-            int'(row_r) - ACTION_TERNARY_FIRST,
-            int'(segment.ternary_base),
-            int'(segment.ternary_count)
+            int'(row_r[EGRESS_BUCKET_W-1:0]),
+            int'(egress_segment.exact_base),
+            int'(egress_segment.exact_count)
           );
         end
-      end
-      SCRUB_STATEFUL: begin
-        segment_holds = holds_index(
-          int'(row_r[STATEFUL_ADDR_W-1:0]),
-          int'(segment.stateful[row_r[STATEFUL_ADDR_W]].offset),
-          int'(segment.stateful[row_r[STATEFUL_ADDR_W]].range)
-        );
-      end
-      default: begin
-        segment_holds = 1'b0;
-      end
-    endcase
+        SCRUB_ACTION: begin
+          if (32'(row_r) < EGRESS_ACTION_STASH_FIRST) begin
+            segment_holds = holds_index(
+              int'(row_r[SLOT_SEL_W+:EGRESS_BUCKET_W]),
+              int'(egress_segment.exact_base),
+              int'(egress_segment.exact_count)
+            );
+          end else if (32'(row_r) < EGRESS_ACTION_TERNARY_FIRST) begin
+            segment_holds = holds_index(
+              int'(row_r) - EGRESS_ACTION_STASH_FIRST,
+              int'(egress_segment.stash_base),
+              int'(egress_segment.stash_count)
+            );
+          end else begin
+            segment_holds = holds_index(
+              int'(row_r) - EGRESS_ACTION_TERNARY_FIRST,
+              int'(egress_segment.ternary_base),
+              int'(egress_segment.ternary_count)
+            );
+          end
+        end
+        SCRUB_STATEFUL: begin
+          segment_holds = holds_index(
+            int'(row_r[EGRESS_STATEFUL_ADDR_W-1:0]),
+            int'(egress_segment.stateful[row_r[EGRESS_STATEFUL_ADDR_W]].offset),
+            int'(egress_segment.stateful[row_r[EGRESS_STATEFUL_ADDR_W]].range)
+          );
+        end
+        default: begin
+          segment_holds = 1'b0;
+        end
+      endcase
+    end else begin
+      unique case (class_r)
+        SCRUB_BUCKET: begin
+          segment_holds = holds_index(int'(row_r[BUCKET_W-1:0]), int'(segment.exact_base),
+                                      int'(segment.exact_count));
+        end
+        SCRUB_ACTION: begin
+          if (32'(row_r) < ACTION_STASH_FIRST) begin
+            segment_holds = holds_index(int'(row_r[SLOT_SEL_W+:BUCKET_W]), int'(segment.exact_base),
+                                        int'(segment.exact_count));
+          end else if (32'(row_r) < ACTION_TERNARY_FIRST) begin
+            segment_holds = holds_index(int'(row_r) - ACTION_STASH_FIRST, int'(segment.stash_base),
+                                        int'(segment.stash_count));
+          end else begin
+            segment_holds = holds_index(
+              int'(row_r) - ACTION_TERNARY_FIRST,
+              int'(segment.ternary_base),
+              int'(segment.ternary_count)
+            );
+          end
+        end
+        SCRUB_STATEFUL: begin
+          segment_holds = holds_index(
+            int'(row_r[STATEFUL_ADDR_W-1:0]),
+            int'(segment.stateful[row_r[STATEFUL_ADDR_W]].offset),
+            int'(segment.stateful[row_r[STATEFUL_ADDR_W]].range)
+          );
+        end
+        default: begin
+          segment_holds = 1'b0;
+        end
+      endcase
+    end
   end
 
   // Walk the rows one at a time
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r        <= S_IDLE;
+      egress_r       <= 1'b0;
       class_r        <= SCRUB_VLAN_MAP;
       stage_r        <= '0;
       row_r          <= '0;
@@ -290,9 +393,10 @@ module mns_cfg_scrub
       unique case (state_r)
         S_IDLE: begin
           if (enable_r && i_init_done) begin
+            egress_r <= 1'b0;
             class_r <= SCRUB_VLAN_MAP;
             stage_r <= '0;
-            row_r   <= '0;
+            row_r <= '0;
             state_r <= S_SELECT;
           end
         end
@@ -300,10 +404,15 @@ module mns_cfg_scrub
         S_SELECT: begin
           if (selected) begin
             state_r <= S_WAIT;
-          end else if (stage_class && stage_r != STAGE_W'(N_STAGES - 1)) begin
+          end else if (stage_class && !stage_last) begin
             stage_r <= stage_r + STAGE_W'(1);
-          end else if (class_last) begin
+          end else if (class_last && (egress_r || egress_class_select_r == '0)) begin
+            // No egress class selected ends the pass with the ingress walk
             state_r <= S_END;
+          end else if (class_last) begin
+            egress_r <= 1'b1;
+            class_r  <= scrub_class_t'(FIRST_EGRESS_CLASS);
+            stage_r  <= '0;
           end else begin
             class_r <= scrub_class_t'(class_r + 4'd1);
             stage_r <= '0;
@@ -321,6 +430,7 @@ module mns_cfg_scrub
               state_r <= S_SLOT;
             end else begin
               request_r.valid     <= 1'b1;
+              request_r.egress    <= egress_r;
               request_r.ram_class <= class_r;
               request_r.stage     <= stage_r;
               request_r.row       <= row_r;
@@ -368,6 +478,7 @@ module mns_cfg_scrub
 
         S_OWNER_REQUEST: begin
           request_r.valid     <= 1'b1;
+          request_r.egress    <= egress_r;
           request_r.ram_class <= SCRUB_SEGMENT;
           request_r.stage     <= stage_r;
           request_r.row       <= SCRUB_ROW_W'(segment_row_r);
@@ -403,10 +514,14 @@ module mns_cfg_scrub
           end else begin
             row_r   <= '0;
             state_r <= S_SELECT;
-            if (stage_class && stage_r != STAGE_W'(N_STAGES - 1)) begin
+            if (stage_class && !stage_last) begin
               stage_r <= stage_r + STAGE_W'(1);
-            end else if (class_last) begin
+            end else if (class_last && (egress_r || egress_class_select_r == '0)) begin
               state_r <= S_END;
+            end else if (class_last) begin
+              egress_r <= 1'b1;
+              class_r  <= scrub_class_t'(FIRST_EGRESS_CLASS);
+              stage_r  <= '0;
             end else begin
               class_r <= scrub_class_t'(class_r + 4'd1);
               stage_r <= '0;
@@ -439,22 +554,29 @@ module mns_cfg_scrub
   // Counters, log and pass length
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      corrected_count_r     <= '0;
-      uncorrectable_count_r <= '0;
-      last_r                <= '0;
-      pass_count_r          <= '0;
-      pass_cycles_r         <= '0;
-      pass_timer_r          <= '0;
-      corrected_r           <= 1'b0;
-      double_r              <= 1'b0;
-      pass_done_r           <= 1'b0;
+      corrected_count_r            <= '0;
+      uncorrectable_count_r        <= '0;
+      egress_corrected_count_r     <= '0;
+      egress_uncorrectable_count_r <= '0;
+      last_r                       <= '0;
+      pass_count_r                 <= '0;
+      pass_cycles_r                <= '0;
+      pass_timer_r                 <= '0;
+      corrected_r                  <= 1'b0;
+      double_r                     <= 1'b0;
+      pass_done_r                  <= 1'b0;
     end else begin
       corrected_r <= report && !report_double;
       double_r    <= report && report_double;
       pass_done_r <= state_r == S_END;
 
       if (report) begin
-        if (report_double) begin
+        if (egress_r && report_double) begin
+          egress_uncorrectable_count_r[report_class] <=
+              egress_uncorrectable_count_r[report_class] + 32'(1);
+        end else if (egress_r) begin
+          egress_corrected_count_r[report_class] <= egress_corrected_count_r[report_class] + 32'(1);
+        end else if (report_double) begin
           uncorrectable_count_r[report_class] <= uncorrectable_count_r[report_class] + 32'(1);
         end else begin
           corrected_count_r[report_class] <= corrected_count_r[report_class] + 32'(1);
@@ -462,6 +584,7 @@ module mns_cfg_scrub
         last_r                                  <= '0;
         last_r[SCRUB_LAST_VALID]                <= 1'b1;
         last_r[SCRUB_LAST_DOUBLE]               <= report_double;
+        last_r[SCRUB_LAST_EGRESS]               <= egress_r;
         last_r[SCRUB_LAST_MODULE_LSB+:MODULE_W] <= report_owner;
         last_r[SCRUB_LAST_STAGE_LSB+:STAGE_W]   <= stage_r;
         last_r[SCRUB_LAST_CLASS_LSB+:4]         <= report_class;
@@ -499,6 +622,11 @@ module mns_cfg_scrub
         o_read_value[SCRUB_STATUS_OWNER] = state_r == S_OWNER_REQUEST || state_r == S_OWNER_WAIT;
         o_read_value[SCRUB_STATUS_CLASS_LSB+:4] = class_r;
         o_read_value[SCRUB_STATUS_STAGE_LSB+:STAGE_W] = stage_r;
+        o_read_value[SCRUB_STATUS_EGRESS] = egress_r;
+      end
+      REG_SCRUB_EGRESS_SELECT: begin
+        o_read_value[N_SCRUB_CLASSES-1:FIRST_EGRESS_CLASS] = egress_class_select_r;
+        o_read_value[16+:N_EGRESS_STAGES] = egress_stage_select_r;
       end
       REG_SCRUB_PASS_COUNT:  o_read_value = pass_count_r;
       REG_SCRUB_PASS_CYCLES: o_read_value = pass_cycles_r;
@@ -512,20 +640,34 @@ module mns_cfg_scrub
             o_read_value = uncorrectable_count_r[index];
           end
         end
+        for (int index = FIRST_EGRESS_CLASS; index < N_SCRUB_CLASSES; index++) begin
+          if ({i_read_addr, 2'b00} == REG_SCRUB_EGRESS_CORRECTED + AXIL_ADDR_W'(4 * index)) begin
+            o_read_value = egress_corrected_count_r[index];
+          end
+          if ({i_read_addr, 2'b00} == REG_SCRUB_EGRESS_UNCORRECTABLE + AXIL_ADDR_W'(4 * index)) begin
+            o_read_value = egress_uncorrectable_count_r[index];
+          end
+        end
       end
     endcase
   end
 
-  // Stateful slot, the ALU in bit 15 of the word index
+  // Stateful slot, the ALU in bit 15 of the word index or in bit 13 at egress
   always_comb begin
     o_slot       = '0;
     o_slot.op    = MAINT_SCRUB;
     o_slot.stage = stage_r;
-    o_slot.alu   = row_r[STATEFUL_ADDR_W];
-    o_slot.addr  = row_r[STATEFUL_ADDR_W-1:0];
+    if (egress_r) begin
+      o_slot.alu  = row_r[EGRESS_STATEFUL_ADDR_W];
+      o_slot.addr = STATEFUL_ADDR_W'(row_r[EGRESS_STATEFUL_ADDR_W-1:0]);
+    end else begin
+      o_slot.alu  = row_r[STATEFUL_ADDR_W];
+      o_slot.addr = row_r[STATEFUL_ADDR_W-1:0];
+    end
   end
 
   assign o_slot_valid    = state_r == S_SLOT;
+  assign o_slot_egress   = egress_r;
   assign o_scrub_req     = request_r;
   assign o_corrected     = corrected_r;
   assign o_double        = double_r;
