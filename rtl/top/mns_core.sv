@@ -364,6 +364,10 @@ module mns_core
       .o_init_done      (unit_init_done[4])
   );
 
+  // Egress maintenance slots have no egress pipeline to go to yet
+  logic   unused_egress_maint_valid;
+  maint_t unused_egress_maint;
+
   // Configuration controller
   mns_cfg #(
       .N_ECC_SOURCES (N_ECC_SOURCES),
@@ -402,8 +406,8 @@ module mns_core
       .o_maint_valid          (maint_valid),
       .o_maint                (maint),
       .i_maint_ready          (maint_ready),
-      .o_egress_maint_valid   (),
-      .o_egress_maint         (),
+      .o_egress_maint_valid   (unused_egress_maint_valid),
+      .o_egress_maint         (unused_egress_maint),
       .i_egress_maint_ready   (1'b1),
       .o_scrub_req            (scrub_req),
       .i_scrub_rsp            (scrub_rsp_r),
