@@ -2,10 +2,11 @@ Configuration controller
 ========================
 
 ``mns_cfg`` turns the management stream into row writes on the
-configuration bus, flips each module's active bank on commit, drives drop
-mode, and serves the AXI4-Lite registers, the per-module counters, the
-interrupt and the ECC log. It also sweeps its own counter RAMs after reset
-and combines the init flags of every unit into ``o_init_done``.
+configuration bus for both pipelines, flips each module's active bank on
+commit, counts each module's packets per bank, drives drop mode, and serves
+the AXI4-Lite registers, the per-module counters, the interrupt and the ECC
+log. It also sweeps its own counter RAMs after reset and combines the init
+flags of every unit into ``o_init_done``.
 
 The unit is split into these files in ``rtl/cfg/``:
 
@@ -22,6 +23,9 @@ The unit is split into these files in ``rtl/cfg/``:
    * - ``mns_cfg_sequencer.sv``
      - configuration bus, maintenance slots, commit, drop mode, sync,
        error injection
+   * - ``mns_cfg_banks.sv``
+     - bank counts, commit done, held and refused records, egress stateful
+       writes
    * - ``mns_cfg_regs.sv``
      - AXI4-Lite slave and register map
    * - ``mns_cfg_counters.sv``, ``mns_cfg_counter_bank.sv``
@@ -79,6 +83,21 @@ Ports
    * - ``o_maint_valid``, ``o_maint``, ``i_maint_ready``
      - ``maint_t``
      - stateful writes for ingress to insert as maintenance slots
+   * - ``o_egress_maint_valid``, ``o_egress_maint``,
+       ``i_egress_maint_ready``
+     - ``maint_t``
+     - egress stateful writes and scrub reads for ``mns_egress`` to insert
+       as egress maintenance slots
+   * - ``i_bank_enter``
+     - ``bank_ev_t``
+     - ingress launch of a packet that is not dropped at launch
+   * - ``i_bank_leave_ingress``
+     - ``bank_ev_t``
+     - release request of the ingress deparser, with the packet's module
+       and bank
+   * - ``i_bank_leave_egress``
+     - ``bank_ev_t``
+     - landing of an egress header, from ``mns_landing``
    * - ``i_rx_event``, ``i_tx_event``
      - ``count_ev_t``
      - one received or transmitted frame and its length
@@ -88,6 +107,10 @@ Ports
    * - ``i_drop_event_pipe``
      - ``drop_ev_t``
      - a drop after launch (reasons 12 to 17)
+   * - ``i_drop_event_egress``
+     - ``drop_ev_t``
+     - a drop at the egress launch or in the egress pipeline (reasons 3
+       and 12 to 16)
    * - ``i_ecc``
      - ``ecc_ev_t [N_ECC_SOURCES-1:0]``
      - ECC reports of the units
@@ -129,12 +152,15 @@ word carries ``tuser`` set, and the last word of the record carries
    * - 59:52
      - resource
      - ``cfg_res_t`` code of the table written
-   * - 51:48
+   * - 51:49
      - zero
      - must be zero
+   * - 48
+     - egress select
+     - 1: resource, stage and index name an egress table
    * - 47:45
      - stage
-     - stage of a stage resource
+     - stage of a stage resource, 0 to 3 with the egress select
    * - 44:39
      - module
      - module ID, 0 to 32
@@ -158,17 +184,19 @@ Data word ``k`` holds row bits ``[64k+63:64k]``. Missing words are zero, so
 ``o_cfg.data`` carries the concatenated words and zero above them. A unit
 ignores data bits beyond the width of its row.
 
-Resource, stage, bank and index are used by writes only. Commit, drop mode
-on and drop mode off use the module field, and sync uses nothing. The
-controller ignores the unused fields of these control records, but still
-checks the module number, the zero fields and the length of every record.
+Resource, egress select, stage, bank and index are used by writes only.
+Commit, drop mode on and drop mode off use the module field and act on
+both pipelines, and sync uses nothing. The controller ignores the unused
+fields of these control records, but still checks the module number, the
+zero fields and the length of every record.
 
 Writes
 ------
 
 A write record leaves as one ``cfg_wr_t`` on ``o_cfg`` with ``valid`` set
 for exactly one cycle. ``res``, ``stage``, ``module_id``, ``bank`` and
-``index`` are copied from the header and ``data`` holds the record's words.
+``index`` are copied from the header, ``egress`` is the egress select and
+``data`` holds the record's words.
 The bus is registered in ``mns_cfg`` and once more in every unit, which
 writes its RAM in the following cycle. A write on ``o_cfg`` in cycle ``t``
 is therefore in the RAM from cycle ``t + 2``.
@@ -195,9 +223,14 @@ accepts it. Ingress inserts it into the pipeline as a maintenance slot.
    * - ``inject_single``, ``inject_double``
      - error injection, as for the bus
 
-Only one maintenance slot is outstanding. A second stateful write waits in
-the decoder until the first one has been accepted, and the stream waits
-behind it. Other writes do not wait for the maintenance port.
+A write to ``RES_STATEFUL`` with the egress select goes the same way to
+``o_egress_maint``, with ``alu`` from index bit 13 and ``addr`` from index
+bits 12:0, and ``mns_egress`` inserts it among the egress launches.
+
+Each port has at most one maintenance slot outstanding. A second stateful
+write for the same port waits until the first one has been accepted, and
+the stream waits behind it. Other writes do not wait for a maintenance
+port.
 
 Records are issued in the order they arrive, at most one per cycle. A
 record of ``n`` data words occupies the stream for ``n + 1`` cycles, and
@@ -216,33 +249,67 @@ the deparser, with the ingress latency added as margin for the sample:
               + 8 * STAGE_LATENCY + DEPARSER_LATENCY
               = 2 + 5 + 11 + 80 + 7 = 105 cycles
 
+A packet uses the bank sampled at its ingress launch in both pipelines, so
+a commit must also wait for packets that sit in a queue or in the egress
+pipeline. The controller counts them per module and bank in 14-bit
+counters that are zero after reset. A count rises with ``i_bank_enter`` and
+falls with ``i_bank_leave_ingress`` or ``i_bank_leave_egress``. Events on
+all three ports in one cycle all apply, also for the same module and bank.
+
 A commit waits until every earlier bus write is in its RAM and every
-earlier stateful write has been accepted and has had ``PIPE_DRAIN`` cycles
-to pass the stages. It then flips ``o_active_bank[module]``. Ingress
-samples the bit for each packet, so the flip falls between two packets of
-the module. Commit done is posted ``PIPE_DRAIN`` cycles after the flip,
-when the last packet on the old bank has left the deparser. It sets the
+earlier stateful write of either pipeline has been accepted and has had
+``PIPE_DRAIN`` cycles to pass the stages. It then flips
+``o_active_bank[module]``. Ingress samples the bit for each packet, so the
+flip falls between two packets of the module. Commit done is posted in
+cycle
+
+.. code-block:: text
+
+   D = max(F + PIPE_DRAIN, X + 2)
+
+where ``F`` is the flip and ``X`` is the cycle in which the event that
+empties the old bank's count is on its port. A module with nothing counted
+on the old bank sees commit done in ``F + 105``. Commit done sets the
 module's ``COMMIT_DONE`` flag and the commit-done interrupt cause, and
 clears its ``COMMIT_PENDING`` flag.
 
-While a commit is pending, a write record whose module and bank fields
-name the module's old bank is held, and the stream waits behind it. The
-hold applies to every resource, so software can also protect a partition
-that is still in use by labelling its writes with the old bank. Writes to
-the new bank, and records for other modules, pass. A second commit of the
-same module waits for the first commit done. Commits of different modules
-overlap.
+These records are held, and the stream waits behind them:
 
-Drop mode on sets ``o_drop_mode[module]``, and ingress drops the module's
-new packets as module reloading. The controller then holds every later
+* a write, of either pipeline and any resource, whose module and bank
+  fields name the module's old bank while its commit is pending. Software
+  can therefore also protect a partition that is still in use by labelling
+  its writes with the old bank. Writes to the new bank, and records for
+  other modules, pass,
+* a second commit of a module whose first commit is pending. Commits of
+  different modules overlap,
+* drop mode off, until both counts of the module are zero,
+* a sync while any commit is pending.
+
+A held record waits at most ``BANK_HOLD_LIMIT`` cycles (register 0x006C,
+4,096 after reset). Let ``w`` be the first cycle in which nothing but the
+hold keeps the record back. In each cycle ``c`` from ``w`` on, the record
+is issued if what it waits for happened before ``c``, refused if
+``c - w >= BANK_HOLD_LIMIT``, and otherwise waits. A count emptied in
+cycle ``X`` counts as zero from ``X + 2``, so commit done in
+``w + BANK_HOLD_LIMIT - 1`` still issues a held write and commit done in
+``w + BANK_HOLD_LIMIT`` comes too late. A refused record has no effect. It
+is logged like a malformed record with cause 12, and the next record may be
+issued in ``c + 1``, so one module whose packets cannot leave does not stall
+the stream for the others. The limit is read in every cycle, and a new
+value also applies to a record that already waits.
+
+Drop mode on sets ``o_drop_mode[module]``. Ingress drops the module's new
+packets as module reloading, and the egress launch drops every packet of
+the module, also those queued before. The controller then holds every later
 record for ``PIPE_DRAIN`` cycles, so that the module's packets already in
-the pipeline drain first. Drop mode on for a module that is already in
-drop mode starts the drain again. Drop mode off clears the bit at once.
+the pipelines drain first. Drop mode on for a module that is already in
+drop mode starts the drain again. Drop mode off waits until the module has
+no packet counted in either bank and then clears the bit.
 
 Sync waits until every earlier record has taken effect, which includes bus
-writes, accepted stateful writes and their drain, pending commits and a
-drop-mode drain. It then increments ``SYNC_COUNT`` and sets the sync
-interrupt cause.
+writes, accepted stateful writes of both pipelines and their drain, pending
+commits and a drop-mode drain. It then increments ``SYNC_COUNT`` and sets
+the sync interrupt cause.
 
 Timing
 ------
@@ -260,14 +327,22 @@ port.
    * - bus write on ``o_cfg`` in cycle ``t``
      - RAM holds the row from ``t + 2``. A commit that follows flips
        ``o_active_bank`` no earlier than ``t + 3``
-   * - maintenance handshake in cycle ``h``
+   * - maintenance handshake of either port in cycle ``h``
      - a commit that follows flips no earlier than ``h + 107``, and a sync
-       that follows increments ``SYNC_COUNT`` no earlier than ``h + 107``
-   * - ``o_active_bank`` changes in cycle ``F``
-     - ``COMMIT_DONE`` flag and interrupt status set in cycle ``F + 105``.
-       A held write to the old bank is issued no earlier than ``F + 106``,
-       and equal to it when it was waiting. A second commit of the module
-       flips no earlier than ``F + 106``
+       that follows increments ``SYNC_COUNT`` no earlier than ``h + 107``.
+       Both are equal to it when they were waiting
+   * - ``o_active_bank`` changes in cycle ``F``, the old bank's count is
+       emptied by an event in cycle ``X``
+     - ``COMMIT_DONE`` flag and interrupt status set in cycle
+       ``D = max(F + 105, X + 2)``. A held write to the old bank is issued
+       no earlier than ``D + 1``, and equal to it when it was waiting. A
+       second commit of the module flips no earlier than ``D + 1``
+   * - both counts of a module emptied by an event in cycle ``X``
+     - a waiting drop mode off clears ``o_drop_mode`` in ``X + 3``, or
+       later when the drain after drop mode on still runs
+   * - a held record, ``w`` as above
+     - issued in ``w + BANK_HOLD_LIMIT`` at the latest, or refused in that
+       cycle
    * - ``o_drop_mode`` set in cycle ``D``
      - the next record is issued no earlier than ``D + 106``, and equal to
        it when it was waiting
@@ -327,10 +402,26 @@ set. When a header word fails several checks, the lowest code is logged.
    * - 10
      - a word without start where a header word is expected
      - that word
+   * - 11
+     - egress select on a stage resource (0x20 to 0x28) with a stage above
+       3
+     - header
+   * - 12
+     - a held record reached ``BANK_HOLD_LIMIT`` (bank busy)
+     - header of the refused record
 
-The stage field is three bits wide, so a stage above 7 cannot be encoded.
-The resource depths are those of :doc:`interface`. ``RES_STATEFUL`` has
-65,536 rows (index bit 15 selects the ALU), so every index is valid for it.
+Codes 1 to 6 are checked on the header word first, then the framing of the
+header word (7, 8), then code 11, so a header with several faults logs the
+lowest code. The stage field is three bits wide, so a stage above 7 cannot
+be encoded. The resource depths are those of :doc:`interface`, with the
+egress table under the egress select and code 4 for a code that has no
+egress table. ``RES_STATEFUL`` has 65,536 ingress rows (index bit 15 selects
+the ALU) and 16,384 egress rows (index bit 13 selects the ALU).
+
+A refused record (code 12) is counted, logged and raises the record-error
+cause like a malformed one. When the decoder logs a malformed record in
+the cycle of a refusal, both are counted and the malformed one is logged,
+because it came later in the stream.
 
 After a malformed record the decoder discards words without logging them
 until the next word with start set, which opens a new record. A start word
@@ -352,11 +443,12 @@ opens a record as usual.
 Error injection
 ---------------
 
-``ERR_INJECT`` selects a resource code, a stage and a single-bit or
-double-bit error, and its arm bit enables it. The next write record whose
-resource and stage fields both match carries ``inject_single`` or
-``inject_double`` on ``o_cfg`` (or on ``o_maint`` for a stateful write),
-and the arm bit clears in the same cycle. The stage field of the record is
+``ERR_INJECT`` selects a resource code, a stage, the egress select and a
+single-bit or double-bit error, and its arm bit enables it. The next write
+record whose resource, stage and egress select all match carries
+``inject_single`` or ``inject_double`` on ``o_cfg`` (or on ``o_maint`` or
+``o_egress_maint`` for a stateful write), and the arm bit clears in the
+same cycle. The stage field of the record is
 compared for every resource, so for a resource outside the stages you set
 the injection stage to the stage field that the record carries, normally
 0. When both error kinds are selected, only ``inject_double`` is driven.
@@ -366,16 +458,18 @@ leaves it armed.
 Counters
 --------
 
-Each module has 21 counters of 64 bits: received packets and bytes,
-transmitted packets and bytes, and dropped packets for each reason 1 to 17.
-They count from zero after reset and wrap at 2^64. Their register addresses
-are given in :doc:`registers`.
+Each module has 27 counters of 64 bits: received packets and bytes,
+transmitted packets and bytes, dropped packets for each reason 1 to 17, and
+egress drops for reasons 3 and 12 to 16 (891 counters in all). They count
+from zero after reset and wrap at 2^64. Their register addresses are given
+in :doc:`registers`.
 
-The counters sit in four RAMs, one per event port, so each port updates
+The counters sit in five RAMs, one per event port, so each port updates
 one counter row per cycle without arbitration. The received and the
 transmitted RAM hold packets and bytes of a module in one 128-bit row. The
-ingress drop RAM has a row per module and reason 1 to 11, and the pipeline
-drop RAM a row per module and reason 12 to 17.
+ingress drop RAM has a row per module and reason 1 to 11, the pipeline
+drop RAM a row per module and reason 12 to 17, and the egress drop RAM a
+row per module for reason 3 and reasons 12 to 16.
 
 .. list-table::
    :header-rows: 1
@@ -399,6 +493,11 @@ drop RAM a row per module and reason 12 to 17.
    * - pipeline drops
      - 198
      - ``module * 6 + reason - 12``
+     - 64
+   * - egress drops
+     - 198
+     - ``module * 6``, and ``module * 6 + reason - 11`` for reasons 12 to
+       16
      - 64
 
 Events are registered at the port. The update pipeline reads the row in
@@ -447,6 +546,15 @@ unit on the scrub bus and a stateful word to ingress as a maintenance
 slot, waits for the result, and then moves to the next row. It starts
 when ``SCRUB_CONTROL.ENABLE`` is set and ``o_init_done`` is high.
 
+A pass walks the ingress classes selected by ``SCRUB_SELECT`` and then the
+egress classes 1 to 9 selected by ``SCRUB_EGRESS_SELECT``, in code order, a
+stage class once for each selected egress stage from 0 to 3.
+``SCRUB_ROW_LIMIT`` applies to both. An egress row goes out with
+``scrub_req_t.egress`` set, and an egress stateful word goes to
+``mns_egress`` as a slot on ``o_egress_maint`` with the ALU in row bit 13.
+Its result is a report from that egress stage (``ram`` ``0xC7 + 8 * s``).
+When no egress class is selected, the pass ends with the ingress walk.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -470,16 +578,19 @@ when ``SCRUB_CONTROL.ENABLE`` is set and ``o_init_done`` is high.
    * - end of a pass
      - the cycle after the result of the last row
 
-A stateful configuration write has priority on ``o_maint``. When one
-arrives while a scrub slot is offered and not yet taken, the write takes
-the port in the same cycle and the scrub slot is offered again after it,
-so ``o_maint_valid`` never drops while a slot waits.
+A stateful configuration write has priority on the maintenance port of its
+pipeline. When one arrives while a scrub slot is offered on that port and
+not yet taken, the write takes the port in the same cycle and the scrub
+slot is offered again after it, so the valid never drops while a slot
+waits.
 
 When a result shows an error in a row of classes 7 to 9, the scrubber
 looks up the owner. It reads the segment entries of the stage on the
 scrub bus in the order module 0 bank 0, module 0 bank 1, module 1 bank 0
 and so on, compares each corrected entry with the row, and stops at the
-first that holds it, or after the last with module 32. The walk waits
+first that holds it, or after the last with module 32. For an egress row
+it reads the egress segment entries of the same egress stage, with the
+egress field widths and sizes. The walk waits
 during the lookup, and ``SCRUB_STATUS.OWNER`` is set. The owner of the
 other classes follows from the row.
 
@@ -492,15 +603,17 @@ double-bit error is passed over and not counted by the lookup, since the
 walk counts it every pass in which it reads the entry.
 
 The result then updates the registers of :doc:`registers`: the class
-counter, ``SCRUB_LAST``, and for a double-bit error the owner's
-``ECC_DOUBLE`` flag. A correction adds 1 to ``ECC_CORRECTED``. Reports
+counter (``SCRUB_EGRESS_CORRECTED`` or ``SCRUB_EGRESS_UNCORRECTABLE`` for
+an egress row), ``SCRUB_LAST`` with its ``EGRESS`` bit, and for a
+double-bit error the owner's ``ECC_DOUBLE`` flag. A correction adds 1 to ``ECC_CORRECTED``. Reports
 on ``i_ecc`` that are stateful scrub results are handled here and are
 not counted or logged by the ECC logic of `Interrupts and ECC`_.
 
 Clearing ``SCRUB_CONTROL.ENABLE`` stops the walk once the row in flight
 has its result, which includes its owner lookup. Setting it again starts
-a new pass at the first row. A change of ``SCRUB_SELECT`` or
-``SCRUB_ROW_LIMIT`` takes effect at the next row the walk moves to.
+a new pass at the first row. A change of ``SCRUB_SELECT``,
+``SCRUB_EGRESS_SELECT`` or ``SCRUB_ROW_LIMIT`` takes effect at the next row
+the walk moves to.
 
 Init and reset
 --------------
@@ -517,10 +630,11 @@ reset and answers during the sweep. Counter reads return zero until the
 sweep has finished.
 
 Reset returns every module to bank 0 with drop mode off, clears every
-pending commit, drain and maintenance slot, zeroes the counters, the
-interrupt state and the logs, disarms error injection and disables every
-interrupt. It also stops the scrubber and returns its registers to their
-reset values.
+pending commit, drain and maintenance slot of both ports, zeroes the bank
+counts, the counters, the interrupt state and the logs, returns
+``BANK_HOLD_LIMIT`` to 4,096, disarms error injection and disables every
+interrupt. It also stops the scrubber and returns its registers, with
+``SCRUB_EGRESS_SELECT``, to their reset values.
 
 Verification
 ------------
@@ -580,7 +694,7 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
      - events on every port in every cycle with reads interleaved, each
        read checked against the model at its accept cycle, the latched
        high word, the carry into the high word and the 64-bit wrap (from
-       preset values), ignored events, all 693 counters at the end
+       preset values), ignored events, all 891 counters at the end
    * - ``test_reset_mid_traffic``
      - reset with records, events and reads in flight, reset values after
        it, traffic resumed
@@ -611,11 +725,52 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
        pass from its first word
    * - ``test_scrub_stop_and_restart``
      - clearing the enable stops the walk, setting it starts at row 0
+   * - ``test_scrub_egress_walk_and_owners``
+     - ingress and egress classes in one pass, ``SCRUB_STATUS.EGRESS``
+       during the egress walk, owners from the egress segment entries of
+       the same egress stage (an ingress entry that would hold the row is
+       not read), the egress class counters and ``SCRUB_LAST.EGRESS``
+   * - ``test_scrub_egress_stateful_words``
+     - egress scrub slots on the egress port with the ALU in bit 13, an
+       egress stateful write taking the port from a waiting slot, results
+       from egress stage reports, owners of egress stateful words
+   * - ``test_egress_records`` (``egress_tb.py``)
+     - random egress writes to every egress resource among ingress writes,
+       egress and ingress stateful writes with both ports throttled,
+       commit, drop mode and sync with the egress select set
+   * - ``test_egress_malformed_records``
+     - reserved bits 51:49, codes without an egress table, every egress
+       depth, stages 4 and 7 on every stage resource, lower codes ahead of
+       code 11, stage fields that are not limited
+   * - ``test_egress_stateful_port``
+     - one egress stateful write outstanding with the stream waiting
+       behind it, a commit flipping exactly 107 cycles and a sync raising
+       its interrupt exactly 109 cycles after the last egress handshake
+   * - ``test_egress_injection``
+     - ``ERR_INJECT.EGRESS`` marks only the selected pipeline's write, on
+       the bus and on both maintenance ports
+   * - ``test_commit_done_waits_for_counts``
+     - commit done and the held write with the old bank emptied before,
+       in ``F + 103``, in ``F + 104`` and long after the drain, rises and
+       falls in one cycle, packets of the new bank and of another module,
+       ``STATUS.BUSY`` and ``COMMIT_PENDING`` during the wait
+   * - ``test_hold_limit_cycle_rule``
+     - a held write issued when commit done comes in ``w + LIMIT - 1`` and
+       refused in ``w + LIMIT``, with ``w`` set by a drop-mode drain, the
+       log, count and interrupt of the refusal, and a record of another
+       module issued in the next cycle
+   * - ``test_held_records_refused``
+     - a second commit and a sync refused without effect while a record of
+       another module passes, drop mode off waiting for both counts, a
+       refused drop mode off, and a limit lowered while a record waits
 
 ``scrub_tb.py`` answers the scrub bus like the units, with errors and
-segment entries placed by each test, and checks against
-``scrub_walk`` and the owner rule in ``cfg_model.py``. It runs in its own
-simulation with flop counters (``test_scrub``). Both builds pass all 16
-tests of ``cfg_tb.py``, and the flop build passes the 7 scrubber tests.
+segment entries placed by each test, and checks against ``scrub_walk``,
+``egress_scrub_walk`` and the owner rules in ``cfg_model.py``. The tests
+of the ingress walk clear ``SCRUB_EGRESS_SELECT``. ``scrub_tb.py`` and
+``egress_tb.py`` each run in their own simulation with flop counters
+(``test_scrub``, ``test_egress``). Both builds pass all 16 tests of
+``cfg_tb.py``, the flop build passes the 9 scrubber tests and the 7 tests
+of ``egress_tb.py``.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.

@@ -201,12 +201,17 @@ the order they arrive.
    * - 59:52
      - resource
      - table written, see below. Ignored by other opcodes
-   * - 51:48
+   * - 51:49
      - 
      - zero
+   * - 48
+     - egress select
+     - 1: resource, stage and index name a table of the egress pipeline.
+       Ignored by other opcodes
    * - 47:45
      - stage
-     - match-action stage of a stage resource, otherwise ignored
+     - match-action stage of a stage resource (0 to 3 with the egress
+       select), otherwise ignored
    * - 44:39
      - module
      - module ID (0 to 32)
@@ -240,27 +245,41 @@ words are zero, and data bits beyond the row width are ignored.
    * - commit
      - waits until every earlier write has taken effect, then flips the
        module's active bank. Every packet of the module admitted from then
-       on uses the new bank. Commit done is posted once the last packet on
-       the old bank has left the pipeline, and a write to the old bank is
-       held until then
+       on uses the new bank in both pipelines. Commit done is posted once
+       the drain has passed and the last packet on the old bank has landed
+       at egress or been released by the ingress deparser, and a write of
+       either pipeline to the old bank is held until then
    * - drop mode on
      - from the next packet on, the module's packets are dropped as module
-       reloading. Later records wait until the module's packets in the
-       pipeline have drained
+       reloading at ingress, and every packet of the module is dropped at
+       the egress launch, also those queued before. Later records wait
+       until the module's packets in the pipeline have drained
    * - drop mode off
-     - ends drop mode
+     - waits until no packet of the module is counted in either bank, then
+       ends drop mode
    * - sync
      - waits until every earlier record has taken effect, then increments
        ``SYNC_COUNT`` and raises the sync interrupt
 
-A record is malformed when its opcode or resource is unknown, its module is
-above 32, its stage above 7, its length above 16, its length is not zero
-for commit, drop mode or sync, its index is at or above the resource's
-depth, a zero field is not zero, or its framing is wrong (a start word
-inside a record, or ``tlast`` not on the last word). A malformed record is
-discarded, counted in ``MGMT_ERROR_COUNT``, its header word is kept in
+A record is malformed when its opcode or resource is unknown (for a write
+with the egress select, a code without an egress table), its module is
+above 32, its length above 16, its length is not zero for commit, drop
+mode or sync, its index is at or above the resource's depth, a zero field
+is not zero, its framing is wrong (a start word inside a record, or
+``tlast`` not on the last word), or it has the egress select on a stage
+resource with a stage above 3 (cause 11). A malformed record is discarded,
+counted in ``MGMT_ERROR_COUNT``, its header word is kept in
 ``MGMT_ERROR_HEADER_LO`` and ``MGMT_ERROR_HEADER_HI`` with the cause in
-``MGMT_ERROR_CAUSE``, and the record-error interrupt is raised.
+``MGMT_ERROR_CAUSE``, and the record-error interrupt is raised. The codes
+are listed in :doc:`cfg`.
+
+A write to a module's old bank while its commit is pending, a second
+commit of that module, a drop mode off while the module still has packets
+counted, and a sync while any commit is pending are held, and the stream
+waits behind them. A held record that waits ``BANK_HOLD_LIMIT`` cycles is
+refused: it has no effect and is counted and logged like a malformed
+record with cause 12 (bank busy). The exact cycle rule is given in
+:doc:`cfg`.
 
 Resources
 ---------
@@ -373,6 +392,71 @@ Resources
      - 1
      - overlay
      - :doc:`rows/deparser`
+
+With the egress select set, these resources exist. Each has the row layout
+of the ingress resource of the same code, except the egress enable and the
+egress segment entry, which are given in :doc:`egress_pipeline`. Any other
+code is malformed with cause 4.
+
+.. list-table:: Egress resources
+   :header-rows: 1
+
+   * - code
+     - resource
+     - depth
+     - kind
+   * - 0x04
+     - egress enable
+     - 1
+     - overlay
+   * - 0x10
+     - parser state
+     - 16
+     - overlay
+   * - 0x11
+     - parser transition
+     - 32
+     - overlay
+   * - 0x20
+     - key extractor
+     - 1
+     - overlay, per egress stage
+   * - 0x21
+     - key mask
+     - 1
+     - overlay, per egress stage
+   * - 0x22
+     - segment entry
+     - 1
+     - overlay, per egress stage
+   * - 0x23
+     - VLIW row
+     - 16
+     - overlay, per egress stage
+   * - 0x24
+     - exact bucket row, ``way * 256 + bucket``
+     - 512
+     - partitioned, per egress stage
+   * - 0x25
+     - stash entry
+     - 16
+     - partitioned, per egress stage
+   * - 0x26
+     - ternary entry
+     - 64
+     - partitioned, per egress stage
+   * - 0x27
+     - action row
+     - 2,128
+     - partitioned, per egress stage
+   * - 0x28
+     - stateful word, ``alu * 8192 + word``
+     - 16,384
+     - partitioned, per egress stage
+   * - 0x30
+     - deparser program
+     - 1
+     - overlay
 
 An overlay row is addressed by module and bank, and a packet reads the
 row of its own module and of the bank sampled when it was admitted. A
@@ -821,5 +905,6 @@ Registers
 ---------
 
 The AXI4-Lite register map, with the counters and interrupt causes, is
-given in :doc:`registers`. The C header ``sw/mns_regs.h`` carries the same
-offsets and fields.
+given in :doc:`registers`. It includes ``BANK_HOLD_LIMIT``, the egress
+scrub registers and the egress drop counters, and the counters end at
+0x30D7. The C header ``sw/mns_regs.h`` carries the same offsets and fields.

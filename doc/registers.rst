@@ -170,6 +170,13 @@ Register map
      - RO
      - 0
      - bit 0: a commit of module 32 waits for commit done
+   * - 0x006C
+     - ``BANK_HOLD_LIMIT``
+     - RW
+     - 0x00001000
+     - cycles a held record may wait before it is refused, in 19:0. The
+       controller reads it in every cycle, so a new value also applies to
+       a record that already waits
    * - 0x0080
      - ``SCRUB_CONTROL``
      - RW
@@ -211,6 +218,11 @@ Register map
      - RO
      - 0
      - location of the last error found by the scrubber, see below
+   * - 0x00A0
+     - ``SCRUB_EGRESS_SELECT``
+     - RW
+     - 0x000F03FE
+     - egress RAM classes and egress stages walked, see below
    * - 0x0100 + 4 * ``c``
      - ``SCRUB_CORRECTED``
      - RO
@@ -223,14 +235,27 @@ Register map
      - 0
      - double-bit errors found by the scrubber in RAM class ``c`` (0 to 9),
        wraps at 2^32
-   * - 0x1000 to 0x30A7
+   * - 0x0180 + 4 * ``c``
+     - ``SCRUB_EGRESS_CORRECTED``
+     - RO
+     - 0
+     - single-bit errors found and corrected by the scrubber in egress
+       class ``c`` (1 to 9), wraps at 2^32
+   * - 0x01C0 + 4 * ``c``
+     - ``SCRUB_EGRESS_UNCORRECTABLE``
+     - RO
+     - 0
+     - double-bit errors found by the scrubber in egress class ``c`` (1 to
+       9), wraps at 2^32
+   * - 0x1000 to 0x30D7
      - counters
      - RO
      - 0
      - 64-bit counters, see below
 
-Unused bits read as zero. The buffer registers show the buffer's outputs
-one cycle late and have no reset value of their own.
+Offsets 0x0180 and 0x01C0 (egress class 0) are not in the map. Unused bits
+read as zero. The buffer registers show the buffer's outputs one cycle late
+and have no reset value of their own.
 
 Fields
 ------
@@ -258,9 +283,10 @@ Fields
    * - 1
      - ``BUSY``
      - a record is being received or waits, or an issued record has not
-       yet taken effect (bus settle, maintenance slot and its drain,
-       pending commit, drop-mode drain). It is 0 when everything accepted
-       so far has taken effect
+       yet taken effect (bus settle, maintenance slot of either pipeline
+       and its drain, pending commit including its wait for the old bank's
+       packets, drop-mode drain). It is 0 when everything accepted so far
+       has taken effect
 
 .. list-table:: ``IRQ_STATUS`` and ``IRQ_ENABLE``
    :header-rows: 1
@@ -279,7 +305,7 @@ Fields
      - a single-bit error report
    * - 3
      - ``MGMT_ERROR``
-     - a malformed management record
+     - a malformed or refused management record
    * - 4
      - ``SYNC``
      - a completed sync record
@@ -298,7 +324,9 @@ Fields
      - row of the RAM
    * - 23:16
      - ``RAM``
-     - RAM identifier of the reporting unit
+     - RAM identifier of the reporting unit. Bit 7 is set for an egress
+       RAM (0x90, 0x91, 0xB0 and ``0xC0 + 8 * s + k`` for egress stage
+       ``s``)
    * - 29:24
      - ``MODULE``
      - module of the packet
@@ -321,6 +349,9 @@ Fields
    * - 10:8
      - ``STAGE``
      - stage field of the write to mark
+   * - 11
+     - ``EGRESS``
+     - egress select of the write to mark
    * - 16
      - ``SINGLE``
      - flip bit 0 of the stored code word (``inject_single``)
@@ -330,7 +361,7 @@ Fields
    * - 31
      - ``ARM``
      - written 1 to arm. Hardware clears it when a write record with
-       matching resource and stage has been marked
+       matching resource, stage and egress select has been marked
 
 .. list-table:: ``SCRUB_CONTROL``
    :header-rows: 1
@@ -375,6 +406,22 @@ Fields
    * - 22:20
      - ``STAGE``
      - stage of the row being read
+   * - 23
+     - ``EGRESS``
+     - the row being read is in an egress RAM
+
+.. list-table:: ``SCRUB_EGRESS_SELECT``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 9:1
+     - ``CLASS``
+     - bit ``c`` walks egress RAM class ``c``
+   * - 19:16
+     - ``STAGE``
+     - bit ``s`` walks the stage classes (3 to 9) of egress stage ``s``
 
 .. list-table:: ``SCRUB_LAST``
    :header-rows: 1
@@ -384,7 +431,8 @@ Fields
      - meaning
    * - 15:0
      - ``ROW``
-     - row of the RAM, or the stateful word index (bit 15 is the ALU)
+     - row of the RAM, or the stateful word index (bit 15 is the ALU, bit
+       13 in an egress stage)
    * - 19:16
      - ``CLASS``
      - RAM class
@@ -397,6 +445,9 @@ Fields
    * - 29
      - ``DOUBLE``
      - 1 for a double-bit error, 0 for a corrected single-bit error
+   * - 30
+     - ``EGRESS``
+     - the row is in an egress RAM
    * - 31
      - ``VALID``
      - the scrubber has found an error since reset
@@ -409,7 +460,7 @@ Counter ``index`` of module ``m`` is at::
    0x1000 + m * 0x100 + index * 8
 
 with the low word at that address and the high word 4 bytes above it.
-Module 32 ends at 0x30A7. Indices 21 to 31 of each module are unmapped.
+Module 32 ends at 0x30D7. Indices 27 to 31 of each module are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -426,6 +477,10 @@ Module 32 ends at 0x30A7. Indices 21 to 31 of each module are unmapped.
      - transmitted bytes
    * - 3 + ``r``
      - packets dropped with reason ``r`` (1 to 17, see :doc:`interface`)
+   * - 21
+     - packets dropped at the egress launch as module reloading (reason 3)
+   * - 10 + ``r``
+     - packets dropped in the egress pipeline with reason ``r`` (12 to 16)
 
 Counters are 64 bits wide and wrap at 2^64. Reading the low word returns
 bits 31:0 and latches bits 63:32. A read of any high-word address returns
@@ -460,12 +515,12 @@ that hold one bit or one counter block per module change.
      - bit 0 for module 32
      - read as zero, and a write of 1 clears nothing
    * - counters
-     - modules 0 to 32, 0x1000 to 0x30A7
-     - modules 0 to 2, 0x1000 to 0x12A7
+     - modules 0 to 32, 0x1000 to 0x30D7
+     - modules 0 to 2, 0x1000 to 0x12D7
 
 At the reduced sizes a counter offset of module 3 or above (0x1300 to
-0x30A7) is unmapped and gets ``SLVERR``. The scrubber walks the rows that
+0x30D7) is unmapped and gets ``SLVERR``. The scrubber walks the rows that
 the reduced RAMs hold, so ``SCRUB_LAST`` and the row limit name rows within
 them (6 overlay rows, 96 VLIW rows, 512 bucket rows, 1,030 action rows and
-1,024 words of each stateful array). The header ``sw/mns_regs.h`` gives the
-full-size map.
+1,024 words of each stateful array). The egress RAMs hold the same rows at
+the reduced sizes. The header ``sw/mns_regs.h`` gives the full-size map.
