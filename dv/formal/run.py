@@ -132,6 +132,29 @@ PROOFS = [
         covers=("cover",),
     ),
     Proof(
+        name="egress_launch",
+        sources=[
+            "common/mns_ram_1r1w.sv",
+            "common/mns_fifo.sv",
+            "egress/mns_egress_pkg.sv",
+            "egress/mns_egress_queues.sv",
+            "egress/mns_egress_dwrr.sv",
+            "egress/mns_egress_credits.sv",
+            "egress/mns_egress.sv",
+        ],
+        # The NIC output with 4 landing slots, as many as its issue FIFO holds
+        tasks={
+            "slots4": {
+                "N_MODULES": 2,
+                "ROW_W": 1,
+                "BANK_ROWS": 2,
+                "N_CELLS": 8,
+                "LANDING_SLOTS": 4,
+                "LANDING_SLOT_W": 2,
+            },
+        },
+    ),
+    Proof(
         name="overlay_bank",
         sources=[
             "common/mns_fifo.sv",

@@ -1,0 +1,36 @@
+// Egress launch checker binding
+
+bind mns_egress mns_egress_launch_check #(
+    .N_OUTPUTS(N_OUTPUTS)
+) u_launch_check (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_enq_valid  (i_enq_valid),
+    .i_enq        (i_enq),
+    .i_read_valid (o_read_valid),
+    .i_read_cell  (o_read_cell),
+    .i_read_module(o_read_module),
+    .i_read_ready (i_read_ready),
+    .i_ahead      (o_ahead),
+    .i_side       (o_side),
+    .i_slot_free  (i_slot_free)
+`ifdef FORMAL,
+    .i_deq_valid  (deq_valid[0]),
+    .i_deq_queue  (deq_queue[0]),
+    .i_deq_entry  (g_output[0].deq_entry),
+    .i_free       (g_output[0].free_r),
+    .i_ring       (g_output[0].ring_r),
+    .i_fifo_data  (g_output[0].u_issue.data_r),
+    .i_fifo_read  (g_output[0].u_issue.rd_ptr_r),
+    .i_fifo_write (g_output[0].u_issue.wr_ptr_r),
+    .i_fifo_count (g_output[0].u_issue.count_r),
+    .i_fifo_full  (g_output[0].u_issue.full_r),
+    .i_fifo_empty (g_output[0].u_issue.empty_r),
+    .i_cand_valid (cand_valid_r),
+    .i_cand       (cand_r),
+    .i_cand_output(cand_output_r[0]),
+    .i_s1_valid   (s1_valid_r),
+    .i_s1         (s1_issue_r),
+    .i_s1_output  (s1_output_r[0])
+`endif
+);

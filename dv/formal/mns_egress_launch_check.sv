@@ -1,0 +1,333 @@
+// Egress launch checker
+
+module mns_egress_launch_check
+  import mns_pkg::*;
+  import mns_egress_pkg::*;
+#(
+    parameter int N_OUTPUTS = 1
+) (
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     i_enq_valid,
+    input enq_t                     i_enq,
+    input logic                     i_read_valid,
+    input cell_t                    i_read_cell,
+    input module_id_t               i_read_module,
+    input logic                     i_read_ready,
+    input ahead_t                   i_ahead,
+    input hv_side_t                 i_side,
+    input logic     [N_OUTPUTS-1:0] i_slot_free
+`ifdef FORMAL
+    ,
+    // Issue and launch state of output 0, read by the proof only
+    input logic                                   i_deq_valid,
+    input module_id_t                             i_deq_queue,
+    input entry_t                                 i_deq_entry,
+    input logic [$clog2(LANDING_SLOTS/N_OUTPUTS+1)-1:0] i_free,
+    input logic [$clog2(LANDING_SLOTS/N_OUTPUTS)-1:0]   i_ring,
+    input logic [$bits(issue_t)-1:0]              i_fifo_data  [ISSUE_FIFO_DEPTH],
+    input logic [$clog2(ISSUE_FIFO_DEPTH)-1:0]    i_fifo_read,
+    input logic [$clog2(ISSUE_FIFO_DEPTH)-1:0]    i_fifo_write,
+    input logic [$clog2(ISSUE_FIFO_DEPTH+1)-1:0]  i_fifo_count,
+    input logic                                   i_fifo_full,
+    input logic                                   i_fifo_empty,
+    input logic                                   i_cand_valid,
+    input issue_t                                 i_cand,
+    input logic                                   i_cand_output,
+    input logic                                   i_s1_valid,
+    input issue_t                                 i_s1,
+    input logic                                   i_s1_output
+`endif
+);
+
+  localparam int OUTPUT_SLOTS = LANDING_SLOTS / N_OUTPUTS;
+  localparam int RING_W = $clog2(OUTPUT_SLOTS);
+  localparam int HELD_W = $clog2(OUTPUT_SLOTS + 1);
+  localparam int LAUNCH_DELAY = 2;
+  localparam module_id_t OPERATOR_ID = MODULE_W'(OPERATOR_MODULE);
+
+  typedef logic [RING_W-1:0] ring_t;
+  typedef logic [HELD_W-1:0] held_t;
+
+  // Packet at a launch, followed to its sideband
+  typedef struct packed {
+    logic          valid;
+    module_id_t    module_id;
+    logic          bank;
+    port_t         out_port;
+    landing_slot_t slot;
+  } launch_t;
+
+  // Descriptor of each first header cell, from its enqueue to its launch
+  logic       [N_CELLS-1:0] live_r;
+  module_id_t               module_r   [N_CELLS];
+  logic                     bank_r     [N_CELLS];
+  port_t                    port_r     [N_CELLS];
+
+  // Slots of each output, launched and not yet freed, and the ring position of the next launch
+  held_t                    held_r     [N_OUTPUTS];
+  ring_t                    launch_ring_r [N_OUTPUTS];
+
+  logic                     launch;
+  launch_t                  launched;
+  launch_t                  delay_r    [1:LAUNCH_DELAY];
+  logic                     launch_rule;
+  logic                     ahead_rule;
+  logic                     side_rule;
+  logic                     slot_rule;
+  logic                     enq_rule;
+  logic       [N_OUTPUTS-1:0] free_rule;
+
+  function automatic landing_slot_t slot_of(input int out, input ring_t ring);
+    return LANDING_SLOT_W'(out * OUTPUT_SLOTS) + LANDING_SLOT_W'(ring);
+  endfunction
+
+  assign launch = i_read_valid && i_read_ready;
+
+  // Capture the packet at its launch
+  always_comb begin
+    launched = '0;
+    launched.valid = launch;
+    launched.module_id = module_r[i_read_cell];
+    launched.bank = bank_r[i_read_cell];
+    launched.out_port = port_r[i_read_cell];
+    for (int out = 0; out < N_OUTPUTS; out++) begin
+      if (32'(port_r[i_read_cell]) == out) begin
+        launched.slot = slot_of(out, launch_ring_r[out]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      if (launch) begin
+        live_r[i_read_cell] <= 1'b0;
+      end
+      if (i_enq_valid) begin
+        live_r[i_enq.header_cell[0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enq_valid) begin
+      module_r[i_enq.header_cell[0]] <= i_enq.module_id;
+      bank_r[i_enq.header_cell[0]]   <= i_enq.bank;
+      port_r[i_enq.header_cell[0]]   <= i_enq.port;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    delay_r[1] <= i_rst_n ? launched : '0;
+    for (int cycle = 2; cycle <= LAUNCH_DELAY; cycle++) begin
+      delay_r[cycle] <= i_rst_n ? delay_r[cycle-1] : '0;
+    end
+  end
+
+  for (genvar out = 0; out < N_OUTPUTS; out++) begin : g_output
+    logic launch_here;
+
+    assign launch_here = launch && 32'(port_r[i_read_cell]) == out;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        held_r[out]        <= '0;
+        launch_ring_r[out] <= '0;
+      end else begin
+        held_r[out] <= held_r[out] + held_t'(launch_here) - held_t'(i_slot_free[out]);
+        if (launch_here) begin
+          launch_ring_r[out] <= launch_ring_r[out] + 1'b1;
+        end
+      end
+    end
+
+    // The landing frees only a slot that a launch holds
+    assign free_rule[out] = !i_slot_free[out] || held_r[out] != '0;
+  end
+
+  // A descriptor comes in for a first cell that no packet holds, on an output that exists
+  assign enq_rule = !i_enq_valid || (!live_r[i_enq.header_cell[0]] &&
+      i_enq.module_id < QUEUE_LIMIT && 32'(i_enq.port) < N_OUTPUTS);
+
+  // A launch reads the header cell 0 of a queued packet, charged to its own
+  // module, and sends that module and the bank of its descriptor ahead
+  assign launch_rule = !launch || (live_r[i_read_cell] && i_read_module == module_r[i_read_cell] &&
+      i_ahead.valid && i_ahead.module_id == module_r[i_read_cell] &&
+      i_ahead.bank == bank_r[i_read_cell]);
+
+  // Anything else ahead is a maintenance slot of the operator module on bank 0
+  assign ahead_rule = !i_ahead.valid || launch || (i_ahead.module_id == OPERATOR_ID && !i_ahead.bank &&
+      !i_ahead.bypass);
+
+  // The sideband follows two cycles later with the same module, bank and output
+  assign side_rule = i_side.valid == delay_r[LAUNCH_DELAY].valid && (!i_side.valid ||
+      (i_side.module_id == delay_r[LAUNCH_DELAY].module_id &&
+       i_side.bank == delay_r[LAUNCH_DELAY].bank &&
+       i_side.egress_desc.out_port == delay_r[LAUNCH_DELAY].out_port));
+
+  // Each launch of an output takes the next slot of its ring, while fewer
+  // than all slots of the output are held
+  always_comb begin
+    slot_rule = 1'b1;
+    for (int out = 0; out < N_OUTPUTS; out++) begin
+      if (launch && 32'(port_r[i_read_cell]) == out && 32'(held_r[out]) >= OUTPUT_SLOTS) begin
+        slot_rule = 1'b0;
+      end
+    end
+    if (i_side.valid && i_side.egress_desc.slot != delay_r[LAUNCH_DELAY].slot) begin
+      slot_rule = 1'b0;
+    end
+  end
+
+`ifdef FORMAL
+  localparam int DEPTH = ISSUE_FIFO_DEPTH;
+  localparam int FIFO_PTR_W = $clog2(DEPTH);
+
+  logic       started_r = 1'b0;
+  logic [N_CELLS-1:0] queued_r;
+  issue_t     fifo_entry [DEPTH];
+  logic       fifo_used  [DEPTH];
+  logic       deq_rule;
+  logic       count_rule;
+  logic       issue_rule;
+  logic       cell_rule;
+  logic       launched_rule;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // Packets enqueued and not yet issued, in place of the queues that the proof cuts out
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r <= '0;
+    end else begin
+      if (i_deq_valid) begin
+        queued_r[i_deq_entry.first_cell] <= 1'b0;
+      end
+      if (i_enq_valid) begin
+        queued_r[i_enq.header_cell[0]] <= 1'b1;
+      end
+    end
+  end
+
+  // The queues issue a queued packet with its own entry, the rule of the egress_queues proof
+  assign deq_rule = !i_deq_valid || (queued_r[i_deq_entry.first_cell] &&
+      i_deq_queue == module_r[i_deq_entry.first_cell] && i_deq_entry.bank == bank_r[i_deq_entry.first_cell]);
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      fifo_entry[index] = issue_t'(i_fifo_data[FIFO_PTR_W'(32'(i_fifo_read) + index)]);
+      fifo_used[index]  = index < 32'(i_fifo_count);
+    end
+  end
+
+  // Tie the issued packets to the ring and the free count
+  always_comb begin
+    int pending;
+    pending = 32'(i_cand_valid) + 32'(i_fifo_count);
+    count_rule = 32'(i_fifo_count) <= DEPTH && i_fifo_full == (32'(i_fifo_count) == DEPTH) &&
+        i_fifo_empty == (i_fifo_count == '0) &&
+        i_fifo_write == FIFO_PTR_W'(32'(i_fifo_read) + 32'(i_fifo_count)) &&
+        32'(i_free) + 32'(held_r[0]) + pending == OUTPUT_SLOTS &&
+        i_ring == RING_W'(32'(launch_ring_r[0]) + pending);
+  end
+
+  // Each issued packet holds the next slot, a live first cell of its own and its descriptor
+  always_comb begin
+    issue_rule = !i_cand_valid || (!i_cand_output && i_cand.slot == slot_of(0, launch_ring_r[0]) &&
+        live_r[i_cand.entry.first_cell] && !queued_r[i_cand.entry.first_cell] &&
+        i_cand.module_id == module_r[i_cand.entry.first_cell] &&
+        i_cand.entry.bank == bank_r[i_cand.entry.first_cell] &&
+        port_r[i_cand.entry.first_cell] == '0);
+    for (int index = 0; index < DEPTH; index++) begin
+      if (fifo_used[index] && !(fifo_entry[index].slot ==
+          slot_of(0, RING_W'(32'(launch_ring_r[0]) + 32'(i_cand_valid) + index)) &&
+          live_r[fifo_entry[index].entry.first_cell] && !queued_r[fifo_entry[index].entry.first_cell] &&
+          fifo_entry[index].module_id == module_r[fifo_entry[index].entry.first_cell] &&
+          fifo_entry[index].entry.bank == bank_r[fifo_entry[index].entry.first_cell] &&
+          port_r[fifo_entry[index].entry.first_cell] == '0)) begin
+        issue_rule = 1'b0;
+      end
+      if (fifo_used[index] && i_cand_valid &&
+          fifo_entry[index].entry.first_cell == i_cand.entry.first_cell) begin
+        issue_rule = 1'b0;
+      end
+      for (int other = index + 1; other < DEPTH; other++) begin
+        if (fifo_used[other] && fifo_entry[index].entry.first_cell == fifo_entry[other].entry.first_cell) begin
+          issue_rule = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A live cell is queued or issued, never both, and names an output that exists
+  always_comb begin
+    cell_rule = 1'b1;
+    for (int row = 0; row < N_CELLS; row++) begin
+      logic issued;
+      issued = i_cand_valid && 32'(i_cand.entry.first_cell) == row;
+      for (int index = 0; index < DEPTH; index++) begin
+        if (fifo_used[index] && 32'(fifo_entry[index].entry.first_cell) == row) begin
+          issued = 1'b1;
+        end
+      end
+      if (live_r[row] != (queued_r[row] || issued) || (queued_r[row] && issued) ||
+          (live_r[row] && 32'(port_r[row]) >= N_OUTPUTS)) begin
+        cell_rule = 1'b0;
+      end
+    end
+  end
+
+  // The packets launched one and two cycles ago
+  assign launched_rule = i_s1_valid == delay_r[1].valid && (!i_s1_valid || (!i_s1_output &&
+      i_s1.module_id == delay_r[1].module_id && i_s1.entry.bank == delay_r[1].bank &&
+      i_s1.slot == delay_r[1].slot && delay_r[1].out_port == '0)) &&
+      (!delay_r[2].valid || delay_r[2].out_port == '0);
+
+  // Start from reset, then take descriptors, frees and issues as the neighbours guarantee them
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    if (i_rst_n) begin
+      assume (enq_rule);
+      assume (&free_rule);
+      assume (deq_rule);
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (launch_rule);
+      assert (ahead_rule);
+      assert (side_rule);
+      assert (slot_rule);
+`ifndef MNS_FORMAL_PROPERTIES_ONLY
+      assert (count_rule);
+      assert (issue_rule);
+      assert (cell_rule);
+      assert (launched_rule);
+`endif
+    end
+  end
+`else
+  a_enq_cell_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_rule);
+  for (genvar out = 0; out < N_OUTPUTS; out++) begin : g_free_check
+    a_free_of_held_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_rule[out]);
+  end
+  a_launch_own_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_rule);
+  a_ahead_launch_or_maint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_rule);
+  a_side_follows_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_rule);
+  a_slot_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_rule);
+`endif
+
+endmodule
