@@ -155,6 +155,25 @@ PROOFS = [
         },
     ),
     Proof(
+        name="landing_slots",
+        sources=[
+            "common/mns_ram_1r1w.sv",
+            "common/macros/fakeregfile_32x46.sv",
+            "common/macros/fakeregfile_64x64.sv",
+            "common/macros/fakeregfile_128x64.sv",
+            "common/mns_fifo.sv",
+            "landing/mns_landing_pkg.sv",
+            "landing/mns_landing_reader.sv",
+            "landing/mns_landing_stream.sv",
+            "landing/mns_landing.sv",
+        ],
+        # The NIC output with 4 slots, and four switch outputs with 2 slots each
+        tasks={
+            "nic4": {"LANDING_SLOTS": 4, "LANDING_SLOT_W": 2},
+            "switch8": {"LANDING_SLOTS": 8, "LANDING_SLOT_W": 3},
+        },
+    ),
+    Proof(
         name="overlay_bank",
         sources=[
             "common/mns_fifo.sv",
