@@ -9,6 +9,8 @@ module mns_bank_check
     // Cycle of each overlay read after the module goes ahead, 8 bits each
     parameter logic [N_READS*8-1:0] READ_CYCLE     = '0,
     parameter bit                   AHEAD_OUT      = 1'b1,
+    // An egress unit reads nothing for a packet that goes ahead as bypassed
+    parameter bit                   EGRESS         = 1'b0,
     parameter int                   AHEAD_OUT_CYCLE = 1,
     parameter int                   SIDE_OUT_CYCLE = 1
 ) (
@@ -79,28 +81,33 @@ module mns_bank_check
 
   // Packet at the unit input, AHEAD_IN cycles after its module
   assign entry_rule = !i_side.valid || (expected[AHEAD_IN].valid &&
-      i_side.module_id == expected[AHEAD_IN].module_id && i_side.bank == expected[AHEAD_IN].bank);
+      i_side.module_id == expected[AHEAD_IN].module_id && i_side.bank == expected[AHEAD_IN].bank &&
+      (!i_side.bypass || expected[AHEAD_IN].bypass));
 
   // Each overlay read in the cycle of its packet uses the module and bank
   // that went ahead. A read after the vector came in is made only for a
   // vector, while a module can go ahead of a packet dropped before the unit.
+  // At egress no read is enabled for a packet that went ahead as bypassed.
   for (genvar read = 0; read < N_READS; read++) begin : g_read
     ahead_t packet;
     logic   present;
 
     assign packet = expected[read_cycle(read)];
     assign present = packet.valid && (read_cycle(read) < AHEAD_IN || entered[read_cycle(read)]);
-    assign read_rule[read] = (!i_read_en[read] || packet.valid) && (!present ||
+    assign read_rule[read] = (!i_read_en[read] || (packet.valid && !(EGRESS && packet.bypass))) && (!present ||
         (i_read_module[read] == packet.module_id && i_read_bank[read] == packet.bank));
   end
 
-  // The module goes ahead of the next unit, and the packet leaves with its own bank
+  // The module goes ahead of the next unit, and the packet leaves with its
+  // own bank, bypassed only if it went ahead as bypassed
   assign ahead_rule = !AHEAD_OUT || (i_out_ahead.valid == expected[AHEAD_OUT_CYCLE].valid &&
       (!i_out_ahead.valid || (i_out_ahead.module_id == expected[AHEAD_OUT_CYCLE].module_id &&
-                              i_out_ahead.bank == expected[AHEAD_OUT_CYCLE].bank)));
+                              i_out_ahead.bank == expected[AHEAD_OUT_CYCLE].bank &&
+                              i_out_ahead.bypass == expected[AHEAD_OUT_CYCLE].bypass)));
   assign side_rule = !i_out_valid || (expected[SIDE_OUT_CYCLE].valid &&
       i_out_side.module_id == expected[SIDE_OUT_CYCLE].module_id &&
-      i_out_side.bank == expected[SIDE_OUT_CYCLE].bank);
+      i_out_side.bank == expected[SIDE_OUT_CYCLE].bank &&
+      (!i_out_side.bypass || expected[SIDE_OUT_CYCLE].bypass));
 
 `ifdef FORMAL
   logic started_r = 1'b0;

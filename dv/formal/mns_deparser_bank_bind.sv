@@ -6,6 +6,7 @@ bind mns_deparser mns_bank_check #(
     .N_READS        (1),
     .AHEAD_IN       (mns_pkg::T_AHEAD_STAGE),
     .READ_CYCLE     (8'(1)),
+    .EGRESS         (EGRESS),
     .AHEAD_OUT      (1'b0),
     .AHEAD_OUT_CYCLE(0),
     .SIDE_OUT_CYCLE (mns_pkg::DEPARSER_LATENCY + mns_pkg::T_AHEAD_STAGE)

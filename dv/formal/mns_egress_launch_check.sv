@@ -52,6 +52,7 @@ module mns_egress_launch_check
   // Packet at a launch, followed to its sideband
   typedef struct packed {
     logic          valid;
+    logic          bypass;
     module_id_t    module_id;
     logic          bank;
     port_t         out_port;
@@ -88,6 +89,7 @@ module mns_egress_launch_check
   always_comb begin
     launched = '0;
     launched.valid = launch;
+    launched.bypass = i_ahead.bypass;
     launched.module_id = module_r[i_read_cell];
     launched.bank = bank_r[i_read_cell];
     launched.out_port = port_r[i_read_cell];
@@ -161,11 +163,14 @@ module mns_egress_launch_check
   assign ahead_rule = !i_ahead.valid || launch || (i_ahead.module_id == OPERATOR_ID && !i_ahead.bank &&
       !i_ahead.bypass);
 
-  // The sideband follows two cycles later with the same module, bank and output
+  // The sideband follows two cycles later with the same module, bank and
+  // output, dropped or passed through exactly when it went ahead as bypassed
   assign side_rule = i_side.valid == delay_r[LAUNCH_DELAY].valid && (!i_side.valid ||
       (i_side.module_id == delay_r[LAUNCH_DELAY].module_id &&
        i_side.bank == delay_r[LAUNCH_DELAY].bank &&
-       i_side.egress_desc.out_port == delay_r[LAUNCH_DELAY].out_port));
+       i_side.egress_desc.out_port == delay_r[LAUNCH_DELAY].out_port &&
+       (i_side.bypass || i_side.drop) == delay_r[LAUNCH_DELAY].bypass &&
+       !(i_side.bypass && i_side.drop)));
 
   // Each launch of an output takes the next slot of its ring, while fewer
   // than all slots of the output are held

@@ -6,6 +6,7 @@
 bind mns_parser mns_bank_check #(
     .N_READS        (1),
     .READ_CYCLE     (8'(1)),
+    .EGRESS         (EGRESS),
     .AHEAD_OUT      (1'b1),
     .AHEAD_OUT_CYCLE(mns_pkg::PARSER_LATENCY + mns_pkg::T_AHEAD - mns_pkg::T_AHEAD_STAGE),
     .SIDE_OUT_CYCLE (mns_pkg::PARSER_LATENCY + mns_pkg::T_AHEAD)

@@ -9,6 +9,7 @@ bind mns_stage mns_bank_check #(
     .N_READS        (2),
     .AHEAD_IN       (mns_pkg::T_AHEAD_STAGE),
     .READ_CYCLE     ({8'(mns_pkg::T_AHEAD_STAGE + 6), 8'(1)}),
+    .EGRESS         (EGRESS),
     .AHEAD_OUT      (1'b1),
     .AHEAD_OUT_CYCLE(mns_pkg::STAGE_LATENCY),
     .SIDE_OUT_CYCLE (mns_pkg::STAGE_LATENCY + mns_pkg::T_AHEAD_STAGE)

@@ -223,7 +223,15 @@ PROOFS = [
             "deparser/mns_deparser.sv",
         ],
         # Every size of the package, because the table RAMs are free in these proofs
-        tasks={"ingress": {}, "parser": {}, "stage": {}, "deparser": {}},
+        tasks={
+            "ingress": {},
+            "parser": {},
+            "stage": {},
+            "deparser": {},
+            "egress_parser": {},
+            "egress_stage": {},
+            "egress_deparser": {},
+        },
     ),
 ]
 
