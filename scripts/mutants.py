@@ -19,7 +19,7 @@ WORK = ROOT / "build" / "mutants"
 TABLE_NOTE = "# Deliberate one-line RTL bugs, each applied to a copy of rtl/ to show that its test catches it"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "kind", "test", "status"]
 RETIRED = ("gone", "no-build")
-CI_UNITS = ("ingress", "buffer", "parser", "deparser", "egress", "cfg", "stage")
+CI_UNITS = ("ingress", "buffer", "parser", "deparser", "egress", "cfg", "stage", "landing")
 MAX_WAIVED = 2
 
 # Signals whose next-state logic counts as control
