@@ -1139,7 +1139,7 @@ interrupt can reach the cycle of the read exactly.
 Formal proofs
 -------------
 
-``make formal`` runs ``dv/formal/run.py``, which proves properties of twelve
+``make formal`` runs ``dv/formal/run.py``, which proves properties of fourteen
 blocks with SymbiYosys at reduced sizes. Each property is stated on the
 block's ports from the rules of its unit page and is checked by a small
 checker module in ``dv/formal`` that a ``bind`` statement places inside
@@ -1281,6 +1281,33 @@ reset.
        unit, and the packet leaves with that module and bank
      - k-induction, depth 15, 14 and 11
      - 25 to 35, 20 to 32 and 23 to 38
+   * - ``overlay_bank`` ``egress_parser``, ``egress_stage``,
+       ``egress_deparser``
+     - the same units with ``EGRESS = 1``, the stage at the egress table
+       sizes
+     - the rules of the ingress tasks, and no overlay read is enabled for
+       a packet that goes ahead as bypassed, which leaves bypassed only if
+       it went ahead so
+     - k-induction, depth 15, 14 and 11
+     - 12 to 23, 12 to 23 and 10 to 18
+   * - ``egress_launch`` ``slots4``
+     - ``mns_egress``, NIC form, 2 queues, 8 cells, 4 landing slots, with
+       the queues cut out
+     - each launch takes the next slot of its output's ring while fewer
+       than all of the output's slots are held, reads header cell 0 of a
+       queued packet with that packet's module, and sends the module and
+       the bank of the packet's descriptor ahead. The sideband follows two
+       cycles later with the same module, bank, output and slot
+     - k-induction, depth 2
+     - 5 to 6
+   * - ``landing_slots`` ``nic4``, ``switch8``
+     - ``mns_landing``, one output of 4 slots and four outputs of 2
+       slots, with the output streams and the cell reader cut out
+     - the join reads each output's slots in ring order, each once and
+       only after it landed, and a slot is freed only while a landed
+       packet of its output holds it
+     - k-induction, depth 2
+     - 1 to 2 each
 
 The times are those of single runs. The buffer admission proof alone
 took 23 to 26 s, one ``make formal`` with the egress queue and stateful
@@ -1543,6 +1570,108 @@ buffer, in ``dv/buffer`` and in both top-level builds:
    * - assumed: a cell freed only while held
      - ``a_free_only_held_cells`` in ``mns_buffer``
 
+Landing slots and the bank at the egress launch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A landing slot passes between two units. ``mns_egress`` reserves it when
+an output issues a packet, names it in ``o_side.egress_desc.slot`` two
+cycles after the launch, and counts it free again on ``i_slot_free``.
+``mns_landing`` writes the packet's header into it, reads it once for the
+output join and pulses ``o_slot_free`` of the output after the packet's
+last beat. No slot number travels with a free, so both units keep the
+same ring per output, and the ``n``-th free of an output is the ``n``-th
+slot of its ring.
+
+Each unit is proved at its own ports, with the other unit's rule as an
+assumption, because the two units together with the egress pipeline
+between them are far beyond the solver. ``egress_launch`` assumes that
+the landing frees a slot of an output only while a launched packet of
+that output holds one. ``landing_slots`` assumes that each landing of an
+output names the next slot of its ring while fewer than all of its slots
+are held, which is what ``egress_launch`` proves at the launch. The egress
+parser, stages and deparser carry ``egress_desc`` unchanged with a
+constant latency of 58 cycles from ``o_side`` of the launch to
+``i_header_side`` of the landing. That link is not proved. The two
+checkers are bound into both top builds, where each asserts the rule that
+the other proof assumes, so every top-level test checks the link.
+
+The launch checker (``mns_egress_launch_check``) also follows each
+packet from its descriptor on ``i_enq`` to its launch. It keeps the
+module, bank and output of every first header cell from the enqueue and
+asserts that the launch reads a queued cell, charged to that module, and
+sends that module and bank ahead on ``o_ahead``. ``mns_egress`` has no
+input that shows the active bank, so a commit between the two cannot
+change the bank, and the enable row is read with the packet's own bank.
+The sideband two cycles later carries the same module, bank, output and
+slot, with ``bypass`` or ``drop`` set exactly when ``o_ahead.bypass`` was
+set. This is the rule ``a_entry_follows_ahead`` that the egress parser's
+bank checker assumes, so along the launch, the egress parser, the four
+egress stages and the egress deparser every overlay read of a packet uses
+the bank that its descriptor carried from ingress. The ``overlay_bank``
+tasks ``egress_parser``, ``egress_stage`` and ``egress_deparser`` prove
+the units' part of that chain with ``EGRESS = 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - assertion
+     - rule
+   * - ``a_slot_in_ring``
+     - ``mns_egress``: a launch of an output finds fewer than
+       ``OUTPUT_SLOTS`` of its slots held, and its sideband names the next
+       slot of the output's ring
+   * - ``a_launch_own_bank``
+     - ``mns_egress``: a launch reads the header cell 0 of a queued
+       packet, charged to its module, with ``o_ahead`` carrying that
+       module and the bank of its descriptor
+   * - ``a_ahead_launch_or_maint``
+     - ``mns_egress``: anything else on ``o_ahead`` is a maintenance slot
+       of module 32 on bank 0
+   * - ``a_side_follows_launch``
+     - ``mns_egress``: ``o_side`` is valid exactly two cycles after a
+       launch, with its module, bank and output, and is dropped or
+       bypassed exactly when the launch went ahead as bypassed
+   * - ``a_enq_cell_not_held``
+     - assumed by ``egress_launch``: a descriptor names a first cell that
+       no queued or issued packet holds, a module below 33 and an output
+       that exists
+   * - ``a_free_of_held_slot``
+     - assumed by ``egress_launch``: ``i_slot_free`` of an output only
+       while a launched packet of the output holds a slot
+   * - ``a_land_in_ring``
+     - assumed by ``landing_slots``: a landing names the next slot of its
+       output's ring, while fewer than ``OUTPUT_SLOTS`` landed packets of
+       the output hold a slot, and a release comes with a header
+   * - ``a_fetch_in_ring``
+     - ``mns_landing``: the join reads the next slot of the output's ring,
+       only while a landed slot of the output is unread
+   * - ``a_free_once``
+     - ``mns_landing``: ``o_slot_free`` of an output only while a landed
+       packet of the output holds a slot, so each slot is freed once
+   * - ``a_end_after_header``
+     - assumed by ``landing_slots``: an output stream ends a packet only
+       after it was given that packet's header
+
+The proofs cut out the blocks that have their own rules. In
+``egress_launch`` the outputs of ``mns_egress_queues`` are free, and the
+checker keeps its own set of queued cells and lets a dequeue name only a
+queued cell with the module and bank of its descriptor, which is the
+rule that ``egress_queues`` proves. The real DWRR, issue FIFO, launch
+selection and launch registers remain. In ``landing_slots`` the outputs
+of the four streams and of the cell reader are free, and a stream may end
+a packet whose header it holds in any cycle. For the induction each
+checker also asserts, in the proof only, how the unit's state matches its
+counts. At the launch, every issued packet (the candidate, then the issue
+FIFO from its read pointer) holds the next slots of the ring, a live first
+cell of its own that is no longer queued, and its descriptor's module and
+bank, and the free count plus the held slots plus the issued packets
+equals ``OUTPUT_SLOTS``. At the landing, the landed marks of an output
+are set exactly for the slots from the ring pointer on that have landed
+and not been read, and the held slots are the sum of the landing in the
+register, the marked slots, the slot read in flight, the headers in the
+stream and the free in the register.
+
 Overlay bank of a packet
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1622,25 +1751,29 @@ The rules, by assertion of the simulation form:
    * - ``a_entry_follows_ahead``
      - parser, stage, deparser: a packet coming in carries the module and
        bank that came ahead ``T_AHEAD`` cycles earlier (``T_AHEAD_STAGE``
-       at a stage and the deparser). The proof assumes it
+       at a stage and the deparser), and ``bypass`` only if it came ahead
+       with ``bypass``. The proof assumes it
    * - ``a_read_own_bank``
      - each overlay read of the table above, in its cycle, is addressed
        with the module and bank of the packet, and a read enabled on the
-       ahead path is made only for a module that came ahead
+       ahead path is made only for a module that came ahead, at egress
+       only for one that came ahead without ``bypass``
    * - ``a_ahead_carried``
      - parser and stage: ``o_ahead`` is ``i_ahead`` delayed by 10 cycles,
        the stage latency, which brings it ``T_AHEAD_STAGE`` cycles before
-       the vector
+       the vector, ``bypass`` included
    * - ``a_side_keeps_bank``
-     - a packet leaving carries the module and bank that came ahead of it
+     - a packet leaving carries the module and bank that came ahead of it,
+       and ``bypass`` only if it came ahead with ``bypass``
 
 The checkers (``mns_ingress_bank_check`` and ``mns_bank_check``) follow
 every packet through a shift register of the ahead path, so the proof
 covers every packet and not one chosen packet. In simulation they are
-bound into the ingress, the parser, all eight stages and the deparser of
-both top builds (``BANK_CHECKS`` in ``dv/common/top_runner.py``), so every
-top-level test checks every packet. The unit test builds do not include
-them.
+bound into the ingress, both parsers, all twelve stages and both
+deparsers of both top builds (``BANK_CHECKS`` in
+``dv/common/top_runner.py``), with ``mns_egress_launch_check`` and
+``mns_landing_slot_check``, so every top-level test checks every packet.
+The unit test builds do not include them.
 
 With the checkers bound in, these top-level tests were run one by one
 with ``MNS_BUILD_JOBS=2`` and passed:
@@ -1736,9 +1869,18 @@ asserts them:
    * - ``overlay_bank``
      - a packet coming in carries the module and bank that came ahead
        ``T_AHEAD`` cycles earlier (parser) or ``T_AHEAD_STAGE`` cycles
-       earlier (stage and deparser), and reset
+       earlier (stage and deparser), and ``bypass`` only if it came ahead
+       with ``bypass``, and reset
        is held for two cycles at least. Every other input is free, also
        the bank vector of ingress
+   * - ``egress_launch``
+     - ``a_enq_cell_not_held``, ``a_free_of_held_slot``, and a dequeue of
+       a queued cell with the module and bank of its descriptor. Drop
+       mode, the enables, the credits, the read ready, the maintenance
+       slots and the quanta are free
+   * - ``landing_slots``
+     - ``a_land_in_ring`` and ``a_end_after_header``. The header data,
+       lengths, the read port and ``tready`` are free
 
 What the reduced sizes leave out:
 
@@ -1817,6 +1959,21 @@ What the reduced sizes leave out:
   after reset. That bit is now reset, and the proofs take any reset of
   one cycle or more. The stage before the fix fails ``overlay_bank``
   ``stage`` at step 1.
+
+* ``egress_launch`` proves the NIC form, one output with 4 slots and an
+  issue FIFO of 4, so the FIFO can hold every slot of the output. The
+  switch form repeats the same output logic four times with a round-robin
+  launch between them, and runs the checker in the switch top-level
+  tests only. The induction reads the issue FIFO and registers of output
+  0, which is why the proof has one output. The queues are cut out, so
+  the proof does not depend on their size, and 8 cells are enough for
+  every slot and queue to hold a packet.
+* ``landing_slots`` proves one output of 4 slots and four outputs of 2.
+  The rings and marks do not depend on the slot count beyond the width
+  of the ring pointer. The streams and the cell reader are cut out, so
+  the order in which a stream ends its packets is assumed, not proved.
+  That the streams keep their packets in order is checked by the
+  ``dv/landing`` tests, which compare every output with the model.
 
 Each property was shown to fail on a broken copy of the RTL, made in the
 build folder and never in ``rtl/``. The runner option ``--check-depth N``
@@ -2066,6 +2223,30 @@ itself, and ``--rtl-root`` points it at the copy.
    * - ``mns_deparser``
      - the header sideband taken one cycle early
      - ``a_side_keeps_bank``
+   * - ``mns_egress``
+     - an output decides with no free landing slot
+     - ``a_slot_in_ring``
+   * - ``mns_egress``
+     - ``o_ahead.bank`` taken from an enable row instead of the packet
+     - ``a_launch_own_bank``
+   * - ``mns_landing``
+     - a slot also freed when its header enters the stream
+     - ``a_free_once``
+   * - ``mns_landing``
+     - every output's ring pointer advanced by any slot read
+     - ``a_fetch_in_ring`` (``switch8``, the NIC form has one output)
+   * - ``mns_landing``
+     - an output's next slot read without its landed mark
+     - ``a_fetch_in_ring``
+   * - ``mns_stage`` with ``EGRESS = 1``
+     - overlay rows read for a bypassed packet
+     - ``a_read_own_bank``
+
+The egress launch copies were checked with ``--only egress_launch
+--check-depth 14`` and ``8`` and failed at steps 8 and 4 in 1 to 2 s, the
+landing copies with ``--only landing_slots --check-depth 12`` at steps 1
+to 6 in 2 to 3 s, and the egress stage copy with ``--only
+overlay_bank:egress_stage --check-depth 6`` at step 2 in 27 s.
 
 The sequencer's broken copies were checked with ``--only
 cfg_sequencer:drain5 --check-depth 16`` and failed in 1 to 5 s each, and

@@ -53,14 +53,19 @@ BUILD_ARGS = [
 BUILD_JOBS = int(os.environ.get("MNS_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
-# Overlay bank checkers of the formal proof, bound into the units of every top
+# Overlay bank and landing slot checkers of the formal proofs, bound into
+# the units of every top, the egress ones included
 BANK_CHECKS = [
     "dv/formal/mns_ingress_bank_check.sv",
     "dv/formal/mns_bank_check.sv",
+    "dv/formal/mns_egress_launch_check.sv",
+    "dv/formal/mns_landing_slot_check.sv",
     "dv/formal/mns_ingress_bank_bind.sv",
     "dv/formal/mns_parser_bank_bind.sv",
     "dv/formal/mns_stage_bank_bind.sv",
     "dv/formal/mns_deparser_bank_bind.sv",
+    "dv/formal/mns_egress_launch_bind.sv",
+    "dv/formal/mns_landing_slot_bind.sv",
 ]
 
 # Top builds that make tops runs at once
