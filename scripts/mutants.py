@@ -207,6 +207,23 @@ def shuffle(candidates: list[str], count: int, seed: str) -> list[str]:
     return result.stdout.split()
 
 
+def changed_lines(path: Path, since: str) -> set[int]:
+    """Line numbers of the file that were added or changed after a git revision."""
+    result = subprocess.run(
+        ["git", "diff", "-U0", since, "--", str(path.relative_to(ROOT))],
+        cwd=ROOT,
+        check=True,
+        capture_output=True,
+        text=True,
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def draw(args) -> int:
     table = Path(args.table)
     rows = read_table(table)
@@ -214,9 +231,14 @@ def draw(args) -> int:
     pools: dict[str, list[str]] = {"control": [], "data": []}
     lines: dict[str, tuple[Path, int, str, str]] = {}
     for path in unit_files(args.unit):
+        if args.files and path.name not in args.files:
+            continue
         relative = str(path.relative_to(ROOT))
         file_text = path.read_text()
+        changed = changed_lines(path, args.since) if args.since else None
         for number, text, kind, block in eligible_lines(path):
+            if changed is not None and number not in changed:
+                continue
             if (relative, text.strip()) in taken or mutate(text, file_text, "", block) is None:
                 continue
             key = f"{relative}:{number}"
@@ -224,14 +246,19 @@ def draw(args) -> int:
             lines[key] = (path, number, text, block)
     print(f"{args.unit}: {len(pools['control'])} control and {len(pools['data'])} data lines eligible")
 
-    seed = f"minas-rmt/{args.unit}/{len(rows)}"
+    seed = f"minas-rmt/{args.unit}/{args.seed_tag}/{len(rows)}" if args.seed_tag else f"minas-rmt/{args.unit}/{len(rows)}"
     control_count = min((args.count + 1) // 2, len(pools["control"]))
     data_count = min(args.count - control_count, len(pools["data"]))
     control_count = min(args.count - data_count, len(pools["control"]))
     drawn = [(key, "control") for key in shuffle(pools["control"], control_count, seed + "/control")]
     drawn += [(key, "data") for key in shuffle(pools["data"], data_count, seed + "/data")]
 
-    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    # Number on from the highest row, or from --first-id within its own range
+    numbers = [int(row["id"][1:]) for row in rows]
+    if args.first_id:
+        next_id = max([args.first_id - 1] + [number for number in numbers if number >= args.first_id]) + 1
+    else:
+        next_id = max(numbers + [0]) + 1
     for key, kind in drawn:
         path, number, text, block = lines[key]
         name, new = mutate(text, path.read_text(), key, block)
@@ -362,6 +389,10 @@ def main() -> int:
     draw_parser.add_argument("unit")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--test", help="pytest node id that catches the mutants")
+    draw_parser.add_argument("--since", help="draw only lines added or changed after this git revision")
+    draw_parser.add_argument("--files", nargs="*", help="draw only from these file names of the unit")
+    draw_parser.add_argument("--seed-tag", help="word added to the seed of a draw restricted by --since")
+    draw_parser.add_argument("--first-id", type=int, help="lowest row number of the new rows")
     run_parser = commands.add_parser("run", help="apply each row to a copy of rtl/ and run its test")
     run_parser.add_argument("--ci", action="store_true", help="only rows of the CI units")
     run_parser.add_argument("--ci-units", default=" ".join(CI_UNITS), help="units whose rows run in CI")
