@@ -134,6 +134,12 @@ class SwitchEnv(NicEnv):
         waiting = sum(len(state.sent) + (state.open_frame is not None) + (state.cut_frame is not None) for state in self.ports)
         return waiting + len(self.handoff)
 
+    def receive_open_since(self):
+        """First beat of the oldest frame on any port not yet handed to the model, or None."""
+        frames = [frame for state in self.ports for frame in (state.open_frame, state.cut_frame) if frame is not None]
+        firsts = [frame.beats[0] for frame in (*frames, *self.handoff) if frame.beats]
+        return min(firsts, default=None)
+
     def unmatched_tx(self) -> int:
         return sum(len(queue) for queue in self.tx_queues)
 
