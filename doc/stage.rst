@@ -173,19 +173,21 @@ ignored. The stage keeps only the low bits of a maintenance slot's
 address, so the configuration controller must keep ``maint.addr`` below
 ``STATEFUL_DEPTH``.
 
-At the default sizes the stage was the same hardware as before its sizes
+At the default sizes the stage is the same hardware as before its sizes
 became parameters, which was checked at the reduced sizes by elaborating
 both versions with Yosys (``read_slang -D MNS_LAYOUT_SMALL
 --keep-hierarchy``, ``hierarchy``, ``proc``) to the same ``stat`` for all
 70 modules and the same width for every named signal and memory, and by
 an equivalence check of the flattened designs (``equiv_make``,
 ``equiv_simple``, ``equiv_induct``) that proved all 84,435 ``$equiv``
-cells in 6.5 minutes, with the RAM macros as black boxes. That check
-predates ``EGRESS`` and the sized segment row and was not repeated for
-them. With ``EGRESS`` clear and the default sizes the row is copied into
-the segment fields bit for bit, and the only new logic compares the
-``egress`` bit of records and scrub requests, which is zero on a release
-1.0 bus.
+cells in 6.5 minutes, with the RAM macros as black boxes. After
+``EGRESS`` and the sized segment row were added, the stage with
+``EGRESS`` clear was checked against the stage before them in the same
+way (``read_slang -D MNS_LAYOUT_SMALL``, ``proc``, ``memory``,
+``flatten``, then ``equiv_make``, ``equiv_simple`` and ``equiv_induct``),
+with the ``egress`` bits of ``i_cfg`` and ``i_scrub`` held at zero and
+``bypass`` left free. All 91,715 ``$equiv`` cells were proved in about two
+minutes. Both checks were run by hand and have no make target.
 
 Lookup
 ------
