@@ -11,7 +11,9 @@ from dv.stage.stage_env import Bench
 
 STAGE_ID = parameter("STAGE_ID", 0)
 EGRESS = parameter("EGRESS", 0)
-SIZES = sm.Sizes.from_parameters({name: parameter(name, value) for name, value in sm.INGRESS_SIZES.parameters().items()})
+SIZES = sm.Sizes.from_parameters(
+    {name: parameter(name, default) for name, default in sm.INGRESS_SIZES.parameters().items()}
+)
 ANSWER_LIMIT = 12
 
 # Scrub classes of the stage tables
