@@ -321,8 +321,9 @@ reads them. The RAM is a macro, and the register keeps ``i_hv`` and
 The stage takes a record on ``i_cfg`` only when its ``stage`` equals
 ``STAGE_ID`` and its ``egress`` bit equals ``EGRESS``. Egress records
 carry the egress stage (0 to 3) in ``stage``. A record in cycle ``t`` is
-registered in cycle ``t`` and written to its table in cycle ``t + 1``. A read issued in cycle ``t + 2``
-or later sees the new row, and a read issued earlier sees the old one,
+registered in cycle ``t`` and written to its table in cycle ``t + 1``. A
+read issued in cycle ``t + 2`` or later sees the new row, and a read
+issued earlier sees the old one,
 because every table RAM returns the old row when a row is read and written
 in the same cycle. The table below gives the cycle of each read, relative
 to the vector's arrival, so a packet arriving in cycle ``c`` sees a
@@ -352,8 +353,8 @@ A packet that arrives with ``drop`` set, or with ``valid`` clear, passes
 unchanged. The stage makes no table read for it and reports no event. In
 an egress stage a packet with ``bypass`` set passes the same way and is
 never dropped, and its ``ahead_t``, which has ``bypass`` set too, reads
-no overlay row. An ingress stage ignores ``bypass``, which is zero there. A
-maintenance slot (``valid`` clear, ``maint.op`` not ``MAINT_NONE``) passes
+no overlay row. An ingress stage ignores ``bypass``, which is zero there.
+A maintenance slot (``valid`` clear, ``maint.op`` not ``MAINT_NONE``) passes
 with the same latency and acts on its stateful word as described below.
 
 A stage drops a packet by setting ``drop`` and ``reason`` in its
@@ -815,9 +816,10 @@ time.
        above
    * - ``stateful``
      - every stateful operation returning the old and the new word (both
-       read codes, and at egress a return to M3 that writes nothing), a counter updated in 20 consecutive cycles, the same
-       word updated around a maintenance write and a scrub in consecutive
-       cycles, random same-word traffic with maintenance writes and
+       read codes, and at egress a return to M3 that writes nothing), a
+       counter updated in 20 consecutive cycles, the same word updated
+       around a maintenance write and a scrub in consecutive cycles,
+       random same-word traffic with maintenance writes and
        scrubs, single, double and superseded double errors, a read that
        leaves its corrected error in place, and a scrub that follows a
        packet's add
@@ -830,17 +832,19 @@ time.
        stateful word, with stash and ternary entries on both sides of its
        range edges and stateful indices at and past both ranges
    * - ``pipeline_select``
-     - every table row written again with the other pipeline's ``egress``
-       bit, and again for another stage, before traffic that would show
-       any of them
+     - a module's overlay rows, two VLIW rows, a stash, a ternary and an
+       action row and 16 bucket rows written again with the other
+       pipeline's ``egress`` bit, and again for another stage, before
+       traffic that would show any of them
    * - ``bypass``
      - packets with ``bypass`` set, and with ``bypass`` and ``drop`` set as
        after a drop at the egress launch, among packets of modules with a
-       double-bit error in the segment row, a stateful ALU without words,
+       double-bit error in the segment row, a stateful range of zero,
        buckets past the table and a stateful counter. At egress they pass
        unchanged with no event and do not count, and an ingress stage
-       processes them as any packet. The segment row's RAM number is
-       checked against ``0x40`` or ``0xC0 + 8 * STAGE_ID + 2``
+       processes them as any packet. The RAM number of the segment row
+       is checked against ``0x40 + 8 * STAGE_ID + 2``, at egress ``0xC0 +
+       8 * STAGE_ID + 2``
    * - ``read_only_m``
      - ALU instructions and stateful returns for every M word. At egress
        M3 and M4 keep their values and M1, M5 and M7 change

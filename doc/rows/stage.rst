@@ -127,8 +127,9 @@ Segment entry (resource 0x22)
 
 One row per module and bank, 125 bits. The record's index must be zero.
 Each field is as wide as the table sizes need, which at the ingress sizes
-gives the layout below. Ranges are a base and a count. An index ``i`` lies in a range when
-``base <= i < base + count``, so a count of zero gives the module nothing.
+gives the layout below. Ranges are a base and a count. An index ``i``
+lies in a range when ``base <= i < base + count``, so a count of zero
+gives the module nothing.
 
 .. list-table::
    :header-rows: 1
