@@ -353,8 +353,12 @@ A packet that arrives with ``drop`` set, or with ``valid`` clear, passes
 unchanged. The stage makes no table read for it and reports no event. In
 an egress stage a packet with ``bypass`` set passes the same way and is
 never dropped, and its ``ahead_t``, which has ``bypass`` set too, reads
-no overlay row. An ingress stage ignores ``bypass``, which is zero there.
-A maintenance slot (``valid`` clear, ``maint.op`` not ``MAINT_NONE``) passes
+no overlay row. A packet dropped at the egress launch has ``bypass`` set
+in its ``ahead_t`` and ``drop`` in its sideband, and passes as a dropped
+packet. The assertion ``a_bypass_ahead`` fails on a sideband with
+``bypass`` behind an ``ahead_t`` without it, and on an ``ahead_t`` with
+``bypass`` ahead of a vector with neither ``bypass`` nor ``drop``. An
+ingress stage ignores ``bypass``, which is zero there. A maintenance slot (``valid`` clear, ``maint.op`` not ``MAINT_NONE``) passes
 with the same latency and acts on its stateful word as described below.
 
 A stage drops a packet by setting ``drop`` and ``reason`` in its

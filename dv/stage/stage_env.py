@@ -92,13 +92,16 @@ class Stimulus:
         self.packets = {}
         self.cfg = {}
 
-    def packet(self, cycle, hv, side):
+    def packet(self, cycle, hv, side, ahead_bypass=None):
+        """A vector and its ahead_t, whose bypass bit is the sideband's unless given."""
         if cycle in self.packets:
             raise ValueError(f"two vectors in cycle {cycle}")
         self.packets[cycle] = (copy_hv(hv), dict(side))
+        if ahead_bypass is None:
+            ahead_bypass = side.get("bypass", 0)
         if side["valid"] or side["maint"]:
             self.ahead[cycle - sm.T_AHEAD_STAGE] = sm.AHEAD.pack(
-                valid=1, module_id=side["module_id"], bank=side["bank"], bypass=side.get("bypass", 0)
+                valid=1, module_id=side["module_id"], bank=side["bank"], bypass=ahead_bypass
             )
 
     def spurious_ahead(self, cycle, module_id, bank):

@@ -1018,16 +1018,18 @@ async def bypass(dut):
         module_id, bank = rng.choice(modules)
         pick = rng.random()
         extra = dict(egress_desc=rng.getrandbits(sm.EGRESS_DESC.width))
+        ahead_bypass = None
         if pick < 0.4:
             kinds[cycle] = "bypass"
             extra["bypass"] = 1
         elif pick < 0.5:
-            # A packet dropped at the egress launch comes with drop and bypass
+            # A packet dropped at the egress launch has bypass in ahead_t and drop in the sideband
             kinds[cycle] = "dropped"
-            extra.update(bypass=1, drop=1, reason=3)
+            extra.update(bypass=rng.getrandbits(1), drop=1, reason=3)
+            ahead_bypass = 1
         else:
             kinds[cycle] = "normal"
-        stim.packet(cycle, random_hv(rng), packet_side(module_id, bank, rng, **extra))
+        stim.packet(cycle, random_hv(rng), packet_side(module_id, bank, rng, **extra), ahead_bypass)
         cycle += rng.choice([1, 1, 1, 2])
     results = await bench.run(stim, model, "bypass")
 
