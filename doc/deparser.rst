@@ -89,7 +89,8 @@ Ports
    * - ``o_header_bridged``
      - ``logic [31:0]``
      - bridged word, M7 of the vector as it arrived, with
-       ``o_header_valid``. Zero at egress
+       ``o_header_valid``. Zero at egress and under ``MNS_LAYOUT_SMALL``,
+       whose vector has no M7
    * - ``o_drop_event``
      - ``drop_ev_t``
      - one event per release request, in the same cycle

@@ -376,7 +376,8 @@ In both cases the sideband, including ``side.bypass`` and
 ``side.egress_desc``, passes unchanged except for ``side.slot``, which the
 parser assigns in both modes. The assertion ``a_no_drop_at_entry`` is
 checked at ingress only. ``i_meta`` is not used at ingress, and M2 to M4
-stay zero there.
+stay zero there. The reduced sizes of ``MNS_LAYOUT_SMALL`` keep only M0 and
+M1 in the vector, so M2 to M4 are not filled in those builds.
 
 Implementation notes
 --------------------

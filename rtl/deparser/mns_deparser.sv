@@ -59,6 +59,7 @@ module mns_deparser
   logic          [    N_CONTAINERS-1:0]       writeback_enable;
   logic          [                31:0]       control_word;
   logic                                       bypass;
+  logic          [       BRIDGED_W-1:0]       bridged_word;
   logic          [M1_EGRESS_PORT_W-1:0]       egress_port;
   logic                                       port_invalid;
   logic          [      PUSH_LEN_W-1:0]       push_bytes;
@@ -163,6 +164,13 @@ module mns_deparser
       program_c0.push_len > PUSH_LEN_W'(TEMPLATE_BYTES) ? PUSH_LEN_W'(TEMPLATE_BYTES) :
       program_c0.push_len;
 
+  // Take the bridged word, the reduced layout has no M7
+  if (N_M > BRIDGED_WORD) begin : g_bridged
+    assign bridged_word = i_hv.m[BRIDGED_WORD];
+  end else begin : g_no_bridged
+    assign bridged_word = '0;
+  end
+
   // Earlier drops keep their reason
   always_comb begin
     early_drop   = 1'b1;
@@ -194,7 +202,7 @@ module mns_deparser
     packet_c1_r.header_len <= '0;
     packet_c1_r.push       <= push_bytes;
     packet_c1_r.pop        <= '0;
-    packet_c1_r.bridged    <= i_hv.m[BRIDGED_WORD];
+    packet_c1_r.bridged    <= bridged_word;
     pop_enable_c1_r        <= control_word[M1_POP_EN];
     pop_header_c1_r        <= HEADER_W'(control_word[M1_POP_HDR_LSB+:M1_POP_HDR_W]);
     port_invalid_c1_r      <= port_invalid;

@@ -77,6 +77,7 @@ module mns_parser
   port_t                                           meta_port;
   logic                                            no_walk;
 
+  hv_t                                             hv_nxt;
   hv_t                                             hv_r;
   hv_side_t                                        side_r;
   hv_t                                             hv_out_r;
@@ -310,12 +311,22 @@ module mns_parser
     meta0[M0_MODULE_LSB+:MODULE_W] = side_end.module_id;
   end
 
+  // Fill the egress words the vector holds, the reduced layout has M0 and M1 only
+  always_comb begin
+    hv_nxt = containers;
+    hv_nxt.m[0] = meta0;
+    for (int word = 0; word < N_M; word++) begin
+      case (word)
+        META_BRIDGED: hv_nxt.m[word] = meta_end.bridged;
+        META_DELAY:   hv_nxt.m[word] = meta_end.delay;
+        META_USAGE:   hv_nxt.m[word] = 32'(meta_end.usage);
+        default:      ;
+      endcase
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    hv_r                 <= containers;
-    hv_r.m[0]            <= meta0;
-    hv_r.m[META_BRIDGED] <= meta_end.bridged;
-    hv_r.m[META_DELAY]   <= meta_end.delay;
-    hv_r.m[META_USAGE]   <= 32'(meta_end.usage);
+    hv_r <= hv_nxt;
   end
 
   always_ff @(posedge i_clk) begin
