@@ -148,7 +148,8 @@ Cycle ``L`` is the cycle in which the window is on ``i_window``.
      - parse steps 0 to 7, one header each. The program travels beside the
        packet in flops
    * - ``L + 9``
-     - drop decision, container extraction from the window, M0
+     - drop decision, container extraction from the window, M0 and, at
+       egress, M2 to M4
    * - ``L + 10``
      - header cache write, zeroing of idle slots
    * - ``L + 11``
@@ -188,7 +189,7 @@ Header vector and sideband
 --------------------------
 
 Every valid packet gets a vector that is zero except for what this packet
-extracted and M0. An extracted container holds its bytes in network order
+extracted and M0, and at egress M2 to M4 (see `Egress mode`_). An extracted container holds its bytes in network order
 (the byte at the extraction offset is the most significant) and has its bit
 set in ``side.extracted``.
 
@@ -206,9 +207,9 @@ set in ``side.extracted``.
    * - other
      - zero
 
-M1 to M7 are zero and ``side.written`` is zero. The parser sets
-``side.slot`` and passes ``module_id``, ``bank``, ``desc`` and ``maint``
-unchanged. A dropped packet keeps M0 but has no extracted container, so its
+At ingress M1 to M7 are zero. ``side.written`` is zero. The parser sets
+``side.slot`` and passes ``module_id``, ``bank``, ``desc``, ``maint``,
+``bypass`` and ``egress_desc`` unchanged. A dropped packet keeps M0 but has no extracted container, so its
 vector is zero apart from M0 and ``side.extracted`` is zero.
 
 Parse record and header cache
