@@ -18,8 +18,8 @@ FORMAL_CHECKS = [
 ]
 
 BUILDS = {
-    "nic": {"N_OUTPUTS": 1, "OUT_BYTES": 128},
-    "switch": {"N_OUTPUTS": 4, "OUT_BYTES": 32},
+    "nic": {"N_OUTPUTS": 1},
+    "switch": {"N_OUTPUTS": 4},
 }
 
 
