@@ -2,11 +2,17 @@ Egress
 ======
 
 ``mns_egress`` keeps one queue per module on every output, chooses the
-next packet of each output by deficit weighted round robin (DWRR), reads
-the packet's cells from the buffer and streams its bytes on the output.
-The NIC build has one 1,024-bit output towards host DMA with a credit per
-host receive descriptor. The switch build has four 256-bit outputs and no
-credits. The quantum rows are given in :doc:`rows/egress`.
+next packet of each output by deficit weighted round robin (DWRR) and
+launches it into the egress pipeline of :doc:`egress_pipeline`. An issued
+packet reserves a landing slot of its output. The launch reads the
+packet's descriptor row and its header cell 0, decides whether the packet
+is dropped, passed through or processed, and sends the header window, the
+sideband and the egress metadata to the egress parser. ``mns_landing``
+takes the packet from there, and sends it on its output.
+
+The NIC build has one output towards host DMA with a credit per host
+receive descriptor. The switch build has four outputs and no credits. The
+quantum and egress enable rows are given in :doc:`rows/egress`.
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -18,17 +24,15 @@ credits. The quantum rows are given in :doc:`rows/egress`.
    * - ``N_OUTPUTS``
      - 1
      - 4
-     - output streams, each with 33 queues
-   * - ``OUT_BYTES``
-     - 128
-     - 32
-     - bytes per output beat
+     - outputs, each with 33 queues and ``LANDING_SLOTS / N_OUTPUTS``
+       landing slots (128 or 32)
 
 Ports
 -----
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 22 48
 
    * - port
      - type
@@ -41,50 +45,58 @@ Ports
      - the whole block has finished its init sweep
    * - ``i_cfg``
      - ``cfg_wr_t``
-     - configuration bus
-   * - ``i_enq_valid``
-     - ``logic``
-     - one descriptor from the header writer, never refused
-   * - ``i_enq``
-     - ``enq_t``
-     - the descriptor (see :doc:`units`). ``port`` selects the output and
-       is ignored on the NIC build
-   * - ``o_read_valid``, ``o_read_cell``
-     - ``logic``, ``cell_t``
-     - one cell read
-   * - ``o_read_release``, ``o_read_module``
-     - ``logic``, ``module_id_t``
-     - free the cell after the read, charged to the module. Every read
-       releases its cell
-   * - ``i_read_ready``
-     - ``logic``
-     - the read was taken. When low the same read is presented again
-   * - ``i_read_data_valid``, ``i_read_data``, ``i_read_next``
-     - ``logic``, ``logic [2047:0]``, ``cell_t``
-     - the cell and its payload link, ``BUFFER_READ_LATENCY`` (2) cycles
-       after a taken read
-   * - ``o_tx_tvalid``, ``i_tx_tready``, ``o_tx_tlast``
-     - ``logic [N_OUTPUTS-1:0]``
-     - transmit streams, AXI4-Stream
-   * - ``o_tx_tdata``
-     - ``logic [N_OUTPUTS*OUT_BYTES*8-1:0]``
-     - output ``o`` at bits ``[o*OUT_BYTES*8 +: OUT_BYTES*8]``, byte 0 of
-       the beat in the low bits. Bytes beyond ``tkeep`` are zero
-   * - ``o_tx_tkeep``
-     - ``logic [N_OUTPUTS*OUT_BYTES-1:0]``
-     - contiguous from bit 0. Only the last beat of a packet is partial
-   * - ``o_tx_tdest``
-     - ``logic [N_OUTPUTS*6-1:0]``
-     - module ID of the packet, constant over its beats
+     - DWRR quanta (``egress`` clear) and egress enable rows (``egress``
+       set)
+   * - ``i_enq_valid``, ``i_enq``
+     - ``logic``, ``enq_t``
+     - one descriptor from the header writer, never refused. ``port``
+       selects the output and is ignored on the NIC build
    * - ``i_credit_valid``, ``o_credit_ready``
      - ``logic``
      - credit return from host DMA
    * - ``i_credit_queue``, ``i_credit_count``
      - ``module_id_t``, ``logic [15:0]``
      - queue and number of receive descriptors posted
-   * - ``o_tx_event``
-     - ``count_ev_t``
-     - one event per packet, ``bytes`` is its output length
+   * - ``i_drop_mode``
+     - ``logic [32:0]``
+     - drop mode of each module, from ``mns_cfg``
+   * - ``o_read_valid``, ``o_read_cell``
+     - ``logic``, ``cell_t``
+     - buffer read port 0, header cell 0 only
+   * - ``o_read_release``, ``o_read_module``
+     - ``logic``, ``module_id_t``
+     - every read releases its cell, charged to the module
+   * - ``i_read_ready``
+     - ``logic``
+     - the read was taken. When low the same read is presented again
+   * - ``i_read_data_valid``, ``i_read_data``
+     - ``logic``, ``logic [2047:0]``
+     - header cell 0, ``BUFFER_READ_LATENCY`` (2) cycles after the taken
+       read
+   * - ``i_module_usage``
+     - ``cell_count_t [32:0]``
+     - buffer usage of every module, sampled at issue
+   * - ``i_egress_maint_valid``, ``i_egress_maint``,
+       ``o_egress_maint_ready``
+     - ``logic``, ``maint_t``, ``logic``
+     - egress maintenance slot from ``mns_cfg``
+   * - ``o_ahead``
+     - ``ahead_t``
+     - module, bank and ``bypass`` to the egress parser, in the launch
+       cycle ``K``
+   * - ``o_window``, ``o_window_len``
+     - ``logic [2047:0]``, ``window_len_t``
+     - header cell 0 masked past ``min(header_len, 256)`` bytes, and that
+       length, in ``K + 2``
+   * - ``o_side``, ``o_meta``
+     - ``hv_side_t``, ``egress_meta_t``
+     - sideband and metadata, in ``K + 2``
+   * - ``i_land``
+     - ``land_ev_t``
+     - deficit correction and credit give-back, from ``mns_landing``
+   * - ``i_slot_free``
+     - ``logic [N_OUTPUTS-1:0]``
+     - one landing slot of the output is free again
    * - ``o_init_done``
      - ``logic``
      - high from the second cycle after reset
@@ -92,11 +104,38 @@ Ports
 Queues
 ------
 
-A registered descriptor is split in two. The first header cell and the
-output length go into the queue, and the rest (second header cell, header
-length, payload head and payload cell count) is written to the descriptor
-RAM at the row of the first header cell. That cell belongs to exactly one
-queued packet, so the row is free until the reader takes the packet.
+A registered descriptor is split in two. The first header cell, the
+output length and the bank go into the queue, and the rest is written to
+the descriptor RAM at the row of the first header cell.
+
+.. list-table:: Descriptor RAM row
+   :header-rows: 1
+
+   * - field
+     - bits
+     - content
+   * - ``bridged``
+     - 32
+     - bridged word, for M2
+   * - ``enq_cycle``
+     - 32
+     - cycle counter in the cycle ``Q`` of ``i_enq_valid``
+   * - ``header_cell``
+     - 13
+     - second header cell
+   * - ``header_len``
+     - 9
+     - enqueued header length, 1 to 320
+   * - ``payload_head``, ``payload_cells``
+     - 13, 6
+     - first payload cell and payload cell count
+
+The bank is kept in the queue entry rather than in the row, so that the
+launch has it in the cycle before the row arrives and ``o_ahead`` does not
+depend on the RAM output. Header cell 0 belongs to exactly one queued
+packet, so the row stays valid until the launch frees that cell. The row
+is read before the read of header cell 0 is taken, and an assertion checks
+that no row is read once its cell is freed.
 
 Each queue is kept as two linked lists, and enqueue and dequeue alternate
 between them, so packet ``k`` of a queue goes to list ``k mod 2``. A list
@@ -106,46 +145,61 @@ its last prefetched entry is read from the RAM in the next cycle and lands
 in the freed slot one cycle later. A list is dequeued at most every second
 cycle, so its head is always in a slot when its turn comes, and one queue
 can be served in every cycle. Each output has its own next-pointer RAM and
-makes at most one dequeue, and therefore one RAM read, per cycle. The
-enqueue writes the link behind the list's tail in the same cycle, and an
-entry goes straight into a free slot when the list has no entries in the
-RAM.
+makes at most one dequeue, and therefore one RAM read, per cycle.
 
-A descriptor presented in cycle ``t`` can be scheduled from cycle ``t+2``.
-On the NIC build a 60-byte packet enqueued into idle egress leaves its last
-beat 13 cycles after ``i_enq_valid``, and 14 on the switch build.
+A descriptor presented in cycle ``Q`` can be issued from cycle ``Q + 2``.
+The cycle counter is 32 bits wide, zero in the first cycle after reset and
+wraps at 2^32.
 
 Scheduling
 ----------
 
-Each output makes at most one decision per cycle. A queue is eligible when
-it holds a packet and, on the NIC build, has at least one credit. The
-scheduler keeps a current queue (0 after reset) and a deficit per queue
-(0 after reset). Lengths are output lengths in bytes (``i_enq.length``).
-In each cycle in which the output's issue FIFO (4 packets) has room, the
-decision is made as follows:
+Each output makes at most one decision per cycle, and only in a cycle in
+which its issue FIFO (``ISSUE_FIFO_DEPTH``, 4 packets) has room and it
+holds a free landing slot. Any other cycle changes nothing but the
+corrections and credits below. A queue is eligible when it holds a packet
+and, on the NIC build, has at least one credit or its module is in drop
+mode. The scheduler keeps a current queue (0 after reset) and a signed
+20-bit deficit per queue (0 after reset). Lengths are enqueued lengths in
+bytes (``i_enq.length``). A decision is made as follows:
 
 #. If the current queue is eligible and its deficit is at least the length
-   of its head packet, the head packet is sent and its length is taken
+   of its head packet, the head packet is issued and its length is taken
    from the deficit.
-#. Otherwise, if the current queue is not eligible, its deficit is set to
-   zero. The next eligible queue is searched in the order current + 1,
-   current + 2, and so on up to 32, then 0 and upwards, with the current
-   queue itself last. If there is one, it becomes the current queue and its
-   quantum is added to its deficit. If the sum is at least the length of
-   its head packet, that packet is sent in the same cycle and its length
-   is taken from the deficit.
-
-A cycle in which the issue FIFO is full changes nothing. An eligible queue
-that is passed over keeps its deficit. A queue can only lose eligibility
-while it is the current one (by sending its last packet or spending its
-last credit), so every deficit other than the current queue's belongs to
-an eligible queue. The deficit holds 18 bits, which covers the largest
-quantum plus the longest packet.
+#. Otherwise, if the current queue is not eligible, a positive deficit is
+   set to zero and a negative one is kept. The next eligible queue is
+   searched in the order current + 1, current + 2, and so on up to 32,
+   then 0 and upwards, with the current queue itself last. If there is
+   one, it becomes the current queue and its quantum is added to its
+   deficit. If the sum is at least the length of its head packet, that
+   packet is issued in the same cycle and its length is taken from the
+   deficit.
 
 The quantum defaults to 2,048 bytes after reset. A quantum smaller than a
 packet costs the queue one decision cycle per visit until the deficit has
 grown enough, and a quantum of zero means the queue is never served.
+
+Landing slots
+~~~~~~~~~~~~~
+
+Output ``o`` owns slots ``o * S`` to ``o * S + S - 1`` of the landing
+buffer, with ``S = LANDING_SLOTS / N_OUTPUTS``. Each issue reserves the next
+slot of its output in ring order. ``i_slot_free`` returns one slot of the
+output, and a decision uses the free slots of the start of its cycle, so a
+slot reported free in cycle ``t`` can be reserved from ``t + 1``. An output
+whose slots are all taken stops issuing, and the other outputs go on.
+
+Corrections at landing
+~~~~~~~~~~~~~~~~~~~~~~
+
+``i_land`` carries the correction of one landed packet, its landed length
+minus its enqueued length (-255 to +64). The correction is subtracted
+from the deficit of the packet's queue at the end of the cycle, after that
+cycle's decision, so a decision uses the deficit of the start of its cycle
+and an issue and a correction on one queue in one cycle both apply. A
+module that pushes bytes at egress therefore pays for them, and one that
+pops gets them back. Because a current queue that is not eligible keeps a
+negative deficit, a module cannot shed its debt by running empty.
 
 Shares
 ~~~~~~
@@ -153,12 +207,12 @@ Shares
 DWRR divides an output only among the queues that are eligible, so a
 queue's share is defined over the steady part of a run, in which every
 queue being measured holds a packet and has a credit from start to end.
-Its share is the bytes it delivers on the output in that part, counted beat
-by beat, divided by the bytes that all the measured queues deliver. When
-the output is the bottleneck, each queue's share is its quantum divided by
-the sum of their quanta. A queue's delivered bytes can differ from that by
-up to its quantum plus the longest packet at either end of the part, which
-is the deficit it carries across the boundary.
+Its share is the bytes it delivers on the output in that part, with the
+corrections counted, divided by the bytes that all the measured queues
+deliver. When the output is the bottleneck, each queue's share is its
+quantum divided by the sum of their quanta. A queue's delivered bytes can
+differ from that by up to its quantum plus the longest packet at either
+end of the part, plus the corrections still in flight.
 
 A queue that is not eligible for the whole run (for example one that never
 receives a credit) takes no share and moves no other queue's share.
@@ -169,91 +223,143 @@ Credits
 Credits exist on the NIC build only. Each queue has a 16-bit credit count,
 zero after reset, so the host must post its receive descriptors again after
 every reset. ``o_credit_ready`` is low in reset and follows
-``i_init_done`` one cycle later. A return accepted in cycle ``t`` is added
-at the end of cycle ``t``. A decision in cycle ``t`` uses the count of the
-start of the cycle, so a queue with no credit is not scheduled in the cycle
-its first credit arrives, and a return and a spend on the same queue in
-the same cycle both apply. A queue number above 32 is accepted and ignored,
-and the count saturates at 65,535.
+``i_init_done`` one cycle later. A queue number above 32 is accepted and
+ignored.
+
+An issue spends one credit unless its module is in drop mode. A packet
+that spent a credit and is dropped at egress gives it back, which
+``mns_landing`` signals with ``i_land.credit``. A return accepted in cycle
+``t``, a give-back in ``t`` and a spend in ``t`` all apply at the end of
+``t``, and the sum saturates at 65,535. A decision uses the count of the
+start of its cycle, so a queue with no credit is not issued in the cycle
+its first credit arrives.
 
 On the switch build ``o_credit_ready`` is held low and every queue counts
 as having credit.
 
-Cell reader
------------
+Drop mode
+~~~~~~~~~
 
-The cell reader takes the scheduled packets of every output round robin,
-one per cycle, reads the descriptor row and places the packet in the
-output's packet FIFO (4 packets). The transmit event is raised here, one
-cycle after the descriptor read.
+``i_drop_mode`` is registered for eligibility and for the credit spend, so
+drop mode driven in cycle ``t`` makes the module's queues eligible without
+credit from decisions in ``t + 1``. The treatment at the launch uses
+``i_drop_mode`` of the launch cycle itself.
 
-Each output works on one packet at a time. It reads header cell 0, header
-cell 1 when the header is longer than 256 bytes, and then the payload
-cells. The first payload cell is the descriptor's payload head, and each
-further cell is the ``i_read_next`` that came back with the cell before it.
-One cell read is made per cycle, shared round robin between the outputs
-that have one ready. A refused read (``i_read_ready`` low) is made again
-in the next cycle. The byte counts follow from the descriptor.
+Launch
+------
+
+An issued packet waits in its output's issue FIFO with its issue cycle
+``I``, its usage sample (``i_module_usage`` of its module in ``I``), whether
+it spent a credit and its landing slot. The launch takes the head of one
+FIFO per cycle, round robin over the outputs, and each output's packets in
+issue order. In the cycle after it takes a packet it presents the read of
+header cell 0 with release on buffer read port 0, and again in each cycle
+until the buffer takes it. The descriptor row is read in the cycle in
+which the packet is taken and kept in flops while the read waits.
+
+The cycle ``K`` in which the buffer takes the read is the launch. In that
+cycle the treatment is decided in this order:
 
 .. list-table::
    :header-rows: 1
+   :widths: 36 64
 
-   * - cell
-     - valid bytes
-   * - header cell 0
+   * - condition in cycle ``K``
+     - treatment
+   * - ``i_drop_mode`` is set for the module
+     - dropped as module reloading. ``o_ahead.bypass``, ``side.drop`` and
+       ``side.reason`` 3
+   * - the egress enable of the module in the packet's bank is clear
+     - passed through. ``o_ahead.bypass`` and ``side.bypass``
+   * - otherwise
+     - processed by the module's egress program
+
+``o_ahead`` is driven in ``K``. The window, its length, the sideband and
+the metadata follow in ``K + 2``, with the header cell that the buffer
+returns in that cycle.
+
+.. list-table:: Launch outputs in ``K + 2``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - field
+     - value
+   * - ``o_window``
+     - header cell 0, bytes at and past ``min(header_len, 256)`` zero
+   * - ``o_window_len``
      - ``min(header_len, 256)``
-   * - header cell 1
-     - ``header_len - 256``
-   * - payload cell ``k`` of ``n``
-     - 256, and for the last one ``P - 256 * (n - 1)`` with
-       ``P = length - header_len``
+   * - ``side.valid``, ``module_id``, ``bank``
+     - 1, the packet's module and the bank sampled at its ingress launch
+   * - ``side.slot``
+     - egress header cache slot, a 7-bit count of launches and
+       maintenance slots
+   * - ``side.desc``
+     - ``length`` (enqueued), ``payload_head``, ``payload_cells``,
+       ``header_cells`` (2 above 256 header bytes), ``in_port`` 0
+   * - ``side.egress_desc``
+     - output, landing slot, enqueued ``header_len``, second header cell,
+       ``credit_spent``
+   * - ``side.drop``, ``reason``, ``bypass``
+     - as in the treatment table
+   * - ``o_meta``
+     - ``bridged`` from the row, ``delay = (I - Q) mod 2^32``, ``usage``
+       sampled in ``I``
 
-An output reads a cell only when its return buffer (8 cells on the NIC, 4
-on the switch) has a place for it, counting the reads still in flight, so
-the data coming back is never refused. A stalled output stops its own
-reads, its packet FIFO and its scheduler, and the other outputs go on.
+With idle egress and a free read port, ``I = Q + 2`` and ``K = I + 2``, so
+the metadata of such a packet holds a delay of 2. A queue of 60-byte
+packets launches one packet per cycle on the NIC build. A slot comes back
+about 70 cycles after its issue, so one switch output with its 32 slots
+launches one packet every 2.2 cycles. The launch takes one packet per
+cycle over all outputs.
 
-Every returned cell is registered with its byte count and output in the
-cycle it arrives, and the output stream takes it one cycle later. The output
-streams keep their cells in macros, and ``i_read_data`` comes from a port, so
-the register keeps the port off the macro pins (see :doc:`pnr`, Ports and
-macros). The link ``i_read_next`` is not delayed.
+A 60-byte packet enqueued into idle egress must leave its last beat a
+constant number of cycles after ``Q``, at most 75 on the NIC build and 76
+on the switch build. That figure includes the egress pipeline and
+``mns_landing`` and is not measured by the tests of this unit.
 
-Header cells of consecutive packets are read back to back. A payload cell
-waits for the link of the previous one, so one packet's payload is read at
-one cell every three cycles (85 bytes per cycle), which is above the 62.3
-bytes per cycle that 200 Gb/s needs for 9,216-byte frames.
+Maintenance slots
+~~~~~~~~~~~~~~~~~
 
-Output stream
--------------
+``o_egress_maint_ready`` follows ``i_init_done`` one cycle later, so a slot
+is taken in the cycle it is offered once the block is initialized. When a
+slot is taken in cycle ``m``, no header cell 0 read is presented in
+``m + 1``, ``o_ahead`` carries module 32 in ``m + 1``, and the slot reaches
+the parser with ``side.valid`` clear and ``side.maint`` set in ``m + 3``.
 
-The output cuts each cell into ``OUT_BYTES`` chunks, masks the bytes past
-the cell's valid count and packs the chunks into beats. A chunk is shifted
-by the number of bytes already waiting, the full part goes out and the rest
-waits for the next chunk, so header and payload join at any byte offset.
-The last chunk of a packet ends a beat with ``tlast``, and when it
-overflows one beat a second beat follows in the next cycle. A 60-byte
-packet is one beat on the NIC build, and a single queue of 60-byte packets
-leaves at one packet per cycle.
+Egress enables
+~~~~~~~~~~~~~~
+
+The egress enable of each module and bank is a flop, zero after reset. A
+row on the configuration bus in cycle ``t`` is used by launches from
+``t + 2``.
 
 Reset and initialization
 ------------------------
 
-Reset empties every queue, drops the packets in the reader and the output
-streams, returns every quantum to 2,048 bytes and clears the credits. The
-queue RAMs hold no configuration and every row is written before it is
-read, so egress has no init sweep and carries no check bits on them.
-``o_init_done`` rises in the second cycle after reset. A read that was in
-flight at reset is discarded, because the buffer is reset with egress.
+Reset empties every queue and issue FIFO, drops the packet waiting for its
+read and any taken maintenance slot, returns every quantum to 2,048 bytes,
+clears the deficits, credits, egress enables and the cycle counter, and
+frees every landing slot. The queue RAMs and the descriptor RAM hold no
+configuration and every row is written before it is read, so egress has no
+init sweep and carries no check bits on them. ``o_init_done`` rises in the
+second cycle after reset. A read that was in flight at reset is discarded,
+because the buffer is reset with egress.
 
 Verification
 ------------
 
-The tests in ``dv/egress`` drive egress from a behavioural buffer that
-answers reads two cycles later and refuses a share of them at random. They
-compare every output byte, the order in each queue, every release and the
-transmit events with ``dv/egress/egress_model.py``, a model of this page.
-Both builds run every test.
+The tests in ``dv/egress`` act as buffer read port 0, refusing a share of
+the reads at random, and as ``mns_landing``, with a constant 61-cycle
+landing, a join delay that you can set and a correction chosen per
+packet. ``dv/egress/egress_model.py``, a model of this page, replays the
+decisions cycle by cycle. It takes from the block only the cycles in
+which each output may decide (``i_issue_ready`` of its DWRR), checks that
+an output decides whenever it has a free slot and room in its issue FIFO,
+and never without a free slot. Every launch is compared with the model:
+the output's issue order, the ahead record, each sideband and metadata
+field and every window byte. At the end of a test the deficits and credits
+of the block are compared with the model's. Both builds run every test
+with ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -261,28 +367,46 @@ Both builds run every test.
    * - test
      - what it checks
    * - ``mixed_traffic``
-     - 500 packets from all 33 modules on every output, 25% refused reads
+     - 500 packets from all 33 modules on every output, 25% refused reads,
+       random corrections, egress drops and maintenance slots
    * - ``long_packets``
-     - headers of 1 to 320 bytes with up to 35 payload cells
-   * - ``backpressure``
-     - random ``tready``, and on the switch build one output blocked while
-       the others drain
+     - headers of 1 to 320 bytes with up to 35 payload cells, the window
+       masked at its length
+   * - ``landing_slot_limit``
+     - an output holding all its slots stops issuing while the others go
+       on, and resumes as slots come back
    * - ``dwrr_weights``
      - 3,000 packets with weights 1:2:4:8 on one output, the order packet
-       by packet against the model, and every share within 3%
+       by packet, and every share within 3%
+   * - ``deficit_corrections``
+     - modules that push and pop, each share of landed bytes within 3%,
+       and a queue refilled while in debt
    * - ``dwrr_refill``
      - a queue that empties and a queue that runs out of credit, refilled
-       with the scheduler frozen, in the model's order
    * - ``single_queue_rate``
-     - one queue of 60-byte packets at one packet per cycle, backlogged and
-       streaming, and a constant idle latency
+     - one queue of 60-byte packets, backlogged and streaming, at one
+       launch per cycle on the NIC build and one per 2.2 cycles on a switch
+       output
+   * - ``idle_timing``
+     - ``I = Q + 2`` and ``K = I + 2`` on every output
    * - ``credits``
      - no packet without credit after reset, spending, an unknown queue,
-       one return per cycle meeting one decision per cycle, and a queue
-       without credit that does not hold up another
+       give-back by egress drops, one return per cycle meeting one
+       decision per cycle, a queue without credit that does not hold up
+       another, and saturation
+   * - ``drop_mode``
+     - a backlog without credit drains in drop mode, packets issued with
+       credit are dropped at launch, and drop mode toggled in mid-stream
+   * - ``egress_enable``
+     - pass-through with every enable clear, rows of other resources and
+       indices ignored, and writes in mid-stream used from ``t + 2``
+   * - ``maintenance_slots``
+     - slot timing alone and among launches, back to back
    * - ``reset_mid_traffic``
-     - reset with packets in flight, a credit return in the first cycle
-       after reset held until ``i_init_done``, and traffic afterwards
+     - reset with packets in flight, the cycle counter at zero, a credit
+       return and a maintenance slot held until ``i_init_done``, and
+       traffic afterwards
 
-Every test ends with a cell audit. Each cell of a sent packet was read and
-released exactly once, and no cell is left held.
+Every test ends with an audit. Each launched packet read its header cell 0
+exactly once with release, no cell is left held and every landing slot came
+back.
