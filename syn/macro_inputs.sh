@@ -22,7 +22,7 @@ checks=(
   "mns_deparser|nic.f|"
   "mns_deparser|switch.f|N_OUTPUTS=4"
   "mns_egress|nic.f|"
-  "mns_egress|switch.f|N_OUTPUTS=4 OUT_BYTES=32"
+  "mns_egress|switch.f|N_OUTPUTS=4"
   "mns_cfg|nic.f|N_ECC_SOURCES=11 N_INIT_SOURCES=13"
 )
 
