@@ -100,8 +100,8 @@ async def mixed_traffic(dut):
 
 
 @cocotb.test()
-async def header_lengths(dut):
-    """Headers of 1 to 320 bytes and up to 35 payload cells, each window masked at its length."""
+async def long_packets(dut):
+    """Headers of 1 to 320 bytes with up to 35 payload cells, each window masked at its length."""
     env = await started(dut, 12)
     env.read_ready_rate = 0.8
     grant_credits(env, range(N_QUEUES))
