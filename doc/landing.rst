@@ -274,6 +274,31 @@ With ``K = Q + 4`` the last beat leaves at ``Q + 71`` on the NIC build and
 ``Q + 72`` on the switch build, within the 75 and 76 cycles of
 :doc:`egress_pipeline`.
 
+Size
+----
+
+The flow's synthesis at the reduced sizes (``make pnr DESIGN=mns_landing
+FLIST=... PARAMS=... PNR_SMALL=1 PNR_TARGET=synth``, with a file list of
+``common.f`` and ``landing.f``) gives the figures below. Only synthesis was
+run, so there is no timing figure. Both shapes are above the 40,000 cells
+of one layout block, so a layout takes the unit by submodule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - shape
+     - cells
+     - flops
+     - macro tiles
+   * - NIC (1 output of 128 bytes)
+     - 62,862
+     - 9,988
+     - 42 of 128x64 (landing RAM) and 56 of 32x46 (stream)
+   * - switch (4 outputs of 32 bytes)
+     - 106,693
+     - 12,865
+     - 42 of 128x64 and 224 of 32x46
+
 Reset and initialization
 ------------------------
 
