@@ -279,9 +279,12 @@ Size
 
 The flow's synthesis at the reduced sizes (``make pnr DESIGN=mns_landing
 FLIST=... PARAMS=... PNR_SMALL=1 PNR_TARGET=synth``, with a file list of
-``common.f`` and ``landing.f``) gives the figures below. Only synthesis was
-run, so there is no timing figure. Both shapes are above the 40,000 cells
-of one layout block, so a layout takes the unit by submodule.
+``common.f`` and ``landing.f``) gives the figures below. The slack is that
+of ``syn/unit_timing.tcl`` (the buffering and slow-corner timing step of
+``make unit-timing``) run by hand with OpenROAD on the netlist of that
+synthesis, before placement and at the reduced sizes, so it is an early
+figure and not a sign-off. Both shapes are above the 40,000 cells of one
+layout block, so a layout takes the unit by submodule.
 
 .. list-table::
    :header-rows: 1
@@ -290,14 +293,17 @@ of one layout block, so a layout takes the unit by submodule.
      - cells
      - flops
      - macro tiles
+     - worst setup slack
    * - NIC (1 output of 128 bytes)
      - 62,862
      - 9,988
      - 42 of 128x64 (landing RAM) and 56 of 32x46 (stream)
+     - +1,372.5 ps
    * - switch (4 outputs of 32 bytes)
      - 106,693
      - 12,865
      - 42 of 128x64 and 224 of 32x46
+     - +1,212.0 ps
 
 Reset and initialization
 ------------------------
