@@ -763,6 +763,11 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
      - a second commit and a sync refused without effect while a record of
        another module passes, drop mode off waiting for both counts, a
        refused drop mode off, and a limit lowered while a record waits
+   * - ``test_reset_clears_counts_and_holds``
+     - reset with packets counted, a commit waiting for them, a held write
+       and an egress slot waiting on its port, the new registers at their
+       reset values after it, commit done in ``F + 105`` and drop mode off
+       at once on the cleared counts
 
 ``scrub_tb.py`` answers the scrub bus like the units, with errors and
 segment entries placed by each test, and checks against ``scrub_walk``,
@@ -770,7 +775,7 @@ segment entries placed by each test, and checks against ``scrub_walk``,
 of the ingress walk clear ``SCRUB_EGRESS_SELECT``. ``scrub_tb.py`` and
 ``egress_tb.py`` each run in their own simulation with flop counters
 (``test_scrub``, ``test_egress``). Both builds pass all 16 tests of
-``cfg_tb.py``, the flop build passes the 9 scrubber tests and the 7 tests
+``cfg_tb.py``, the flop build passes the 9 scrubber tests and the 8 tests
 of ``egress_tb.py``.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.

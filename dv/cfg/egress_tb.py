@@ -474,3 +474,84 @@ async def test_held_records_refused(dut):
     env.check_timing()
     await env.check_errors()
     dut._log.info("held commit, sync and drop mode off refused without effect")
+
+
+# Reset
+
+
+@cocotb.test()
+async def test_reset_clears_counts_and_holds(dut):
+    """A reset with packets counted, a commit waiting for them, a held write
+    and an egress stateful write waiting on its port clears the counts and
+    the holds, drops the slot and returns the new registers to their reset
+    values."""
+    env = CfgEnv(dut, seed=28)
+    await env.start()
+    rng = env.rng
+    module = 4
+    await env.write(m.REG_BANK_HOLD_LIMIT, 77)
+    await env.write(m.REG_SCRUB_EGRESS_SELECT, 0x00030012)
+    inj = m.Injection(armed=True, res=m.RES_STATEFUL, stage=1, single=True, egress=True)
+    await env.write(m.REG_ERR_INJECT, inj.word())
+    await fill_bank(env, module, 0, 3)
+    await fill_bank(env, module, 1, 2)
+    env.egress_maint_ready_rate = 0.0
+    flips = len(env.flips_seen)
+    await env.send_records([
+        egress_write(rng, m.RES_STATEFUL, words=[5], stage=2, module=9),
+        control(m.OP_COMMIT, module),
+        write_record(m.RES_SEGMENT, 0, random_words(rng, 2), module=module, bank=0, egress=1),
+    ])
+    await wait_for(env, lambda: int(dut.egress_maint_valid.value), 200, "egress stateful write")
+    env.egress_maint_ready_rate = 1.0
+    await flip_of(env, flips)
+    await ClockCycles(dut.clk, 20)
+    assert await env.read(m.REG_COMMIT_PENDING_LO) == 1 << module
+    dut._log.info("reset in cycle %d with a commit waiting for 3 packets", env.cycle)
+
+    env.egress_maint_ready_rate = 0.0
+    env.mgmt.pause = True
+    await env.reset()
+    await ClockCycles(dut.clk, 1)
+    assert int(dut.egress_maint_valid.value) == 0 and int(dut.active_bank.value) == 0
+    await env.wait_init()
+    env.reset_models()
+    env.egress_maint_ready_rate = 1.0
+    for name in ("BANK_HOLD_LIMIT", "SCRUB_EGRESS_SELECT", "ERR_INJECT", "COMMIT_PENDING_LO"):
+        _, offset, _, reset_value, _ = next(r for r in m.REGISTERS if r[0] == name)
+        value = await env.read(offset)
+        assert value == reset_value, f"{name} reads {value:#x} after reset"
+
+    # The source still holds the words of the records it had not sent, which
+    # the decoder takes up to the next start word
+    env.decoder.state = "discard"
+    env.mgmt.pause = False
+    await env.drain_stream()
+    env.cfg_seen.clear()
+    env.egress_maint_seen.clear()
+    env.flips_seen.clear()
+    env.drops_seen.clear()
+    env.seq = m.SequencerModel()
+    env.effects.clear()
+    env.expected_errors.clear()
+    errors = await env.read(m.REG_MGMT_ERROR_COUNT)
+
+    # Counts start from zero: commit done in F + 105 and drop mode off at once
+    await env.write(m.REG_IRQ_ENABLE, m.IRQ_COMMIT_DONE)
+    env.irq_changes.clear()
+    await env.send_records([
+        control(m.OP_COMMIT, module),
+        write_record(m.RES_SEGMENT, 0, random_words(rng, 2), module=module, bank=0),
+        control(m.OP_DROP_ON, module),
+        control(m.OP_DROP_OFF, module),
+        egress_write(rng, m.RES_STATEFUL, words=[6], stage=1, module=9),
+    ])
+    await env.drain_stream()
+    flip = env.flips_seen[0][0]
+    assert env.cfg_seen[0][0] == flip + P + 1, "old-bank write after reset waited for packets counted before it"
+    on, off = env.drops_seen[0][0], env.drops_seen[1][0]
+    assert off == on + P + 1, f"drop mode off {off - on} cycles after drop mode on"
+    assert env.egress_maint_seen[-1][2]["inject_single"] == 0, "injection armed across reset"
+    assert await env.read(m.REG_MGMT_ERROR_COUNT) == errors
+    env.check_outputs()
+    dut._log.info("counts, holds and egress registers at reset values, records flow after reset")
