@@ -734,6 +734,9 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
      - egress scrub slots on the egress port with the ALU in bit 13, an
        egress stateful write taking the port from a waiting slot, results
        from egress stage reports, owners of egress stateful words
+   * - ``test_scrub_egress_stash_and_ternary_owners``
+     - owners of egress exact, stash and ternary action rows in the last
+       egress stage, with the egress row numbering and field widths
    * - ``test_egress_records`` (``egress_tb.py``)
      - random egress writes to every egress resource among ingress writes,
        egress and ingress stateful writes with both ports throttled,
@@ -762,7 +765,8 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
    * - ``test_held_records_refused``
      - a second commit and a sync refused without effect while a record of
        another module passes, drop mode off waiting for both counts, a
-       refused drop mode off, and a limit lowered while a record waits
+       refused drop mode off, a limit lowered while a record waits, and a
+       malformed record logged in the cycle of a refusal
    * - ``test_reset_clears_counts_and_holds``
      - reset with packets counted, a commit waiting for them, a held write
        and an egress slot waiting on its port, the new registers at their
@@ -775,7 +779,7 @@ segment entries placed by each test, and checks against ``scrub_walk``,
 of the ingress walk clear ``SCRUB_EGRESS_SELECT``. ``scrub_tb.py`` and
 ``egress_tb.py`` each run in their own simulation with flop counters
 (``test_scrub``, ``test_egress``). Both builds pass all 16 tests of
-``cfg_tb.py``, the flop build passes the 9 scrubber tests and the 8 tests
+``cfg_tb.py``, the flop build passes the 10 scrubber tests and the 8 tests
 of ``egress_tb.py``.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.

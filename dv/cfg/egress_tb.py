@@ -470,6 +470,22 @@ async def test_held_records_refused(dut):
     await env.send_records([control(m.OP_DROP_OFF, 7)])
     await env.drain_stream()
     assert await env.read(m.REG_DROP_MODE_LO) == 0
+
+    # A malformed record right behind a refused one is logged in the same
+    # cycle, and as the later of the two its word is the one kept
+    await env.write(m.REG_BANK_HOLD_LIMIT, limit)
+    await fill_bank(env, module, 1, 1)
+    errors = await env.read(m.REG_MGMT_ERROR_COUNT)
+    held = write_record(m.RES_KEY_EXTRACT, 0, [9], module=module, bank=1, stage=2, egress=1)
+    malformed = m.Header(opcode=7, module=3).pack()
+    env.expect_refused.append(header_word(held))
+    await env.send_records([control(m.OP_COMMIT, module), held, [(malformed, 1, 1)]])
+    await wait_for(env, lambda: int(dut.u_cfg.u_banks.refused_r.value), 400, "the refusal")
+    assert int(dut.u_cfg.decoder_error.value) == 1, "the malformed record was not logged with the refusal"
+    env.bank_event(env.cycle + 2, LEAVE_EGRESS, module, 1)
+    await env.drain_stream()
+    assert await env.read(m.REG_MGMT_ERROR_COUNT) == errors + 2
+    assert await env.read(m.REG_MGMT_ERROR_CAUSE) == m.ERR_BAD_OPCODE
     env.check_outputs()
     env.check_timing()
     await env.check_errors()

@@ -641,3 +641,45 @@ async def test_scrub_egress_stateful_words(dut):
     assert owners == {(key, m.EGRESS_STATEFUL_WORDS + 1): 5, (key, 2): 12}, owners
     await check_results(env, results, egress=True)
     dut._log.info("egress stateful walk of %d words, owners %s", len(walk), owners)
+
+
+@cocotb.test()
+async def test_scrub_egress_stash_and_ternary_owners(dut):
+    """Errors in the egress action rows of stash and ternary entries find
+    their owners by the stash and ternary ranges of the egress segment
+    entries of their egress stage."""
+    stage = m.N_EGRESS_STAGES - 1
+    key = m.EGRESS_STAGE_KEY + stage
+    class_select = 1 << m.SCRUB_ACTION
+    env, responder = await start_env(dut, seed=40, egress_select=class_select | 1 << stage << 16)
+    limit = m.EGRESS_ACTION_TERNARY_FIRST + 3
+    exact = (m.SCRUB_ACTION, key, 4 * 9 + 1)
+    stash_single = (m.SCRUB_ACTION, key, m.EGRESS_ACTION_STASH_FIRST + 1)
+    stash_double = (m.SCRUB_ACTION, key, m.EGRESS_ACTION_STASH_FIRST + 5)
+    ternary_double = (m.SCRUB_ACTION, key, m.EGRESS_ACTION_TERNARY_FIRST + 2)
+    errors = {exact: "double", stash_single: "single", stash_double: "double", ternary_double: "double"}
+    responder.errors = dict(errors)
+
+    # Bucket 9 in module 3, stash entries 0 to 3 in module 2, 4 to 7 in module 4 bank 1, ternary entries 0 to 7 in module 11
+    responder.segment(key, 3, 0, exact_base=8, exact_count=2)
+    responder.segment(key, 2, 0, stash_base=0, stash_count=4)
+    responder.segment(key, 4, 1, stash_base=4, stash_count=4)
+    responder.segment(key, 11, 0, ternary_base=0, ternary_count=8)
+    await env.write(m.REG_SCRUB_SELECT, 0)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+
+    walk = m.egress_scrub_walk(class_select, 1 << stage, limit)
+    requests, results = expected_requests(walk, errors, {}, dict(responder.segments))
+    owners = {(r[0], r[1], r[2]): r[3] for r in results}
+    assert owners == {exact: 3, stash_single: 2, stash_double: 4, ternary_double: 11}, owners
+    dut._log.info("walking %d egress action rows of egress stage %d, %d requests", len(walk), stage, len(requests))
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    await wait_passes(env, 1, 40 * len(requests) + 500)
+
+    # Stop before the next pass reaches the first error row
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+    seen = [request[1:] for request in responder.requests[: len(requests)]]
+    assert seen == requests, "requests with owner lookups"
+    await check_results(env, results, egress=True)
+    dut._log.info("egress exact, stash and ternary owners %s", sorted(owners.values()))

@@ -54,49 +54,47 @@ module mns_cfg_banks
     output logic                            o_busy
 );
 
-  localparam int HOLD_COUNT_W = BANK_HOLD_LIMIT_W + 1;
-
   typedef logic [PACKET_COUNT_W-1:0] packet_count_t;
 
   // Record decode
-  module_index_t                          record_module;
-  logic                                   is_write;
-  logic                                   is_commit;
-  logic                                   is_drop_off;
-  logic                                   is_sync;
-  logic                                   is_egress_stateful;
-  logic                                   hold;
-  logic                                   blocked;
-  logic                                   free;
-  logic                                   egress_take;
-  logic                                   refuse;
-  logic                                   inject_match;
-  logic          [ HOLD_COUNT_W-1:0]      held_cycles_r;
+  module_index_t                              record_module;
+  logic                                       is_write;
+  logic                                       is_commit;
+  logic                                       is_drop_off;
+  logic                                       is_sync;
+  logic                                       is_egress_stateful;
+  logic                                       hold;
+  logic                                       blocked;
+  logic                                       free;
+  logic                                       egress_take;
+  logic                                       refuse;
+  logic                                       inject_match;
+  logic          [BANK_HOLD_LIMIT_W-1:0]      held_cycles_r;
 
   // Counts and commits
-  packet_count_t [    N_MODULES-1:0][1:0] count_r;
-  logic          [    N_MODULES-1:0]      counts_zero_r;
-  logic          [    N_MODULES-1:0]      pending_r;
-  logic          [    N_MODULES-1:0]      timer_done_r;
-  logic          [    N_MODULES-1:0]      done;
-  logic                                   commit_take;
+  packet_count_t [        N_MODULES-1:0][1:0] count_r;
+  logic          [        N_MODULES-1:0]      counts_zero_r;
+  logic          [        N_MODULES-1:0]      pending_r;
+  logic          [        N_MODULES-1:0]      timer_done_r;
+  logic          [        N_MODULES-1:0]      done;
+  logic                                       commit_take;
 
   // Egress maintenance port
-  logic                                   maint_valid_r;
-  maint_t                                 maint_r;
-  logic                                   maint_accept;
-  logic          [      DRAIN_W-1:0]      maint_settle_r;
-  logic                                   egress_settled;
+  logic                                       maint_valid_r;
+  maint_t                                     maint_r;
+  logic                                       maint_accept;
+  logic          [          DRAIN_W-1:0]      maint_settle_r;
+  logic                                       egress_settled;
 
   // Refusal log
-  logic                                   refused_r;
-  logic          [             31:0]      refused_count_r;
-  logic          [RECORD_WORD_W-1:0]      refused_header_r;
-  logic                                   show_refusal_r;
-  logic                                   show_refusal;
+  logic                                       refused_r;
+  logic          [                 31:0]      refused_count_r;
+  logic          [    RECORD_WORD_W-1:0]      refused_header_r;
+  logic                                       show_refusal_r;
+  logic                                       show_refusal;
 
   // Data words beyond the stateful word are not used here
-  logic                                   unused_data;
+  logic                                       unused_data;
   assign unused_data = ^i_record_data[CFG_DATA_W-1:32];
 
   assign record_module = module_index_t'(i_record_header.module_id);
@@ -129,14 +127,15 @@ module mns_cfg_banks
 
   assign o_sequencer_valid = i_record_valid && !hold && !blocked && !is_egress_stateful;
   assign egress_take = i_record_valid && is_egress_stateful && !hold && free;
-  assign refuse = i_record_valid && hold && free && held_cycles_r >= HOLD_COUNT_W'(i_hold_limit);
+  assign refuse = i_record_valid && hold && free && held_cycles_r >= i_hold_limit;
   assign o_record_take = i_sequencer_take || egress_take || refuse;
 
-  // Count the cycles in which only the hold keeps the record back
+  // Count the cycles in which only the hold keeps the record back. The count
+  // stays below the limit, because the record is refused when it reaches it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_record_valid || o_record_take) begin
       held_cycles_r <= '0;
-    end else if (hold && free && held_cycles_r != '1) begin
+    end else if (hold && free) begin
       held_cycles_r <= held_cycles_r + 1'b1;
     end
   end
@@ -280,6 +279,9 @@ module mns_cfg_banks
   ));
   a_sequencer_take_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sequencer_take |-> o_sequencer_valid);
+  a_held_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_record_valid && hold && free && !refuse |-> held_cycles_r != '1);
   a_refuse_only_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refuse |-> hold && !i_sequencer_take);
   a_done_needs_pending :
