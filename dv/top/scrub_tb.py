@@ -33,6 +33,10 @@ SLOT_INTERVAL = 400
 SLOT_ROUNDS = 12
 SLOT_BURST = (150, 450)
 
+# The walk of the egress RAMs follows the ingress one in a pass. These tests
+# cover the ingress RAMs, so they turn it off.
+REG_SCRUB_EGRESS_SELECT = 0x00A0
+
 
 class ScrubEnv(IsolationEnv):
     """The NIC environment with the scrubber's registers and error injection."""
@@ -40,6 +44,7 @@ class ScrubEnv(IsolationEnv):
     async def scrubber(self, select: int, row_limit: int, interval: int = scrub.INTERVAL_MIN):
         """Program the walk and start it, failing at once if the registers are missing."""
         await self.write(scrub.REG_SCRUB_INTERVAL, interval)
+        await self.write(REG_SCRUB_EGRESS_SELECT, 0)
         await self.write(scrub.REG_SCRUB_SELECT, select)
         await self.write(scrub.REG_SCRUB_ROW_LIMIT, row_limit)
         readback = (

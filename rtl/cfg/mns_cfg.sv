@@ -94,7 +94,8 @@ module mns_cfg
   logic           [BANK_HOLD_LIMIT_W-1:0] hold_limit;
   logic                                   banks_busy;
 
-  // Sequencer status
+  // Sequencer status. Its pending flags end with the drain, while those of
+  // u_banks also wait for the old bank's packets, so only the latter are used.
   logic           [        N_MODULES-1:0] unused_sequencer_pending;
   logic           [        N_MODULES-1:0] sequencer_commit_done;
   logic           [        N_MODULES-1:0] commit_pending;
