@@ -737,6 +737,10 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
    * - ``test_scrub_egress_stash_and_ternary_owners``
      - owners of egress exact, stash and ternary action rows in the last
        egress stage, with the egress row numbering and field widths
+   * - ``test_scrub_egress_after_last_ingress_row``
+     - a pass whose ingress walk ends on a stateful word of the last stage
+       going on with the egress rows, and the next pass from the first
+       ingress word
    * - ``test_egress_records`` (``egress_tb.py``)
      - random egress writes to every egress resource among ingress writes,
        egress and ingress stateful writes with both ports throttled,
@@ -779,7 +783,7 @@ segment entries placed by each test, and checks against ``scrub_walk``,
 of the ingress walk clear ``SCRUB_EGRESS_SELECT``. ``scrub_tb.py`` and
 ``egress_tb.py`` each run in their own simulation with flop counters
 (``test_scrub``, ``test_egress``). Both builds pass all 16 tests of
-``cfg_tb.py``, the flop build passes the 10 scrubber tests and the 8 tests
+``cfg_tb.py``, the flop build passes the 11 scrubber tests and the 8 tests
 of ``egress_tb.py``.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.

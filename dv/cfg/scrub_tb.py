@@ -683,3 +683,33 @@ async def test_scrub_egress_stash_and_ternary_owners(dut):
     assert seen == requests, "requests with owner lookups"
     await check_results(env, results, egress=True)
     dut._log.info("egress exact, stash and ternary owners %s", sorted(owners.values()))
+
+
+@cocotb.test()
+async def test_scrub_egress_after_last_ingress_row(dut):
+    """A pass whose ingress walk ends on a stateful word of the last stage
+    goes on with the egress classes, and the next pass starts again at the
+    first ingress word."""
+    stage = m.N_STAGES - 1
+    class_select = 1 << m.SCRUB_STATEFUL
+    env, responder = await start_env(dut, seed=41, egress_select=1 << m.SCRUB_PARSER)
+    limit = 1
+    await env.write(m.REG_SCRUB_SELECT, class_select | 1 << stage << 16)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+    words = [(walk_stage, row) for _, walk_stage, row in m.scrub_walk(class_select, 1 << stage, limit)]
+    egress_rows = m.egress_scrub_walk(1 << m.SCRUB_PARSER, 0, limit)
+    await wait_passes(env, 2, 400 * len(words) + 100 * len(egress_rows) + 2000)
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+
+    # Each pass reads the ingress words, then the egress parser rows
+    slots = [(s["stage"], s["alu"] * m.STATEFUL_WORDS + s["addr"]) for _, _, s in env.maint_seen if s["op"] == m.MAINT_SCRUB]
+    assert slots[: 2 * len(words)] == words * 2, f"scrub slots {slots[: 2 * len(words)]}"
+    requests = [request[1:] for request in responder.requests]
+    assert requests[: 2 * len(egress_rows)] == egress_rows * 2, f"requests {requests[: 2 * len(egress_rows)]}"
+    handshakes = [cycle for _, cycle, s in env.maint_seen if s["op"] == m.MAINT_SCRUB]
+    first_egress, last_egress = responder.requests[0][0], responder.requests[len(egress_rows) - 1][0]
+    assert handshakes[len(words) - 1] < first_egress, "egress rows read before the last ingress word"
+    assert last_egress < handshakes[len(words)], "second pass started before the egress rows"
+    dut._log.info("two passes of %d ingress words and %d egress rows", len(words), len(egress_rows))
