@@ -618,7 +618,7 @@ the walk moves to.
 Init and reset
 --------------
 
-After reset the counter RAMs are swept, one row per cycle in all four
+After reset the counter RAMs are swept, one row per cycle in all five
 RAMs at once, which takes 363 cycles. ``o_init_done`` rises within two
 cycles once the sweep has finished and every ``i_unit_init_done`` flag is
 high.
