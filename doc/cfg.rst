@@ -289,20 +289,22 @@ A held record waits at most ``BANK_HOLD_LIMIT`` cycles (register 0x006C,
 4,096 after reset). Let ``w`` be the first cycle in which nothing but the
 hold keeps the record back. In each cycle ``c`` from ``w`` on, the record
 is issued if what it waits for happened before ``c``, refused if
-``c - w >= BANK_HOLD_LIMIT``, and otherwise waits. A count emptied in
-cycle ``X`` counts as zero from ``X + 2``, so commit done in
-``w + BANK_HOLD_LIMIT - 1`` still issues a held write and commit done in
-``w + BANK_HOLD_LIMIT`` comes too late. A refused record has no effect. It
+``c - w >= BANK_HOLD_LIMIT``, and otherwise waits. Commit done in
+``w + BANK_HOLD_LIMIT - 1`` therefore still issues a held write, and
+commit done in ``w + BANK_HOLD_LIMIT`` comes too late. A count emptied by
+an event in cycle ``X`` is seen as zero from ``X + 2``, as for commit
+done. A refused record has no effect. It
 is logged like a malformed record with cause 12, and the next record may be
 issued in ``c + 1``, so one module whose packets cannot leave does not stall
 the stream for the others. The limit is read in every cycle, and a new
 value also applies to a record that already waits.
 
-Drop mode on sets ``o_drop_mode[module]``. Ingress drops the module's new
-packets as module reloading, and the egress launch drops every packet of
-the module, also those queued before. The controller then holds every later
-record for ``PIPE_DRAIN`` cycles, so that the module's packets already in
-the pipelines drain first. Drop mode on for a module that is already in
+Drop mode on sets ``o_drop_mode[module]``, which goes to ingress and to the
+egress launch. Ingress drops the module's new packets as module reloading,
+and the egress launch drops every packet of the module, also those queued
+before, as :doc:`egress_pipeline` describes. The controller then holds
+every later record for ``PIPE_DRAIN`` cycles, so that the module's packets
+already in the pipelines drain first. Drop mode on for a module that is already in
 drop mode starts the drain again. Drop mode off waits until the module has
 no packet counted in either bank and then clears the bit.
 
@@ -330,7 +332,7 @@ port.
    * - maintenance handshake of either port in cycle ``h``
      - a commit that follows flips no earlier than ``h + 107``, and a sync
        that follows increments ``SYNC_COUNT`` no earlier than ``h + 107``.
-       Both are equal to it when they were waiting
+       Each is equal to it when it was waiting
    * - ``o_active_bank`` changes in cycle ``F``, the old bank's count is
        emptied by an event in cycle ``X``
      - ``COMMIT_DONE`` flag and interrupt status set in cycle
@@ -343,8 +345,8 @@ port.
    * - a held record, ``w`` as above
      - issued in ``w + BANK_HOLD_LIMIT`` at the latest, or refused in that
        cycle
-   * - ``o_drop_mode`` set in cycle ``D``
-     - the next record is issued no earlier than ``D + 106``, and equal to
+   * - ``o_drop_mode`` set in cycle ``d``
+     - the next record is issued no earlier than ``d + 106``, and equal to
        it when it was waiting
    * - interrupt status bit set in cycle ``s``
      - ``o_irq`` follows in ``s + 1`` when the cause is enabled
@@ -353,8 +355,9 @@ port.
        ``e + 3`` or later, and in none accepted earlier
 
 A record is "issued" in the cycle its effect is first seen: the ``o_cfg``
-cycle of a write, the first ``o_maint_valid`` cycle of a stateful write,
-and the change of ``o_active_bank`` or ``o_drop_mode``.
+cycle of a write, the first ``o_maint_valid`` or ``o_egress_maint_valid``
+cycle of a stateful write, and the change of ``o_active_bank`` or
+``o_drop_mode``.
 
 Malformed records
 -----------------
