@@ -289,20 +289,22 @@ A held record waits at most ``BANK_HOLD_LIMIT`` cycles (register 0x006C,
 4,096 after reset). Let ``w`` be the first cycle in which nothing but the
 hold keeps the record back. In each cycle ``c`` from ``w`` on, the record
 is issued if what it waits for happened before ``c``, refused if
-``c - w >= BANK_HOLD_LIMIT``, and otherwise waits. A count emptied in
-cycle ``X`` counts as zero from ``X + 2``, so commit done in
-``w + BANK_HOLD_LIMIT - 1`` still issues a held write and commit done in
-``w + BANK_HOLD_LIMIT`` comes too late. A refused record has no effect. It
+``c - w >= BANK_HOLD_LIMIT``, and otherwise waits. Commit done in
+``w + BANK_HOLD_LIMIT - 1`` therefore still issues a held write, and
+commit done in ``w + BANK_HOLD_LIMIT`` comes too late. A count emptied by
+an event in cycle ``X`` is seen as zero from ``X + 2``, as for commit
+done. A refused record has no effect. It
 is logged like a malformed record with cause 12, and the next record may be
 issued in ``c + 1``, so one module whose packets cannot leave does not stall
 the stream for the others. The limit is read in every cycle, and a new
 value also applies to a record that already waits.
 
-Drop mode on sets ``o_drop_mode[module]``. Ingress drops the module's new
-packets as module reloading, and the egress launch drops every packet of
-the module, also those queued before. The controller then holds every later
-record for ``PIPE_DRAIN`` cycles, so that the module's packets already in
-the pipelines drain first. Drop mode on for a module that is already in
+Drop mode on sets ``o_drop_mode[module]``, which goes to ingress and to the
+egress launch. Ingress drops the module's new packets as module reloading,
+and the egress launch drops every packet of the module, also those queued
+before, as :doc:`egress_pipeline` describes. The controller then holds
+every later record for ``PIPE_DRAIN`` cycles, so that the module's packets
+already in the pipelines drain first. Drop mode on for a module that is already in
 drop mode starts the drain again. Drop mode off waits until the module has
 no packet counted in either bank and then clears the bit.
 
@@ -330,7 +332,7 @@ port.
    * - maintenance handshake of either port in cycle ``h``
      - a commit that follows flips no earlier than ``h + 107``, and a sync
        that follows increments ``SYNC_COUNT`` no earlier than ``h + 107``.
-       Both are equal to it when they were waiting
+       Each is equal to it when it was waiting
    * - ``o_active_bank`` changes in cycle ``F``, the old bank's count is
        emptied by an event in cycle ``X``
      - ``COMMIT_DONE`` flag and interrupt status set in cycle
@@ -343,8 +345,8 @@ port.
    * - a held record, ``w`` as above
      - issued in ``w + BANK_HOLD_LIMIT`` at the latest, or refused in that
        cycle
-   * - ``o_drop_mode`` set in cycle ``D``
-     - the next record is issued no earlier than ``D + 106``, and equal to
+   * - ``o_drop_mode`` set in cycle ``d``
+     - the next record is issued no earlier than ``d + 106``, and equal to
        it when it was waiting
    * - interrupt status bit set in cycle ``s``
      - ``o_irq`` follows in ``s + 1`` when the cause is enabled
@@ -353,8 +355,9 @@ port.
        ``e + 3`` or later, and in none accepted earlier
 
 A record is "issued" in the cycle its effect is first seen: the ``o_cfg``
-cycle of a write, the first ``o_maint_valid`` cycle of a stateful write,
-and the change of ``o_active_bank`` or ``o_drop_mode``.
+cycle of a write, the first ``o_maint_valid`` or ``o_egress_maint_valid``
+cycle of a stateful write, and the change of ``o_active_bank`` or
+``o_drop_mode``.
 
 Malformed records
 -----------------
@@ -618,7 +621,7 @@ the walk moves to.
 Init and reset
 --------------
 
-After reset the counter RAMs are swept, one row per cycle in all four
+After reset the counter RAMs are swept, one row per cycle in all five
 RAMs at once, which takes 363 cycles. ``o_init_done`` rises within two
 cycles once the sweep has finished and every ``i_unit_init_done`` flag is
 high.
@@ -734,6 +737,13 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
      - egress scrub slots on the egress port with the ALU in bit 13, an
        egress stateful write taking the port from a waiting slot, results
        from egress stage reports, owners of egress stateful words
+   * - ``test_scrub_egress_stash_and_ternary_owners``
+     - owners of egress exact, stash and ternary action rows in the last
+       egress stage, with the egress row numbering and field widths
+   * - ``test_scrub_egress_after_last_ingress_row``
+     - a pass whose ingress walk ends on a stateful word of the last stage
+       going on with the egress rows, and the next pass from the first
+       ingress word
    * - ``test_egress_records`` (``egress_tb.py``)
      - random egress writes to every egress resource among ingress writes,
        egress and ingress stateful writes with both ports throttled,
@@ -762,7 +772,13 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
    * - ``test_held_records_refused``
      - a second commit and a sync refused without effect while a record of
        another module passes, drop mode off waiting for both counts, a
-       refused drop mode off, and a limit lowered while a record waits
+       refused drop mode off, a limit lowered while a record waits, and a
+       malformed record logged in the cycle of a refusal
+   * - ``test_reset_clears_counts_and_holds``
+     - reset with packets counted, a commit waiting for them, a held write
+       and an egress slot waiting on its port, the new registers at their
+       reset values after it, commit done in ``F + 105`` and drop mode off
+       at once on the cleared counts
 
 ``scrub_tb.py`` answers the scrub bus like the units, with errors and
 segment entries placed by each test, and checks against ``scrub_walk``,
@@ -770,7 +786,7 @@ segment entries placed by each test, and checks against ``scrub_walk``,
 of the ingress walk clear ``SCRUB_EGRESS_SELECT``. ``scrub_tb.py`` and
 ``egress_tb.py`` each run in their own simulation with flop counters
 (``test_scrub``, ``test_egress``). Both builds pass all 16 tests of
-``cfg_tb.py``, the flop build passes the 9 scrubber tests and the 7 tests
+``cfg_tb.py``, the flop build passes the 11 scrubber tests and the 8 tests
 of ``egress_tb.py``.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.
