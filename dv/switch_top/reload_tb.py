@@ -23,6 +23,7 @@ from dv.top.acceptance_tb import (
     reload_records,
     reload_schedule,
     send_records_at,
+    per_module,
     side_counters,
 )
 
@@ -194,21 +195,34 @@ async def full_reload(dut):
         reason, packet = model.pipeline(frame.data, RELOADED, bank, outcome)
         return None if reason is not None else (packet, outcome.port)
 
+    # The reload releases the reloaded module's queues first. Its commit and its drop mode off
+    # wait until its old-bank packets have landed, doc/egress_pipeline.rst "Banks, commit and
+    # drop mode", and a queue with a zero quantum never drains.
     baseline, offset = await reload_run(env, lanes, [], None)
-    reloaded, _ = await reload_run(env, lanes, records, offset)
+    reloaded, _ = await reload_run(env, lanes, [*hold_reloaded(c.QUANTUM_RESET).records, *records], offset)
 
-    # Other modules: bit-identical output on every output, packet for packet and in order
+    # Other modules: bit-identical output on every output, packet for packet and in each
+    # module's order. The reloaded module takes its DWRR turns in the second run only, so
+    # the order between modules is not compared.
+    identical = True
     for output, (one, two) in enumerate(zip(baseline.outputs, reloaded.outputs)):
-        if one != two:
-            first = next((index for index, pair in enumerate(zip(one, two)) if pair[0] != pair[1]), min(len(one), len(two)))
-            env.error(
-                f"output {output}: other modules' packets differ from packet {first} on, {len(one)} without the reload "
-                f"and {len(two)} with it"
-            )
+        without, within = per_module(one), per_module(two)
+        for module in sorted(set(without) | set(within)):
+            first_run, second_run = without.get(module, []), within.get(module, [])
+            if first_run != second_run:
+                identical = False
+                first = next(
+                    (index for index, pair in enumerate(zip(first_run, second_run)) if pair[0] != pair[1]),
+                    min(len(first_run), len(second_run)),
+                )
+                env.error(
+                    f"output {output}, module {module}: packets differ from packet {first} on, {len(first_run)} without "
+                    f"the reload and {len(second_run)} with it"
+                )
     env.log.info(
         "other modules: %s packets per output, identical with and without the reload: %s",
         [len(packets) for packets in reloaded.outputs],
-        baseline.outputs == reloaded.outputs,
+        identical,
     )
 
     # Reloaded module: old bank, then reloading drops, then new bank, never a mix

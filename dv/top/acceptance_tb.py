@@ -902,6 +902,14 @@ async def send_records_at(env: NicEnv, records, cycle: int):
         await env.mgmt.send(record_frame(record.words()))
 
 
+def per_module(pairs) -> dict:
+    """Packets of each module in order, from (module, data) pairs."""
+    packets = {}
+    for module, data in pairs:
+        packets.setdefault(module, []).append(data)
+    return packets
+
+
 def side_counters(env: AcceptanceEnv):
     """Counters of the reloaded module from its frames and the packets seen at the transmit port."""
     counters = env.model.counters[RELOADED]
@@ -910,6 +918,9 @@ def side_counters(env: AcceptanceEnv):
     counters[c.COUNTER_TX_PACKETS] = len(env.side_packets)
     counters[c.COUNTER_TX_BYTES] = sum(len(data) for data, _ in env.side_packets)
     counters[3 + c.DROP_MODULE_RELOAD] = len(env.side_frames) - len(env.side_packets)
+    counters[c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD]] = sum(
+        1 for launch in env.launches if launch.module == RELOADED and launch.reloading
+    )
 
 
 @cocotb.test()
@@ -940,17 +951,19 @@ async def full_reload(dut):
     baseline = await reload_run(env, slots, frames, [])
     reloaded = await reload_run(env, slots, frames, records)
 
-    # Other modules: bit-identical output, packet for packet and in order
-    if baseline.others != reloaded.others:
-        first = next(
-            (index for index, (one, two) in enumerate(zip(baseline.others, reloaded.others)) if one != two),
-            min(len(baseline.others), len(reloaded.others)),
-        )
-        env.error(
-            f"other modules' output differs from packet {first} on: {len(baseline.others)} packets without the "
-            f"reload, {len(reloaded.others)} with it"
-        )
-    env.log.info("other modules: %d packets, identical with and without the reload: %s", len(reloaded.others), baseline.others == reloaded.others)
+    # Other modules: bit-identical output, packet for packet and in each module's order. The
+    # reloaded module's backlog drains as reloading drops while its drop mode is on, so it
+    # takes its DWRR turns and the order between modules is not compared.
+    without, within = per_module(baseline.others), per_module(reloaded.others)
+    for module in sorted(set(without) | set(within)):
+        one, two = without.get(module, []), within.get(module, [])
+        if one != two:
+            first = next((index for index, pair in enumerate(zip(one, two)) if pair[0] != pair[1]), min(len(one), len(two)))
+            env.error(
+                f"module {module}: output differs from packet {first} on, {len(one)} packets without the reload, "
+                f"{len(two)} with it"
+            )
+    env.log.info("other modules: %d packets, identical with and without the reload: %s", len(reloaded.others), without == within)
 
     # Reloaded module: old bank, then reloading drops, then new bank, never a mix
     side_frames = reloaded.side_frames

@@ -98,6 +98,7 @@ module tb_nic_top (
   logic                  [   5:0] egress_module;
   logic                  [   1:0] egress_output;
   logic                           egress_credit;
+  logic                           egress_drop;
   logic                  [  31:0] egress_delay;
   logic                  [  13:0] egress_usage;
   logic                  [2047:0] egress_window;
@@ -109,6 +110,7 @@ module tb_nic_top (
   assign egress_module = egress_side.module_id;
   assign egress_output = egress_side.egress_desc.out_port;
   assign egress_credit = egress_side.egress_desc.credit_spent;
+  assign egress_drop   = egress_side.drop;
   assign egress_delay  = egress_meta.delay;
   assign egress_usage  = 14'(egress_meta.usage);
 

@@ -335,7 +335,8 @@ class NicEnv:
     def launch_readers(self):
         """Readers of the launch probe of the wrapper. Returns the one of its valid bit."""
         dut = self.dut
-        self.launch_fields = [reader(getattr(dut, f"egress_{name}")) for name in ("module", "output", "credit", "delay", "usage")]
+        names = ("module", "output", "credit", "delay", "usage", "drop")
+        self.launch_fields = [reader(getattr(dut, f"egress_{name}")) for name in names]
         self.launch_window = reader(dut.egress_window)
         return reader(dut.egress_launch)
 
@@ -346,11 +347,13 @@ class NicEnv:
         admission, because only then does the model need it to tell the
         packets apart.
         """
-        module, output, credit, delay, usage = (read() for read in self.launch_fields)
+        module, output, credit, delay, usage, drop = (read() for read in self.launch_fields)
         window = None
         if self.launch_undecided(module, output):
             window = self.launch_window().to_bytes(c.WINDOW_BYTES, "little")
         launch = Launch(module, self.cycle - LAUNCH_PROBE_DELAY, output, delay, usage, bool(credit), window)
+        # Dropped at the launch as module reloading, kept for tests that count such drops themselves
+        launch.reloading = bool(drop)
         self.launches.append(launch)
 
         # Packets that a test keeps from the model are launched without it
