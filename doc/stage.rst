@@ -173,19 +173,21 @@ ignored. The stage keeps only the low bits of a maintenance slot's
 address, so the configuration controller must keep ``maint.addr`` below
 ``STATEFUL_DEPTH``.
 
-At the default sizes the stage was the same hardware as before its sizes
+At the default sizes the stage is the same hardware as before its sizes
 became parameters, which was checked at the reduced sizes by elaborating
 both versions with Yosys (``read_slang -D MNS_LAYOUT_SMALL
 --keep-hierarchy``, ``hierarchy``, ``proc``) to the same ``stat`` for all
 70 modules and the same width for every named signal and memory, and by
 an equivalence check of the flattened designs (``equiv_make``,
 ``equiv_simple``, ``equiv_induct``) that proved all 84,435 ``$equiv``
-cells in 6.5 minutes, with the RAM macros as black boxes. That check
-predates ``EGRESS`` and the sized segment row and was not repeated for
-them. With ``EGRESS`` clear and the default sizes the row is copied into
-the segment fields bit for bit, and the only new logic compares the
-``egress`` bit of records and scrub requests, which is zero on a release
-1.0 bus.
+cells in 6.5 minutes, with the RAM macros as black boxes. After
+``EGRESS`` and the sized segment row were added, the stage with
+``EGRESS`` clear was checked against the stage before them in the same
+way (``read_slang -D MNS_LAYOUT_SMALL``, ``proc``, ``memory``,
+``flatten``, then ``equiv_make``, ``equiv_simple`` and ``equiv_induct``),
+with the ``egress`` bits of ``i_cfg`` and ``i_scrub`` held at zero and
+``bypass`` left free. All 91,715 ``$equiv`` cells were proved in about two
+minutes. Both checks were run by hand and have no make target.
 
 Lookup
 ------
@@ -319,8 +321,9 @@ reads them. The RAM is a macro, and the register keeps ``i_hv`` and
 The stage takes a record on ``i_cfg`` only when its ``stage`` equals
 ``STAGE_ID`` and its ``egress`` bit equals ``EGRESS``. Egress records
 carry the egress stage (0 to 3) in ``stage``. A record in cycle ``t`` is
-registered in cycle ``t`` and written to its table in cycle ``t + 1``. A read issued in cycle ``t + 2``
-or later sees the new row, and a read issued earlier sees the old one,
+registered in cycle ``t`` and written to its table in cycle ``t + 1``. A
+read issued in cycle ``t + 2`` or later sees the new row, and a read
+issued earlier sees the old one,
 because every table RAM returns the old row when a row is read and written
 in the same cycle. The table below gives the cycle of each read, relative
 to the vector's arrival, so a packet arriving in cycle ``c`` sees a
@@ -350,8 +353,12 @@ A packet that arrives with ``drop`` set, or with ``valid`` clear, passes
 unchanged. The stage makes no table read for it and reports no event. In
 an egress stage a packet with ``bypass`` set passes the same way and is
 never dropped, and its ``ahead_t``, which has ``bypass`` set too, reads
-no overlay row. An ingress stage ignores ``bypass``, which is zero there. A
-maintenance slot (``valid`` clear, ``maint.op`` not ``MAINT_NONE``) passes
+no overlay row. A packet dropped at the egress launch has ``bypass`` set
+in its ``ahead_t`` and ``drop`` in its sideband, and passes as a dropped
+packet. The assertion ``a_bypass_ahead`` fails on a sideband with
+``bypass`` behind an ``ahead_t`` without it, and on an ``ahead_t`` with
+``bypass`` ahead of a vector with neither ``bypass`` nor ``drop``. An
+ingress stage ignores ``bypass``, which is zero there. A maintenance slot (``valid`` clear, ``maint.op`` not ``MAINT_NONE``) passes
 with the same latency and acts on its stateful word as described below.
 
 A stage drops a packet by setting ``drop`` and ``reason`` in its
@@ -764,9 +771,10 @@ mode from the parameters of the build. Three builds run the tests:
 The other tests hold entries at indices that the egress tables do not
 have. ``dv/stage/stage_scrub_tb.py`` runs on its own build at the default
 sizes (``test_stage_scrub``) and on one in egress mode
-(``test_stage_scrub_egress``). The five builds of ``pytest dv/stage``
-take 45 seconds on two workers when the Verilator object files are in
-the compiler cache.
+(``test_stage_scrub_egress``). ``pytest -n 2 dv/stage`` ran in 22
+seconds with every Verilator object in the compiler cache. Without the
+cache one build (``test_stage_scrub_egress``) took 27 seconds of CPU
+time.
 
 .. list-table::
    :header-rows: 1
@@ -812,9 +820,10 @@ the compiler cache.
        above
    * - ``stateful``
      - every stateful operation returning the old and the new word (both
-       read codes, and at egress a return to M3 that writes nothing), a counter updated in 20 consecutive cycles, the same
-       word updated around a maintenance write and a scrub in consecutive
-       cycles, random same-word traffic with maintenance writes and
+       read codes, and at egress a return to M3 that writes nothing), a
+       counter updated in 20 consecutive cycles, the same word updated
+       around a maintenance write and a scrub in consecutive cycles,
+       random same-word traffic with maintenance writes and
        scrubs, single, double and superseded double errors, a read that
        leaves its corrected error in place, and a scrub that follows a
        packet's add
@@ -827,17 +836,19 @@ the compiler cache.
        stateful word, with stash and ternary entries on both sides of its
        range edges and stateful indices at and past both ranges
    * - ``pipeline_select``
-     - every table row written again with the other pipeline's ``egress``
-       bit, and again for another stage, before traffic that would show
-       any of them
+     - a module's overlay rows, two VLIW rows, a stash, a ternary and an
+       action row and 16 bucket rows written again with the other
+       pipeline's ``egress`` bit, and again for another stage, before
+       traffic that would show any of them
    * - ``bypass``
      - packets with ``bypass`` set, and with ``bypass`` and ``drop`` set as
        after a drop at the egress launch, among packets of modules with a
-       double-bit error in the segment row, a stateful ALU without words,
+       double-bit error in the segment row, a stateful range of zero,
        buckets past the table and a stateful counter. At egress they pass
        unchanged with no event and do not count, and an ingress stage
-       processes them as any packet. The segment row's RAM number is
-       checked against ``0x40`` or ``0xC0 + 8 * STAGE_ID + 2``
+       processes them as any packet. The RAM number of the segment row
+       is checked against ``0x40 + 8 * STAGE_ID + 2``, at egress ``0xC0 +
+       8 * STAGE_ID + 2``
    * - ``read_only_m``
      - ALU instructions and stateful returns for every M word. At egress
        M3 and M4 keep their values and M1, M5 and M7 change
