@@ -15,6 +15,8 @@ FORMAL_CHECKS = [
     "dv/formal/mns_egress_queues_bind.sv",
     "dv/formal/mns_egress_dwrr_check.sv",
     "dv/formal/mns_egress_dwrr_bind.sv",
+    "dv/formal/mns_egress_launch_check.sv",
+    "dv/formal/mns_egress_launch_bind.sv",
 ]
 
 BUILDS = {

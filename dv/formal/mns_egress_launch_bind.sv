@@ -13,7 +13,10 @@ bind mns_egress mns_egress_launch_check #(
     .i_read_ready (i_read_ready),
     .i_ahead      (o_ahead),
     .i_side       (o_side),
-    .i_slot_free  (i_slot_free)
+    .i_slot_free  (i_slot_free),
+    .i_issue_valid(issue_valid),
+    .i_load       (load),
+    .i_select_output(select_output)
 `ifdef FORMAL,
     .i_deq_valid  (deq_valid[0]),
     .i_deq_queue  (deq_queue[0]),

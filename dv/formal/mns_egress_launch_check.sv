@@ -16,7 +16,11 @@ module mns_egress_launch_check
     input logic                     i_read_ready,
     input ahead_t                   i_ahead,
     input hv_side_t                 i_side,
-    input logic     [N_OUTPUTS-1:0] i_slot_free
+    input logic     [N_OUTPUTS-1:0] i_slot_free,
+    // Issue FIFOs with a packet, and the one the launch takes next
+    input logic     [N_OUTPUTS-1:0] i_issue_valid,
+    input logic                     i_load,
+    input logic     [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_select_output
 `ifdef FORMAL
     ,
     // Issue and launch state of output 0, read by the proof only
@@ -78,6 +82,9 @@ module mns_egress_launch_check
   logic                     slot_rule;
   logic                     enq_rule;
   logic       [N_OUTPUTS-1:0] free_rule;
+  logic                     select_rule;
+  int                       turn_r;
+  int                       turn;
 
   function automatic landing_slot_t slot_of(input int out, input ring_t ring);
     return LANDING_SLOT_W'(out * OUTPUT_SLOTS) + LANDING_SLOT_W'(ring);
@@ -185,6 +192,26 @@ module mns_egress_launch_check
       slot_rule = 1'b0;
     end
   end
+
+  // The launch takes the issue FIFOs round robin, from the output after the last one taken
+  always_comb begin
+    turn = turn_r;
+    for (int step = N_OUTPUTS - 1; step >= 0; step--) begin
+      if (i_issue_valid[(turn_r+step)%N_OUTPUTS]) begin
+        turn = (turn_r + step) % N_OUTPUTS;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r <= 0;
+    end else if (i_load) begin
+      turn_r <= (32'(i_select_output) + 1) % N_OUTPUTS;
+    end
+  end
+
+  assign select_rule = !i_load || (i_issue_valid[i_select_output] && 32'(i_select_output) == turn);
 
 `ifdef FORMAL
   localparam int DEPTH = ISSUE_FIFO_DEPTH;
@@ -310,6 +337,7 @@ module mns_egress_launch_check
       assert (ahead_rule);
       assert (side_rule);
       assert (slot_rule);
+      assert (select_rule);
 `ifndef MNS_FORMAL_PROPERTIES_ONLY
       assert (count_rule);
       assert (issue_rule);
@@ -333,6 +361,8 @@ module mns_egress_launch_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) side_rule);
   a_slot_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_rule);
+  a_launch_round_robin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_rule);
 `endif
 
 endmodule
