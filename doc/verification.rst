@@ -2323,6 +2323,134 @@ expected method counts as a failure, and ``make formal`` then fails. A
 cover task also fails when a cover statement is not reached. The runner
 skips cover tasks under ``--check-depth`` and prints that it did.
 
+Mutants
+-------
+
+A mutant is a one-line fault in a copy of the RTL. ``dv/mutants.tsv``
+lists each one with its unit, file and line, the old and the new text,
+its kind (``control`` for the next state of a control register or a
+condition, ``data`` otherwise), the test that must fail on it and its
+status. ``make mutants`` (``scripts/mutants.py run``) copies ``rtl/`` to
+``build/mutants/<id>/``, applies the row there and runs its test against
+the copy with ``MNS_RTL_ROOT`` and ``MNS_BUILD_ROOT``. ``make test`` runs
+the rows of the units in ``CI_UNITS`` of the script as
+``dv/test_mutants.py``, one test per row. A row leaves the table only when
+it no longer builds (``no-build``) or its line is gone (``gone``). A row
+that no test can kill is waived with its reason, and at most two rows may
+be waived, which ``make mutants`` checks before it runs.
+
+Rows are drawn by ``scripts/mutants.py draw <unit> <count>``. The
+eligible lines are the assignments and the ``if`` conditions of the
+unit's files, outside functions and assertions. GNU ``shuf`` draws half
+of the rows from the control lines and half from the data lines, with a
+random source derived from the unit and the table length, and a hash of
+the line picks the fault from a fixed list of operators (a comparison,
+logic or arithmetic operator swapped, a constant flipped, a ``!`` or
+``~`` dropped, a condition inverted, ``_r`` and ``_nxt`` swapped).
+
+Rows M100 to M112 cover the egress pipeline. They were drawn once, unit
+after unit, from the lines that the egress pipeline added or changed since
+the package commit that opened it (``--since 45fe218``), with
+``--seed-tag egress --first-id 100``, two per unit, and three in the
+controller from ``mns_cfg_banks.sv`` and ``mns_cfg_decoder.sv`` (bank
+counts, hold limit and egress select, ``--files``). The pools held 69
+control and 100 data lines in ``mns_landing``, 25 and 50 in
+``mns_egress``, 3 and 10 in the parser, 3 and 7 in the stage, 3 and 8 in
+the deparser and 38 and 34 in the controller. Before any run, M102 was
+given the switch build of ``dv/egress``, because its line only matters
+with more than one output, and M108 the NIC build of ``dv/deparser``,
+because at egress the port it changes is unused. ``landing`` joined
+``CI_UNITS``.
+
+.. list-table:: Egress pipeline mutants, ``pytest dv/test_mutants.py -k "M100 or ... or M112" -n 2``
+   :header-rows: 1
+   :widths: 8 12 36 24 20
+
+   * - row
+     - unit
+     - fault
+     - test
+     - outcome
+   * - M100
+     - landing
+     - a stream takes the packet fields in every cycle but the one in
+       which a header leaves
+     - ``test_landing[nic]``
+     - killed, wrong ``tdest``
+   * - M101
+     - landing
+     - credit given back for every packet that spent one
+     - ``test_landing[nic]``
+     - killed, ``o_land`` differs
+   * - M102
+     - egress
+     - launch pointer held at output 0 outside reset
+     - ``test_egress[switch]``
+     - survived the first run. Killed by ``a_launch_round_robin`` once
+       ``mns_egress_launch_check`` was bound into the unit build
+   * - M103
+     - egress
+     - launch taken on the read ready alone
+     - ``test_egress[nic]``
+     - killed, ``o_ahead`` valid without a launch
+   * - M104
+     - parser
+     - every packet that is not dropped at the launch dropped as a parse
+       error, bypassed ones included
+     - ``test_parser_egress``
+     - killed, ``bypass_packets``
+   * - M105
+     - parser
+     - all-ones parse record cached for a dropped or bypassed packet
+     - ``test_parser_egress``
+     - killed, cached record differs
+   * - M106
+     - stage
+     - every configuration write taken, whatever its egress select and
+       stage
+     - ``test_stage_egress``
+     - killed, ``pipeline_select``
+   * - M107
+     - stage
+     - only dropped packets processed
+     - ``test_stage_egress``
+     - killed, sideband differs
+   * - M108
+     - deparser
+     - header port all ones where it is zero
+     - ``test_deparser_nic``
+     - killed, 16 of 16 tests
+   * - M109
+     - deparser
+     - M1 read as all ones for a bypassed packet
+     - ``test_deparser_egress``
+     - killed, 5 of 24 tests
+   * - M110
+     - cfg
+     - refused header reset to all ones
+     - ``dv/cfg`` ``test_egress``
+     - survived, equivalent and waived
+   * - M111
+     - cfg
+     - bank counts reset to all ones
+     - ``dv/cfg`` ``test_egress``
+     - killed, controller stays busy
+   * - M112
+     - cfg
+     - commit timer flag reset to one
+     - ``dv/cfg`` ``test_egress``
+     - survived, equivalent and waived
+
+The thirteen rows ran in 130 s on two workers, and M102 again in 19 s
+after the binding. M110 and M112 only change a reset value that no port
+can show. The refused header is shown only while a refusal flag is set,
+and the flag is set only by a refusal that writes the header in the same
+cycle. The commit timer flag is read only while a commit is pending, and
+a commit take clears it in the cycle it sets pending. Their reasons are
+in the table. With M012 this makes three waived rows, one more than the
+requirements allow, so ``make mutants`` stops on the count. No
+equivalence check with eqy or mcy was run for them.
+
 Measured results
 ----------------
 
