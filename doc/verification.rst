@@ -1625,6 +1625,10 @@ the units' part of that chain with ``EGRESS = 1``.
      - ``mns_egress``: a launch reads the header cell 0 of a queued
        packet, charged to its module, with ``o_ahead`` carrying that
        module and the bank of its descriptor
+   * - ``a_launch_round_robin``
+     - ``mns_egress``: the launch takes the issue FIFOs round robin, the
+       first one holding a packet at or after the output that follows the
+       last one taken. Simulation only, because the proof has one output
    * - ``a_ahead_launch_or_maint``
      - ``mns_egress``: anything else on ``o_ahead`` is a maintenance slot
        of module 32 on bank 0
@@ -1773,7 +1777,10 @@ bound into the ingress, both parsers, all twelve stages and both
 deparsers of both top builds (``BANK_CHECKS`` in
 ``dv/common/top_runner.py``), with ``mns_egress_launch_check`` and
 ``mns_landing_slot_check``, so every top-level test checks every packet.
-The unit test builds do not include them.
+The unit test builds do not include them, except that ``dv/egress`` binds
+``mns_egress_launch_check``. The ``dv/landing`` tests land a packet of
+the old ring in the first cycle after a reset, which ``a_land_in_ring``
+forbids, so they do not bind ``mns_landing_slot_check``.
 
 With the checkers bound in, these top-level tests were run one by one
 with ``MNS_BUILD_JOBS=2`` and passed:
@@ -2309,7 +2316,8 @@ checkers bound.
      - ``dv/common_units`` ``test_fifo``, ``dv/buffer``, ``dv/egress``
    * - ``mns_buffer_free_list_check``
      - ``dv/buffer``
-   * - ``mns_egress_queues_check``, ``mns_egress_dwrr_check``
+   * - ``mns_egress_queues_check``, ``mns_egress_dwrr_check``,
+       ``mns_egress_launch_check``
      - ``dv/egress``
    * - ``mns_stage_stateful_check``
      - ``dv/stage`` ``test_stage``
