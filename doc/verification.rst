@@ -1299,7 +1299,7 @@ reset.
        the bank of the packet's descriptor ahead. The sideband follows two
        cycles later with the same module, bank, output and slot
      - k-induction, depth 2
-     - 5 to 6
+     - 5 to 9
    * - ``landing_slots`` ``nic4``, ``switch8``
      - ``mns_landing``, one output of 4 slots and four outputs of 2
        slots, with the output streams and the cell reader cut out
@@ -1307,7 +1307,7 @@ reset.
        only after it landed, and a slot is freed only while a landed
        packet of its output holds it
      - k-induction, depth 2
-     - 1 to 2 each
+     - 1 to 2 and 2 to 4
 
 The times are those of single runs. The buffer admission proof alone
 took 23 to 26 s, one ``make formal`` with the egress queue and stateful
@@ -1319,7 +1319,9 @@ and 183 s. One ``make formal`` with the error log properties and the
 decoder's cover task took 187 s for seventeen tasks at a load of about 9,
 9 s of it for the two decoder tasks. The time of the whole ``make
 formal`` is given with the CI run in the README. Each task runs on one
-core.
+core. One run of ``dv/formal/run.py``, as ``make formal`` calls it, with
+the egress tasks took 265 s for 23 tasks at a load of about 13 to 15, 67
+s of it for the six egress tasks.
 
 A checker follows one word or packet at a time, except the overlay bank
 checkers, which follow every packet in the proof and in simulation. In the proof the choice
