@@ -1816,6 +1816,20 @@ with ``MNS_BUILD_JOBS=2`` and passed:
 The other top-level tests (the line-rate, DWRR, policer, scrub and
 remaining isolation and drop tests) have not yet run with the checkers.
 
+With the egress pipeline in the tops and every checker bound, including
+those of the egress units, ``mns_egress_launch_check`` and
+``mns_landing_slot_check``, the NIC tests ``top_tb.reset_mid_traffic``,
+``stateful_tb.commit_mid_pipeline``, ``top_tb.latency``,
+``top_tb.random_traffic`` and ``top_tb.first_cycle_after_reset`` passed
+(``pytest -n 2``). ``egress_tb.egress_acl_and_marking``,
+``acceptance_tb.full_reload`` and ``isolation_tb.drop_mode_around_reload``
+failed in the same run on the scoreboard, with no checker assertion: a
+packet of module 7 that never left, and counters and bytes of the
+reloaded module that differ from the model. A NIC top built from a copy
+whose issue names the slot after the ring position
+(``LANDING_SLOT_W'(ring_r + 1'b1)``) stopped ``top_tb.random_traffic`` on
+``a_slot_in_ring`` in cycle 11,422, at the first launch.
+
 The proofs keep every size of the package. Every ``mns_ecc_ram`` of the
 unit is replaced by ``dv/formal/mns_ecc_ram_free.sv``, whose outputs (row
 data, check-bit flags, scrub answers and init done) are free in every
