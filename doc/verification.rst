@@ -1828,7 +1828,13 @@ packet of module 7 that never left, and counters and bytes of the
 reloaded module that differ from the model. A NIC top built from a copy
 whose issue names the slot after the ring position
 (``LANDING_SLOT_W'(ring_r + 1'b1)``) stopped ``top_tb.random_traffic`` on
-``a_slot_in_ring`` in cycle 11,422, at the first launch.
+``a_slot_in_ring`` in cycle 11,422, at the first launch. On the switch
+build ``switch_tb.random_traffic``, ``switch_tb.reset_mid_traffic``,
+``switch_tb.output_backpressure``, ``switch_tb.first_cycle_after_reset``
+and ``stateful_tb.commit_mid_pipeline`` passed with every checker bound
+(``pytest -n 3``), and ``egress_tb.egress_acl_and_marking`` failed on the
+scoreboard, with no checker assertion, on an M4 reading and an output
+byte of module 13 that differ from the model.
 
 The proofs keep every size of the package. Every ``mns_ecc_ram`` of the
 unit is replaced by ``dv/formal/mns_ecc_ram_free.sv``, whose outputs (row
