@@ -1821,11 +1821,13 @@ those of the egress units, ``mns_egress_launch_check`` and
 ``mns_landing_slot_check``, the NIC tests ``top_tb.reset_mid_traffic``,
 ``stateful_tb.commit_mid_pipeline``, ``top_tb.latency``,
 ``top_tb.random_traffic`` and ``top_tb.first_cycle_after_reset`` passed
-(``pytest -n 2``). ``egress_tb.egress_acl_and_marking``,
-``acceptance_tb.full_reload`` and ``isolation_tb.drop_mode_around_reload``
-failed in the same run on the scoreboard, with no checker assertion: a
-packet of module 7 that never left, and counters and bytes of the
-reloaded module that differ from the model. A NIC top built from a copy
+(``pytest -n 2``). ``egress_tb.egress_acl_and_marking`` and
+``isolation_tb.drop_mode_around_reload`` passed in a later run with the
+testbench's handling of drop mode at the egress launch.
+``acceptance_tb.full_reload`` failed in both runs on the scoreboard, with
+no checker assertion: counter 6 of the reloaded module reads 151 where
+the model expects 205, and one of its packets matches neither bank's
+prediction. A NIC top built from a copy
 whose issue names the slot after the ring position
 (``LANDING_SLOT_W'(ring_r + 1'b1)``) stopped ``top_tb.random_traffic`` on
 ``a_slot_in_ring`` in cycle 11,422, at the first launch. On the switch
