@@ -1290,16 +1290,18 @@ reset.
        it went ahead so
      - k-induction, depth 15, 14 and 11
      - 12 to 23, 12 to 23 and 10 to 18
-   * - ``egress_launch`` ``slots4``
-     - ``mns_egress``, NIC form, 2 queues, 8 cells, 4 landing slots, with
-       the queues cut out
+   * - ``egress_launch`` ``slots4``, ``switch8``
+     - ``mns_egress``, 2 queues, 8 cells, with the queues cut out. The NIC
+       form with one output of 4 landing slots, and the switch form with
+       four outputs of 2 slots
      - each launch takes the next slot of its output's ring while fewer
        than all of the output's slots are held, reads header cell 0 of a
        queued packet with that packet's module, and sends the module and
        the bank of the packet's descriptor ahead. The sideband follows two
-       cycles later with the same module, bank, output and slot
+       cycles later with the same module, bank, output and slot. The
+       launch takes the outputs round robin
      - k-induction, depth 2
-     - 5 to 9
+     - 5 to 10 and 48
    * - ``landing_slots`` ``nic4``, ``switch8``
      - ``mns_landing``, one output of 4 slots and four outputs of 2
        slots, with the output streams and the cell reader cut out
@@ -1321,7 +1323,8 @@ decoder's cover task took 187 s for seventeen tasks at a load of about 9,
 formal`` is given with the CI run in the README. Each task runs on one
 core. One run of ``dv/formal/run.py``, as ``make formal`` calls it, with
 the egress tasks took 265 s for 23 tasks at a load of about 13 to 15, 67
-s of it for the six egress tasks.
+s of it for the six egress tasks. The ``egress_launch`` ``switch8`` task
+was added after that run and took 48 s on its own.
 
 A checker follows one word or packet at a time, except the overlay bank
 checkers, which follow every packet in the proof and in simulation. In the proof the choice
@@ -1630,7 +1633,7 @@ the units' part of that chain with ``EGRESS = 1``.
    * - ``a_launch_round_robin``
      - ``mns_egress``: the launch takes the issue FIFOs round robin, the
        first one holding a packet at or after the output that follows the
-       last one taken. Simulation only, because the proof has one output
+       last one taken
    * - ``a_ahead_launch_or_maint``
      - ``mns_egress``: anything else on ``o_ahead`` is a maintenance slot
        of module 32 on bank 0
@@ -1992,13 +1995,12 @@ What the reduced sizes leave out:
   ``stage`` at step 1.
 
 * ``egress_launch`` proves the NIC form, one output with 4 slots and an
-  issue FIFO of 4, so the FIFO can hold every slot of the output. The
-  switch form repeats the same output logic four times with a round-robin
-  launch between them, and runs the checker in the switch top-level
-  tests only. The induction reads the issue FIFO and registers of output
-  0, which is why the proof has one output. The queues are cut out, so
-  the proof does not depend on their size, and 8 cells are enough for
-  every slot and queue to hold a packet.
+  issue FIFO of 4, so the FIFO can hold every slot of the output, and the
+  switch form with four outputs of 2 slots, where each FIFO can hold more
+  packets than its output has slots. The switch task reads the issue
+  FIFOs of four outputs (``MNS_FORMAL_FOUR_OUTPUTS`` in the binding). The
+  queues are cut out, so the proof does not depend on their size, and 8
+  cells are enough for every slot and queue to hold a packet.
 * ``landing_slots`` proves one output of 4 slots and four outputs of 2.
   The rings and marks do not depend on the slot count beyond the width
   of the ring pointer. The streams and the cell reader are cut out, so
@@ -2256,7 +2258,10 @@ itself, and ``--rtl-root`` points it at the copy.
      - ``a_side_keeps_bank``
    * - ``mns_egress``
      - an output decides with no free landing slot
-     - ``a_slot_in_ring``
+     - ``a_slot_in_ring``, in both tasks
+   * - ``mns_egress``
+     - launch pointer held at output 0 outside reset (mutant M102)
+     - ``a_launch_round_robin`` (``switch8``, the NIC form has one output)
    * - ``mns_egress``
      - ``o_ahead.bank`` taken from an enable row instead of the packet
      - ``a_launch_own_bank``
@@ -2274,7 +2279,7 @@ itself, and ``--rtl-root`` points it at the copy.
      - ``a_read_own_bank``
 
 The egress launch copies were checked with ``--only egress_launch
---check-depth 14`` and ``8`` and failed at steps 8 and 4 in 1 to 2 s, the
+--check-depth 8`` to ``14`` and failed at steps 4 to 8 in 1 to 16 s, the
 landing copies with ``--only landing_slots --check-depth 12`` at steps 1
 to 6 in 2 to 3 s, and the egress stage copy with ``--only
 overlay_bank:egress_stage --check-depth 6`` at step 2 in 27 s.

@@ -1,5 +1,6 @@
 [tasks]
 slots4
+switch8
 
 [options]
 mode prove
@@ -9,7 +10,8 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D MNS_FLOP_TABLES -D SYNTHESIS --top mns_egress mns_pkg.sv mns_ram_1r1w.sv mns_fifo.sv mns_egress_pkg.sv mns_egress_queues.sv mns_egress_dwrr.sv mns_egress_credits.sv mns_egress.sv mns_egress_launch_check.sv mns_egress_launch_bind.sv
+slots4: read_slang -D FORMAL -D MNS_FLOP_TABLES -D SYNTHESIS --top mns_egress mns_pkg.sv mns_ram_1r1w.sv mns_fifo.sv mns_egress_pkg.sv mns_egress_queues.sv mns_egress_dwrr.sv mns_egress_credits.sv mns_egress.sv mns_egress_launch_check.sv mns_egress_launch_bind.sv
+switch8: read_slang -D FORMAL -D MNS_FLOP_TABLES -D SYNTHESIS -D MNS_FORMAL_FOUR_OUTPUTS -G N_OUTPUTS=4 --top mns_egress mns_pkg.sv mns_ram_1r1w.sv mns_fifo.sv mns_egress_pkg.sv mns_egress_queues.sv mns_egress_dwrr.sv mns_egress_credits.sv mns_egress.sv mns_egress_launch_check.sv mns_egress_launch_bind.sv
 # Replace the queues by free outputs, which the checker constrains by the
 # rule of the egress_queues proof
 cutpoint w:g_output*u_queues.o_*
@@ -28,6 +30,7 @@ opt_clean
 
 [files]
 slots4: src/slots4/mns_pkg.sv
+switch8: src/switch8/mns_pkg.sv
 src/mns_ram_1r1w.sv
 src/mns_fifo.sv
 src/mns_egress_pkg.sv

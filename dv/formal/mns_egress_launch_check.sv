@@ -23,24 +23,25 @@ module mns_egress_launch_check
     input logic     [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_select_output
 `ifdef FORMAL
     ,
-    // Issue and launch state of output 0, read by the proof only
-    input logic                                   i_deq_valid,
-    input module_id_t                             i_deq_queue,
-    input entry_t                                 i_deq_entry,
-    input logic [$clog2(LANDING_SLOTS/N_OUTPUTS+1)-1:0] i_free,
-    input logic [$clog2(LANDING_SLOTS/N_OUTPUTS)-1:0]   i_ring,
-    input logic [$bits(issue_t)-1:0]              i_fifo_data  [ISSUE_FIFO_DEPTH],
-    input logic [$clog2(ISSUE_FIFO_DEPTH)-1:0]    i_fifo_read,
-    input logic [$clog2(ISSUE_FIFO_DEPTH)-1:0]    i_fifo_write,
-    input logic [$clog2(ISSUE_FIFO_DEPTH+1)-1:0]  i_fifo_count,
-    input logic                                   i_fifo_full,
-    input logic                                   i_fifo_empty,
+    // Issue and launch state of every output, read by the proof only
+    input logic                                   i_deq_valid  [N_OUTPUTS],
+    input module_id_t                             i_deq_queue  [N_OUTPUTS],
+    input entry_t                                 i_deq_entry  [N_OUTPUTS],
+    input logic [$clog2(LANDING_SLOTS/N_OUTPUTS+1)-1:0] i_free [N_OUTPUTS],
+    input logic [$clog2(LANDING_SLOTS/N_OUTPUTS)-1:0]   i_ring [N_OUTPUTS],
+    input logic [$bits(issue_t)-1:0]              i_fifo_data  [N_OUTPUTS][ISSUE_FIFO_DEPTH],
+    input logic [$clog2(ISSUE_FIFO_DEPTH)-1:0]    i_fifo_read  [N_OUTPUTS],
+    input logic [$clog2(ISSUE_FIFO_DEPTH)-1:0]    i_fifo_write [N_OUTPUTS],
+    input logic [$clog2(ISSUE_FIFO_DEPTH+1)-1:0]  i_fifo_count [N_OUTPUTS],
+    input logic                                   i_fifo_full  [N_OUTPUTS],
+    input logic                                   i_fifo_empty [N_OUTPUTS],
     input logic                                   i_cand_valid,
     input issue_t                                 i_cand,
-    input logic                                   i_cand_output,
+    input logic [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_cand_output,
     input logic                                   i_s1_valid,
     input issue_t                                 i_s1,
-    input logic                                   i_s1_output
+    input logic [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_s1_output,
+    input logic [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_launch_pointer
 `endif
 );
 
@@ -217,15 +218,16 @@ module mns_egress_launch_check
   localparam int DEPTH = ISSUE_FIFO_DEPTH;
   localparam int FIFO_PTR_W = $clog2(DEPTH);
 
-  logic       started_r = 1'b0;
+  logic               started_r = 1'b0;
   logic [N_CELLS-1:0] queued_r;
-  issue_t     fifo_entry [DEPTH];
-  logic       fifo_used  [DEPTH];
-  logic       deq_rule;
-  logic       count_rule;
-  logic       issue_rule;
-  logic       cell_rule;
-  logic       launched_rule;
+  issue_t             fifo_entry [N_OUTPUTS][DEPTH];
+  logic               fifo_used  [N_OUTPUTS][DEPTH];
+  logic               cand_here  [N_OUTPUTS];
+  logic [N_OUTPUTS-1:0] deq_rule;
+  logic               count_rule;
+  logic               issue_rule;
+  logic               cell_rule;
+  logic               launched_rule;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
@@ -236,8 +238,10 @@ module mns_egress_launch_check
     if (!i_rst_n) begin
       queued_r <= '0;
     end else begin
-      if (i_deq_valid) begin
-        queued_r[i_deq_entry.first_cell] <= 1'b0;
+      for (int out = 0; out < N_OUTPUTS; out++) begin
+        if (i_deq_valid[out]) begin
+          queued_r[i_deq_entry[out].first_cell] <= 1'b0;
+        end
       end
       if (i_enq_valid) begin
         queued_r[i_enq.header_cell[0]] <= 1'b1;
@@ -245,79 +249,92 @@ module mns_egress_launch_check
     end
   end
 
-  // The queues issue a queued packet with its own entry, the rule of the egress_queues proof
-  assign deq_rule = !i_deq_valid || (queued_r[i_deq_entry.first_cell] &&
-      i_deq_queue == module_r[i_deq_entry.first_cell] && i_deq_entry.bank == bank_r[i_deq_entry.first_cell]);
+  // The queues of an output issue one of its queued packets with its own
+  // entry, the rule of the egress_queues proof
+  for (genvar out = 0; out < N_OUTPUTS; out++) begin : g_deq
+    assign deq_rule[out] = !i_deq_valid[out] || (queued_r[i_deq_entry[out].first_cell] &&
+        32'(port_r[i_deq_entry[out].first_cell]) == out &&
+        i_deq_queue[out] == module_r[i_deq_entry[out].first_cell] &&
+        i_deq_entry[out].bank == bank_r[i_deq_entry[out].first_cell]);
+  end
 
   always_comb begin
-    for (int index = 0; index < DEPTH; index++) begin
-      fifo_entry[index] = issue_t'(i_fifo_data[FIFO_PTR_W'(32'(i_fifo_read) + index)]);
-      fifo_used[index]  = index < 32'(i_fifo_count);
+    for (int out = 0; out < N_OUTPUTS; out++) begin
+      cand_here[out] = i_cand_valid && 32'(i_cand_output) == out;
+      for (int index = 0; index < DEPTH; index++) begin
+        fifo_entry[out][index] = issue_t'(i_fifo_data[out][FIFO_PTR_W'(32'(i_fifo_read[out]) + index)]);
+        fifo_used[out][index]  = index < 32'(i_fifo_count[out]);
+      end
     end
   end
 
-  // Tie the issued packets to the ring and the free count
+  // Tie the issued packets of each output to its ring and free count, and
+  // the launch pointer to the checker's turn
   always_comb begin
-    int pending;
-    pending = 32'(i_cand_valid) + 32'(i_fifo_count);
-    count_rule = 32'(i_fifo_count) <= DEPTH && i_fifo_full == (32'(i_fifo_count) == DEPTH) &&
-        i_fifo_empty == (i_fifo_count == '0) &&
-        i_fifo_write == FIFO_PTR_W'(32'(i_fifo_read) + 32'(i_fifo_count)) &&
-        32'(i_free) + 32'(held_r[0]) + pending == OUTPUT_SLOTS &&
-        i_ring == RING_W'(32'(launch_ring_r[0]) + pending);
+    count_rule = 32'(i_launch_pointer) == turn_r && (!i_cand_valid || 32'(i_cand_output) < N_OUTPUTS);
+    for (int out = 0; out < N_OUTPUTS; out++) begin
+      int pending;
+      pending = 32'(cand_here[out]) + 32'(i_fifo_count[out]);
+      if (!(32'(i_fifo_count[out]) <= DEPTH && i_fifo_full[out] == (32'(i_fifo_count[out]) == DEPTH) &&
+          i_fifo_empty[out] == (i_fifo_count[out] == '0) &&
+          i_fifo_write[out] == FIFO_PTR_W'(32'(i_fifo_read[out]) + 32'(i_fifo_count[out])) &&
+          32'(i_free[out]) + 32'(held_r[out]) + pending == OUTPUT_SLOTS &&
+          i_ring[out] == RING_W'(32'(launch_ring_r[out]) + pending))) begin
+        count_rule = 1'b0;
+      end
+    end
   end
 
-  // Each issued packet holds the next slot, a live first cell of its own and its descriptor
+  // Each issued packet holds the next slot of its output, a live first cell
+  // of its own and its descriptor
   always_comb begin
-    issue_rule = !i_cand_valid || (!i_cand_output && i_cand.slot == slot_of(0, launch_ring_r[0]) &&
+    issue_rule = !i_cand_valid || (i_cand.slot == slot_of(32'(i_cand_output),
+        launch_ring_r[i_cand_output]) &&
         live_r[i_cand.entry.first_cell] && !queued_r[i_cand.entry.first_cell] &&
         i_cand.module_id == module_r[i_cand.entry.first_cell] &&
         i_cand.entry.bank == bank_r[i_cand.entry.first_cell] &&
-        port_r[i_cand.entry.first_cell] == '0);
-    for (int index = 0; index < DEPTH; index++) begin
-      if (fifo_used[index] && !(fifo_entry[index].slot ==
-          slot_of(0, RING_W'(32'(launch_ring_r[0]) + 32'(i_cand_valid) + index)) &&
-          live_r[fifo_entry[index].entry.first_cell] && !queued_r[fifo_entry[index].entry.first_cell] &&
-          fifo_entry[index].module_id == module_r[fifo_entry[index].entry.first_cell] &&
-          fifo_entry[index].entry.bank == bank_r[fifo_entry[index].entry.first_cell] &&
-          port_r[fifo_entry[index].entry.first_cell] == '0)) begin
-        issue_rule = 1'b0;
-      end
-      if (fifo_used[index] && i_cand_valid &&
-          fifo_entry[index].entry.first_cell == i_cand.entry.first_cell) begin
-        issue_rule = 1'b0;
-      end
-      for (int other = index + 1; other < DEPTH; other++) begin
-        if (fifo_used[other] && fifo_entry[index].entry.first_cell == fifo_entry[other].entry.first_cell) begin
+        port_r[i_cand.entry.first_cell] == port_t'(i_cand_output));
+    for (int out = 0; out < N_OUTPUTS; out++) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        if (fifo_used[out][index] && !(fifo_entry[out][index].slot ==
+            slot_of(out, RING_W'(32'(launch_ring_r[out]) + 32'(cand_here[out]) + index)) &&
+            live_r[fifo_entry[out][index].entry.first_cell] &&
+            !queued_r[fifo_entry[out][index].entry.first_cell] &&
+            fifo_entry[out][index].module_id == module_r[fifo_entry[out][index].entry.first_cell] &&
+            fifo_entry[out][index].entry.bank == bank_r[fifo_entry[out][index].entry.first_cell] &&
+            32'(port_r[fifo_entry[out][index].entry.first_cell]) == out)) begin
           issue_rule = 1'b0;
         end
       end
     end
   end
 
-  // A live cell is queued or issued, never both, and names an output that exists
+  // A live cell is queued or issued once, never both, and names an output that exists
   always_comb begin
     cell_rule = 1'b1;
     for (int row = 0; row < N_CELLS; row++) begin
-      logic issued;
-      issued = i_cand_valid && 32'(i_cand.entry.first_cell) == row;
-      for (int index = 0; index < DEPTH; index++) begin
-        if (fifo_used[index] && 32'(fifo_entry[index].entry.first_cell) == row) begin
-          issued = 1'b1;
+      int issued;
+      issued = 32'(i_cand_valid && 32'(i_cand.entry.first_cell) == row);
+      for (int out = 0; out < N_OUTPUTS; out++) begin
+        for (int index = 0; index < DEPTH; index++) begin
+          if (fifo_used[out][index] && 32'(fifo_entry[out][index].entry.first_cell) == row) begin
+            issued = issued + 1;
+          end
         end
       end
-      if (live_r[row] != (queued_r[row] || issued) || (queued_r[row] && issued) ||
-          (live_r[row] && 32'(port_r[row]) >= N_OUTPUTS)) begin
+      if (issued > 1 || live_r[row] != (queued_r[row] || issued != 0) ||
+          (queued_r[row] && issued != 0) || (live_r[row] && 32'(port_r[row]) >= N_OUTPUTS)) begin
         cell_rule = 1'b0;
       end
     end
   end
 
   // The packets launched one and two cycles ago
-  assign launched_rule = i_s1_valid == delay_r[1].valid && (!i_s1_valid || (!i_s1_output &&
-      i_s1.module_id == delay_r[1].module_id && i_s1.entry.bank == delay_r[1].bank &&
-      i_s1.slot == delay_r[1].slot && delay_r[1].out_port == '0)) &&
-      (!delay_r[2].valid || delay_r[2].out_port == '0);
+  assign launched_rule = i_s1_valid == delay_r[1].valid && (!i_s1_valid ||
+      (port_t'(i_s1_output) == delay_r[1].out_port && i_s1.module_id == delay_r[1].module_id &&
+       i_s1.entry.bank == delay_r[1].bank && i_s1.slot == delay_r[1].slot &&
+       32'(delay_r[1].out_port) < N_OUTPUTS)) &&
+      (!delay_r[2].valid || 32'(delay_r[2].out_port) < N_OUTPUTS);
 
   // Start from reset, then take descriptors, frees and issues as the neighbours guarantee them
   always_comb begin
@@ -327,7 +344,7 @@ module mns_egress_launch_check
     if (i_rst_n) begin
       assume (enq_rule);
       assume (&free_rule);
-      assume (deq_rule);
+      assume (&deq_rule);
     end
   end
 

@@ -142,7 +142,8 @@ PROOFS = [
             "egress/mns_egress_credits.sv",
             "egress/mns_egress.sv",
         ],
-        # The NIC output with 4 landing slots, as many as its issue FIFO holds
+        # The NIC output with 4 landing slots, as many as its issue FIFO
+        # holds, and four switch outputs with 2 slots each
         tasks={
             "slots4": {
                 "N_MODULES": 2,
@@ -151,6 +152,14 @@ PROOFS = [
                 "N_CELLS": 8,
                 "LANDING_SLOTS": 4,
                 "LANDING_SLOT_W": 2,
+            },
+            "switch8": {
+                "N_MODULES": 2,
+                "ROW_W": 1,
+                "BANK_ROWS": 2,
+                "N_CELLS": 8,
+                "LANDING_SLOTS": 8,
+                "LANDING_SLOT_W": 3,
             },
         },
     ),
