@@ -1323,8 +1323,9 @@ decoder's cover task took 187 s for seventeen tasks at a load of about 9,
 formal`` is given with the CI run in the README. Each task runs on one
 core. One run of ``dv/formal/run.py``, as ``make formal`` calls it, with
 the egress tasks took 265 s for 23 tasks at a load of about 13 to 15, 67
-s of it for the six egress tasks. The ``egress_launch`` ``switch8`` task
-was added after that run and took 48 s on its own.
+s of it for the six egress tasks then present. A later run with the
+``egress_launch`` ``switch8`` task took 420 s for all 24 tasks on a busier
+machine, 114 s of it for the seven egress tasks (44 s for ``switch8``).
 
 A checker follows one word or packet at a time, except the overlay bank
 checkers, which follow every packet in the proof and in simulation. In the proof the choice
