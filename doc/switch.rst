@@ -627,10 +627,12 @@ these tests also make module 32 the default of the other three ports.
        module 2 in every fourth slot of every port with 60-byte frames and
        its queues held by a zero quantum on every output. Two runs from
        reset, starting on the same cycle after it, the second with the
-       reload of module 2 (3,183 words) 1,000 cycles in. The quanta are
-       restored after each run
-     - the other modules' packets identical in both runs on each output,
-       in the same order, module 2's packets on every port first on its old
+       reload of module 2 (3,183 words) 1,000 cycles in, which restores
+       module 2's quanta first because its commit and drop mode off wait
+       until its old-bank packets have landed. The quanta are restored
+       after each run
+     - each other module's packets identical in both runs on each output
+       and in the same order, module 2's packets on every port first on its old
        bank, then dropped as reloading, then on its new bank and never a
        mix, the first new-bank frame launched at most 150 cycles after the
        commit record is accepted, the 60-byte probes of module 5 at 109
@@ -656,7 +658,10 @@ and logs each figure as it is measured.
      - 109
      - 109
      - 110
-     - 123
+     - 181
+
+The 181 cycles are 72 after ``o_enq_valid``, within the 76 that the egress
+pipeline allows on the switch build, and a constant.
 
 .. list-table:: Line rate, ``line_rate`` and ``line_rate_one_port``
    :header-rows: 1
@@ -713,26 +718,23 @@ at the rate of the port stage, which is above 50 Gb/s for every size.
      - latency during the stall (cycles)
      - bytes sent of the bytes that arrived during the stall
    * - 0
-     - 122 to 180
-     - 122 to 180
-     - 100.0%
+     - 181 to 239
+     - 181 to 239
+     - 100.8%
    * - 1
-     - 122 to 167
-     - 122 to 174
-     - 99.9%
+     - 181 to 227
+     - 181 to 233
+     - 98.9%
    * - 2 (held)
-     - 122 to 165
-     - 2,709 to 5,455
+     - 181 to 224
+     - 2,782 to 5,324
      - 0
    * - 3
-     - 122 to 158
-     - 122 to 170
+     - 181 to 218
+     - 181 to 229
      - 99.6%
 
-The latencies of ``output_backpressure`` were measured before the egress
-registered the cells returned by the buffer, which moves every transmit
-beat one cycle later, and that test has not been run again since. The
-latency table above was measured on today's RTL.
+Both tables were measured on today's RTL, with the egress pipeline.
 
 .. list-table:: Byte shares from the restore until the first queue runs empty, ``dwrr_per_output``
    :header-rows: 1
