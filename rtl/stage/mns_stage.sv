@@ -785,11 +785,13 @@ module mns_stage
                    ahead_r[T_AHEAD_STAGE-1].module_id == i_side.module_id &&
                    ahead_r[T_AHEAD_STAGE-1].bank == i_side.bank);
   // A packet dropped at the egress launch may come with bypass in ahead_t only
-  a_bypass_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   EGRESS && i_side.valid |->
-                   (!i_side.bypass || ahead_r[T_AHEAD_STAGE-1].bypass) &&
-                   (!ahead_r[T_AHEAD_STAGE-1].bypass || i_side.bypass || i_side.drop));
+  if (EGRESS) begin : g_bypass_check
+    a_bypass_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_side.valid |->
+                     (!i_side.bypass || ahead_r[T_AHEAD_STAGE-1].bypass) &&
+                     (!ahead_r[T_AHEAD_STAGE-1].bypass || i_side.bypass || i_side.drop));
+  end
   a_no_traffic_during_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.valid |-> o_init_done);
   a_live_is_valid :
