@@ -730,7 +730,7 @@ class NicEnv:
         await self.resolve_open_drops(modules)
         checked = 0
         for module in modules:
-            for index in range(c.N_COUNTERS):
+            for index in range(c.N_ALL_COUNTERS):
                 seen = await self.read_counter(module, index)
                 expected = self.model.counters[module][index]
                 if seen != expected:
@@ -756,7 +756,7 @@ class NicEnv:
 
     def report_launches(self):
         self.log.info(
-            "%d egress launches observed, %d M4 readings outside the model's bound on passed-through packets",
+            "%d egress launches observed, %d M4 readings outside the model's bound",
             len(self.launches),
             len(self.usage_misses),
         )
