@@ -204,6 +204,7 @@ work and are not part of this block.
 |---|---|---|---|
 | 64-byte frame (60 stream bytes), first beat accepted to descriptor linked into its queue, NIC build | constant, at most 110 cycles | 106 cycles (descriptor on the enqueue port at 105, linked one cycle later), the same idle, with the other modules loaded, during the DWRR run and during the full reload | `make test` (`dv/top/top_tb.py::latency`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::full_reload`) |
 | the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded | `make test` (`dv/switch_top/switch_tb.py::latency`) |
+| 60-byte packet through idle egress, descriptor on the enqueue port to its last transmit beat | constant, at most 75 cycles on the NIC build and 76 on the switch build | 71 cycles on the NIC build (176 from the first beat) and 72 on every port of the switch build (181), each a constant | `make test` (`dv/top/top_tb.py::latency`, `dv/switch_top/switch_tb.py::latency`) |
 | line rate, NIC build, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | 200.0 to 200.4 Gb/s offered and delivered at each of 11 sizes (64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes), no drop, `rx_tready` never low. The sizes between them were not run at the top level | `make test` (`dv/top/top_tb.py::line_rate`) |
 | line rate, switch build, four ports at 50 Gb/s each, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | 199.4 to 200.4 Gb/s offered and delivered at the same 11 sizes, each port 49.7 to 50.3 Gb/s, no drop. The port stage alone took every size from 64 to 704 bytes and every residue of 128 up to 9,216 bytes at 50 Gb/s per port (`dv/switch_port/switch_port_tb.py::size_sweep_line_rate`) | `make test` (`dv/switch_top/switch_tb.py::line_rate`) |
 | DWRR shares, weights 1:2:4:8, 20,000 mixed packets at 200 Gb/s, each module offering 1.67 times its share of the host output and held at its quota | each within 3% of its share | +0.50%, +0.03%, +0.14%, -0.14% over cycles 40,000 to 163,677 of the traffic, every queue holding at least 283, 175, 137 and 46 packets at each sample of that window | `make test` (`dv/top/acceptance_tb.py::dwrr_shares`) |
