@@ -242,17 +242,22 @@ module mns_cfg_banks
   // record came later, so its word is the one shown.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      refused_r        <= 1'b0;
-      refused_count_r  <= '0;
-      refused_header_r <= '0;
-      show_refusal_r   <= 1'b0;
+      refused_r       <= 1'b0;
+      refused_count_r <= '0;
+      show_refusal_r  <= 1'b0;
     end else begin
       refused_r      <= refuse;
       show_refusal_r <= show_refusal;
       if (refuse) begin
-        refused_count_r  <= refused_count_r + 32'(1);
-        refused_header_r <= i_record_header;
+        refused_count_r <= refused_count_r + 32'(1);
       end
+    end
+  end
+
+  // Capture the refused header, shown only after a refusal
+  always_ff @(posedge i_clk) begin
+    if (refuse) begin
+      refused_header_r <= i_record_header;
     end
   end
 
