@@ -20,10 +20,11 @@ from dv.top.acceptance_tb import (
     RELOAD_TAIL_CYCLES,
     RELOADED,
     Slot,
+    count_reloading_drops,
+    per_module,
     reload_records,
     reload_schedule,
     send_records_at,
-    per_module,
     side_counters,
 )
 
@@ -129,7 +130,7 @@ async def reload_run(env: ReloadEnv, lanes, records, offset: int | None) -> tupl
     latencies = probe_latencies(env)
 
     # The reloaded module's packets leave once its quanta are back
-    drops = await env.read_counter(RELOADED, 3 + c.DROP_MODULE_RELOAD)
+    drops = await count_reloading_drops(env)
     await env.configure(hold_reloaded(c.QUANTUM_RESET))
     expected = len(env.side_frames) - drops
     waited = 0

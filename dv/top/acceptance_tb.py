@@ -879,7 +879,7 @@ async def reload_run(env: AcceptanceEnv, slots, frames, records) -> ReloadRun:
             break
         await ClockCycles(env.dut.clk, 100)
     await ClockCycles(env.dut.clk, 200)
-    drops = await env.read_counter(RELOADED, 3 + c.DROP_MODULE_RELOAD)
+    drops = await count_reloading_drops(env)
     others = [(module, data) for module, data in env.tx_log if module != RELOADED]
     side_counters(env)
     await env.check_counters()
@@ -917,10 +917,20 @@ def side_counters(env: AcceptanceEnv):
     counters[c.COUNTER_RX_BYTES] = sum(min(len(frame.data), c.RX_BYTES_SATURATION) for frame in env.side_frames)
     counters[c.COUNTER_TX_PACKETS] = len(env.side_packets)
     counters[c.COUNTER_TX_BYTES] = sum(len(data) for data, _ in env.side_packets)
-    counters[3 + c.DROP_MODULE_RELOAD] = len(env.side_frames) - len(env.side_packets)
-    counters[c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD]] = sum(
-        1 for launch in env.launches if launch.module == RELOADED and launch.reloading
-    )
+    egress = sum(1 for launch in env.launches if launch.module == RELOADED and launch.reloading)
+    counters[3 + c.DROP_MODULE_RELOAD] = len(env.side_frames) - len(env.side_packets) - egress
+    counters[c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD]] = egress
+
+
+async def count_reloading_drops(env: NicEnv) -> int:
+    """Frames of the reloaded module dropped as reloading, at ingress or at the egress launch.
+
+    A packet queued before drop mode on is dropped at its egress launch and
+    counted at index 21, a frame that arrives in drop mode at ingress.
+    """
+    ingress = await env.read_counter(RELOADED, 3 + c.DROP_MODULE_RELOAD)
+    egress = await env.read_counter(RELOADED, c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD])
+    return ingress + egress
 
 
 @cocotb.test()
