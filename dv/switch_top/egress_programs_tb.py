@@ -63,3 +63,15 @@ class SwitchBuild:
 async def egress_programs(dut):
     """Egress programs on all modules at once over four ports and outputs, each checked byte by byte."""
     await nic.egress_programs_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def release_image(dut):
+    """A release 1.0 image, and then egress tables with every enable clear, give the bytes, drops and counters of release 1.0."""
+    await nic.release_image_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def window_length_after_ingress_edits(dut):
+    """Frames of 257 to 1,500 bytes popped or pushed at ingress, through pass-through and editing egress programs."""
+    await nic.window_length_sequence(SwitchBuild(), dut)

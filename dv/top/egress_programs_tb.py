@@ -14,9 +14,10 @@ from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.egress_pass import DROPPED, PASSED, PROCESSED
 from dv.model.programs import PassThrough, VxlanDecap, VxlanEncap, build_image
-from dv.model.traffic import pad, stats_fields, stats_frame
+from dv.model.traffic import frame_for, pad, random_size, stats_frame, tenant_set
 from dv.top.port_set import PortSet
-from dv.top.top_env import CREDIT_MAX, NicEnv
+from dv.top.top_env import NicEnv
+from dv.top.top_tb import TENANT_IMAGE, TENANT_SEED
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
@@ -54,6 +55,8 @@ STATS_OUTPUT_ENTRY = 56
 TOS_BYTE = 19
 SIZES = (60, 64, 128, 200, 255, 256, 257, 300, 700, 1000, 1500)
 EGRESS_COUNTERS = range(c.N_COUNTERS, c.N_ALL_COUNTERS)
+RELEASE_FRAMES = 500
+WINDOW_SIZES = (257, 258, 300, 384, 511, 512, 513, 700, 1000, 1200, 1499, 1500)
 
 
 class EgressNicEnv(NicEnv):
@@ -288,3 +291,139 @@ async def egress_programs_sequence(build, dut):
 async def egress_programs(dut):
     """Egress programs on all modules at once, each checked byte by byte against the model."""
     await egress_programs_sequence(NicBuild(), dut)
+
+
+# Release 1.0 image, doc/egress_pipeline.rst "Data flow"
+def tenant_frames(generator: random.Random, tenants, count: int) -> list:
+    frames = []
+    for _ in range(count):
+        tenant = generator.choice(tenants)
+        frame = frame_for(tenant, generator, random_size(generator, 0.15), hit=generator.random() < 0.85)
+        frames.append((frame, f"module {tenant.module}"))
+    return frames
+
+
+def disabled_egress_tables(tenants) -> ImageBuilder:
+    """Egress tables that would mark or drop every packet, for several modules, with their enables written clear."""
+    builder = ImageBuilder()
+    egress = builder.egress_view()
+    for entry, tenant in enumerate(tenants[:12]):
+        ep.mark_all(egress, tenant.module, entry, stage=entry % c.N_EGRESS_STAGES)
+        ep.acl(egress, tenant.module, 32 + entry, "10.0.0.1", stage=(entry + 1) % c.N_EGRESS_STAGES)
+        for bank in range(2):
+            builder.egress_enable(tenant.module, bank, enable=False)
+    return builder
+
+
+async def release_image_sequence(build, dut):
+    env = await build.env_class.create(dut)
+    await env.start()
+    await build.ports.load_image(env, TENANT_IMAGE)
+    await build.serve(env, range(c.N_MODULES))
+    generator = random.Random(32)
+    tenants = tenant_set(TENANT_SEED)
+
+    # Tenant traffic on the release 1.0 image, then with egress tables loaded and left disabled
+    await build.ports.offer_list(env, tenant_frames(generator, tenants, RELEASE_FRAMES // 2))
+    await env.drain()
+    tables = disabled_egress_tables(tenants)
+    await env.configure(tables)
+    await build.ports.offer_list(env, tenant_frames(generator, tenants, RELEASE_FRAMES // 2))
+    await finish(env)
+    env.report_outcomes()
+
+    # The same frames through a model of release 1.0, which has no egress pass
+    reference = build.ports.reference_model(TENANT_IMAGE)
+    reference.load_words(tables.words())
+    differences = 0
+    for frame in env.rx_done:
+        expected = build.ports.reference_receive(reference, frame)
+        outcome = frame.outcome
+        if outcome is None:
+            continue
+        if outcome.egress is not None and outcome.egress.treatment != PASSED:
+            env.error(f"frame {outcome.sequence} of module {outcome.module} was {outcome.egress.treatment} at egress")
+        if (expected.reason, expected.packet) != (outcome.reason, outcome.sent):
+            differences += 1
+            env.error(f"frame {outcome.sequence} of module {outcome.module}: reason {outcome.reason}, release 1.0 gives {expected.reason}")
+    reference.drain()
+    for module in range(c.N_MODULES):
+        if env.model.counters[module] != reference.counters[module]:
+            env.error(f"counters of module {module} differ from release 1.0: {env.model.counters[module]}, {reference.counters[module]}")
+    launched = sum(1 for frame in env.rx_done if frame.outcome is not None and frame.outcome.egress is not None)
+    dut._log.info("%d frames, %d launched at egress and passed through, %d differ from release 1.0", len(env.rx_done), launched, differences)
+    env.assert_clean()
+    assert launched == len(env.launches) and launched > RELEASE_FRAMES // 2
+
+
+@cocotb.test()
+async def release_image(dut):
+    """A release 1.0 image, and then egress tables with every enable clear, give the bytes, drops and counters of release 1.0."""
+    await release_image_sequence(NicBuild(), dut)
+
+
+# Window length after an ingress pop or push, design review of the egress pipeline
+POP_PASS, PUSH_PASS, POP_EDIT, PUSH_EDIT = 17, 18, 21, 22
+
+
+def window_image(build) -> ImageBuilder:
+    """Ingress pops on two modules and pushes on two, each pair through a pass-through and an editing egress program."""
+    builder = ImageBuilder()
+    for entry, module in enumerate((POP_PASS, POP_EDIT)):
+        builder.vni_map(entry, INGRESS_VNI + entry, module)
+    build.classify(builder, (PUSH_PASS, PUSH_EDIT))
+    for module in (POP_PASS, POP_EDIT):
+        builder.module_enable(module)
+    decap = [VxlanDecap(module, 1, [INGRESS_VNI + entry]) for entry, module in enumerate((POP_PASS, POP_EDIT))]
+    encap = [VxlanEncap(module, 0, TUNNELS) for module in (PUSH_PASS, PUSH_EDIT)]
+    build_image([*decap, *encap], builder)
+    egress = builder.egress_view()
+    for module in (POP_PASS, PUSH_PASS):
+        ep.pass_through(egress, module)
+    ep.vxlan_push(egress, POP_EDIT, 1, PUSH_REMOTE, PUSH_VNI)
+    ep.mark_all(egress, PUSH_EDIT, 2, stage=3)
+    for module in (POP_PASS, PUSH_PASS, POP_EDIT, PUSH_EDIT):
+        builder.egress_enable(module, 0)
+    return builder
+
+
+def window_frame(module: int, size: int, generator: random.Random) -> bytes:
+    if module in (POP_PASS, POP_EDIT):
+        vni = INGRESS_VNI + (module == POP_EDIT)
+        inner = pad(Ether(dst="02:00:00:00:00:05") / IP(src="1.1.1.1", dst="2.2.2.2") / TCP(dport=generator.randrange(1, 999)), size - 50)
+        outer = Ether() / IP(src="9.9.9.9", dst="8.8.8.8") / UDP(sport=5555, dport=4789, chksum=0) / VXLAN(vni=vni)
+        return bytes(outer / inner)
+    return tagged(module, size, generator, dst_mac="02:00:00:00:00:77")
+
+
+async def window_length_sequence(build, dut):
+    modules = (POP_PASS, PUSH_PASS, POP_EDIT, PUSH_EDIT)
+    env = await start(build, dut, window_image(build))
+    await build.serve(env, modules)
+    generator = random.Random(33)
+    frames = []
+    for _ in range(4):
+        for size in WINDOW_SIZES:
+            for module in modules:
+                frames.append((window_frame(module, size, generator), f"module {module} {size} bytes"))
+    generator.shuffle(frames)
+    await build.ports.offer_list(env, frames)
+    await finish(env)
+    env.report_outcomes()
+
+    # Header lengths off byte 256 at egress, with every byte checked by the scoreboard
+    for module in modules:
+        outcomes = egress_outcomes(env, module)
+        windows = sorted({outcome.egress.window_length for outcome in outcomes})
+        corrections = sorted({outcome.egress.correction for outcome in outcomes})
+        dut._log.info("module %d: %d packets, egress window lengths %s, corrections %s", module, len(outcomes), windows, corrections)
+        assert len(outcomes) == 4 * len(WINDOW_SIZES) and all(not outcome.egress.dropped for outcome in outcomes)
+        expected_window = 206 if module in (POP_PASS, POP_EDIT) else 256
+        assert windows == [expected_window], f"module {module}: window lengths {windows}"
+    assert {outcome.egress.correction for outcome in egress_outcomes(env, POP_EDIT)} == {50}
+
+
+@cocotb.test()
+async def window_length_after_ingress_edits(dut):
+    """Frames of 257 to 1,500 bytes popped or pushed at ingress, through pass-through and editing egress programs."""
+    await window_length_sequence(NicBuild(), dut)
