@@ -75,3 +75,9 @@ async def release_image(dut):
 async def window_length_after_ingress_edits(dut):
     """Frames of 257 to 1,500 bytes popped or pushed at ingress, through pass-through and editing egress programs."""
     await nic.window_length_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def egress_errors(dut):
+    """An egress partition violation, stateful indices on the segment and array limits, and double-bit errors, each for its owner."""
+    await nic.egress_errors_sequence(SwitchBuild(), dut)

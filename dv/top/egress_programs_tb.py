@@ -9,13 +9,15 @@ from scapy.layers.l2 import Dot1Q, Ether
 from scapy.layers.vxlan import VXLAN
 
 from dv.model import egress_programs as ep
-from dv.model.image import ImageBuilder
+from dv.model.image import ImageBuilder, key_bits
 from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.egress_pass import DROPPED, PASSED, PROCESSED
-from dv.model.programs import PassThrough, VxlanDecap, VxlanEncap, build_image
+from dv.model.programs import TCP as TCP_STATE
+from dv.model.programs import PassThrough, VxlanDecap, VxlanEncap, build_image, parse_graph, write_parse_graph
 from dv.model.traffic import frame_for, pad, random_size, stats_frame, tenant_set
 from dv.top.port_set import PortSet
+from dv.top.isolation_tb import ecc_log_value
 from dv.top.top_env import NicEnv
 from dv.top.top_tb import TENANT_IMAGE, TENANT_SEED
 
@@ -427,3 +429,124 @@ async def window_length_sequence(build, dut):
 async def window_length_after_ingress_edits(dut):
     """Frames of 257 to 1,500 bytes popped or pushed at ingress, through pass-through and editing egress programs."""
     await window_length_sequence(NicBuild(), dut)
+
+
+# Partition, stateful limit and double-bit errors at egress, each owned by one module
+PARTITION, LIMIT, EDGE, ECC_ACTION, ECC_WORD, BYSTANDER = 23, 24, 25, 26, 27, 5
+ERROR_MODULES = (PARTITION, LIMIT, EDGE, ECC_ACTION, ECC_WORD, BYSTANDER, INGRESS_ONLY)
+LIMIT_OFFSET, EDGE_OFFSET, ECC_WORD_OFFSET = 100, c.EGRESS_SIZES.stateful_words - 2, 200
+LIMIT_WORDS = 16
+ECC_STAGE = 2
+ECC_WORD_INDEX = 3
+# ERR_INJECT.EGRESS, doc/egress_pipeline.rst "Registers"
+ERR_INJECT_EGRESS = 1 << 11
+ERROR_FRAMES = 240
+
+
+def error_image(build) -> ImageBuilder:
+    builder = ImageBuilder()
+    build.classify(builder, ERROR_MODULES)
+    build_image([build.forward(module, module % c.N_STAGES) for module in ERROR_MODULES], builder)
+    egress = builder.egress_view()
+
+    # Buckets 255 to 510 reach past the 256 buckets of each way
+    write_parse_graph(egress, PARTITION, 0, *parse_graph({TCP_STATE: (("H0", 2),)}))
+    egress.key_extract(0, PARTITION, 0, h0_sel=0)
+    egress.key_mask(0, PARTITION, 0, key_bits(h0=0xFFFF))
+    egress.segment(0, PARTITION, 0, exact_base=255, exact_count=256)
+
+    # A range of 16 words, and one that ends past the last word of the array
+    ep.stats_counter(egress, LIMIT, LIMIT, LIMIT_OFFSET, LIMIT_WORDS, stage=1)
+    ep.stats_counter(egress, EDGE, EDGE, EDGE_OFFSET, LIMIT_WORDS, stage=1)
+
+    # The rows that take the double-bit errors, and a bystander in the same stage
+    ep.mark_all(egress, ECC_ACTION, ECC_ACTION, stage=ECC_STAGE)
+    ep.stats_counter(egress, ECC_WORD, ECC_WORD, ECC_WORD_OFFSET, 8, stage=ECC_STAGE)
+    ep.mark_all(egress, BYSTANDER, BYSTANDER, stage=ECC_STAGE)
+    for module in (PARTITION, LIMIT, EDGE, ECC_ACTION, ECC_WORD, BYSTANDER):
+        builder.egress_enable(module, 0)
+    return builder
+
+
+def error_frame(generator: random.Random, phase: str) -> tuple:
+    module = generator.choice(ERROR_MODULES)
+    if module in (LIMIT, EDGE):
+        index = generator.randrange(LIMIT_WORDS + 2)
+        return stats_frame(100 + module, 0, index, generator.randrange(1 << 16), size=generator.choice((60, 300))), f"module {module} word {index} {phase}"
+    if module == ECC_WORD:
+        index = generator.randrange(8)
+        return stats_frame(100 + module, 0, index, 1, size=100), f"module {module} word {index} {phase}"
+    size = generator.choice(SIZES)
+    packet = Ether(src="02:00:00:00:00:fe", dst="02:00:00:00:00:fd") / Dot1Q(vlan=100 + module)
+    packet = packet / IP(src="10.1.0.1", dst="10.1.0.2", tos=0x28) / TCP(sport=7, dport=generator.randrange(1, 65535))
+    return pad(packet, size), f"module {module} {phase}"
+
+
+async def inject_egress_double(env, builder: ImageBuilder):
+    """Send the single egress write of builder with two check bits flipped."""
+    record = builder.records[-1]
+    value = record.resource | record.stage << 8 | c.ERR_INJECT_DOUBLE | c.ERR_INJECT_ARM | ERR_INJECT_EGRESS
+    await env.write(c.REG_ERR_INJECT, value)
+    env.model.arm_injection(record.resource, record.stage, double=True, egress=True)
+    await env.configure(builder)
+    assert not await env.read(c.REG_ERR_INJECT) & c.ERR_INJECT_ARM, "ERR_INJECT still armed after the write"
+
+
+async def ecc_flags(env) -> int:
+    return await env.read(c.REG_ECC_DOUBLE_LO) | await env.read(c.REG_ECC_DOUBLE_HI) << 32
+
+
+async def error_phase(build, env, generator, phase: str, owner: int):
+    """Traffic of every module, then ECC_LOG against the model and the flag of the owner alone."""
+    await build.ports.offer_list(env, [error_frame(generator, phase) for _ in range(ERROR_FRAMES)])
+    await env.drain()
+    log, flags = await env.read(c.REG_ECC_LOG), await ecc_flags(env)
+    env.log.info("%s: ECC_LOG %#x, model %s, ECC_DOUBLE %#x", phase, log, env.model.ecc_log, flags)
+    assert env.model.ecc_log is not None and env.model.ecc_log[2] == owner, f"model log {env.model.ecc_log}"
+    assert env.model.ecc_log[0] & c.EGRESS_RAM_FLAG, f"model log {env.model.ecc_log} names an ingress RAM"
+    assert log == ecc_log_value(env.model.ecc_log), f"{phase}: ECC_LOG {log:#x}, expected {ecc_log_value(env.model.ecc_log):#x}"
+    assert flags == 1 << owner, f"{phase}: ECC_DOUBLE {flags:#x}, expected module {owner} alone"
+    await env.write(c.REG_ECC_DOUBLE_LO, 1 << owner)
+    await env.write(c.REG_IRQ_STATUS, c.IRQ_ECC_DOUBLE)
+
+
+async def egress_errors_sequence(build, dut):
+    env = await start(build, dut, error_image(build))
+    await build.serve(env, ERROR_MODULES)
+    generator = random.Random(34)
+
+    # A double-bit error in the action row of a ternary entry
+    action = ImageBuilder()
+    action.egress_view().action(ECC_STAGE, ep.ternary_row(ECC_ACTION), ep.ACTION_EDIT)
+    await inject_egress_double(env, action)
+    await error_phase(build, env, generator, "action row", ECC_ACTION)
+
+    # The row written again without error, then a double-bit error in a stateful word
+    await env.configure(action)
+    word = ImageBuilder()
+    word.egress_view().stateful_word(ECC_STAGE, 0, ECC_WORD_OFFSET + ECC_WORD_INDEX, 5, module=ECC_WORD)
+    await inject_egress_double(env, word)
+    await error_phase(build, env, generator, "stateful word", ECC_WORD)
+    await finish(env)
+    env.report_outcomes()
+
+    # Each drop counted for its owner only
+    counters = {module: env.model.counters[module][c.N_COUNTERS:] for module in ERROR_MODULES}
+    dut._log.info("egress drop counters 21 to 26 per module: %s", counters)
+    owners = {
+        c.DROP_PARTITION: {PARTITION},
+        c.DROP_STATEFUL_RANGE: {LIMIT, EDGE},
+        c.DROP_ECC: {ECC_ACTION, ECC_WORD},
+    }
+    for reason, expected in owners.items():
+        index = c.EGRESS_DROP_COUNTER[reason]
+        seen = {module for module in range(c.N_MODULES) if env.model.counters[module][index]}
+        assert seen == expected, f"egress counter {index} counts modules {sorted(seen)}, expected {sorted(expected)}"
+    edge_words = {update.address for sequence, update in env.model.egress_stateful_log if update.address >= EDGE_OFFSET}
+    assert edge_words == {EDGE_OFFSET, EDGE_OFFSET + 1}, f"words used at the end of the array: {sorted(edge_words)}"
+
+
+@cocotb.test()
+async def egress_errors(dut):
+    """An egress partition violation, stateful indices on the segment and array limits, and double-bit errors, each for its owner."""
+    await egress_errors_sequence(NicBuild(), dut)
