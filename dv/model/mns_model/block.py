@@ -558,8 +558,6 @@ class BlockModel:
         Undecided packets ahead of the first decided one are candidates. The
         one whose bytes equal data left, and those ahead of it were dropped.
         """
-        if cycle is not None and self.discarding[port or 0]:
-            self.discard(port or 0, cycle)
         queue = self.expected[module]
         candidates = []
         for outcome in queue:
@@ -585,6 +583,8 @@ class BlockModel:
         if outcome.undecided:
             self.open_after(outcome)
             self.settle_outcome(outcome, delivered=True)
+        if cycle is not None and self.discarding[port or 0]:
+            self.discard(port or 0, cycle, None if outcome.egress is None else outcome.egress.launch)
         position = queue.index(outcome)
         del queue[position]
         self.count(module, c.COUNTER_TX_PACKETS)
@@ -733,9 +733,11 @@ class BlockModel:
         """Fewest and most cells of the module that the buffer model allows at the start of the issue cycle.
 
         Counts are folded up to two cycles before the latest request. Once
-        that passes the issue cycle, only the static quota bounds the usage.
+        that passes the earliest cycle asked for, only the static quota
+        bounds the usage, because a tally of an earlier cycle would count
+        the folded changes that came after it.
         """
-        if issue + 1 < self.buffer.horizon:
+        if issue + min(offsets) < self.buffer.horizon:
             return 0, self.config.quota_cells[module]
         tallies = [
             self.buffer.tally(issue + offset - 0.5, optimistic)
@@ -775,12 +777,18 @@ class BlockModel:
             if outcome.buffer is not None:
                 outcome.buffer.credit = None
 
-    def discard(self, output: int, cycle: int):
-        """Dropped packets ahead of a packet that left have been passed by the join, which frees their cells."""
-        for outcome in self.discarding[output]:
+    def discard(self, output: int, cycle: int, before: int | None = None):
+        """Dropped packets ahead of a packet that left have been passed by the join, which frees their cells.
+
+        The join takes an output's slots in launch order, so only the packets
+        launched before the one that left (before) are behind it. A dropped
+        packet launched later keeps its cells until its own turn.
+        """
+        passed = [outcome for outcome in self.discarding[output] if before is None or outcome.egress.launch < before]
+        for outcome in passed:
             if outcome.buffer is not None:
                 self.buffer.transmitted(outcome.buffer, cycle)
-        self.discarding[output].clear()
+        self.discarding[output] = [outcome for outcome in self.discarding[output] if outcome not in passed]
 
     def counted(self, module: int, bank: int):
         """Outcomes that the bank count of the module ever held: launched at ingress and not refused by the buffer."""
