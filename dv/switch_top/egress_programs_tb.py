@@ -7,6 +7,7 @@ from dv.model.image import ImageBuilder
 from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.switch_top.switch_env import N_PORTS, HeldQueuesEnv
+from dv.top.top_env import CREDIT_MAX
 from dv.switch_top.switch_ports import SwitchPorts
 from dv.switch_top.switch_tb import PortForward, classify_all
 from dv.top import egress_programs_tb as nic
@@ -47,8 +48,20 @@ class SwitchBuild:
         ep.stats_output(builder, module, nic.STATS_OUTPUT_ENTRY, N_PORTS)
 
     async def serve(self, env, modules):
-        """Give the modules' queues the reset quantum on every output, and the model their credit."""
-        await env.restore_quanta({(module, output): c.QUANTUM_RESET for module in modules for output in range(N_PORTS)})
+        """Give the modules' queues the reset quantum on every output, and the model their credit.
+
+        The model gets the credit in the cycle in which the first quantum
+        record was accepted, because its cells may be freed from then on.
+        """
+        builder = ImageBuilder()
+        for module in modules:
+            for output in range(N_PORTS):
+                builder.dwrr_quantum(module, c.QUANTUM_RESET, output)
+        first = len(env.mgmt_headers)
+        await env.configure(builder)
+        accepted = env.mgmt_headers[first][0]
+        for module in sorted(set(modules)):
+            env.model.credit(module, CREDIT_MAX, accepted)
 
     async def hold(self, env, modules):
         """A zero quantum on every output, which is never served."""
@@ -81,3 +94,9 @@ async def window_length_after_ingress_edits(dut):
 async def egress_errors(dut):
     """An egress partition violation, stateful indices on the segment and array limits, and double-bit errors, each for its owner."""
     await nic.egress_errors_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def usage_at_issue(dut):
+    """M4 of every launch of a module whose long frames arrive while its backlog issues, against the model's bounds."""
+    await nic.usage_at_issue_sequence(SwitchBuild(), dut, HeldQueuesEnv)

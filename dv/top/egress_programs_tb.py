@@ -137,7 +137,7 @@ async def finish(env, modules=range(c.N_MODULES)):
     await env.audit_cells()
     outside = env.model.usage_outside
     if outside:
-        env.log.warning("%d launches showed M4 outside the model's bounds, first: %s", len(outside), outside[0])
+        env.log.warning("%d launches showed M4 outside the model's bounds: %s", len(outside), "; ".join(outside[:8]))
     env.assert_clean()
 
 
@@ -550,3 +550,70 @@ async def egress_errors_sequence(build, dut):
 async def egress_errors(dut):
     """An egress partition violation, stateful indices on the segment and array limits, and double-bit errors, each for its owner."""
     await egress_errors_sequence(NicBuild(), dut)
+
+
+# M4 at the issue, doc/egress_pipeline.rst "Egress header vector"
+USAGE_MODULE = 8
+USAGE_BACKLOG = 48
+# Cycles from the sampled frame to the long frame, so that its second beat and its end come before and after the sample
+USAGE_SWEEP_FIRST, USAGE_SWEEP_LAST = 84, 110
+
+
+async def usage_at_issue_sequence(build, dut, env_class):
+    """One module issuing from a backlog of 60-byte packets while its long frames arrive and end.
+
+    The model checks every M4 against the module's usage at the start of
+    the issue cycle, with the reservation of a long frame counted from the
+    cycle after its request at the second beat and trimmed one cycle after
+    its end request.
+    """
+    env = await env_class.create(dut)
+    await env.start()
+    builder = ImageBuilder()
+    build.classify(builder, [USAGE_MODULE])
+    build_image([build.forward(USAGE_MODULE, 0)], builder)
+    await env.configure(builder)
+    await build.hold(env, [USAGE_MODULE])
+    generator = random.Random(35)
+    readings = []
+    checked = env.on_launch
+
+    def on_launch():
+        errors = len(env.errors)
+        checked()
+        launch = env.launches[-1]
+        readings.append((launch.cycle, launch.delay, launch.usage, len(env.errors) > errors))
+
+    env.on_launch = on_launch
+    for _ in range(3):
+        await build.ports.offer_list(env, [(tagged(USAGE_MODULE, 60, generator), "backlog") for _ in range(USAGE_BACKLOG)])
+        await ClockCycles(dut.clk, 200)
+        await build.serve(env, [USAGE_MODULE])
+        for size in (1500, 300, 700, 257, 1500):
+            await build.ports.send(env, tagged(USAGE_MODULE, size, generator), f"long {size}")
+            await ClockCycles(dut.clk, 9)
+        await env.drain()
+        await build.hold(env, [USAGE_MODULE])
+    await build.serve(env, [USAGE_MODULE])
+    await env.drain()
+
+    # A short frame sampled at its issue in idle egress, with a long frame's reservation granted or trimmed around it
+    env.log_frames = True
+    for lead in range(USAGE_SWEEP_FIRST, USAGE_SWEEP_LAST):
+        await build.ports.send(env, tagged(USAGE_MODULE, 60, generator), f"sampled, long frame {lead} cycles later")
+        await ClockCycles(dut.clk, lead)
+        await build.ports.send(env, tagged(USAGE_MODULE, 1500, generator), f"long, {lead} cycles later")
+        await ClockCycles(dut.clk, 300)
+        dut._log.info("sampled frame: launch K %d, M3 %d, M4 %d", *readings[-2][:3])
+    await env.drain()
+    outside = [reading for reading in readings if reading[3]]
+    dut._log.info("%d launches, %d with M4 outside the model's bounds, first (K, M3, M4): %s", len(readings), len(outside), [reading[:3] for reading in outside[:6]])
+    await env.check_counters([USAGE_MODULE])
+    await env.audit_cells()
+    env.assert_clean()
+
+
+@cocotb.test()
+async def usage_at_issue(dut):
+    """M4 of every launch of a module whose long frames arrive while its backlog issues, against the model's bounds."""
+    await usage_at_issue_sequence(NicBuild(), dut, NicEnv)
