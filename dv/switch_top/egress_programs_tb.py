@@ -1,11 +1,15 @@
 """Switch top-level tests of egress programs"""
 
+import random
+
 import cocotb
+from cocotb.triggers import ClockCycles
 
 from dv.model import egress_programs as ep
 from dv.model.image import ImageBuilder
 from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
+from dv.model.programs import build_image
 from dv.switch_top.switch_env import N_PORTS, HeldQueuesEnv
 from dv.top.top_env import CREDIT_MAX
 from dv.switch_top.switch_ports import SwitchPorts
@@ -31,6 +35,10 @@ class SwitchBuild:
     name = "switch"
     env_class = EgressSwitchEnv
     outputs = N_PORTS
+    # Most cycles from o_enq_valid to the last beat of a 60-byte packet in idle egress, doc/egress_pipeline.rst "Packet timing"
+    idle_last_beat = 76
+    # 64-byte frames at 50 Gb/s on one output, doc/egress_pipeline.rst "Landing buffer and output join"
+    queue_rate = 0.19
 
     def __init__(self):
         self.ports = SwitchPorts()
@@ -100,3 +108,64 @@ async def egress_errors(dut):
 async def usage_at_issue(dut):
     """M4 of every launch of a module whose long frames arrive while its backlog issues, against the model's bounds."""
     await nic.usage_at_issue_sequence(SwitchBuild(), dut, HeldQueuesEnv)
+
+
+@cocotb.test()
+async def single_queue_rate(dut):
+    """The idle latency of a 60-byte packet from Q, and one queue of 60-byte packets at the output's rate, through an editing program."""
+    await nic.queue_rate_sequence(SwitchBuild(), dut)
+
+
+# An output held by tready, doc/egress_pipeline.rst "Landing buffer and output join"
+HELD_OUTPUT = 0
+OUTPUT_SLOTS = 32
+HOLD_MODULES = tuple(range(8))
+HOLD_FRAMES = 400
+
+
+@cocotb.test()
+async def output_held_fills_its_slots(dut):
+    """An output held by tready takes its 32 landing slots and stops issuing, while the other outputs go on."""
+    build = SwitchBuild()
+    builder = ImageBuilder()
+    build.classify(builder, HOLD_MODULES)
+    build_image([build.forward(module, module % c.N_STAGES) for module in HOLD_MODULES], builder)
+    egress = builder.egress_view()
+    for module in HOLD_MODULES:
+        ep.mark_all(egress, module, module)
+        builder.egress_enable(module, 0)
+    env = await nic.start(build, dut, builder)
+    await build.serve(env, HOLD_MODULES)
+    generator = random.Random(37)
+
+    # Hold the output, then send to every output
+    env.tx_ports[HELD_OUTPUT].pause = True
+    frames = [nic.program_frame(generator.choice(HOLD_MODULES), generator, phase="every output") for _ in range(HOLD_FRAMES)]
+    await build.ports.offer_list(env, frames)
+    await ClockCycles(dut.clk, 500)
+    held = sum(1 for launch in env.launches if launch.output == HELD_OUTPUT)
+    before = list(env.tx_port_count)
+
+    # Traffic to the other outputs only, while the held one waits
+    others = [module for module in HOLD_MODULES if build.output_of(module) != HELD_OUTPUT]
+    frames = [nic.program_frame(generator.choice(others), generator, phase="other outputs") for _ in range(HOLD_FRAMES)]
+    await build.ports.offer_list(env, frames)
+    await ClockCycles(dut.clk, 500)
+    still = sum(1 for launch in env.launches if launch.output == HELD_OUTPUT)
+    moved = [env.tx_port_count[output] - before[output] for output in range(N_PORTS)]
+    dut._log.info(
+        "output %d held: %d launches, then %d, while the outputs sent %s packets",
+        HELD_OUTPUT,
+        held,
+        still,
+        moved,
+    )
+
+    # Let it go, and check every byte
+    env.tx_ports[HELD_OUTPUT].pause = False
+    await nic.finish(env)
+    assert held == still == OUTPUT_SLOTS, f"output {HELD_OUTPUT} launched {held}, then {still} packets while held"
+    assert moved[HELD_OUTPUT] == 0, f"output {HELD_OUTPUT} sent {moved[HELD_OUTPUT]} packets with tready low"
+    for output in range(N_PORTS):
+        if output != HELD_OUTPUT:
+            assert moved[output] > HOLD_FRAMES // (2 * N_PORTS), f"output {output} sent {moved[output]} packets while output {HELD_OUTPUT} was held"

@@ -80,6 +80,10 @@ class NicBuild:
     name = "NIC"
     env_class = EgressNicEnv
     outputs = 1
+    # Most cycles from o_enq_valid to the last beat of a 60-byte packet in idle egress, doc/egress_pipeline.rst "Packet timing"
+    idle_last_beat = 75
+    # A single queue of 60-byte packets leaves at one packet per cycle
+    queue_rate = 1.0
 
     def __init__(self):
         self.ports = PortSet()
@@ -100,12 +104,19 @@ class NicBuild:
         build_image([PassThrough(module, 4)], builder)
 
     async def serve(self, env, modules):
-        """Let the queues of the modules be served from now on."""
+        """Give the modules' queues the reset quantum and every credit."""
+        builder = ImageBuilder()
+        for module in modules:
+            builder.dwrr_quantum(module, c.QUANTUM_RESET)
+        await env.configure(builder)
         await env.post_all_credits(modules=modules)
 
     async def hold(self, env, modules):
-        """Keep the queues of the modules from being served. After reset they have no credit."""
-        return
+        """A zero quantum, which is never served, doc/egress.rst "Scheduling"."""
+        builder = ImageBuilder()
+        for module in modules:
+            builder.dwrr_quantum(module, 0)
+        await env.configure(builder)
 
 
 async def start(build, dut, builder: ImageBuilder):
@@ -617,3 +628,65 @@ async def usage_at_issue_sequence(build, dut, env_class):
 async def usage_at_issue(dut):
     """M4 of every launch of a module whose long frames arrive while its backlog issues, against the model's bounds."""
     await usage_at_issue_sequence(NicBuild(), dut, NicEnv)
+
+
+# A single queue at one packet per cycle and the idle latency, doc/egress_pipeline.rst "Packet timing"
+RATE_MODULE = 3
+RATE_BACKLOG = 240
+LATENCY_PROBES = 12
+# Packets at the start and end of a drained backlog that may wait for the pipeline to fill and empty
+RATE_EDGE = 4
+
+
+async def queue_rate_sequence(build, dut):
+    builder = ImageBuilder()
+    build.classify(builder, [RATE_MODULE])
+    build_image([build.forward(RATE_MODULE, 0)], builder)
+    ep.mark_all(builder.egress_view(), RATE_MODULE, 0)
+    builder.egress_enable(RATE_MODULE, 0)
+    env = await start(build, dut, builder)
+    probed = await env.watch_enqueue()
+    assert probed is not None, "o_enq_valid of the buffer is not visible, so Q cannot be measured"
+    await build.serve(env, [RATE_MODULE])
+    generator = random.Random(36)
+
+    # Idle latency from Q to the last beat, through the editing program
+    for _ in range(LATENCY_PROBES):
+        await build.ports.send(env, tagged(RATE_MODULE, 60, generator), "probe")
+        await ClockCycles(dut.clk, 300)
+    enqueued = [cycle for cycle, module in env.enqueues if module == RATE_MODULE]
+    left = [timing.last for outcome, timing in env.tx_checked if outcome.module == RATE_MODULE]
+    latencies = sorted({last - queued for queued, last in zip(enqueued, left)})
+    marked = all(outcome.egress.packet[TOS_BYTE] & ep.ECN_CE == ep.ECN_CE for outcome, _ in env.tx_checked)
+    dut._log.info("60-byte packets, Q to last beat in idle egress: %s cycles (at most %d), all marked %s", latencies, build.idle_last_beat, marked)
+
+    # A backlog of one queue, served at once
+    await build.hold(env, [RATE_MODULE])
+    first = len(env.tx_checked)
+    await build.ports.offer_list(env, [(tagged(RATE_MODULE, 60, generator), "backlog") for _ in range(RATE_BACKLOG)])
+    await ClockCycles(dut.clk, 300)
+    await build.serve(env, [RATE_MODULE])
+    await finish(env)
+    drained = sorted(timing.last for _, timing in env.tx_checked[first:])
+    launches = sorted(launch.cycle for launch in env.launches if launch.module == RATE_MODULE)[LATENCY_PROBES:]
+    steady = drained[RATE_EDGE:-RATE_EDGE]
+    rate = (len(steady) - 1) / (steady[-1] - steady[0])
+    launch_rate = (len(launches) - 1 - 2 * RATE_EDGE) / (launches[-1 - RATE_EDGE] - launches[RATE_EDGE])
+    dut._log.info(
+        "backlog of %d packets of one queue: %.3f packets per cycle on the output, %.3f launches per cycle (%.3f required)",
+        len(drained),
+        rate,
+        launch_rate,
+        build.queue_rate,
+    )
+    assert len(latencies) == 1, f"idle latency {latencies} cycles is not a constant"
+    assert latencies[0] <= build.idle_last_beat, f"idle latency {latencies[0]} cycles, at most {build.idle_last_beat} allowed"
+    assert marked, "a probe left without the mark of its egress program"
+    assert len(drained) == RATE_BACKLOG, f"{len(drained)} of {RATE_BACKLOG} backlog packets left"
+    assert rate >= build.queue_rate - 1e-9, f"one queue of 60-byte packets left at {rate:.3f} packets per cycle"
+
+
+@cocotb.test()
+async def single_queue_rate(dut):
+    """The idle latency of a 60-byte packet from Q, and one queue of 60-byte packets leaving at one per cycle, through an editing program."""
+    await queue_rate_sequence(NicBuild(), dut)
