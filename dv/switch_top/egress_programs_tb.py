@@ -39,6 +39,10 @@ class SwitchBuild:
     idle_last_beat = 76
     # 64-byte frames at 50 Gb/s on one output, doc/egress_pipeline.rst "Landing buffer and output join"
     queue_rate = 0.19
+    held_output = 1
+
+    def sink(self, env, output: int):
+        return env.tx_ports[output]
 
     def __init__(self):
         self.ports = SwitchPorts()
@@ -169,3 +173,9 @@ async def output_held_fills_its_slots(dut):
     for output in range(N_PORTS):
         if output != HELD_OUTPUT:
             assert moved[output] > HOLD_FRAMES // (2 * N_PORTS), f"output {output} sent {moved[output]} packets while output {HELD_OUTPUT} was held"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with packets queued, in the egress pipeline and landed, then the image again."""
+    await nic.reset_sequence(SwitchBuild(), dut)

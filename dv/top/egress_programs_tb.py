@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 from scapy.layers.inet import IP, TCP, UDP
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.layers.vxlan import VXLAN
@@ -84,6 +84,11 @@ class NicBuild:
     idle_last_beat = 75
     # A single queue of 60-byte packets leaves at one packet per cycle
     queue_rate = 1.0
+    # The output whose transmit stream a test holds
+    held_output = 0
+
+    def sink(self, env, output: int):
+        return env.tx
 
     def __init__(self):
         self.ports = PortSet()
@@ -690,3 +695,93 @@ async def queue_rate_sequence(build, dut):
 async def single_queue_rate(dut):
     """The idle latency of a 60-byte packet from Q, and one queue of 60-byte packets leaving at one per cycle, through an editing program."""
     await queue_rate_sequence(NicBuild(), dut)
+
+
+# Reset in mid-traffic, doc/egress_pipeline.rst "Reset"
+RESET_FRAMES = 600
+RESET_SEARCH_CYCLES = 4000
+
+
+def in_flight(env, build) -> dict:
+    """Packets in each part of the egress path, from the launches seen and the packets that left."""
+    now = env.cycle
+    launched = [frame.outcome for frame in env.rx_done if frame.outcome is not None and frame.outcome.egress is not None]
+    waiting = [outcome for queue in env.model.expected for outcome in queue]
+    return {
+        "queued": sum(1 for outcome in waiting if outcome.egress is None and not outcome.undecided),
+        "in the egress pipeline": sum(1 for outcome in launched if outcome.egress.landing > now),
+        "landed on the held output": sum(
+            1
+            for outcome in waiting
+            if outcome.egress is not None and outcome.egress.landing <= now and outcome.egress.output == build.held_output
+        ),
+    }
+
+
+async def reset_sequence(build, dut):
+    image = program_image(build)
+    env = await start(build, dut, image)
+    await build.serve(env, [module for module in PROGRAM_MODULES if module != ECN_DELAY])
+    await build.hold(env, [ECN_DELAY])
+    generator = random.Random(38)
+
+    # Traffic of every module with one queue held, and then one output held
+    frames = [program_frame(generator.choice(PROGRAM_MODULES), generator, phase="before reset") for _ in range(RESET_FRAMES)]
+    sender = cocotb.start_soon(build.ports.offer_list(env, frames))
+    await ClockCycles(dut.clk, 800)
+    sink = build.sink(env, build.held_output)
+    sink.pause = True
+    await ClockCycles(dut.clk, 200)
+
+    # Reset in a cycle with packets queued, in the egress pipeline and landed
+    parts = in_flight(env, build)
+    for _ in range(RESET_SEARCH_CYCLES):
+        if all(parts.values()):
+            break
+        await FallingEdge(dut.clk)
+        parts = in_flight(env, build)
+    dut._log.info("cycle %d: reset with %s", env.cycle, parts)
+    assert all(parts.values()), f"no cycle with packets in every part of the egress path: {parts}"
+    sender.cancel()
+    env.check_tx = False
+    await env.reset(cycles=6, flush=True)
+    sink.pause = False
+    env.check_tx = True
+    leftover = await env.count_tx(100)
+    assert leftover == 0, f"{leftover} packets left in the 100 cycles after reset"
+    await env.wait_init()
+    await ClockCycles(dut.clk, 200)
+
+    # Reset values
+    assert await env.read(c.REG_BANK_HOLD_LIMIT) == c.BANK_HOLD_LIMIT_RESET, "BANK_HOLD_LIMIT not back at its reset value"
+    await env.audit_cells()
+    for module in PROGRAM_MODULES:
+        for index in EGRESS_COUNTERS:
+            assert await env.read_counter(module, index) == 0, f"egress counter {index} of module {module} not cleared"
+
+    # The image again without its enable rows, so every packet passes unchanged, then with them
+    enables = [record for record in image.records if record.egress and record.resource == c.RES_EGRESS_ENABLE]
+    tables = ImageBuilder()
+    tables.records = [record for record in image.records if record not in enables]
+    await env.configure(tables)
+    await build.serve(env, PROGRAM_MODULES)
+    passed_from = len(env.rx_done)
+    await build.ports.offer_list(env, [program_frame(module, generator, phase="no enable") for module in ENABLED for _ in range(6)])
+    await env.drain()
+    passed = {frame.outcome.egress.treatment for frame in env.rx_done[passed_from:] if frame.outcome.egress is not None}
+    enabled = ImageBuilder()
+    enabled.records = enables
+    await env.configure(enabled)
+    await build.ports.offer_list(env, [program_frame(generator.choice(PROGRAM_MODULES), generator, phase="after reset") for _ in range(200)])
+    await finish(env)
+    env.report_outcomes()
+    dut._log.info("after reset, without the enable rows: %s", passed)
+    assert passed == {PASSED}, f"treatments after reset without the enable rows: {passed}"
+    for module in ENABLED:
+        assert PROCESSED in treatments(env, module), f"module {module} not processed after its enable was written again"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with packets queued, in the egress pipeline and landed, then the image again."""
+    await reset_sequence(NicBuild(), dut)
