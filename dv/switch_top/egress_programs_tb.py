@@ -179,3 +179,9 @@ async def output_held_fills_its_slots(dut):
 async def reset_mid_traffic(dut):
     """Reset with packets queued, in the egress pipeline and landed, then the image again."""
     await nic.reset_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def commit_with_backlog(dut):
+    """A commit with the module's packets queued and in both pipelines, a shadow swap of its egress entries, and an old-bank write refused past the hold limit."""
+    await nic.commit_sequence(SwitchBuild(), dut)

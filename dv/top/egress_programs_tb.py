@@ -9,16 +9,16 @@ from scapy.layers.l2 import Dot1Q, Ether
 from scapy.layers.vxlan import VXLAN
 
 from dv.model import egress_programs as ep
-from dv.model.image import ImageBuilder, key_bits
+from dv.model.image import ImageBuilder, imm, key_bits, source, vliw_row
 from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.egress_pass import DROPPED, PASSED, PROCESSED
 from dv.model.programs import TCP as TCP_STATE
-from dv.model.programs import PassThrough, VxlanDecap, VxlanEncap, build_image, parse_graph, write_parse_graph
+from dv.model.programs import IPV4, PassThrough, VxlanDecap, VxlanEncap, build_image, parse_graph, write_parse_graph
 from dv.model.traffic import frame_for, pad, random_size, stats_frame, tenant_set
 from dv.top.port_set import PortSet
 from dv.top.isolation_tb import ecc_log_value
-from dv.top.top_env import NicEnv
+from dv.top.top_env import NicEnv, record_frame, split_records
 from dv.top.top_tb import TENANT_IMAGE, TENANT_SEED
 
 # Tests that fail on a known design fault, each with its reason
@@ -785,3 +785,180 @@ async def reset_sequence(build, dut):
 async def reset_mid_traffic(dut):
     """Reset with packets queued, in the egress pipeline and landed, then the image again."""
     await reset_sequence(NicBuild(), dut)
+
+
+# Banks, commit and the hold limit, doc/egress_pipeline.rst "Banks, commit and drop mode"
+COMMITTED, NEIGHBOUR = 13, 4
+BANK_VALUES = (0x0A0B0C0D, 0x0A0B0C0E)
+# Bank 1's egress entry sits below bank 0's, so a bank-0 packet that saw it would be caught
+BANK_ENTRIES = (20, 19)
+BANK_STAGE = 3
+SLOW_QUANTUM = 64
+BANK_BACKLOG = 40
+HOLD_LIMIT = 500
+# Cycles from commit done being posted to the interrupt pin, at most
+IRQ_DELAY_LIMIT = 4
+COMMIT_TIMEOUT = 20000
+
+
+def bank_image(build) -> ImageBuilder:
+    """Two banks of the committed module, each bank's ingress setting its own bridged word, bank 1 also marking at egress."""
+    builder = ImageBuilder()
+    build.classify(builder, (COMMITTED, NEIGHBOUR))
+    build_image([build.forward(NEIGHBOUR, 2)], builder)
+    egress = builder.egress_view()
+    for bank in range(2):
+        ep.bridged_source(builder, COMMITTED, BRIDGED_INGRESS_ENTRY + bank, BANK_VALUES[bank], bank=bank)
+        extracts = {IPV4: (("H2", 0), ("W1", 16))}
+        write_parse_graph(egress, COMMITTED, bank, *parse_graph(extracts))
+        alus = {"W1": ("set", source("M2"), 0)}
+        if bank:
+            alus["H2"] = ("or", source("H2"), imm(ep.ECN_CE))
+        ep.match_all(egress, BANK_STAGE, COMMITTED, BANK_ENTRIES[bank], vliw_row(alus), bank=bank)
+        builder.egress_enable(COMMITTED, bank)
+    ep.mark_all(egress, NEIGHBOUR, 30)
+    return builder
+
+
+class IrqWatch:
+    """Cycles in which o_irq rises."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rises = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        level = 0
+        while True:
+            await FallingEdge(self.env.dut.clk)
+            now = int(self.env.dut.irq.value)
+            if now and not level:
+                self.rises.append(self.env.cycle)
+            level = now
+
+
+async def send_raw(env, builder: ImageBuilder) -> int:
+    """Records on the management stream that the model does not apply. Returns the cycle they were queued."""
+    queued = env.cycle
+    for frame_words in split_records(builder.words()):
+        await env.mgmt.send(record_frame(frame_words))
+    return queued
+
+
+async def quantum(env, module: int, value: int, outputs: int):
+    builder = ImageBuilder()
+    for output in range(outputs):
+        builder.dwrr_quantum(module, value, output)
+    await env.configure(builder, wait=False)
+    await env.mgmt.wait()
+
+
+async def commit_sequence(build, dut):
+    env = await start(build, dut, bank_image(build))
+    await build.serve(env, (COMMITTED, NEIGHBOUR))
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_COMMIT_DONE)
+    irq = IrqWatch(env)
+    generator = random.Random(39)
+
+    def neighbour(count):
+        return [program_frame(NEIGHBOUR, generator, phase="neighbour") for _ in range(count)]
+
+    def half_load(index):
+        return program_frame(NEIGHBOUR, generator, phase="neighbour") if index % 2 else (None, None)
+
+    # A backlog on bank 0, drained slowly beside a busy neighbour on the same output
+    await build.hold(env, [COMMITTED])
+    await build.ports.offer_list(env, [(tagged(COMMITTED, generator.choice(SIZES), generator), "bank 0 backlog") for _ in range(BANK_BACKLOG)])
+    busy = cocotb.start_soon(build.ports.offer(env, half_load, 1800).run())
+    await ClockCycles(dut.clk, 300)
+    await quantum(env, COMMITTED, SLOW_QUANTUM, build.outputs)
+    await ClockCycles(dut.clk, 150)
+    await build.ports.offer_list(env, [(tagged(COMMITTED, 100, generator), "bank 0 in the ingress pipeline") for _ in range(3)])
+    await ClockCycles(dut.clk, 12)
+
+    # Commit with packets of the module in its queue and in both pipelines
+    now = env.cycle
+    committed = [frame.outcome for frame in env.rx_done if frame.outcome is not None and frame.outcome.module == COMMITTED]
+    parts = {
+        "queued": sum(1 for outcome in committed if outcome.egress is None and outcome.buffer.enqueue <= now),
+        "in the ingress pipeline": sum(1 for outcome in committed if outcome.buffer.enqueue > now),
+        "in the egress pipeline": sum(1 for outcome in committed if outcome.egress is not None and outcome.egress.landing > now),
+    }
+    commit = ImageBuilder()
+    commit.commit(COMMITTED)
+    await env.configure(commit, wait=False)
+    dut._log.info("cycle %d: commit of module %d with %s", now, COMMITTED, parts)
+    await ClockCycles(dut.clk, 120)
+    pending = await env.read(c.REG_COMMIT_PENDING_LO) >> COMMITTED & 1
+    await build.ports.offer_list(env, [(tagged(COMMITTED, generator.choice(SIZES), generator), "bank 1") for _ in range(20)])
+    await busy
+    for _ in range(0, COMMIT_TIMEOUT, 100):
+        if irq.rises:
+            break
+        await ClockCycles(dut.clk, 100)
+    await env.drain()
+
+    # Commit done follows the landing of the last old-bank packet
+    old = [outcome for outcome in env.model.outcomes if outcome.module == COMMITTED and outcome.bank == 0 and outcome.egress is not None]
+    new = [outcome for outcome in env.model.outcomes if outcome.module == COMMITTED and outcome.bank == 1 and outcome.egress is not None]
+    last_landing = max(outcome.egress.landing for outcome in old)
+    expected = last_landing + c.COUNT_ZERO_SEEN
+    dut._log.info(
+        "%d packets on bank 0, %d on bank 1, last old-bank landing in cycle %d, interrupt rises %s, commit done expected from %d",
+        len(old),
+        len(new),
+        last_landing,
+        irq.rises,
+        expected,
+    )
+    assert all(parts.values()), f"the commit did not meet packets everywhere: {parts}"
+    assert pending, "COMMIT_PENDING clear while old-bank packets were queued"
+    assert irq.rises, "no commit done"
+    assert expected <= irq.rises[0] <= expected + IRQ_DELAY_LIMIT, f"commit done seen in cycle {irq.rises[0]}, expected from {expected}"
+    assert await env.read(c.REG_COMMIT_DONE_LO) >> COMMITTED & 1
+    await env.write(c.REG_COMMIT_DONE_LO, 1 << COMMITTED)
+    await env.write(c.REG_IRQ_STATUS, c.IRQ_COMMIT_DONE)
+
+    # A second commit held by a queued backlog on bank 1, and a write to that bank refused past the hold limit
+    await env.write(c.REG_BANK_HOLD_LIMIT, HOLD_LIMIT)
+    assert await env.read(c.REG_BANK_HOLD_LIMIT) == HOLD_LIMIT
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_MGMT_ERROR)
+    await build.hold(env, [COMMITTED])
+    await build.ports.offer_list(env, [(tagged(COMMITTED, generator.choice(SIZES), generator), "bank 1 backlog") for _ in range(10)])
+    await ClockCycles(dut.clk, 200)
+    await env.configure(commit, wait=False)
+    await ClockCycles(dut.clk, 200)
+    refused = ImageBuilder()
+    refused.egress_enable(COMMITTED, 1, enable=False)
+    record = refused.records[0]
+    queued = await send_raw(env, refused)
+    passed = ImageBuilder()
+    passed.egress_enable(NEIGHBOUR, 0)
+    await env.configure(passed, wait=False)
+    await env.mgmt.wait()
+    await ClockCycles(dut.clk, HOLD_LIMIT + 200)
+    env.model.apply_held(record, queued, None)
+    errors = await env.read(c.REG_MGMT_ERROR_COUNT)
+    cause = await env.read(c.REG_MGMT_ERROR_CAUSE)
+    header = await env.read(c.REG_MGMT_ERROR_HEADER_LO) | await env.read(c.REG_MGMT_ERROR_HEADER_HI) << 32
+    refused_irq = bool(await env.read(c.REG_IRQ_STATUS) & c.IRQ_MGMT_ERROR)
+    dut._log.info("held write of module %d bank 1: MGMT_ERROR_COUNT %d, cause %d, header %#x, interrupt %s", COMMITTED, errors, cause, header, refused_irq)
+
+    # The neighbour's record was issued after the refusal, and the held backlog still runs bank 1 with its enable
+    await build.ports.offer_list(env, neighbour(40))
+    await build.serve(env, [COMMITTED])
+    await finish(env, (COMMITTED, NEIGHBOUR))
+    env.report_outcomes()
+    assert (errors, cause, header) == (1, 12, record.header()), "the held write was not refused as bank busy"
+    assert refused_irq, "no record-error interrupt for the refused write"
+    marked = [outcome for outcome in egress_outcomes(env, NEIGHBOUR) if outcome.egress.treatment == PROCESSED]
+    assert marked, f"module {NEIGHBOUR}'s enable, issued after the refusal, never applied"
+    late = [outcome for outcome in egress_outcomes(env, COMMITTED) if outcome.bank == 1 and outcome.egress.launch > queued]
+    assert late and all(outcome.egress.treatment == PROCESSED for outcome in late), "bank 1 lost its enable"
+
+
+@cocotb.test()
+async def commit_with_backlog(dut):
+    """A commit with the module's packets queued and in both pipelines, a shadow swap of its egress entries, and an old-bank write refused past the hold limit."""
+    await commit_sequence(NicBuild(), dut)
