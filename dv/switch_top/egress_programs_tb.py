@@ -17,7 +17,10 @@ from dv.switch_top.switch_tb import PortForward, classify_all
 from dv.top import egress_programs_tb as nic
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "drop_mode_with_backlog": "the first egress launch in drop mode fails a_ahead_before_vector of egress stage 0",
+    "full_reload_with_backlog": "the first egress launch in drop mode fails a_ahead_before_vector of egress stage 0",
+}
 
 
 class EgressSwitchEnv(HeldQueuesEnv):
@@ -185,3 +188,15 @@ async def reset_mid_traffic(dut):
 async def commit_with_backlog(dut):
     """A commit with the module's packets queued and in both pipelines, a shadow swap of its egress entries, and an old-bank write refused past the hold limit."""
     await nic.commit_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def full_reload_with_backlog(dut):
+    """A full reload of a module with a backlog of long frames, the others' bytes and latency against a run without it."""
+    await nic.full_reload_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def drop_mode_with_backlog(dut):
+    """Drop mode on with packets of the module queued, each dropped at its egress launch as module reloading."""
+    await nic.drop_mode_backlog_sequence(SwitchBuild(), dut)

@@ -22,7 +22,10 @@ from dv.top.top_env import NicEnv, record_frame, split_records
 from dv.top.top_tb import TENANT_IMAGE, TENANT_SEED
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "drop_mode_with_backlog": "the first egress launch in drop mode fails a_ahead_before_vector of egress stage 0",
+    "full_reload_with_backlog": "the first egress launch in drop mode fails a_ahead_before_vector of egress stage 0",
+}
 
 # Modules of the egress program set
 ECN_DELAY = 5
@@ -962,3 +965,174 @@ async def commit_sequence(build, dut):
 async def commit_with_backlog(dut):
     """A commit with the module's packets queued and in both pipelines, a shadow swap of its egress entries, and an old-bank write refused past the hold limit."""
     await commit_sequence(NicBuild(), dut)
+
+
+# Full reload with a backlog queued, in drop mode at the egress launch
+RELOADED = 16
+RELOAD_OTHERS = (1, 2, 3)
+RELOAD_BACKLOG = 120
+RELOAD_TRAFFIC = 2400
+# Other modules' latency with and without the reload, as a share of it
+RELOAD_LATENCY_TOLERANCE = 0.01
+
+
+def reload_image(build) -> ImageBuilder:
+    builder = ImageBuilder()
+    modules = (RELOADED, *RELOAD_OTHERS)
+    build.classify(builder, modules)
+    build_image([build.forward(module, module % c.N_STAGES) for module in modules], builder)
+    egress = builder.egress_view()
+    ep.mark_all(egress, RELOADED, RELOADED)
+    for module in modules:
+        if module != RELOADED:
+            ep.pass_through(egress, module)
+        builder.egress_enable(module, 0)
+    return builder
+
+
+def reload_records(build) -> ImageBuilder:
+    """Drop mode on, the new program into bank 1, commit and drop mode off."""
+    builder = ImageBuilder()
+    builder.drop_mode(RELOADED, True)
+    program = build.forward(RELOADED, 5)
+    program.bank = 1
+    build_image([program], builder)
+    ep.vxlan_push(builder.egress_view(), RELOADED, RELOADED + 1, PUSH_REMOTE, PUSH_VNI, bank=1)
+    builder.egress_enable(RELOADED, 1)
+    builder.commit(RELOADED)
+    builder.drop_mode(RELOADED, False)
+    return builder
+
+
+async def reload_run(build, env, reload: bool) -> dict:
+    label = "with the reload" if reload else "without the reload"
+    await env.start()
+    await env.configure(reload_image(build))
+    await build.serve(env, RELOAD_OTHERS)
+    await build.hold(env, [RELOADED])
+    generator = random.Random(40)
+
+    # A backlog of long frames, then the other modules at about half the line rate
+    await build.ports.offer_list(env, [(tagged(RELOADED, 1500, generator), "backlog") for _ in range(RELOAD_BACKLOG)])
+    await ClockCycles(dut_clock(env), 300)
+    first_other = len(env.rx_done)
+
+    def others(index):
+        if index % 2:
+            return None, None
+        return program_frame(generator.choice(RELOAD_OTHERS), generator, phase=label)
+
+    traffic = cocotb.start_soon(build.ports.offer(env, others, RELOAD_TRAFFIC).run())
+    await ClockCycles(dut_clock(env), 300)
+    if reload:
+        drop_on = ImageBuilder()
+        drop_on.drop_mode(RELOADED, True)
+        records = reload_records(build)
+        records.records = records.records[1:]
+        await env.configure(drop_on)
+        await build.serve(env, [RELOADED])
+        await env.configure(records, wait=False)
+    else:
+        await build.serve(env, [RELOADED])
+    await traffic
+    await env.drain()
+    await env.sync(timeout=40000)
+
+    # The module after the reload
+    await build.ports.offer_list(env, [(tagged(RELOADED, 300, generator), "after") for _ in range(10)])
+    await finish(env)
+    env.report_outcomes()
+    delivered = [
+        (outcome.module, len(outcome.sent), timing.last - env.frames[outcome.sequence].beats[0])
+        for outcome, timing in env.tx_checked
+        if outcome.module in RELOAD_OTHERS and outcome.sequence >= first_other
+    ]
+    reloaded = [frame.outcome for frame in env.rx_done if frame.outcome is not None and frame.outcome.module == RELOADED]
+    return {
+        "delivered": delivered,
+        "backlog": [outcome.egress.treatment if outcome.egress else c.DROP_NAMES.get(outcome.reason) for outcome in reloaded[:RELOAD_BACKLOG]],
+        "after": [outcome.egress.correction if outcome.egress else None for outcome in reloaded[RELOAD_BACKLOG:]],
+        "egress drops": env.model.counters[RELOADED][c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD]],
+    }
+
+
+def dut_clock(env):
+    return env.dut.clk
+
+
+def latency_summary(delivered) -> tuple:
+    latencies = [latency for _, _, latency in delivered]
+    return sum(latencies) / len(latencies), max(latencies)
+
+
+async def full_reload_sequence(build, dut):
+    env = await build.env_class.create(dut)
+    without = await reload_run(build, env, reload=False)
+    with_reload = await reload_run(build, env, reload=True)
+    mean_without, max_without = latency_summary(without["delivered"])
+    mean_with, max_with = latency_summary(with_reload["delivered"])
+    bytes_without = sum(length for _, length, _ in without["delivered"])
+    bytes_with = sum(length for _, length, _ in with_reload["delivered"])
+    dut._log.info(
+        "other modules: %d bytes without the reload, %d with it, latency mean %.1f and max %d cycles without, %.1f and %d with",
+        bytes_without,
+        bytes_with,
+        mean_without,
+        max_without,
+        mean_with,
+        max_with,
+    )
+    dut._log.info(
+        "module %d: backlog %s without the reload, %s with it (%d egress drops), corrections after it %s",
+        RELOADED,
+        sorted(set(without["backlog"])),
+        sorted(set(with_reload["backlog"])),
+        with_reload["egress drops"],
+        with_reload["after"],
+    )
+    assert set(without["backlog"]) == {PROCESSED}
+    assert set(with_reload["backlog"]) == {DROPPED} and with_reload["egress drops"] == RELOAD_BACKLOG
+    assert with_reload["after"] == [50] * 10, "the packets after the reload did not run the new egress program"
+    assert bytes_with == bytes_without, "the other modules delivered other bytes during the reload"
+    assert abs(mean_with - mean_without) <= RELOAD_LATENCY_TOLERANCE * mean_without
+    assert abs(max_with - max_without) <= RELOAD_LATENCY_TOLERANCE * max_without
+
+
+@cocotb.test()
+async def full_reload_with_backlog(dut):
+    """A full reload of a module with a backlog of long frames, the others' bytes and latency against a run without it."""
+    await full_reload_sequence(NicBuild(), dut)
+
+
+# Drop mode on a queued backlog
+DROPPED_BACKLOG = 10
+
+
+async def drop_mode_backlog_sequence(build, dut):
+    """A few packets queued, drop mode on, then the queue served: each is dropped at its egress launch."""
+    env = await start(build, dut, reload_image(build))
+    await build.serve(env, RELOAD_OTHERS)
+    await build.hold(env, [RELOADED])
+    generator = random.Random(41)
+    await build.ports.offer_list(env, [(tagged(RELOADED, 300, generator), "backlog") for _ in range(DROPPED_BACKLOG)])
+    await ClockCycles(dut.clk, 300)
+    drop_on = ImageBuilder()
+    drop_on.drop_mode(RELOADED, True)
+    await env.configure(drop_on)
+    dut._log.info("cycle %d: drop mode on, serving the backlog", env.cycle)
+    await build.serve(env, [RELOADED])
+    await ClockCycles(dut.clk, 400)
+    drop_off = ImageBuilder()
+    drop_off.drop_mode(RELOADED, False)
+    await env.configure(drop_off)
+    await build.ports.offer_list(env, [program_frame(generator.choice(RELOAD_OTHERS), generator, phase="after") for _ in range(20)])
+    await finish(env)
+    drops = env.model.counters[RELOADED][c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD]]
+    dut._log.info("module %d: %d of %d queued packets dropped at the egress launch", RELOADED, drops, DROPPED_BACKLOG)
+    assert drops == DROPPED_BACKLOG
+
+
+@cocotb.test()
+async def drop_mode_with_backlog(dut):
+    """Drop mode on with packets of the module queued, each dropped at its egress launch as module reloading."""
+    await drop_mode_backlog_sequence(NicBuild(), dut)
