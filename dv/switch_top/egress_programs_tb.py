@@ -62,8 +62,8 @@ class SwitchBuild:
     def stats_ingress(self, builder: ImageBuilder, module: int):
         ep.stats_output(builder, module, nic.STATS_OUTPUT_ENTRY, N_PORTS)
 
-    async def serve(self, env, modules):
-        """Give the modules' queues the reset quantum on every output, and the model their credit.
+    async def serve(self, env, modules, quanta=None):
+        """Give the modules' queues the reset quantum, or the one in quanta, on every output, and the model their credit.
 
         The model gets the credit in the cycle in which the first quantum
         record was accepted, because its cells may be freed from then on.
@@ -71,7 +71,7 @@ class SwitchBuild:
         builder = ImageBuilder()
         for module in modules:
             for output in range(N_PORTS):
-                builder.dwrr_quantum(module, c.QUANTUM_RESET, output)
+                builder.dwrr_quantum(module, (quanta or {}).get(module, c.QUANTUM_RESET), output)
         first = len(env.mgmt_headers)
         await env.configure(builder)
         accepted = env.mgmt_headers[first][0]
@@ -200,3 +200,9 @@ async def full_reload_with_backlog(dut):
 async def drop_mode_with_backlog(dut):
     """Drop mode on with packets of the module queued, each dropped at its egress launch as module reloading."""
     await nic.drop_mode_backlog_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def shares_with_egress_edits(dut):
+    """Weights 1:2:4:8 on one output with egress pushes of 50 and 64 bytes and a pop of 50, each share within 3%."""
+    await nic.shares_sequence(SwitchBuild(), dut)

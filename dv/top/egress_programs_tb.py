@@ -111,11 +111,11 @@ class NicBuild:
     def stats_ingress(self, builder: ImageBuilder, module: int):
         build_image([PassThrough(module, 4)], builder)
 
-    async def serve(self, env, modules):
-        """Give the modules' queues the reset quantum and every credit."""
+    async def serve(self, env, modules, quanta=None):
+        """Give the modules' queues the reset quantum, or the one in quanta, and every credit."""
         builder = ImageBuilder()
         for module in modules:
-            builder.dwrr_quantum(module, c.QUANTUM_RESET)
+            builder.dwrr_quantum(module, (quanta or {}).get(module, c.QUANTUM_RESET))
         await env.configure(builder)
         await env.post_all_credits(modules=modules)
 
@@ -1136,3 +1136,85 @@ async def drop_mode_backlog_sequence(build, dut):
 async def drop_mode_with_backlog(dut):
     """Drop mode on with packets of the module queued, each dropped at its egress launch as module reloading."""
     await drop_mode_backlog_sequence(NicBuild(), dut)
+
+
+# DWRR shares with egress pushes and pops, design review of the egress pipeline
+SHARE_WEIGHTS = {24: 1, 25: 2, 26: 4, 27: 8}
+SHARE_PUSH, SHARE_POP, SHARE_WIDE_PUSH, SHARE_PLAIN = 24, 25, 26, 27
+SHARE_UNIT = 256
+SHARE_PACKETS_PER_WEIGHT = 150
+SHARE_SIZES = (60, 100, 200, 400, 700, 1000)
+WIDE_PUSH = 64
+SHARE_TOLERANCE = 0.03
+
+
+def share_image(build) -> ImageBuilder:
+    builder = ImageBuilder()
+    build.classify(builder, tuple(SHARE_WEIGHTS))
+    programs = [PassThrough(module, 1) for module in (SHARE_PUSH, SHARE_WIDE_PUSH, SHARE_PLAIN)]
+    build_image([*programs, VxlanEncap(SHARE_POP, 0, TUNNELS)], builder)
+    egress = builder.egress_view()
+    ep.vxlan_push(egress, SHARE_PUSH, 0, PUSH_REMOTE, PUSH_VNI)
+    ep.vxlan_pop(egress, SHARE_POP, 1)
+    ep.vxlan_push(egress, SHARE_WIDE_PUSH, 2, PUSH_REMOTE, PUSH_VNI)
+    fields = (("W5", 30), ("W6", 46))
+    template = ep.ENCAP_TEMPLATE + bytes(WIDE_PUSH - len(ep.ENCAP_TEMPLATE))
+    egress.deparse(SHARE_WIDE_PUSH, 0, template, push_len=WIDE_PUSH, ipv4_offset=14, udp_offset=34, fields=fields)
+    ep.mark_all(egress, SHARE_PLAIN, 3)
+    for module in SHARE_WEIGHTS:
+        builder.egress_enable(module, 0)
+    return builder
+
+
+async def shares_sequence(build, dut):
+    env = await start(build, dut, share_image(build))
+    modules = tuple(SHARE_WEIGHTS)
+    await build.hold(env, modules)
+    generator = random.Random(42)
+
+    # A backlog of every module in proportion to its weight, all on one output
+    frames = []
+    for module, weight in SHARE_WEIGHTS.items():
+        mac = "02:00:00:00:00:77" if module == SHARE_POP else "02:00:00:00:00:fd"
+        for _ in range(weight * SHARE_PACKETS_PER_WEIGHT):
+            frames.append((tagged(module, generator.choice(SHARE_SIZES), generator, dst_mac=mac), f"module {module}"))
+    generator.shuffle(frames)
+    await build.ports.offer_list(env, frames)
+    await ClockCycles(dut.clk, 500)
+    first = len(env.tx_checked)
+    await build.serve(env, modules, {module: SHARE_UNIT * weight for module, weight in SHARE_WEIGHTS.items()})
+    await finish(env, modules)
+
+    # Bytes on the output while every queue still held packets
+    sent = env.tx_checked[first:]
+    ends = {module: max(timing.last for outcome, timing in sent if outcome.module == module) for module in modules}
+    start_cycle = min(timing.first for _, timing in sent)
+    window_end = min(ends.values())
+    delivered = {module: 0 for module in modules}
+    for outcome, timing in sent:
+        if timing.last <= window_end:
+            delivered[outcome.module] += len(outcome.sent)
+    total = sum(delivered.values())
+    shares = {module: delivered[module] / total for module in modules}
+    targets = {module: weight / sum(SHARE_WEIGHTS.values()) for module, weight in SHARE_WEIGHTS.items()}
+    corrections = {module: sorted({outcome.egress.correction for outcome in egress_outcomes(env, module)}) for module in modules}
+    dut._log.info(
+        "cycles %d to %d with every queue backlogged: delivered bytes %s, shares %s, targets %s, corrections %s",
+        start_cycle,
+        window_end,
+        delivered,
+        {module: round(share, 4) for module, share in shares.items()},
+        {module: round(target, 4) for module, target in targets.items()},
+        corrections,
+    )
+    assert corrections == {SHARE_PUSH: [50], SHARE_POP: [-50], SHARE_WIDE_PUSH: [WIDE_PUSH], SHARE_PLAIN: [0]}
+    for module in modules:
+        assert abs(shares[module] - targets[module]) <= SHARE_TOLERANCE * targets[module], (
+            f"module {module}: share {shares[module]:.4f}, target {targets[module]:.4f}"
+        )
+
+
+@cocotb.test()
+async def shares_with_egress_edits(dut):
+    """Weights 1:2:4:8 on one output with egress pushes of 50 and 64 bytes and a pop of 50, each share within 3%."""
+    await shares_sequence(NicBuild(), dut)
