@@ -47,6 +47,9 @@ class SwitchBuild:
     def sink(self, env, output: int):
         return env.tx_ports[output]
 
+    def sinks(self, env) -> list:
+        return list(env.tx_ports)
+
     def __init__(self):
         self.ports = SwitchPorts()
 
@@ -206,3 +209,9 @@ async def drop_mode_with_backlog(dut):
 async def shares_with_egress_edits(dut):
     """Weights 1:2:4:8 on one output with egress pushes of 50 and 64 bytes and a pop of 50, each share within 3%."""
     await nic.shares_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def buffer_limit_behind_landing(dut):
+    """Long frames fill the buffer behind a full landing buffer, then every byte and owner is checked."""
+    await nic.buffer_limit_sequence(SwitchBuild(), dut)

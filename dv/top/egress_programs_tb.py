@@ -93,6 +93,9 @@ class NicBuild:
     def sink(self, env, output: int):
         return env.tx
 
+    def sinks(self, env) -> list:
+        return [env.tx]
+
     def __init__(self):
         self.ports = PortSet()
 
@@ -1218,3 +1221,51 @@ async def shares_sequence(build, dut):
 async def shares_with_egress_edits(dut):
     """Weights 1:2:4:8 on one output with egress pushes of 50 and 64 bytes and a pop of 50, each share within 3%."""
     await shares_sequence(NicBuild(), dut)
+
+
+# The buffer at its limit behind a full landing buffer, design review of the egress pipeline
+LIMIT_MODULES = (9, 10, 11, 12)
+LIMIT_SIZES = (1500, 4000, 9212)
+LIMIT_FRAMES = 440
+# Slots of the landing buffer, doc/egress_pipeline.rst "Parameters"
+LANDING_SLOTS = 128
+
+
+async def buffer_limit_sequence(build, dut):
+    builder = ImageBuilder()
+    build.classify(builder, LIMIT_MODULES)
+    build_image([build.forward(module, module % c.N_STAGES) for module in LIMIT_MODULES], builder)
+    for module in LIMIT_MODULES:
+        ep.mark_all(builder.egress_view(), module, module)
+        builder.egress_enable(module, 0)
+    env = await start(build, dut, builder)
+    await build.serve(env, LIMIT_MODULES)
+    generator = random.Random(43)
+
+    # Every output held, so the landing slots fill and the long frames queue behind them up to the buffer's limit
+    for sink in build.sinks(env):
+        sink.pause = True
+    frames = [(tagged(generator.choice(LIMIT_MODULES), generator.choice(LIMIT_SIZES), generator), "fill") for _ in range(LIMIT_FRAMES)]
+    await build.ports.offer_list(env, frames)
+    await ClockCycles(dut.clk, 500)
+    landed = len(env.launches)
+    free = await env.read(c.REG_BUFFER_FREE)
+    reserved = await env.read(c.REG_BUFFER_RESERVED)
+    held = await env.read(c.REG_BUFFER_HELD)
+    dut._log.info("outputs held: %d launches, buffer free %d, reserved %d, held %d", landed, free, reserved, held)
+
+    # Release the outputs and check every byte, owner, counter and cell
+    for sink in build.sinks(env):
+        sink.pause = False
+    await finish(env, LIMIT_MODULES)
+    env.report_outcomes()
+    refused = sum(1 for frame in env.rx_done if frame.outcome is not None and frame.outcome.reason in (c.DROP_BUFFER_FULL, c.DROP_BUFFER_QUOTA))
+    dut._log.info("%d frames refused by the buffer, %d packets checked", refused, len(env.tx_checked))
+    assert landed == LANDING_SLOTS, f"{landed} launches with every output held, the landing buffer has {LANDING_SLOTS} slots"
+    assert refused, "the buffer never reached its limit"
+
+
+@cocotb.test()
+async def buffer_limit_behind_landing(dut):
+    """Long frames fill the buffer behind a full landing buffer, then every byte and owner is checked."""
+    await buffer_limit_sequence(NicBuild(), dut)
