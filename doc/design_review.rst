@@ -245,3 +245,99 @@ before the match entry that points at it and removes them in the reverse
 order. ``dv/stage/stage_tb.py::cfg_race`` writes a bucket row, an action
 row and a stash entry in the cycles around lookups of them and checks the
 cycle from which each lookup sees the new row.
+
+Egress match-action pipeline
+----------------------------
+
+The plan of the egress pipeline was reviewed in the same way against the
+requirements and release 1.0 as built. Its rows continue the numbering
+above. Each covering test runs on both builds, in
+``dv/top/egress_programs_tb.py`` and ``dv/switch_top/egress_programs_tb.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 26 26
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering tests
+   * - 15
+     - A 1,000-byte VXLAN frame loses 50 bytes to an ingress pop, so its
+       header is 206 bytes long and it is enqueued at 950. Built from
+       ``min(frame length, 256)`` window bytes, the egress header gets 50
+       zero bytes between it and the payload, even under a pass-through
+       egress program.
+     - high
+     - The parser and deparser take the window length as an input,
+       ``min(frame length, 256)`` at ingress and ``min(header_len, 256)``
+       at egress. M0 keeps the frame length for the length fields of
+       pushed headers.
+     - ``window_length_after_ingress_edits``: frames of 257 to 1,500
+       bytes popped or pushed at ingress, through pass-through and editing
+       egress programs, every byte checked. ``egress_programs`` adds pops
+       and pushes of 60 to 1,500 bytes.
+   * - 16
+     - DWRR charges the enqueued length at issue. A weight-1 module that
+       pushes 50 bytes at egress onto 60-byte packets pays for 60 and
+       sends 110, and takes 11.6% of the output instead of 6.7%.
+     - high
+     - The deficit is signed. Issue charges the enqueued length and the
+       landing corrects it by the landed minus the enqueued length.
+     - ``shares_with_egress_edits``: weights 1:2:4:8 with a 50-byte push,
+       a 50-byte pop and a 64-byte push, each share within 3%. The run is
+       2,250 packets and not the 20,000 of the acceptance run.
+   * - 17
+     - The descriptor row is indexed by header cell 0, which is freed when
+       it is read at issue. With the buffer nearly full another packet
+       takes the cell and overwrites the row before the first packet's
+       payload is joined, and one module's payload leaves behind another
+       module's header.
+     - high
+     - The row is read at issue, and the fields needed later travel with
+       the packet to its landing slot.
+     - ``buffer_limit_behind_landing``: every output held with the
+       landing buffer full and long frames queued up to the buffer's
+       limit, then every byte and owner checked. The assertion that no row
+       is read after its header cell 0 is freed belongs to the RTL and is
+       not checked by this test.
+   * - 18
+     - A module enters drop mode with 7,000 cells of jumbo frames queued.
+       Each egress drop hands a 35-cell chain to the release walker, reads
+       with release are refused, and every output stops for about 7,000
+       cycles while the other modules fill the buffer. Header cell 1 is
+       not on the chain and leaks.
+     - high
+     - A dropped packet keeps its landing slot, and the output join reads
+       its header cell 1 and payload with release and discards them in the
+       output time that DWRR charged its module.
+     - ``drop_mode_with_backlog`` and ``full_reload_with_backlog`` (120
+       frames of 1,500 bytes queued, the other modules' bytes and latency
+       against a run without the reload). Both fail on a known design
+       fault (README, known issues), and the 7,000-cell case has no test
+       yet.
+   * - 19
+     - A module moves a VXLAN push from its ingress to its egress program
+       and commits with 300 packets queued behind slow host credits. With
+       the bank sampled again at egress they are pushed on both passes. A
+       full reload leaves the same hole for packets queued before it.
+     - high
+     - The bank sampled at ingress travels in the descriptor and is used at
+       egress. Packets are counted per module and bank from the ingress
+       launch to the egress exit, commit done waits for the old bank's
+       count, held old-bank writes are refused after ``BANK_HOLD_LIMIT``
+       cycles, and drop mode drops at the egress launch.
+     - ``commit_with_backlog``: a commit with packets queued and in both
+       pipelines, each packet on one bank in both, commit done from two
+       cycles after the last old-bank landing, a shadow swap of egress
+       entries, an old-bank write refused as bank busy while another
+       module's record passes. ``full_reload_with_backlog`` for the full
+       reload (known failure).
+
+The review also found that a module without an egress parse program would
+lose every packet as a parse error, so a release 1.0 image would lose its
+traffic. Each module now has an egress enable, clear after reset, and a
+module whose enable is clear passes the egress pipeline unchanged.
+``release_image`` checks a release 1.0 image, and egress tables loaded
+with every enable clear, against a model of release 1.0.

@@ -279,14 +279,11 @@ committed as ``dv/tests/cases/tenants.img``. You regenerate it with
 Egress pass
 -----------
 
-The egress pipeline of :doc:`egress_pipeline` is specified for the next
-release and not built. The model already runs its egress pass, so the RTL
-can be checked against it when it joins the tops. Egress records are
-decoded and applied like ingress records, into their own parser, stage and
-deparser tables (``ConfigState.egress``). A release 1.0 block refuses a
-record with header bit 48 set as malformed with cause 2, while the model
-takes the bit as the egress select, so a test of release 1.0 sends no
-such record.
+The model runs the egress pass of :doc:`egress_pipeline` for every packet
+that the tops launch at egress, and the top-level tests below check the
+RTL against it. Egress records are decoded and applied like ingress
+records, into their own parser, stage and deparser tables
+(``ConfigState.egress``).
 
 DWRR order between modules is not predicted. The testbench observes each
 launch between ``mns_egress`` and the egress parser and passes it on with
@@ -303,7 +300,23 @@ on the transmit side. The model checks that M3 lies between 2 and
 model allows one cycle either side of the issue cycle ``Q + M3``. The
 buffer model folds its counts up to two cycles before the latest
 admission request, so once a later frame has ended the model checks M4
-only against the module's static quota.
+only against the module's static quota. A tally of a cycle before the
+fold would count changes made after that cycle, so the check falls back to
+the quota as soon as the earliest cycle it reads has been folded.
+
+On the NIC build the testbench hands a long frame's admission request to
+the model at its second beat (``start_long``), as the switch build
+already does, because an egress launch during the frame's later beats
+samples the 37 cells that the request reserved. A packet dropped at egress
+keeps its landing slot, so the model frees its cells only once a packet of
+the same output that was launched after it has left.
+
+``BlockModel.check_usage`` decides what an M4 outside these bounds does.
+It fails the launch by default. The top-level egress tests other than
+``usage_at_issue`` turn it off, log each such launch in
+``BlockModel.usage_outside`` and report the count at the end, and the
+launch goes on with the observed M4, so every byte it decides is still
+checked.
 
 From the launch the model predicts the following, in ``Outcome.egress``:
 
@@ -1135,6 +1148,137 @@ The two race tests place the competing write or update by the pass
 interrupt. The one-row or one-word walk makes the next scrub read follow
 the interrupt by a fixed number of cycles, so a test that waits for the
 interrupt can reach the cycle of the read exactly.
+
+Egress pipeline at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test below runs on both builds from one sequence, the NIC one in
+``dv/top/egress_programs_tb.py`` and the switch one in
+``dv/switch_top/egress_programs_tb.py``. The testbench hands every launch
+it observes to the model, so every byte that leaves is compared with the
+model's egress result. Each test ends with all 27 counters of its modules,
+the six egress drop counters (21 to 26) included, read against the model
+and with the cell audit. A queue is held by a DWRR quantum of zero and
+served by writing the quantum back, on both builds. On the switch build
+the model gets the queue's credit from the cycle in which the quantum
+record was accepted. ``dv/top/egress_tb.py`` and
+``dv/switch_top/egress_tb.py`` add a first test of an egress ACL and ECN
+marking.
+
+.. list-table:: Egress pipeline tests
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - drives
+     - checks and covers
+   * - ``egress_programs``
+     - nine modules at once: an egress ACL drop, ECN marking by M3 (400
+       cycles) and by M4 (16 cells), a VXLAN push at egress after an
+       ingress pop, a pop at egress after an ingress push, a bridged word
+       set at ingress and written into the IPv4 destination at egress, an
+       egress stateful add and maximum on four words with initial words
+       written through egress maintenance slots, a module with egress
+       tables and its enable clear and one with no egress program. The
+       marking and counter modules are held for 900 cycles and then
+       served, and 40 counter frames follow back to back
+     - each module's treatment, both outcomes of each marking program,
+       drops, pushes and pops, the bridged word, at least five
+       counter launches in consecutive cycles and some of them on the
+       word the launch before updated, with stateful results equal to
+       sequential execution in launch order
+   * - ``release_image``
+     - the release 1.0 tenant image and 500 frames of the tenant set, the
+       second half with egress tables loaded for 12 modules and every
+       enable written clear
+     - every launch passed through, and each frame's drop reason, bytes
+       and every counter equal to a model of release 1.0 fed the same
+       frames, which runs no egress pass
+   * - ``window_length_after_ingress_edits``
+     - frames of 257 to 1,500 bytes, four of each size, popped (VXLAN) or
+       pushed at ingress on two modules each, one of each pair with a
+       pass-through egress program and one with an editing one (a push
+       after the pop, ECN marking after the push)
+     - every byte, egress window lengths of 206 and 256, the corrections
+       (design review 15)
+   * - ``egress_errors``
+     - an egress segment of 256 buckets from bucket 255, stateful ranges
+       of 16 words at word 100 and at the end of the 8,192-word array,
+       frames on indices 0 to 17, and double-bit errors injected with
+       ``ERR_INJECT.EGRESS`` into an egress action row and then an egress
+       stateful word, with a bystander in the same stage
+     - partition, stateful range and ECC drops counted for their owners
+       only, the last two words of the array used and no word past it,
+       ``ECC_LOG`` against the model (egress RAM numbers) and
+       ``ECC_DOUBLE`` naming the owner alone after each error
+   * - ``usage_at_issue``
+     - one module issuing a backlog of 60-byte packets while its long
+       frames arrive, and a sweep that samples a 60-byte packet in idle
+       egress from 26 cycles before to the end of a 1,500-byte frame
+     - every M4 within the model's bounds, which counts the long frame's
+       reservation from the cycle after its request and its trim from the
+       cycle after its end request
+   * - ``single_queue_rate``
+     - 12 single 60-byte packets through an ECN-marking egress program,
+       then a backlog of 240 packets of one queue served at once
+     - the latency from ``o_enq_valid`` to the last beat constant and at
+       most 75 cycles (NIC) or 76 (switch), every probe marked, the
+       backlog leaving at one packet per cycle on the NIC build and at
+       least 0.19 per cycle (64-byte frames at 50 Gb/s) on a switch output
+   * - ``output_held_fills_its_slots`` (switch)
+     - output 0 held by ``tready`` under traffic to all four outputs, then
+       traffic to the other three
+     - exactly 32 launches on the held output, no packet on it while held,
+       the other outputs sending
+   * - ``reset_mid_traffic``
+     - reset in a cycle with packets queued, in the egress pipeline and
+       landed behind a held output, then the image without its enable
+       rows, then the enables
+     - no packet after the reset, ``BANK_HOLD_LIMIT`` at 4,096, egress
+       counters zero, the cell audit, every packet passed through until
+       the enables are written again
+   * - ``commit_with_backlog``
+     - a module with two banks whose ingress programs set different
+       bridged words and whose egress programs differ, bank 1's egress
+       entry below bank 0's in the same stage. A backlog drained at a
+       small quantum beside a busy module on the same output, and a commit
+       with packets queued and in both pipelines. Then a second commit held
+       by a queued backlog, a write to the old bank, a write of another
+       module behind it and ``BANK_HOLD_LIMIT`` at 500
+     - every packet on one bank in both pipelines, ``COMMIT_PENDING``
+       while old-bank packets wait, commit done on the interrupt pin from
+       two cycles after the last old-bank landing, the held write refused
+       with cause 12 and its header logged, the other module's record
+       issued after it (design review 19)
+   * - ``drop_mode_with_backlog``
+     - ten packets queued, drop mode on, the queue served, drop mode off
+     - each packet dropped at its egress launch as module reloading,
+       counter 21 (design review 18)
+   * - ``full_reload_with_backlog``
+     - a backlog of 120 frames of 1,500 bytes, the other modules at half
+       the line rate, and drop mode on, new bank-1 tables, commit and drop
+       mode off, against a run without the reload
+     - the backlog dropped at egress, the next packets on the new egress
+       program, the other modules' bytes equal and their mean and largest
+       latency within 1% of the run without the reload (design review 18
+       and 19)
+   * - ``shares_with_egress_edits``
+     - four modules weighted 1:2:4:8 on one output with a 50-byte push, a
+       50-byte pop, a 64-byte push and no change at egress, backlogs of
+       150 packets per unit of weight
+     - each module's bytes within 3% of its share while every queue is
+       backlogged (design review 16)
+   * - ``buffer_limit_behind_landing``
+     - every output held, and 440 frames of 1,500 to 9,212 bytes from four
+       modules
+     - 128 launches with the outputs held, the buffer refusing frames at
+       its limit, then every byte, owner, counter and cell after the
+       release (design review 17)
+
+Two cases of :doc:`egress_pipeline` have no test yet: an egress stateful
+word updated in consecutive cycles with an egress configuration write and
+a scrub slot between the updates, and drop mode on a backlog of 7,000
+cells (``full_reload_with_backlog`` queues about 840).
 
 Formal proofs
 -------------
