@@ -313,10 +313,9 @@ above. Each covering test runs on both builds, in
        its header cell 1 and payload with release and discards them in the
        output time that DWRR charged its module.
      - ``drop_mode_with_backlog`` and ``full_reload_with_backlog`` (120
-       frames of 1,500 bytes queued, the other modules' bytes and latency
-       against a run without the reload). Both fail on a known design
-       fault (README, known issues), and the 7,000-cell case has no test
-       yet.
+       frames of 1,500 bytes queued, the other modules' bytes equal and
+       their latency within 1% of a run without the reload). The
+       7,000-cell case has no test yet.
    * - 19
      - A module moves a VXLAN push from its ingress to its egress program
        and commits with 300 packets queued behind slow host credits. With
@@ -333,7 +332,7 @@ above. Each covering test runs on both builds, in
        cycles after the last old-bank landing, a shadow swap of egress
        entries, an old-bank write refused as bank busy while another
        module's record passes. ``full_reload_with_backlog`` for the full
-       reload (known failure).
+       reload.
 
 The review also found that a module without an egress parse program would
 lose every packet as a parse error, so a release 1.0 image would lose its

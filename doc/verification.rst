@@ -304,60 +304,9 @@ only against the module's static quota. A tally of a cycle before the
 fold would count changes made after that cycle, so the check falls back to
 the quota as soon as the earliest cycle it reads has been folded.
 
-On the NIC build the testbench hands a long frame's admission request to
-the model at its second beat (``start_long``), as the switch build
-already does, because an egress launch during the frame's later beats
-samples the 37 cells that the request reserved. A packet dropped at egress
-keeps its landing slot, so the model frees its cells only once a packet of
-the same output that was launched after it has left.
-
-``BlockModel.check_usage`` decides what an M4 outside these bounds does.
-It fails the launch by default. The top-level egress tests other than
-``usage_at_issue`` turn it off, log each such launch in
-``BlockModel.usage_outside`` and report the count at the end, and the
-launch goes on with the observed M4, so every byte it decides is still
-checked.
-
-From the launch the model predicts the following, in ``Outcome.egress``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - result
-     - rule
-   * - treatment
-     - dropped as module reloading when the module is in drop mode,
-       passed through when the egress enable of the packet's ingress bank is
-       clear, otherwise processed
-   * - window
-     - the enqueued packet's first ``min(header_len, 256)`` bytes, the rest
-       zero
-   * - metadata
-     - M0 (enqueued length, output, module), M2 (M7 as it entered the
-       ingress deparser, kept in ``Outcome.bridged``), M3 and M4
-   * - pass
-     - the ingress parser, stage and deparser code with the egress tables,
-       the egress sizes (``run_egress_stage`` in ``stage.py``), RAM numbers
-       with bit 7 set, and M3 and M4 not written by an action
-   * - packet
-     - the egress header, then the enqueued bytes from the window length on
-       (header cell 1 and the payload)
-   * - landed length and correction
-     - the packet's length, or the enqueued length for a drop, and landed
-       minus enqueued
-   * - drops
-     - the reason, the egress drop counter (21 to 26), the ECC log and the
-       credit given back in ``K + 61``
-
-Stateful updates at egress run in the order of the launch calls, which is
-the sequential execution in launch order, and are listed in
-``BlockModel.egress_stateful_log``. ``transmitted`` matches and counts the
-egress packet once a packet has been launched, with the landed length as
-its byte count. A packet dropped at egress never reaches ``transmitted``.
-With every enable clear and no drop mode, a launch changes no byte, drop
-or counter, which ``test_launches_with_every_enable_clear_change_nothing``
-checks on 400 frames of the tenant set.
+A packet dropped at egress keeps its landing slot, so the model frees its
+cells only once a packet of the same output that was launched after it has
+left.
 
 The bank of a packet is the one sampled at ingress. The model keeps, per
 module and bank, the packets counted from their ingress launch ``L`` to
@@ -1156,7 +1105,9 @@ Each test below runs on both builds from one sequence, the NIC one in
 ``dv/top/egress_programs_tb.py`` and the switch one in
 ``dv/switch_top/egress_programs_tb.py``. The testbench hands every launch
 it observes to the model, so every byte that leaves is compared with the
-model's egress result. Each test ends with all 27 counters of its modules,
+model's egress result. An M4 outside the model's bounds is logged by the
+environment, and only ``usage_at_issue`` fails on one. Each test ends with
+all 27 counters of its modules,
 the six egress drop counters (21 to 26) included, read against the model
 and with the cell audit. A queue is held by a DWRR quantum of zero and
 served by writing the quantum back, on both builds. On the switch build

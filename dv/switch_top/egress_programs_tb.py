@@ -7,7 +7,6 @@ from cocotb.triggers import ClockCycles
 
 from dv.model import egress_programs as ep
 from dv.model.image import ImageBuilder
-from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.programs import build_image
 from dv.switch_top.switch_env import N_PORTS, HeldQueuesEnv
@@ -17,26 +16,14 @@ from dv.switch_top.switch_tb import PortForward, classify_all
 from dv.top import egress_programs_tb as nic
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "drop_mode_with_backlog": "the first egress launch in drop mode fails a_ahead_before_vector of egress stage 0",
-    "full_reload_with_backlog": "the first egress launch in drop mode fails a_ahead_before_vector of egress stage 0",
-}
-
-
-class EgressSwitchEnv(HeldQueuesEnv):
-    """The switch environment with queues held by a zero quantum and M4 outside the model's bounds logged."""
-
-    def new_model(self) -> BlockModel:
-        model = super().new_model()
-        model.check_usage = False
-        return model
+KNOWN_FAILURES = {}
 
 
 class SwitchBuild:
     """What the shared sequences ask of the switch build."""
 
     name = "switch"
-    env_class = EgressSwitchEnv
+    env_class = HeldQueuesEnv
     outputs = N_PORTS
     # Most cycles from o_enq_valid to the last beat of a 60-byte packet in idle egress, doc/egress_pipeline.rst "Packet timing"
     idle_last_beat = 76
@@ -49,6 +36,9 @@ class SwitchBuild:
 
     def sinks(self, env) -> list:
         return list(env.tx_ports)
+
+    def sent_on(self, env, output: int) -> int:
+        return env.tx_port_count[output]
 
     def __init__(self):
         self.ports = SwitchPorts()
@@ -117,7 +107,7 @@ async def egress_errors(dut):
 @cocotb.test()
 async def usage_at_issue(dut):
     """M4 of every launch of a module whose long frames arrive while its backlog issues, against the model's bounds."""
-    await nic.usage_at_issue_sequence(SwitchBuild(), dut, HeldQueuesEnv)
+    await nic.usage_at_issue_sequence(SwitchBuild(), dut)
 
 
 @cocotb.test()

@@ -10,7 +10,6 @@ from scapy.layers.vxlan import VXLAN
 
 from dv.model import egress_programs as ep
 from dv.model.image import ImageBuilder, imm, key_bits, source, vliw_row
-from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.egress_pass import DROPPED, PASSED, PROCESSED
 from dv.model.programs import TCP as TCP_STATE
@@ -22,10 +21,7 @@ from dv.top.top_env import NicEnv, record_frame, split_records
 from dv.top.top_tb import TENANT_IMAGE, TENANT_SEED
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "drop_mode_with_backlog": "the first egress launch in drop mode fails a_ahead_before_vector of egress stage 0",
-    "full_reload_with_backlog": "the first egress launch in drop mode fails a_ahead_before_vector of egress stage 0",
-}
+KNOWN_FAILURES = {}
 
 # Modules of the egress program set
 ECN_DELAY = 5
@@ -64,24 +60,11 @@ RELEASE_FRAMES = 500
 WINDOW_SIZES = (257, 258, 300, 384, 511, 512, 513, 700, 1000, 1200, 1499, 1500)
 
 
-class EgressNicEnv(NicEnv):
-    """The NIC environment with M4 outside the model's bounds logged rather than failing the launch.
-
-    The launch itself and every byte it decides are still checked. Only
-    usage_at_issue fails on an M4 outside the bounds.
-    """
-
-    def new_model(self) -> BlockModel:
-        model = super().new_model()
-        model.check_usage = False
-        return model
-
-
 class NicBuild:
     """What the shared sequences ask of the NIC build."""
 
     name = "NIC"
-    env_class = EgressNicEnv
+    env_class = NicEnv
     outputs = 1
     # Most cycles from o_enq_valid to the last beat of a 60-byte packet in idle egress, doc/egress_pipeline.rst "Packet timing"
     idle_last_beat = 75
@@ -95,6 +78,9 @@ class NicBuild:
 
     def sinks(self, env) -> list:
         return [env.tx]
+
+    def sent_on(self, env, output: int) -> int:
+        return env.tx_count
 
     def __init__(self):
         self.ports = PortSet()
@@ -152,14 +138,12 @@ async def check_egress_counters(env, modules):
 
 
 async def finish(env, modules=range(c.N_MODULES)):
-    """Drain, every counter of every module, the cell audit, and the M4 readings outside the model's bounds."""
+    """Drain, every counter of every module and the cell audit."""
     await env.drain()
     await env.check_counters(modules)
     await check_egress_counters(env, modules)
     await env.audit_cells()
-    outside = env.model.usage_outside
-    if outside:
-        env.log.warning("%d launches showed M4 outside the model's bounds: %s", len(outside), "; ".join(outside[:8]))
+    env.report_launches()
     env.assert_clean()
 
 
@@ -581,15 +565,15 @@ USAGE_BACKLOG = 48
 USAGE_SWEEP_FIRST, USAGE_SWEEP_LAST = 84, 110
 
 
-async def usage_at_issue_sequence(build, dut, env_class):
+async def usage_at_issue_sequence(build, dut):
     """One module issuing from a backlog of 60-byte packets while its long frames arrive and end.
 
-    The model checks every M4 against the module's usage at the start of
-    the issue cycle, with the reservation of a long frame counted from the
+    Every M4 must lie within the model's bounds of the module's usage at
+    the start of the issue cycle, with the reservation of a long frame counted from the
     cycle after its request at the second beat and trimmed one cycle after
     its end request.
     """
-    env = await env_class.create(dut)
+    env = await build.env_class.create(dut)
     await env.start()
     builder = ImageBuilder()
     build.classify(builder, [USAGE_MODULE])
@@ -597,16 +581,6 @@ async def usage_at_issue_sequence(build, dut, env_class):
     await env.configure(builder)
     await build.hold(env, [USAGE_MODULE])
     generator = random.Random(35)
-    readings = []
-    checked = env.on_launch
-
-    def on_launch():
-        errors = len(env.errors)
-        checked()
-        launch = env.launches[-1]
-        readings.append((launch.cycle, launch.delay, launch.usage, len(env.errors) > errors))
-
-    env.on_launch = on_launch
     for _ in range(3):
         await build.ports.offer_list(env, [(tagged(USAGE_MODULE, 60, generator), "backlog") for _ in range(USAGE_BACKLOG)])
         await ClockCycles(dut.clk, 200)
@@ -626,19 +600,20 @@ async def usage_at_issue_sequence(build, dut, env_class):
         await ClockCycles(dut.clk, lead)
         await build.ports.send(env, tagged(USAGE_MODULE, 1500, generator), f"long, {lead} cycles later")
         await ClockCycles(dut.clk, 300)
-        dut._log.info("sampled frame: launch K %d, M3 %d, M4 %d", *readings[-2][:3])
+        sampled = env.launches[-2]
+        dut._log.info("sampled frame: launch K %d, M3 %d, M4 %d", sampled.cycle, sampled.delay, sampled.usage)
     await env.drain()
-    outside = [reading for reading in readings if reading[3]]
-    dut._log.info("%d launches, %d with M4 outside the model's bounds, first (K, M3, M4): %s", len(readings), len(outside), [reading[:3] for reading in outside[:6]])
+    dut._log.info("%d launches, M4 outside the model's bounds in %s", len(env.launches), env.usage_misses[:6])
     await env.check_counters([USAGE_MODULE])
     await env.audit_cells()
     env.assert_clean()
+    assert not env.usage_misses, f"{len(env.usage_misses)} launches with M4 outside the model's bounds"
 
 
 @cocotb.test()
 async def usage_at_issue(dut):
     """M4 of every launch of a module whose long frames arrive while its backlog issues, against the model's bounds."""
-    await usage_at_issue_sequence(NicBuild(), dut, NicEnv)
+    await usage_at_issue_sequence(NicBuild(), dut)
 
 
 # A single queue at one packet per cycle and the idle latency, doc/egress_pipeline.rst "Packet timing"
@@ -709,18 +684,14 @@ RESET_SEARCH_CYCLES = 4000
 
 
 def in_flight(env, build) -> dict:
-    """Packets in each part of the egress path, from the launches seen and the packets that left."""
+    """Packets in each part of the egress path, from the enqueues, the launches seen and the packets that left."""
     now = env.cycle
-    launched = [frame.outcome for frame in env.rx_done if frame.outcome is not None and frame.outcome.egress is not None]
-    waiting = [outcome for queue in env.model.expected for outcome in queue]
+    admitted = [outcome for outcome in env.model.outcomes if outcome.reason is None and outcome.buffer is not None and not outcome.undecided]
+    landed = [launch for launch in env.launches if launch.cycle + c.EGRESS_LANDING_LATENCY <= now]
     return {
-        "queued": sum(1 for outcome in waiting if outcome.egress is None and not outcome.undecided),
-        "in the egress pipeline": sum(1 for outcome in launched if outcome.egress.landing > now),
-        "landed on the held output": sum(
-            1
-            for outcome in waiting
-            if outcome.egress is not None and outcome.egress.landing <= now and outcome.egress.output == build.held_output
-        ),
+        "queued": sum(1 for outcome in admitted if outcome.buffer.enqueue <= now) - len(env.launches),
+        "in the egress pipeline": len(env.launches) - len(landed),
+        "landed on the held output": sum(1 for launch in landed if launch.output == build.held_output) - build.sent_on(env, build.held_output),
     }
 
 
@@ -805,6 +776,10 @@ HOLD_LIMIT = 500
 # Cycles from commit done being posted to the interrupt pin, at most
 IRQ_DELAY_LIMIT = 4
 COMMIT_TIMEOUT = 20000
+# Cycles to wait for the next launch of the committed module
+LAUNCH_WAIT_CYCLES = 3000
+# Cycles from the last frame handed to the model to the commit record, so that the block launches the frame first
+COMMIT_AFTER_FRAME = 12
 
 
 def bank_image(build) -> ImageBuilder:
@@ -880,16 +855,25 @@ async def commit_sequence(build, dut):
     await ClockCycles(dut.clk, 300)
     await quantum(env, COMMITTED, SLOW_QUANTUM, build.outputs)
     await ClockCycles(dut.clk, 150)
-    await build.ports.offer_list(env, [(tagged(COMMITTED, 100, generator), "bank 0 in the ingress pipeline") for _ in range(3)])
-    await ClockCycles(dut.clk, 12)
 
-    # Commit with packets of the module in its queue and in both pipelines
+    # Right after a launch of the module, two frames into the ingress pipeline and then the commit
+    launched = sum(1 for launch in env.launches if launch.module == COMMITTED)
+    for _ in range(LAUNCH_WAIT_CYCLES):
+        if sum(1 for launch in env.launches if launch.module == COMMITTED) > launched:
+            break
+        await FallingEdge(dut.clk)
+    received = len(env.rx_done)
+    await build.ports.offer_list(env, [(tagged(COMMITTED, 60, generator), "bank 0 in the ingress pipeline") for _ in range(2)])
+    while sum(1 for frame in env.rx_done[received:] if frame.note.startswith("bank 0 in the ingress")) < 2:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, COMMIT_AFTER_FRAME)
     now = env.cycle
     committed = [frame.outcome for frame in env.rx_done if frame.outcome is not None and frame.outcome.module == COMMITTED]
+    launches = [launch.cycle for launch in env.launches if launch.module == COMMITTED]
     parts = {
-        "queued": sum(1 for outcome in committed if outcome.egress is None and outcome.buffer.enqueue <= now),
+        "queued": sum(1 for outcome in committed if outcome.buffer.enqueue <= now) - len(launches),
         "in the ingress pipeline": sum(1 for outcome in committed if outcome.buffer.enqueue > now),
-        "in the egress pipeline": sum(1 for outcome in committed if outcome.egress is not None and outcome.egress.landing > now),
+        "in the egress pipeline": sum(1 for cycle in launches if cycle + c.EGRESS_LANDING_LATENCY > now),
     }
     commit = ImageBuilder()
     commit.commit(COMMITTED)
@@ -1010,6 +994,7 @@ def reload_records(build) -> ImageBuilder:
 async def reload_run(build, env, reload: bool) -> dict:
     label = "with the reload" if reload else "without the reload"
     await env.start()
+    first_tx, first_rx = len(env.tx_checked), len(env.rx_done)
     await env.configure(reload_image(build))
     await build.serve(env, RELOAD_OTHERS)
     await build.hold(env, [RELOADED])
@@ -1018,7 +1003,7 @@ async def reload_run(build, env, reload: bool) -> dict:
     # A backlog of long frames, then the other modules at about half the line rate
     await build.ports.offer_list(env, [(tagged(RELOADED, 1500, generator), "backlog") for _ in range(RELOAD_BACKLOG)])
     await ClockCycles(dut_clock(env), 300)
-    first_other = len(env.rx_done)
+    first_other = len(env.model.outcomes)
 
     def others(index):
         if index % 2:
@@ -1047,10 +1032,10 @@ async def reload_run(build, env, reload: bool) -> dict:
     env.report_outcomes()
     delivered = [
         (outcome.module, len(outcome.sent), timing.last - env.frames[outcome.sequence].beats[0])
-        for outcome, timing in env.tx_checked
+        for outcome, timing in env.tx_checked[first_tx:]
         if outcome.module in RELOAD_OTHERS and outcome.sequence >= first_other
     ]
-    reloaded = [frame.outcome for frame in env.rx_done if frame.outcome is not None and frame.outcome.module == RELOADED]
+    reloaded = [frame.outcome for frame in env.rx_done[first_rx:] if frame.outcome is not None and frame.outcome.module == RELOADED]
     return {
         "delivered": delivered,
         "backlog": [outcome.egress.treatment if outcome.egress else c.DROP_NAMES.get(outcome.reason) for outcome in reloaded[:RELOAD_BACKLOG]],

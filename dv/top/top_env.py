@@ -78,7 +78,6 @@ class SentFrame:
     note: str = ""
     beats: list = field(default_factory=list)
     outcome: object = None
-    started: object = None
 
 
 @dataclass
@@ -158,8 +157,6 @@ class NicEnv:
     rx_source_class = BeatAxiStreamSource
     tx_sink_class = BeatAxiStreamSink
     IDLE_INPUTS = ("rx_tvalid", "mgmt_tvalid", "credit_tvalid", "axil_arvalid", "axil_awvalid", "axil_wvalid")
-    # Long admission requests handed to the model at the second beat rather than with the whole frame
-    early_long_requests = True
 
     def __init__(self, dut, connect_axil: bool = True):
         self.dut = dut
@@ -497,31 +494,15 @@ class NicEnv:
         if self.open_frame is None:
             return
         self.open_frame.beats.append(self.cycle)
-        if self.early_long_requests and len(self.open_frame.beats) == 2 and not last:
-            self.ask_long_frame(self.open_frame)
         if last:
             self.finish_frame(None)
-
-    def ask_long_frame(self, frame: SentFrame):
-        """Give the model a long frame's admission request at its second beat, when the block makes it.
-
-        An egress launch in the frame's later beats samples the module's
-        usage with the frame's 37 reserved cells, which the model must
-        already hold to check M4.
-        """
-        if len(frame.data) <= c.WINDOW_BYTES or frame.cut:
-            return
-        try:
-            frame.started = self.model.start_long(frame.data, frame.mac_error, frame.beats)
-        except Exception as failure:
-            self.error(f"the model cannot ask for frame '{frame.note}' of {len(frame.data)} bytes: {failure!r}")
 
     def finish_frame(self, cut_at):
         """Hand a received frame to the model. A cut frame ends at the start beat that cuts it."""
         frame, self.open_frame = self.open_frame, None
         beats = frame.beats if cut_at is None else [*frame.beats[:-1], cut_at]
         try:
-            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, cut=frame.cut, started=frame.started)
+            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, cut=frame.cut)
             self.frames[frame.outcome.sequence] = frame
             if self.log_frames:
                 outcome = frame.outcome

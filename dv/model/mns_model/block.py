@@ -128,7 +128,6 @@ class BlockModel:
         self.outputs = outputs
         self.credits_unlimited = credits_unlimited or instant_egress or outputs > 1
         self.instant_egress = instant_egress
-        self.check_usage = True
         self.reset()
 
     def reset(self):
@@ -151,8 +150,6 @@ class BlockModel:
         self.egress_stateful_log = []
         self.bank_hold_limit = c.BANK_HOLD_LIMIT_RESET
         self.discarding = [[] for _ in range(self.outputs)]
-        # With check_usage off an M4 outside the bounds is logged here and the launch goes on with it
-        self.usage_outside = []
 
     # Configuration, doc/interface.rst "Management records"
     def push_word(self, word: int, start: bool, last: bool):
@@ -639,10 +636,7 @@ class BlockModel:
             usage = self.usage_bounds(module, enqueue + delay, (0,))[1]
         elif not self.usage_allowed(module, enqueue + delay, usage):
             low, high = self.usage_bounds(module, enqueue + delay)
-            message = f"module {module}: launch in {cycle} shows usage {usage}, outside {low} to {high}"
-            if self.check_usage:
-                raise AssertionError(message)
-            self.usage_outside.append(message)
+            raise AssertionError(f"module {module}: launch in {cycle} shows usage {usage}, outside {low} to {high}")
         drop_mode = self.config.drop_mode[module]
         if credit_spent is None:
             credit_spent = not drop_mode

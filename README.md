@@ -337,6 +337,5 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass) |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | switch build: a transmit event can trail its last beat | `mns_landing` has one `o_tx_event` port for four outputs, so when several outputs end a packet in one cycle their events queue and leave one per cycle. The egress pipeline specification asks for each event one cycle after its last beat, which one port cannot give. The unit tests saw events up to 16 cycles after the last beat (`pytest dv/landing`, `event_burst`), and the NIC build sends every event one cycle after (`doc/landing.rst`, Packet end) |
-| drop mode at the egress launch stops the simulation | the first egress launch of a module in drop mode fails the assertion `a_ahead_before_vector` of egress stage 0 on both builds, so `egress_programs_tb.py::drop_mode_with_backlog` and `::full_reload_with_backlog` of `dv/top` and `dv/switch_top` are known failures, and `dv/top/acceptance_tb.py::full_reload` stops on the same assertion |
 | switch build: M4 below the model's bounds after a queue is served | in `dv/switch_top/egress_programs_tb.py::egress_programs` three launches of the module that sends to all four outputs, in the first cycles after its held queues are served, show M4 one to four cells below the model's lower bound. The tests other than `usage_at_issue` log such launches and go on with the observed M4 (`doc/verification.rst`, Egress pass) |
 | egress cases without a test | an egress stateful word updated in consecutive cycles with an egress configuration write and a scrub slot between the updates, and drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
