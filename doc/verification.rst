@@ -1226,10 +1226,19 @@ marking.
        its limit, then every byte, owner, counter and cell after the
        release (design review 17)
 
-Two cases of :doc:`egress_pipeline` have no test yet: an egress stateful
-word updated in consecutive cycles with an egress configuration write and
-a scrub slot between the updates, and drop mode on a backlog of 7,000
-cells (``full_reload_with_backlog`` queues about 840).
+   * - ``stateful_with_maintenance``
+     - four rounds of 40 counter frames on one egress stateful word,
+       launched back to back, with three configuration writes to a word two
+       away in the same array during each round, and a scrub walk over
+       words 0 to 5 of that array (``SCRUB_EGRESS_SELECT`` alone)
+     - every returned word equal to sequential execution in launch order,
+       at least two scrub passes during the rounds, the written word
+       holding the last write. Where each write or scrub slot falls among
+       the launches is not observed, so the test uses a word that no
+       update in flight reads
+
+Drop mode on a backlog of 7,000 cells has no test yet
+(``full_reload_with_backlog`` queues about 840).
 
 Formal proofs
 -------------

@@ -205,3 +205,9 @@ async def shares_with_egress_edits(dut):
 async def buffer_limit_behind_landing(dut):
     """Long frames fill the buffer behind a full landing buffer, then every byte and owner is checked."""
     await nic.buffer_limit_sequence(SwitchBuild(), dut)
+
+
+@cocotb.test()
+async def stateful_with_maintenance(dut):
+    """One egress stateful word updated in consecutive cycles with configuration writes and scrub reads of its array between the updates."""
+    await nic.maintained_sequence(SwitchBuild(), dut)

@@ -11,10 +11,11 @@ from scapy.layers.vxlan import VXLAN
 from dv.model import egress_programs as ep
 from dv.model.image import ImageBuilder, imm, key_bits, source, vliw_row
 from dv.model.mns_model import constants as c
+from dv.model.mns_model import scrub
 from dv.model.mns_model.egress_pass import DROPPED, PASSED, PROCESSED
 from dv.model.programs import TCP as TCP_STATE
 from dv.model.programs import IPV4, PassThrough, VxlanDecap, VxlanEncap, build_image, parse_graph, write_parse_graph
-from dv.model.traffic import frame_for, pad, random_size, stats_frame, tenant_set
+from dv.model.traffic import frame_for, pad, random_size, stats_fields, stats_frame, tenant_set
 from dv.top.port_set import PortSet
 from dv.top.isolation_tb import ecc_log_value
 from dv.top.top_env import NicEnv, record_frame, split_records
@@ -1254,3 +1255,90 @@ async def buffer_limit_sequence(build, dut):
 async def buffer_limit_behind_landing(dut):
     """Long frames fill the buffer behind a full landing buffer, then every byte and owner is checked."""
     await buffer_limit_sequence(NicBuild(), dut)
+
+
+# Egress stateful updates beside configuration writes and scrub reads, doc/egress_pipeline.rst "Where requests meet"
+REG_SCRUB_EGRESS_SELECT = 0x00A0
+SCRUB_EGRESS_STATEFUL_CLASS = 9
+SCRUB_EGRESS_STAGE_LSB = 16
+MAINTAINED_STAGE = 1
+# Words 0 to 5 of array 0, about 770 cycles a pass because a clean stateful word waits out SCRUB_STATEFUL_WAIT
+MAINTAINED_ROWS = 6
+HOT_WORD, WRITTEN_WORD = 3, 5
+MAINTAINED_ROUNDS = 4
+MAINTAINED_FRAMES = 40
+MAINTENANCE_WRITES = 3
+ROUND_GAP_CYCLES = 300
+WRITE_BASE = 0x100
+WRITTEN_ADD = 1
+
+
+def maintained_image(build) -> ImageBuilder:
+    builder = ImageBuilder()
+    build.classify(builder, [COUNTER])
+    build.stats_ingress(builder, COUNTER)
+    initial = ((0, HOT_WORD, 1000), (1, HOT_WORD, 7), (0, WRITTEN_WORD, 1))
+    ep.stats_counter(builder.egress_view(), COUNTER, 12, 0, 8, stage=MAINTAINED_STAGE, initial=initial)
+    builder.egress_enable(COUNTER, 0)
+    return builder
+
+
+async def maintained_sequence(build, dut):
+    env = await start(build, dut, maintained_image(build))
+    await build.hold(env, [COUNTER])
+    generator = random.Random(44)
+
+    # A scrub walk over the first 16 words of array 0 of the counter's egress stage, and nothing else
+    await env.write(scrub.REG_SCRUB_INTERVAL, scrub.INTERVAL_MIN)
+    await env.write(scrub.REG_SCRUB_SELECT, 0)
+    await env.write(REG_SCRUB_EGRESS_SELECT, 1 << SCRUB_EGRESS_STATEFUL_CLASS | 1 << (SCRUB_EGRESS_STAGE_LSB + MAINTAINED_STAGE))
+    await env.write(scrub.REG_SCRUB_ROW_LIMIT, MAINTAINED_ROWS - 1)
+    await env.write(scrub.REG_SCRUB_CONTROL, scrub.SCRUB_ENABLE)
+    passes = await env.read(scrub.REG_SCRUB_PASS_COUNT)
+
+    # Rounds of updates of one word back to back, with configuration writes to a word two away between them
+    for round_index in range(MAINTAINED_ROUNDS):
+        await build.hold(env, [COUNTER])
+        frames = []
+        for _ in range(MAINTAINED_FRAMES):
+            command = generator.randrange(build.outputs)
+            frames.append((stats_frame(100 + COUNTER, command, HOT_WORD, generator.randrange(1, 1 << 16), size=60), "hot word"))
+        await build.ports.offer_list(env, frames)
+        await ClockCycles(dut.clk, 100)
+        await build.serve(env, [COUNTER])
+        for value in range(MAINTENANCE_WRITES):
+            write = ImageBuilder()
+            written_value = WRITE_BASE + round_index * MAINTENANCE_WRITES + value
+            write.egress_view().stateful_word(MAINTAINED_STAGE, 0, WRITTEN_WORD, written_value, module=COUNTER)
+            await env.configure(write, wait=False)
+        await env.drain()
+        await env.sync()
+        await ClockCycles(dut.clk, ROUND_GAP_CYCLES)
+
+    # The written word holds the last write
+    await build.ports.offer_list(env, [(stats_frame(100 + COUNTER, 0, WRITTEN_WORD, WRITTEN_ADD, size=60), "written word") for _ in range(4)])
+    await env.drain()
+    walked = await env.read(scrub.REG_SCRUB_PASS_COUNT) - passes
+    await env.write(scrub.REG_SCRUB_CONTROL, 0)
+    await finish(env, [COUNTER])
+    back_to_back = consecutive_launches(env, COUNTER)
+    written = [stats_fields(outcome.egress.packet)[2] for outcome in egress_outcomes(env, COUNTER) if stats_fields(outcome.egress.packet)[1] == WRITTEN_WORD]
+    dut._log.info(
+        "%d updates of word %d, %d launches one cycle after another, %d scrub passes meanwhile, word %d returned %s",
+        MAINTAINED_ROUNDS * MAINTAINED_FRAMES,
+        HOT_WORD,
+        back_to_back,
+        walked,
+        WRITTEN_WORD,
+        written,
+    )
+    assert back_to_back >= 10, f"only {back_to_back} launches in consecutive cycles"
+    assert walked >= 2, f"{walked} scrub passes over the words during the updates"
+    last_write = WRITE_BASE + MAINTAINED_ROUNDS * MAINTENANCE_WRITES - 1
+    assert written[0] == last_write + WRITTEN_ADD, f"word {WRITTEN_WORD} returned {written[0]:#x} after the last write of {last_write:#x}"
+
+
+@cocotb.test()
+async def stateful_with_maintenance(dut):
+    """One egress stateful word updated in consecutive cycles with configuration writes and scrub reads of its array between the updates."""
+    await maintained_sequence(NicBuild(), dut)

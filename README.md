@@ -337,5 +337,5 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass) |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | switch build: a transmit event can trail its last beat | `mns_landing` has one `o_tx_event` port for four outputs, so when several outputs end a packet in one cycle their events queue and leave one per cycle. The egress pipeline specification asks for each event one cycle after its last beat, which one port cannot give. The unit tests saw events up to 16 cycles after the last beat (`pytest dv/landing`, `event_burst`), and the NIC build sends every event one cycle after (`doc/landing.rst`, Packet end) |
-| switch build: M4 below the model's bounds after a queue is served | in `dv/switch_top/egress_programs_tb.py::egress_programs` three launches of the module that sends to all four outputs, in the first cycles after its held queues are served, show M4 one to four cells below the model's lower bound. The tests other than `usage_at_issue` log such launches and go on with the observed M4 (`doc/verification.rst`, Egress pass) |
-| egress cases without a test | an egress stateful word updated in consecutive cycles with an egress configuration write and a scrub slot between the updates, and drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
+| M4 readings outside the model's bound on the NIC build | a launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation and reads about 30 to 37 cells above the bound. The environment logs such launches (1 to 5 in `egress_programs`, `commit_with_backlog`, `full_reload_with_backlog` and `egress_tb.py::egress_acl_and_marking`) and the egress pass goes on with the observed M4. `usage_at_issue` fails on any |
+| egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
