@@ -1,26 +1,16 @@
 """Egress programs of the top-level tests"""
 
-from scapy.layers.inet import IP, UDP
-from scapy.layers.l2 import Ether
-from scapy.layers.vxlan import VXLAN
-
 from dv.model.image import ImageBuilder, data_slice, imm, key_bits, source, vliw_row, word_number
 from dv.model.mns_model import constants as c
 from dv.model.programs import (
-    ENCAP_OUTER_MAC,
-    ENCAP_SOURCE_IP,
-    ENCAP_SOURCE_MAC,
-    ENCAP_SOURCE_PORT,
     ENCAP_TEMPLATE,
     IPV4,
     M1_OPERAND,
     VXLAN_HEADER_STEP,
-    VXLAN_PORT,
     parse_graph,
     stats_parse_graph,
     write_parse_graph,
 )
-from dv.model.traffic import ip_text, mac_text
 
 ACTION_EDIT = 2
 ACTION_DROP = 1
@@ -165,13 +155,3 @@ def stats_output(builder: ImageBuilder, module: int, first_entry: int, outputs: 
 def pass_through(egress: ImageBuilder, module: int, bank: int = 0):
     """An egress program that parses and changes no byte."""
     write_parse_graph(egress, module, bank, *parse_graph())
-
-
-def vxlan_outer(remote: int, vni: int):
-    """The outer headers that vxlan_push writes, as scapy layers."""
-    return (
-        Ether(dst=mac_text(ENCAP_OUTER_MAC), src=mac_text(ENCAP_SOURCE_MAC))
-        / IP(src=ip_text(ENCAP_SOURCE_IP), dst=ip_text(remote), ttl=64, flags="DF", id=0)
-        / UDP(sport=ENCAP_SOURCE_PORT, dport=VXLAN_PORT, chksum=0)
-        / VXLAN(vni=vni, flags=0x08)
-    )

@@ -10,10 +10,10 @@ from dv.model.image import ImageBuilder
 from dv.model.mns_model import constants as c
 from dv.model.programs import build_image
 from dv.switch_top.switch_env import N_PORTS, HeldQueuesEnv
-from dv.top.top_env import CREDIT_MAX
 from dv.switch_top.switch_ports import SwitchPorts
 from dv.switch_top.switch_tb import PortForward, classify_all
 from dv.top import egress_programs_tb as nic
+from dv.top.top_env import CREDIT_MAX
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
@@ -31,6 +31,9 @@ class SwitchBuild:
     queue_rate = 0.19
     held_output = 1
 
+    def __init__(self):
+        self.ports = SwitchPorts()
+
     def sink(self, env, output: int):
         return env.tx_ports[output]
 
@@ -39,9 +42,6 @@ class SwitchBuild:
 
     def sent_on(self, env, output: int) -> int:
         return env.tx_port_count[output]
-
-    def __init__(self):
-        self.ports = SwitchPorts()
 
     def classify(self, builder: ImageBuilder, modules):
         classify_all(builder, modules)

@@ -16,8 +16,8 @@ from dv.model.mns_model.egress_pass import DROPPED, PASSED, PROCESSED
 from dv.model.programs import TCP as TCP_STATE
 from dv.model.programs import IPV4, PassThrough, VxlanDecap, VxlanEncap, build_image, parse_graph, write_parse_graph
 from dv.model.traffic import frame_for, pad, random_size, stats_fields, stats_frame, tenant_set
-from dv.top.port_set import PortSet
 from dv.top.isolation_tb import ecc_log_value
+from dv.top.port_set import PortSet
 from dv.top.top_env import NicEnv, record_frame, split_records
 from dv.top.top_tb import TENANT_IMAGE, TENANT_SEED
 
@@ -74,6 +74,9 @@ class NicBuild:
     # The output whose transmit stream a test holds
     held_output = 0
 
+    def __init__(self):
+        self.ports = PortSet()
+
     def sink(self, env, output: int):
         return env.tx
 
@@ -83,9 +86,6 @@ class NicBuild:
     def sent_on(self, env, output: int) -> int:
         return env.tx_count
 
-    def __init__(self):
-        self.ports = PortSet()
-
     def classify(self, builder: ImageBuilder, modules):
         builder.classify_modules(modules)
 
@@ -93,9 +93,6 @@ class NicBuild:
         return PassThrough(module, stage)
 
     def output_of(self, module: int) -> int:
-        return 0
-
-    def counter_output(self, command: int) -> int:
         return 0
 
     def stats_ingress(self, builder: ImageBuilder, module: int):
@@ -1003,7 +1000,7 @@ async def reload_run(build, env, reload: bool) -> dict:
 
     # A backlog of long frames, then the other modules at about half the line rate
     await build.ports.offer_list(env, [(tagged(RELOADED, 1500, generator), "backlog") for _ in range(RELOAD_BACKLOG)])
-    await ClockCycles(dut_clock(env), 300)
+    await ClockCycles(env.dut.clk, 300)
     first_other = len(env.model.outcomes)
 
     def others(index):
@@ -1012,7 +1009,7 @@ async def reload_run(build, env, reload: bool) -> dict:
         return program_frame(generator.choice(RELOAD_OTHERS), generator, phase=label)
 
     traffic = cocotb.start_soon(build.ports.offer(env, others, RELOAD_TRAFFIC).run())
-    await ClockCycles(dut_clock(env), 300)
+    await ClockCycles(env.dut.clk, 300)
     if reload:
         drop_on = ImageBuilder()
         drop_on.drop_mode(RELOADED, True)
@@ -1043,10 +1040,6 @@ async def reload_run(build, env, reload: bool) -> dict:
         "after": [outcome.egress.correction if outcome.egress else None for outcome in reloaded[RELOAD_BACKLOG:]],
         "egress drops": env.model.counters[RELOADED][c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD]],
     }
-
-
-def dut_clock(env):
-    return env.dut.clk
 
 
 def latency_summary(delivered) -> tuple:
