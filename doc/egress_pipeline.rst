@@ -1,8 +1,9 @@
 Egress match-action pipeline
 ============================
 
-This pipeline is specified for the next release and is not built in
-release 1.0.
+This pipeline is the first feature after release 1.0. It is built into
+both builds, and the README lists what of it is not yet measured or does
+not yet pass.
 
 Release 1.0 processes a packet once, before its queue. The egress pipeline
 gives each packet a second match-action pass after its queue, where its
@@ -420,7 +421,9 @@ stateful index must be below ``sfk_range``, and ``sfk_offset + index``
 below 8,192. The key, the predicate, the VLIW rows, the precedence of
 exact over stash over ternary and the stateful operations are those of the
 ingress stage. Under ``MNS_LAYOUT_SMALL`` each egress size is the smaller
-of its egress value and the reduced ingress value.
+of its egress value and the reduced ingress value. The reduced vector has
+only M0 and M1, so there the egress parser fills M0 alone and the bridged
+word is zero.
 
 Landing buffer and output join
 ------------------------------
@@ -537,7 +540,12 @@ also for a drop decided at the launch, and ``mns_cfg`` counts it in the
 module's egress drop counter of the table. A packet dropped at egress is
 not counted as transmitted. The transmitted packet and byte counters and
 ``o_tx_event`` count only packets whose last beat has left an output, with
-the landed length as the byte count, one cycle after that beat.
+the landed length as the byte count. On the NIC build the event follows
+the last beat by one cycle. On the switch build several outputs can end a
+packet in one cycle while ``o_tx_event`` carries one event, so each output
+queues its events and ``mns_landing`` passes them on one per cycle, round
+robin between the outputs and in order within each. An event then follows
+its last beat by one cycle or more (:doc:`landing`).
 
 On the NIC build a packet that spent a credit at issue and is dropped at
 egress gives its credit back. The credit is added to its queue at the end
@@ -994,9 +1002,9 @@ priority over a scrub slot on the egress maintenance port, as on the
 ingress one. Error injection marks an egress write when
 ``ERR_INJECT.EGRESS`` is set and resource and stage match.
 
-After reset each egress unit sweeps its RAMs, and the egress stages
-take longest at 8,192 cycles. The block's sweep still ends with the
-ingress stages. The landing RAM, the egress header cache and the
+After reset each egress unit sweeps its RAMs as the ingress unit of the
+same kind does. An egress stage takes as long as an ingress stage (1,056
+cycles, set by its VLIW RAM), so the block's sweep does not grow. The landing RAM, the egress header cache and the
 descriptor RAM hold no configuration, a slot is written before it is
 read, and like the ingress header cache and queue RAMs they carry no check
 bits, are not scrubbed and need no sweep.
@@ -1036,8 +1044,9 @@ The new types and fields are these.
    * - ``cfg_wr_t``, ``scrub_req_t``
      - add ``egress``
 
-The descriptor RAM row of ``mns_egress`` adds the bank, the 32-bit enqueue
-cycle and the bridged word. The ingress deparser drives the bridged word
+The descriptor RAM row of ``mns_egress`` adds the 32-bit enqueue cycle
+and the bridged word. The bank travels in the queue entry instead, so that
+``o_ahead`` in ``K`` does not wait on the descriptor RAM. The ingress deparser drives the bridged word
 on a new port, and the header writer copies it and the sideband's bank
 into ``enq_t``.
 
@@ -1313,8 +1322,8 @@ pipeline and the following:
 Changes to the release 1.0 pages
 --------------------------------
 
-The pages below describe release 1.0 and stay as they are until the
-feature is built. They will then change as follows.
+The feature changes the pages of release 1.0 as follows. A change that a
+page does not yet carry is listed in the README's known issues.
 
 :doc:`index`
    Lists this page after :doc:`egress` (already done, because the page
@@ -1360,7 +1369,8 @@ feature is built. They will then change as follows.
 
 :doc:`egress`
    The unit keeps queues, DWRR and credits and gains the launch. The
-   descriptor RAM row holds the bank, enqueue cycle and bridged word.
+   descriptor RAM row holds the enqueue cycle and bridged word, and the
+   queue entry the bank.
    Scheduling adds the landing slot condition, the signed 20-bit deficit,
    its correction at landing, the rule for a negative deficit and the
    eligibility in drop mode. Credits add the give-back and the drop-mode
