@@ -213,6 +213,10 @@ work and are not part of this block.
 | full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
 | the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `dv/switch_top/reload_tb.py::full_reload`, one run with `pytest dv/switch_top`. `make test` runs the test with its checks, but its figures were not taken from that run |
 | commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top/acceptance_tb.py::full_reload`, `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/top/stateful_tb.py::shadow_swap`) |
+| 60-byte packet through an editing egress program in idle egress, descriptor on the enqueue port (Q) to its last beat | constant, at most 75 cycles (NIC) and 76 (switch) | 71 cycles on the NIC build and 72 on the switch build, the same for each of 12 packets | `make test` (`dv/top/egress_programs_tb.py::single_queue_rate`, `dv/switch_top/egress_programs_tb.py::single_queue_rate`) |
+| one queue of 60-byte packets through an editing egress program | one packet per cycle on the NIC output | 1.000 packets per cycle over a backlog of 240. A switch output took 0.446 per cycle (64-byte frames at 50 Gb/s need 0.19) | `make test` (the same tests) |
+| DWRR shares, weights 1:2:4:8 on one output with a 50-byte push, a 50-byte pop and a 64-byte push at egress, 2,250 packets | each within 3% of its share | NIC +0.3%, +0.1%, +0.1%, -0.1%. Switch +1.6%, +0.5%, +0.2%, -0.4% | `make test` (`dv/top/egress_programs_tb.py::shares_with_egress_edits`, `dv/switch_top/egress_programs_tb.py::shares_with_egress_edits`) |
+| full reload of a module with 120 frames of 1,500 bytes queued, three others at half the line rate, against a run without the reload | the others' bytes and latency within 1% | bytes equal (540,836). Mean latency 365.4 and 367.0 cycles (+0.4%) and largest 1,609 in both on the NIC build, 214.2 and 214.3 and largest 331 in both on the switch build | `make test` (`egress_programs_tb.py::full_reload_with_backlog` of `dv/top` and `dv/switch_top`) |
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top/acceptance_tb.py::buffer_quota_and_threshold`) |
 | buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`) |
 | the same fill with one credit every 64 cycles (NIC) or transmit `tready` high in one cycle of 32 on every output (switch) | everything admitted enqueued and delivered, both refusal reasons reached, every cell free after the drain | NIC: 6,000 frames over 50,835 cycles, 8,161 held and 31 free after the fill, at most 8,169 reserved plus held in the samples, 1,510 quota and 215 full refusals, 4,316 packets delivered, 105 cycles for all 3,093 60-byte frames. Switch: 10,400 frames over 24,203 cycles, 8,159 held and 33 free after the fill, at most 8,184, 1,233 quota and 50 full refusals, 9,160 packets delivered, 109 cycles for all 6,643 60-byte frames. Nearly every drop reason is open here and is taken from the counters | `make test` (`dv/top/buffer_full_tb.py::credit_trickle_during_fill`, `dv/switch_top/buffer_full_tb.py::output_trickle_during_fill`) |
