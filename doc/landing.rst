@@ -236,9 +236,7 @@ On the switch build several outputs can end a packet in one cycle, while
 ``o_tx_event`` carries one event. The join then queues the events of each
 output (16 deep) and sends them one per cycle, round robin between the
 outputs and in order within each, so an event can follow its last beat by
-more than one cycle. The :doc:`egress_pipeline` page asks for every event
-one cycle after the last beat, which a single event port cannot do for
-four outputs. An output with 16 packets between their slot read and their
+more than one cycle. An output with 16 packets between their slot read and their
 transmit event reads no further slot until an event has left, so a queue
 cannot overflow. The limit was not reached in the tests, which had at most
 6 such packets on an output. The NIC build has one output and sends

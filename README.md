@@ -344,6 +344,5 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
 | M4 outside the model's bound | the readings of `o_meta.usage` at the launch lie outside the model's usage bound in many launches of the top-level tests, above and below it (for example 24 where the model gives 59 to 61, and 50 where it gives 10 to 13). The model's cell accounting was written for the release 1.0 egress, where a packet's cells are freed as it is transmitted, and it is not known yet whether it or the block is wrong. The egress pipeline frees header cell 0 at the launch and the other cells at the output join's reads. The testbench logs and counts each such reading (`report_launches` at the end of a test) and gives the model the block's value, which the egress pass uses in any case, so an M4 reading fails no test. No egress program of the top-level tests reads M4 |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
-| switch build: a transmit event can trail its last beat | `mns_landing` has one `o_tx_event` port for four outputs, so when several outputs end a packet in one cycle their events queue and leave one per cycle. The egress pipeline specification asks for each event one cycle after its last beat, which one port cannot give. The unit tests saw events up to 16 cycles after the last beat (`pytest dv/landing`, `event_burst`), and the NIC build sends every event one cycle after (`doc/landing.rst`, Packet end) |
 | M4 readings outside the model's bound on the NIC build | a launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation and reads about 30 to 37 cells above the bound. The environment logs such launches (1 to 5 in `egress_programs`, `commit_with_backlog`, `full_reload_with_backlog` and `egress_tb.py::egress_acl_and_marking`) and the egress pass goes on with the observed M4. `usage_at_issue` fails on any |
 | egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
