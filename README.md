@@ -211,8 +211,8 @@ work and are not part of this block.
 | the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top/acceptance_tb.py::dwrr_backpressured_tenant`) |
 | DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `dv/switch_top/switch_tb.py::dwrr_per_output`, one run with `pytest dv/switch_top`. `make test` runs the test with its 3% check, but its figures were not taken from that run |
 | a module backpressured for the whole run, switch build | no other module moves more than 1% | not measured. The switch outputs have no per-module credit, and `tready` holds every module of an output, so `dv/switch_top/switch_tb.py::output_backpressure` checks the other outputs instead (at least 97% of their bytes sent during the stall, `doc/switch.rst`) | none |
-| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
-| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `dv/switch_top/reload_tb.py::full_reload`, one run with `pytest dv/switch_top`. `make test` runs the test with its checks, but its figures were not taken from that run |
+| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets, each module's identical and in its order. The reloaded module's backlog now drains as reloading drops during its drop mode, so the order between modules is not compared | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
+| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | each other module's packets identical on every output, first new-bank packet 49 cycles after the commit, with the reloaded module's queues released at the reload | `make test` (`dv/switch_top/reload_tb.py::full_reload`) |
 | commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top/acceptance_tb.py::full_reload`, `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/top/stateful_tb.py::shadow_swap`) |
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top/acceptance_tb.py::buffer_quota_and_threshold`) |
 | buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`) |
