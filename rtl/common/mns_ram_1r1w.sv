@@ -150,6 +150,10 @@ module mns_ram_1r1w #(
     // Write one row, or the same row of every tile as the macros would
     always_ff @(posedge i_clk) begin
       if (i_wr_en && i_wr_all_tiles) begin
+        // Keep the loop rolled in Verilator. Unrolled, it gives each tile a
+        // delayed write of its own that the model clears and tests in every
+        // cycle, where a rolled loop queues only the writes made.
+        /*verilator unroll_disable*/
         for (int row = 0; row < ROWS; row++) begin
           if (row * TILE_DEPTH + int'(i_wr_addr) < DEPTH) begin
             mem_r[row*TILE_DEPTH+int'(i_wr_addr)] <= i_wr_data;
