@@ -116,6 +116,7 @@ module mns_landing_stream
   logic                                    chunk_last_of_piece;
   count_t                                  chunk_bytes;
   logic         [               OUT_W-1:0] chunk_slice;
+  logic         [               OUT_W-1:0] chunk_keep;
   logic         [               OUT_W-1:0] chunk_masked;
   logic                                    chunk_take;
   logic                                    chunk_valid_r;
@@ -285,12 +286,10 @@ module mns_landing_stream
   assign chunk_bytes = chunk_last_of_piece ? COUNT_W'(chunk_remaining) : FULL_BEAT;
   assign chunk_slice = piece_data[chunk_index_r*OUT_W+:OUT_W];
 
-  always_comb begin
-    for (int byte_index = 0; byte_index < OUT_BYTES; byte_index++) begin
-      chunk_masked[byte_index*8+:8] = COUNT_W'(byte_index) < chunk_bytes ?
-          chunk_slice[byte_index*8+:8] : 8'h00;
-    end
-  end
+  // Clear the bytes past the chunk with one shifted mask, which the model
+  // evaluates as a few word operations instead of one compare per byte
+  assign chunk_keep = ~({OUT_W{1'b1}} << {chunk_bytes, 3'b000});
+  assign chunk_masked = chunk_slice & chunk_keep;
 
   assign chunk_take = loaded_r && (!chunk_valid_r || chunk_consume);
 
