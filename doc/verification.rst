@@ -3418,6 +3418,262 @@ The remaining costs were left as they are:
   form of each would gain a few percent at most, less than the run-to-run
   spread of a test.
 
+The egress pipeline in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The egress pipeline adds a parser, four stages, a deparser and the landing
+unit to each top, and every one of them is evaluated in every cycle. The
+tops were built from the release 1.0 tree and from the tree with the egress
+pipeline, without coverage counters and without a compiler cache, one
+build at a time with three jobs. The ``random_traffic`` test of each top
+then ran on both builds side by side. CPU is user plus system time of the
+simulator process, which also runs the Python testbench. The runs of one
+test take the same cycles on both trees apart from the egress latency, so
+the CPU time compares directly. On the egress tree the NIC test ends with
+errors of the egress launch check, but only after its full run.
+
+.. list-table:: CPU per test and per simulated cycle, both pairs at a load of about 14
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - release 1.0, CPU seconds (ms per cycle)
+     - with the egress pipeline, CPU seconds (ms per cycle)
+   * - ``top_tb.random_traffic``
+     - 22,899 and 22,939
+     - 17.46 (0.76)
+     - 26.41 (1.15)
+   * - ``switch_tb.random_traffic``
+     - 26,809 and 26,869
+     - 22.22 (0.83)
+     - 33.88 (1.26)
+
+A simulated cycle costs about 1.5 times as much in both tops. The builds
+grew by about as much:
+
+.. list-table:: Top builds without counters, three jobs, empty compiler cache
+   :header-rows: 1
+
+   * - build
+     - release 1.0
+     - with the egress pipeline
+   * - NIC top: Verilator, CPU seconds
+     - 41.9
+     - 61.1
+   * - NIC top: generated C++
+     - 129 MB in 169 files
+     - 210 MB in 273 files
+   * - NIC top: whole build, CPU seconds (wall)
+     - 386 (385)
+     - 460 (328)
+   * - switch top: Verilator, CPU seconds
+     - 28.1
+     - 51.7
+   * - switch top: generated C++
+     - 149 MB in 202 files
+     - 230 MB in 306 files
+   * - switch top: whole build, CPU seconds (wall)
+     - 233 (154)
+     - 402 (247)
+
+The two switch builds ran at a load of about 13 and compare. The two NIC
+builds ran while the load moved between 15 and 23, so their CPU times
+compare less well than the sizes of their C++, which grew by 63%.
+
+To see where the added time goes, both NIC tops were profiled as ``make
+model-profile`` does it, with ``scripts/model_profile.py record
+random_traffic`` in each tree. The two recordings ran side by side at a
+load of about 29. On the egress tree ``record`` stops with the test's
+failure after perf has written its samples, so ``scripts/model_profile.py
+report`` wrote the report from them. The simulator process took 20,768
+samples on release 1.0 and 31,912 with the egress pipeline. The model's
+share grew from 16,410 to 26,947 samples (64%) and Python's from 3,782 to
+4,320 (14%).
+
+.. list-table:: Samples that the egress pipeline added to the model, profiled builds, ``top_tb.random_traffic``
+   :header-rows: 1
+
+   * - module or function
+     - release 1.0
+     - with the egress pipeline
+     - share of the added samples
+     - where it goes
+   * - assertion control
+     - 2,838
+     - 4,264
+     - 13.5%
+     - 2,984 assertions in the NIC top instead of 2,021
+   * - ``mns_deparser_writeback``
+     - 1,059
+     - 2,363
+     - 12.4%
+     - the second deparser, lines 86 and 122 (3.6% and 3.5% of the
+       new model)
+   * - ``mns_ram_1r1w``
+     - 927
+     - 1,872
+     - 9.0%
+     - the address checks of 168 RAMs (lines 180 and 182, 4.0% of the new
+       model) and the tile writes of the egress stateful and action arrays
+       (line 147, 1.2%)
+   * - ``mns_ecc_ram``
+     - 1,240
+     - 2,108
+     - 8.2%
+     - 207 table RAMs instead of 122
+   * - ``mns_parser_step``
+     - 592
+     - 1,414
+     - 7.8%
+     - lines 79, 135 and 72 (2.0%, 1.4% and 0.8%)
+   * - ``mns_deparser_checksum``
+     - 641
+     - 1,337
+     - 6.6%
+     - lines 355 to 358 (3.0% together)
+   * - Verilator's scheduler, sampling and VPI
+     - 1,488
+     - 2,175
+     - 6.5%
+     -
+   * - ``mns_secded_dec``
+     - 756
+     - 1,378
+     - 5.9%
+     - lines 80 and 53 (2.3% and 2.0%)
+   * - ``_vl_insert_WW``
+     - 335
+     - 659
+     - 3.1%
+     - wide part-select writes, 92% of them from the byte select of the
+       two deparsers (instruction counts below)
+   * - ``mns_landing_stream``
+     - 0
+     - 225
+     - 2.1%
+     - the byte mask of a chunk at line 289 (0.7%)
+   * - ``mns_cfg_banks``
+     - 0
+     - 168
+     - 1.6%
+     - the bank counts
+
+No other module added more than 2.6% of them. Most of the added time is
+the same logic as at ingress, evaluated once more. The units that only
+the egress pipeline has, the launch in ``mns_egress`` and the landing
+buffer, hold 1.3% of the new model. The parser, deparser and controller
+were still being changed while this was measured, and their RTL was left
+as it is.
+
+Two rewrites remove the costs that the egress pipeline brought in a form
+that the model evaluates poorly. No test, seed, run length or check
+changed.
+
+- The write of the same row into every tile of ``mns_ram_1r1w``, which
+  the init sweep of the action RAM and the stateful arrays uses, is a loop
+  over the tiles. An egress stateful array (8,192 words in 64 tiles) and
+  an egress action RAM (17 tiles) are within Verilator's unroll limit of
+  64, so the model gave each tile a delayed write of its own, with a flag
+  that it clears and tests in every cycle, 592 flags in all. The ingress
+  arrays have more tiles, were never unrolled, and queue only the writes
+  made. A ``/*verilator unroll_disable*/`` comment now keeps the loop
+  rolled in every instance. The delayed-write flags of the NIC model fell
+  from 2,710 to 2,118 (release 1.0: 2,008). Every other tool reads the
+  comment as a comment.
+- ``mns_landing_stream`` clears the bytes past the end of a chunk with one
+  shifted mask instead of one compare per byte (128 in the NIC build).
+  A Yosys equivalence check (``equiv_make`` and ``equiv_simple``) of the
+  old and the new mask proved all 1,024 output bits equal at 128 bytes and
+  all 256 at 32 bytes, for every chunk and byte count.
+
+The test order (``dv/conftest.py``) now also starts
+``buffer_full_tb.long_frames_held_during_fill`` (93,025 cycles),
+``drops_tb.jumbo_frames_on_four_ports`` and ``drops_tb.buffer_full`` of
+the switch top among the long runs. In the logs of a run of all
+top-level tests of the egress tree on three workers they took 317, 263
+and 247 s, behind only the DWRR tests, the reloads and the double-bit
+error tests, which already start first.
+
+Run side by side on the NIC top, ``random_traffic`` took 26.40 CPU
+seconds before the two rewrites and 26.13 after, and both simulator logs
+matched line for line apart from the wall-clock columns. The gain is
+smaller than the spread of the loaded machine, so both builds also ran
+the test under callgrind (``valgrind --tool=callgrind``), whose
+instruction count does not depend on the load. The count fell from 81.31
+billion to 79.47 billion, by 2.3%. On the switch top,
+``switch_tb.random_traffic`` took 38.73 and 37.19 CPU seconds side by
+side, again with matching logs.
+
+The same counts show where the egress tree spends its instructions
+outside the units changed here. ``_vl_insert_WW``, the run-time routine
+that writes a wide value into part of a wider one, took 9.8% of the
+instructions of the run, and 92% of its calls came from
+``mns_deparser_writeback`` (52.5% from the egress deparser and 39.6% from
+the ingress one), which builds its coverage bits and byte masks with such
+writes. ``assertOnMask`` and ``assertCtlGet`` of the assertion control
+took 5.8% and 1.8%.
+
+.. list-table:: Options tried on the egress tree and not kept
+   :header-rows: 1
+
+   * - option
+     - result
+   * - ``-fno-inline``, every module a class of its own
+     - 122 MB of C++ in 852 files, 675 CPU seconds of build against 460,
+       and ``random_traffic`` took 41.4 CPU seconds against 33.9 in a pair
+   * - ``OPT_GLOBAL=-O2`` or ``-O3`` for the run-time library, whose
+       ``assertOnMask`` loops over the eight assertion types at ``-Os``
+     - ``random_traffic`` took 37.2 and 39.9 CPU seconds against 37.6 in
+       one batch of three, inside the spread
+   * - ``--verilate-jobs 3``
+     - Verilator took 65 CPU seconds in 63 s of wall time, so it found
+       nothing to run in parallel
+
+CI time with the egress pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No CI run of the egress tree was made, because its top-level tests do not
+pass yet and the machine was shared. The figures below are computed from
+the last release 1.0 runs (What ran) and the measurements above. The top
+builds are scaled by 1.6, the growth of their C++. The top-level
+simulations are taken as 85% of the tests and mutants step and scaled by
+1.51 per cycle and by 1.03 for the two added top-level tests (62,000
+cycles on top of about 2.3 million), while the unit tests and mutants are
+kept as they were. That gives a factor of 1.47 for the step.
+
+.. list-table:: ``bash .ci/run`` computed for the egress tree, seconds
+   :header-rows: 1
+
+   * - run it is computed from
+     - top builds
+     - tests and mutants
+     - whole run
+   * - eight cores, first release 1.0 run (1,177 s)
+     - 456
+     - 1,287
+     - about 1,760 (29 minutes)
+   * - eight cores, last release 1.0 run (1,641 s)
+     - 696
+     - 1,744
+     - about 2,460 (41 minutes)
+   * - two cores (3,213 s)
+     - 1,634
+     - 3,197
+     - about 4,850 (81 minutes)
+
+The two eight-core runs of release 1.0 differ by 40% with nothing else on
+the machine, so the egress tree will most likely miss the 30-minute limit
+on eight cores and stay inside 90 minutes on two. The checks in the
+background grow as well (larger elaborations and lint), which matters on
+two cores, where every step shares the same CPU. Each further top-level
+test of about 34,000 cycles adds about 1.3% to the tests step. The
+rewrites above take about 2% from a simulated cycle, which does not change
+the estimate.
+
+What was not measured: the coverage builds, the reduced-size tops, the
+unit builds and tests, the mutants and the checks of the egress tree, and
+a whole CI run.
+
 Coverage
 --------
 
