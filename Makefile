@@ -37,7 +37,7 @@ FLIST ?= rtl/common/common.f
 DESIGN ?= $(TOP)
 PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 
-.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report model-speed formal mutants soak model-profile synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset macro-inputs clean
+.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report model-speed formal mutants mutant-proofs soak model-profile synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset macro-inputs clean
 
 # Parallel jobs, from the cores this run may use (nproc follows taskset).
 # At most four checks run beside the top builds and the tests, because two
@@ -138,6 +138,12 @@ formal: venv
 mutants: venv
 	@echo "== mutants"
 	$(PYTHON) scripts/mutants.py run $(MUTANTS_ARGS)
+
+# Equivalence proofs of the waived mutants. The editor check takes about five
+# minutes, so only its two quicker proofs are part of make formal.
+mutant-proofs: venv
+	@echo "== mutant proofs"
+	$(PYTHON) dv/formal/run.py --build build/mutant_proofs --only mutant_cfg_banks deparser_push mutant_deparser_editor
 
 # Profile of the Verilated NIC top with perf and the phase split of a short
 # test, outside CI

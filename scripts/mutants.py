@@ -290,6 +290,18 @@ def locate(path: Path, number: int, old: str) -> int | None:
     return min(matches, key=lambda match: abs(match - number)) if matches else None
 
 
+def apply_row(target: Path, row: dict) -> int | None:
+    """Replace the row's old line in a copied file with its new text, returning the line number."""
+    number = locate(target, int(row["line"]), row["old"])
+    if number is None:
+        return None
+    lines = target.read_text().splitlines(keepends=True)
+    indent = re.match(r"^\s*", lines[number - 1]).group(0)
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return number
+
+
 def ci_rows(table: Path, units: list[str]) -> list[dict]:
     """Live, unwaived rows of the units whose mutants run in CI."""
     return [
@@ -303,14 +315,8 @@ def run_one(row: dict, workers: str = "2") -> str:
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
-    target = work / row["file"]
-    number = locate(target, int(row["line"]), row["old"])
-    if number is None:
+    if apply_row(work / row["file"], row) is None:
         return "gone"
-    lines = target.read_text().splitlines(keepends=True)
-    indent = re.match(r"^\s*", lines[number - 1]).group(0)
-    lines[number - 1] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
 
     env = dict(os.environ, MNS_RTL_ROOT=str(work / "rtl"), MNS_BUILD_ROOT=str(work / "build"))
     # Build mutants without coverage even in a coverage run, because a faulty

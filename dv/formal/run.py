@@ -2,17 +2,20 @@
 
 import argparse
 import os
+import re
 import resource
 import shutil
 import signal
 import subprocess
 import sys
 import time
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
 FORMAL_DIR = Path(__file__).resolve().parent
+sys.path.insert(0, str(REPO_ROOT / "scripts"))
+import mutants  # noqa: E402
 
 # Limits of one proof task
 TASK_TIMEOUT_SECONDS = 480
@@ -28,6 +31,14 @@ class Proof:
     bounded: bool = False
     # Tasks in cover mode, which pass only when every cover statement is reached
     covers: tuple[str, ...] = ()
+    # Row of dv/mutants.tsv whose module is copied to src/<module>_mutant.sv
+    # with the row applied, for a miter against the original
+    mutant: str = ""
+    # A Yosys equivalence script <name>.ys instead of a SymbiYosys file
+    equivalence: bool = False
+    # Left out of make formal, run only when named with --only
+    in_ci: bool = True
+    timeout: int = TASK_TIMEOUT_SECONDS
 
 
 # Each task may shrink sizes of mns_pkg, written into src/<task>/mns_pkg.sv
@@ -242,6 +253,36 @@ PROOFS = [
             "egress_deparser": {},
         },
     ),
+    Proof(
+        name="mutant_cfg_banks",
+        sources=["stage/mns_stage_pkg.sv", "cfg/mns_cfg_pkg.sv", "cfg/mns_cfg_banks.sv"],
+        tasks={"m112": {}},
+        mutant="M112",
+    ),
+    Proof(
+        name="deparser_push",
+        sources=[
+            "deparser/mns_deparser_pkg.sv",
+            "deparser/mns_deparser_program.sv",
+            "deparser/mns_deparser_template.sv",
+            "deparser/mns_deparser_writeback.sv",
+            "deparser/mns_deparser_prefix.sv",
+            "deparser/mns_deparser_checksum.sv",
+            "deparser/mns_deparser_editor.sv",
+            "deparser/mns_deparser.sv",
+        ],
+        tasks={"bound": {}},
+    ),
+    # About 5 minutes at full size, so it runs under make mutant-proofs only
+    Proof(
+        name="mutant_deparser_editor",
+        sources=["deparser/mns_deparser_pkg.sv", "deparser/mns_deparser_editor.sv"],
+        tasks={"m012": {}},
+        mutant="M012",
+        equivalence=True,
+        in_ci=False,
+        timeout=1800,
+    ),
 ]
 
 
@@ -278,10 +319,13 @@ def prepare(proof: Proof, rtl_root: Path, work: Path, check_depth: int | None) -
     if work.exists():
         shutil.rmtree(work)
     (work / "src").mkdir(parents=True)
-    script = (FORMAL_DIR / f"{proof.name}.sby").read_text()
-    if check_depth is not None:
-        script = bounded_script(script, check_depth)
-    (work / f"{proof.name}.sby").write_text(script)
+    if proof.equivalence:
+        shutil.copy(FORMAL_DIR / f"{proof.name}.ys", work)
+    else:
+        script = (FORMAL_DIR / f"{proof.name}.sby").read_text()
+        if check_depth is not None:
+            script = bounded_script(script, check_depth)
+        (work / f"{proof.name}.sby").write_text(script)
     for checker in FORMAL_DIR.glob("*.sv"):
         shutil.copy(checker, work)
     for source in proof.sources:
@@ -290,10 +334,63 @@ def prepare(proof: Proof, rtl_root: Path, work: Path, check_depth: int | None) -
     for task, sizes in proof.tasks.items():
         (work / "src" / task).mkdir()
         (work / "src" / task / "mns_pkg.sv").write_text(shrink_package(package, sizes))
+    if proof.mutant:
+        write_mutant(proof.mutant, rtl_root, work / "src")
+
+
+def write_mutant(row_id: str, rtl_root: Path, folder: Path) -> None:
+    """Copy the module of a mutant row with the row applied and the module renamed."""
+    rows = [row for row in mutants.read_table(mutants.TABLE) if row["id"] == row_id]
+    if len(rows) != 1:
+        raise RuntimeError(f"{mutants.TABLE.name}: expected one row {row_id}, found {len(rows)}")
+    row = rows[0]
+    source = rtl_root / Path(row["file"]).relative_to("rtl")
+    target = folder / f"{source.stem}_mutant.sv"
+    shutil.copy(source, target)
+    number = mutants.apply_row(target, row)
+    if number is None:
+        raise RuntimeError(f"{row_id}: line '{row['old']}' not found in {source}")
+    text, renamed = re.subn(rf"^module {source.stem}\b", f"module {source.stem}_mutant", target.read_text(), count=1, flags=re.M)
+    if renamed != 1:
+        raise RuntimeError(f"{row_id}: no module {source.stem} in {source}")
+    target.write_text(text)
+    print(f"   {row_id} applied to {source.name} line {number}: {row['new']}", flush=True)
+
+
+def run_equivalence(proof: Proof, task: str, work: Path) -> tuple[str, str, float]:
+    """Run a Yosys equivalence script and return its status, the cells proved and its time."""
+    start = time.monotonic()
+    log = work / f"{task}.log"
+    env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "dumb"))
+    with subprocess.Popen(
+        ["yosys", "-q", "-l", log.name, "-s", f"{proof.name}.ys"],
+        cwd=work,
+        env=env,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        preexec_fn=limit_memory,
+        start_new_session=True,
+    ) as process:
+        try:
+            output, _ = process.communicate(timeout=proof.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            return "TIMEOUT", f"stopped after {proof.timeout} s", time.monotonic() - start
+    elapsed = time.monotonic() - start
+    text = log.read_text() if log.is_file() else ""
+    counts = re.findall(r"Of those cells (\d+) are proven and (\d+) are unproven", text)
+    if process.returncode != 0 or not counts or counts[-1][1] != "0" or "Equivalence successfully proven!" not in text:
+        tail = "\n".join(output.splitlines()[-5:])
+        return "FAIL", f"not proved (exit {process.returncode}), see {log}\n{tail}", elapsed
+    return "PASS", f"equivalence, {counts[-1][0]} $equiv cells proved", elapsed
 
 
 def run_task(proof: Proof, task: str, work: Path, check_depth: int | None) -> tuple[str, str, float]:
     """Run one task and return its status, the way it closed and its time."""
+    if proof.equivalence:
+        return run_equivalence(proof, task, work)
     start = time.monotonic()
     env = dict(os.environ, TMPDIR="/tmp", TERM=os.environ.get("TERM", "dumb"))
     with subprocess.Popen(
@@ -307,12 +404,12 @@ def run_task(proof: Proof, task: str, work: Path, check_depth: int | None) -> tu
         start_new_session=True,
     ) as process:
         try:
-            stdout, stderr = process.communicate(timeout=TASK_TIMEOUT_SECONDS)
+            stdout, stderr = process.communicate(timeout=proof.timeout)
         except subprocess.TimeoutExpired:
             # Stop the whole group, because sby leaves its solvers running when it is killed alone
             os.killpg(process.pid, signal.SIGKILL)
             process.communicate()
-            return "TIMEOUT", f"stopped after {TASK_TIMEOUT_SECONDS} s", time.monotonic() - start
+            return "TIMEOUT", f"stopped after {proof.timeout} s", time.monotonic() - start
     elapsed = time.monotonic() - start
     status_file = work / f"{proof.name}_{task}" / "status"
     if not status_file.is_file():
@@ -360,6 +457,10 @@ def main() -> int:
         type=int,
         help="run a bounded check of this depth with the properties alone, to show that a broken copy fails",
     )
+    parser.add_argument(
+        "--mutant",
+        help="apply this row of dv/mutants.tsv in the mutant proofs instead of their own, to show that the miter fails",
+    )
     args = parser.parse_args()
 
     if shutil.which("sby") is None:
@@ -372,15 +473,26 @@ def main() -> int:
         selected = [
             task
             for task in proof.tasks
-            if not args.only or proof.name in args.only or f"{proof.name}:{task}" in args.only
+            if (not args.only and proof.in_ci)
+            or (args.only and (proof.name in args.only or f"{proof.name}:{task}" in args.only))
         ]
         if not selected:
             continue
         work = args.build.resolve() / proof.name
-        prepare(proof, args.rtl_root.resolve(), work, args.check_depth)
+        if args.mutant and proof.mutant:
+            proof = replace(proof, mutant=args.mutant)
+        try:
+            prepare(proof, args.rtl_root.resolve(), work, args.check_depth)
+        except RuntimeError as error:
+            print(f"== formal {proof.name} not prepared: {error}", flush=True)
+            failures += [f"{proof.name}:{task}" for task in selected]
+            continue
         for task in selected:
             if args.check_depth is not None and task in proof.covers:
                 print(f"== formal {proof.name}:{task} skipped, a cover task has no bounded form", flush=True)
+                continue
+            if args.check_depth is not None and proof.equivalence:
+                print(f"== formal {proof.name}:{task} skipped, an equivalence check has no bounded form", flush=True)
                 continue
             print(f"== formal {proof.name}:{task}", flush=True)
             status, closed, elapsed = run_task(proof, task, work, args.check_depth)
