@@ -1150,7 +1150,9 @@ keep. In simulation it uses concurrent SVA, asserts the same neighbour
 rules instead of assuming them, and is bound into the unit's own cocotb
 test build, so every property also runs in Verilator on every instance
 of the block in those tests. The buffer admission checker, below, is the
-exception.
+exception. ``make formal`` also runs two proofs that back the waived
+mutants, ``mutant_cfg_banks`` and ``deparser_push``, which are described
+with the mutants.
 
 A proof can also have a ``cover`` task. It searches from reset for a trace
 to each cover statement of the checker and passes only when every one is
@@ -2467,7 +2469,8 @@ because at egress the port it changes is unused. ``landing`` joined
      - cfg
      - refused header reset to all ones
      - ``dv/cfg`` ``test_egress``
-     - survived, equivalent and waived
+     - survived. Retired as ``gone``, because the refused header has no
+       reset now
    * - M111
      - cfg
      - bank counts reset to all ones
@@ -2477,17 +2480,104 @@ because at egress the port it changes is unused. ``landing`` joined
      - cfg
      - commit timer flag reset to one
      - ``dv/cfg`` ``test_egress``
-     - survived, equivalent and waived
+     - survived, proved equivalent and waived
 
 The thirteen rows ran in 130 s on two workers, and M102 again in 19 s
-after the binding. M110 and M112 only change a reset value that no port
-can show. The refused header is shown only while a refusal flag is set,
-and the flag is set only by a refusal that writes the header in the same
-cycle. The commit timer flag is read only while a commit is pending, and
-a commit take clears it in the cycle it sets pending. Their reasons are
-in the table. With M012 this makes three waived rows, one more than the
-requirements allow, so ``make mutants`` stops on the count. No
-equivalence check with eqy or mcy was run for them.
+after the binding. M110 and M112 survived because each changed a reset
+value that no port can show. M110's line is now gone. The refused header
+register lost its reset, because it is shown only after a refusal writes
+it. The commit timer flag of M112 is read only while a commit is pending,
+and a commit take clears it in the cycle it sets pending.
+
+Equivalent mutants
+~~~~~~~~~~~~~~~~~~
+
+Two rows are waived, M012 and M112, which is the most the requirements
+allow. Each is proved equivalent to the RTL at full size. The runner
+copies the row's module from ``rtl/``, applies the row to the copy,
+renames its module with the suffix ``_mutant`` and checks it against the
+original module. ``make mutant-proofs`` runs the three checks below with
+``dv/formal/run.py``. The two quicker ones are also part of ``make
+formal`` and so of CI. The times below are from one run of ``make
+mutant-proofs``, 314 s in all, with other work on the machine.
+
+.. list-table:: Proofs of the waived mutants, ``make mutant-proofs``
+   :header-rows: 1
+   :widths: 8 22 22 36 12
+
+   * - row
+     - check
+     - block and size
+     - what is proved
+     - time (s)
+   * - M112
+     - ``mutant_cfg_banks:m112``, SymbiYosys miter, k-induction, depth 2
+     - ``mns_cfg_banks``, 33 modules
+     - Both copies take the same inputs and are reset in the first cycle.
+       Every output is equal in every later cycle. The maintenance word,
+       which has no reset, is compared while its valid is set.
+     - 33
+   * - M012
+     - ``mutant_deparser_editor:m012``, Yosys equivalence check
+     - ``mns_deparser_editor``, 256-byte window, 64-byte template
+     - Both copies sit behind the same clamp of the push length to
+       ``TEMPLATE_BYTES`` (``mns_deparser_editor_clamp``). Every register
+       and output bit of the mutant equals the original's, 27,423 pairs
+       in all, so from equal register contents the header is equal in
+       every cycle.
+     - 262
+   * - M012
+     - ``deparser_push:bound``, SymbiYosys, k-induction, depth 6
+     - ``mns_deparser``, with the table RAM outputs free
+     - The push length at the editor never exceeds ``TEMPLATE_BYTES``
+       from the fifth cycle after power-up, whatever a program row holds.
+     - 20
+
+The M112 miter needs three kinds of induction strengthening, which are
+assertions and are proved with the rest. Every register with a reset
+matches in the two copies except the timer flags, a timer flag matches
+wherever its commit is pending, and the maintenance word and refused
+header match wherever they are shown. The miter assumes that a valid
+record names a module up to ``OPERATOR_MODULE``, because the decoder
+refuses the others with ``MGMT_BAD_MODULE``. A larger index reads past
+the last row of the pending flags, which Yosys leaves undefined, and the
+solver would then choose that flag apart in the two copies.
+
+M012 holds only while the push length stays within the template, which
+the deparser clamps. The editor has no reset and three register stages.
+It therefore receives only clamped lengths from the fifth cycle after
+power-up and holds nothing older from the eighth, before the first header
+that a reset lets through can leave the deparser. The push bound is
+checked by the proof only. It has no concurrent form bound into the
+deparser tests.
+
+The methods were chosen as follows. eqy had written 30,223 partitions of
+the editor, each for a Yosys process of its own, when it was stopped,
+still partitioning.
+The Yosys passes that eqy runs on a partition (``equiv_make``,
+``equiv_simple``, ``equiv_induct`` and ``equiv_status -assert``) ran on
+the whole editor in one process instead. A SymbiYosys miter of the editor
+with k-induction was stopped without a result. With Yices it had not
+finished the base case at step 3, the first step that compares the
+header, after about 4 minutes, and not after 2 minutes with identical
+cells of the two copies merged first. With Boolector it was still at step
+2 after 2 minutes. M112 changes a reset value, so its timer flags differ
+after reset and a check that pairs registers by name cannot take it. The
+miter relates them to the pending flags instead. mcy was not used,
+because it draws and classifies its own mutants, while these rows come
+from the project's table.
+
+Each check was run on a broken input to show that it can fail. With row
+M111 in place of M112 (``--only mutant_cfg_banks --mutant M111``), the
+proof failed in 3 s, and the bounded form (``--check-depth 8``) failed on
+the output comparison at step 2 in 4 s. A copy of the deparser without
+the clamp (``--rtl-root`` and ``--check-depth 8``) failed
+``deparser_push`` at step 5 in 18 s. The editor script was run by hand
+with the clamp of its wrapper raised to ``TEMPLATE_BYTES + 1``. The
+eight bits of byte 64 of the pushed frame stayed unproven after
+``equiv_simple`` and ``equiv_induct``, and no other pair did. That is the
+one byte that the all-ones fill of M012 then reaches. ``equiv_status
+-assert`` stopped the script with an error after 351 s.
 
 Measured results
 ----------------

@@ -75,6 +75,7 @@ mutants build without counters. It prints the elapsed time of each step.
 | `make test` | every unit and top-level test with pytest and cocotb on Verilator, long runs first, and the CI mutants (`dv/test_mutants.py`) |
 | `make formal` | SymbiYosys proofs and bounded checks at reduced sizes (`dv/formal`) |
 | `make mutants` | every live row of `dv/mutants.tsv`, each on a copy of `rtl/` against the one test that catches it, recording rows that no longer build or whose line is gone |
+| `make mutant-proofs` | the equivalence proofs of the two waived mutants, M012 and M112, each on a copy of its module (about 5 minutes, outside CI) |
 | `make coverage` | every test except the mutants on coverage builds (`MNS_COVERAGE=1`), then the report |
 | `make coverage-report` | merges the counter files of the tests, writes `build/coverage/report` and fails below 90% of lines or branches, on an exclusion without a reason, a stale or unreadable counter file, or a cover point missed that `dv/cover/known_misses.txt` does not list |
 | `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
@@ -232,8 +233,8 @@ work and are not part of this block.
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +447.0 ps (a buffer free-list count to the admission usage), -1,534.9 ps before buffering. 507,532 cells, 42.4 minutes, 3.2 GB | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (940 of 940) and 100.0% of branches (1,068 of 1,068) with 30 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once a stale exclusion had been removed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
-| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
-| mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone). Of the 13 egress pipeline rows M100 to M112, 11 killed and 2 waived as equivalent (M110, M112), which makes one waiver more than allowed (known issues). The older rows were not run again on the egress pipeline's RTL | `make test`, the egress rows with `pytest dv/test_mutants.py -k "M100 or ... or M112"` |
+| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row. Two full-size proofs for the waived mutants also run here (mutants row) | `make formal` |
+| mutants run in CI | every one killed or proved equivalent, at most two waived, each with a reason | Of rows M001 to M032, 29 killed when last run (as tests of `dv/test_mutants.py`), M012 waived, M023 retired because its line is gone and M026 because it does not build. Two of the killed rows, M014 and M017, were retired since, because the egress pipeline removed their lines. Of the 13 egress pipeline rows M100 to M112, 11 killed, M112 waived and M110 retired because its line is gone (the refused header register has no reset now). The two waived rows are proved equivalent at full size, M112 by a SymbiYosys miter with k-induction (33 s) and M012 by a Yosys equivalence check (262 s) with a proof that the deparser clamps the push length (20 s). The older rows were not run again on the egress pipeline's RTL | `make test`, the egress rows with `pytest dv/test_mutants.py -k "M100 or ... or M112"`, the proofs with `make mutant-proofs` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock: `ingress` +533.2 ps, `egress` +500.2 ps, `buffer` +311.9 ps and `stage` +302.1 ps on the RTL with the registers between ports and macros (`7157c1d` and `14d3209`), `parser` +261.6 ps with its table RAMs on macros at every size but before those registers (`725531d`), `cfg` +697.3 ps and `core` (paths between units) +447.0 ps on the RTL of release 1.0, and `deparser` +417.0 ps on an earlier commit whose deparser RTL differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). The parser, deparser and core have not been run on the RTL with the port registers (known issues), so no single table has passed with every unit on today's RTL. Run one at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
@@ -323,7 +324,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | buffer answers left open near the limits | where a frame's admission depends on a cell free or a bank choice that the ports do not show (at a module's quota while its cells may be freed, or above about 1,950 held cells after a release), the model allows both outcomes and the scoreboard follows the one the block shows (`doc/interface.rst`, Buffer admission). Until a packet's outcome is shown its module's count is carried as a range capped at its static quota, so a later answer of that module can be open where an exact model would decide it. The model still stops when such a frame updates a stateful word or the ECC log. In the buffer-full runs with credit during the fill nearly every drop reason is open and is taken from the module's counters, so those runs check the split between quota and full refusals only through each module's total |
 | formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit form closed in 80 s and the 16-word form, error log included, in 18 s (Bitwuzla) when run by hand and are left out of `make formal` for time. The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
 | landing slot proofs split at the ports | the launch (`egress_launch`) and the landing buffer (`landing_slots`) are proved each with the other's rule assumed, the launch at 4 slots on one output and 2 slots on each of four outputs with its queues cut out, and the landing buffer with its output streams and cell reader cut out. That the egress pipeline carries each launch's `egress_desc` to the landing unchanged is not proved. Both checkers run in both top builds, where each asserts the rule that the other proof assumes (`doc/verification.rst`, Landing slots and the bank at the egress launch) |
-| three mutants waived, one more than allowed | M012, M110 and M112 are equivalent (their reasons are in `dv/mutants.tsv`), and the requirements allow two waivers, so `make mutants` stops on the count. No eqy or mcy check of M110 and M112 was run. M110's line is the reset of a data register (`refused_header_r` in `mns_cfg_banks`), which could go without reset |
+| mutant M012 proved equivalent only with the push length clamped | The editor check holds while the push length stays within the 64-byte template. The deparser clamps it, which `deparser_push` proves, but the editor alone is not equivalent for longer pushes. The editor check takes about 5 minutes and runs under `make mutant-proofs`, outside CI. The push bound has no concurrent SVA form run in the deparser tests |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
 | long top-level runs | the Verilated NIC top takes about 0.7 ms of CPU per cycle on a quiet machine and 1.1 ms or more on a busy one. About 72% of a top-level test's CPU time is spent in the Verilated model and the rest mostly in Python (perf on `random_traffic`, `doc/verification.rst`, Model profile, Testbench speed and Reference model speed). A profile by RTL module (`make model-profile`) found the deparser's byte select (20.5% of the model) and the table RAMs' write port mux, which ran on every input change, as the largest costs. Their rewrite in forms that Verilator evaluates cheaply took about 25% off the CPU time of `top_tb.random_traffic` (21.05 to 15.86 s, 0.92 to 0.69 ms per cycle) and of `top_tb.latency`, and 19% off `switch_tb.random_traffic` (1.40 to 1.14 ms per cycle), with identical logs. The rest of the model's time is spread over the design, no RTL module holding more than about 9% of it. The init sweep and the image load are 46% of the cycles of a short test and are repeated by every top-level test, and the image load is bound by the management stream. A faster testbench and reference model left the CPU time of each measured test within about 5%. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level) |
