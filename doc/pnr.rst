@@ -1228,12 +1228,14 @@ figures of a finished block, each corner alone, with
 
 It first runs ``syn/orfs/corner_slack.tcl`` on the final database
 (``6_final.odb``) with its extracted parasitics (``6_final.spef``) and the
-SDC. The flow extracts one SPEF, and the script reads it without
-``-corner``, which OpenSTA applies to every corner, so both corners are
-timed with the extracted wires. That script writes ``6_final_corner_slack.rpt`` to the block's
-reports, with the worst setup and hold slack and the total negative slack
-at each corner, and the count of signal nets of two or more pins that have
-no wire. ``syn/orfs/pnr_report.py`` then reads that report, the router's
+SDC. The flow extracts one SPEF, and the script reads it once for each
+corner with ``-corner``. Read once without ``-corner``, the SPEF
+annotated the slow corner only, and the fast corner was timed with no wire
+capacitance at all. That script writes ``6_final_corner_slack.rpt`` to the
+block's reports, with the worst setup and hold slack and the total negative
+slack at each corner, the count of signal nets of two or more pins that
+have no wire, and at each corner the count of those nets that are timed
+with wire capacitance. ``syn/orfs/pnr_report.py`` then reads that report, the router's
 violation report (``5_route_drc.rpt``) and metrics (``5_2_route.json``),
 the synthesis statistics (``synth_stat.txt``), the final report log
 (``6_report.log``) and metrics (``6_report.json``), and prints:
@@ -1268,7 +1270,15 @@ the synthesis statistics (``synth_stat.txt``), the final report log
 
 The script fails on a missing file or figure, a line of the slack report
 that it cannot parse, a slack report that was not timed from the extracted
-parasitics, or a figure that misses its target.
+parasitics, a net timed without wires at either corner, or a figure that
+misses its target.
+
+The fast-corner figures of ``mns_cfg``, ``mns_nic_port``,
+``mns_switch_port`` and ``mns_ingress`` in Results were taken before this
+fix, so their fast-corner slacks (hold at BC, and setup at BC) were timed
+without wires. They have not been timed again. On ``mns_stage_layout_group`` the fix moved the hold slack at BC
+from +51.2 ps to +51.8 ps and the setup slack at BC from +1,524.8 ps to
++1,500.2 ps, and left the slow corner as it was.
 
 A block stopped after global routing (``PNR_TARGET=grt``) is read with the
 same target:
@@ -1280,8 +1290,9 @@ same target:
 The slack script then times ``5_1_grt.odb`` with wires estimated from its
 routing guides (``estimate_parasitics -global_routing``), as the flow's
 own global routing step does, and writes ``5_1_grt_corner_slack.rpt``
-with the worst slacks of each corner and the count of signal nets that
-have no global route. The report is headed as global-route figures and
+with the worst slacks of each corner, the count of signal nets that
+have no global route and, at each corner, the count of nets timed with
+wires. The report is headed as global-route figures and
 prints:
 
 .. list-table::

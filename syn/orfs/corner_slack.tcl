@@ -29,8 +29,11 @@ set spef [file join $results $stage.spef]
 set from_guides 0
 if {[file exists $spef]} {
   set figures [list "== wires from $spef"]
-  # Read without -corner, so the extracted wires apply at both corners
-  read_spef $spef
+  # Read the SPEF once for each corner. Read once without -corner, it
+  # annotated the slow corner only and left the fast corner with no wires.
+  foreach corner {WC BC} {
+    read_spef -corner $corner $spef
+  }
 } elseif {[grt::have_routes]} {
   set figures [list "== wires from global routing"]
   set from_guides 1
@@ -53,11 +56,12 @@ foreach corner {WC BC} {
   }
 }
 
-# Signal nets with two or more pins and no wire, and before detailed
-# routing those without a global route
+# Signal nets with two or more pins and no wire, before detailed routing
+# those without a global route, and at each corner those timed with wires
 set nets 0
 set unrouted 0
 set unguided 0
+array set wired {WC 0 BC 0}
 foreach net [[ord::get_db_block] getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
@@ -72,8 +76,18 @@ foreach net [[ord::get_db_block] getNets] {
   if {[llength [$net getGuides]] == 0} {
     incr unguided
   }
+  set timed_net [sta::find_net [$net getName]]
+  foreach corner {WC BC} {
+    if {$timed_net ne "NULL"
+        && [$timed_net wire_capacitance [sta::find_scene $corner] max] > 0} {
+      incr wired($corner)
+    }
+  }
 }
 lappend figures "unrouted nets $unrouted of $nets"
+foreach corner {WC BC} {
+  lappend figures "corner $corner nets with wires $wired($corner) of $nets"
+}
 if {$from_guides} {
   lappend figures "nets without a global route $unguided of $nets"
 }

@@ -60,6 +60,10 @@ def corner_figures(path, wires):
         if match:
             figures[(match.group(1), match.group(2))] = float(match.group(3))
             continue
+        match = re.fullmatch(r"corner (WC|BC) nets with wires (\d+) of (\d+)", line)
+        if match:
+            figures[(match.group(1), "wired")] = int(match.group(2))
+            continue
         match = re.fullmatch(r"(unrouted nets|nets without a global route) (\d+) of (\d+)", line)
         if match:
             figures[match.group(1)] = int(match.group(2))
@@ -73,6 +77,16 @@ def require(figures, keys, path):
     for key in keys:
         if key not in figures:
             raise ReportError(f"no {key} figure in {path}")
+
+
+def require_wires(figures, path):
+    # Every net must be timed with its wires at both corners
+    for corner in ("WC", "BC"):
+        key = (corner, "wired")
+        require(figures, [key], path)
+        if figures[key] != figures["nets"]:
+            raise ReportError(f"{path} times {figures['nets'] - figures[key]} nets without wires "
+                              f"at {corner}")
 
 
 def design_area(path):
@@ -96,6 +110,7 @@ def routed_report(logs, reports):
     slack_path = reports / "6_final_corner_slack.rpt"
     corners = corner_figures(slack_path, r"== wires from \S+\.spef")
     require(corners, [("WC", "setup"), ("BC", "hold"), "unrouted nets"], slack_path)
+    require_wires(corners, slack_path)
     area, utilization = design_area(logs / "6_report.log")
     final = read_metrics(logs / "6_report.json", ["finish__design__instance__count"])
 
@@ -120,6 +135,7 @@ def global_route_report(logs, reports):
     slack_path = reports / "5_1_grt_corner_slack.rpt"
     corners = corner_figures(slack_path, r"== wires from global routing")
     require(corners, [("WC", "setup"), ("BC", "hold"), "nets without a global route"], slack_path)
+    require_wires(corners, slack_path)
     area, utilization = design_area(logs / "5_1_grt.log")
     grt = read_metrics(logs / "5_1_grt.json", ["globalroute__design__instance__count"])
 
