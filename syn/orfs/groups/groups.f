@@ -2,3 +2,4 @@
 -F ../../../rtl/nic.f
 
 mns_stage_layout_group.sv
+mns_stage_lookup_group.sv
