@@ -75,6 +75,7 @@ mutants build without counters. It prints the elapsed time of each step.
 | `make test` | every unit and top-level test with pytest and cocotb on Verilator, long runs first, and the CI mutants (`dv/test_mutants.py`) |
 | `make formal` | SymbiYosys proofs and bounded checks at reduced sizes (`dv/formal`) |
 | `make mutants` | every live row of `dv/mutants.tsv`, each on a copy of `rtl/` against the one test that catches it, recording rows that no longer build or whose line is gone |
+| `make mutant-proofs` | the equivalence proofs of the two waived mutants, M012 and M112, each on a copy of its module (about 5 minutes, outside CI) |
 | `make coverage` | every test except the mutants on coverage builds (`MNS_COVERAGE=1`), then the report |
 | `make coverage-report` | merges the counter files of the tests, writes `build/coverage/report` and fails below 90% of lines or branches, on an exclusion without a reason, a stale or unreadable counter file, or a cover point missed that `dv/cover/known_misses.txt` does not list |
 | `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
@@ -211,8 +212,8 @@ work and are not part of this block.
 | the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top/acceptance_tb.py::dwrr_backpressured_tenant`) |
 | DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `dv/switch_top/switch_tb.py::dwrr_per_output`, one run with `pytest dv/switch_top`. `make test` runs the test with its 3% check, but its figures were not taken from that run |
 | a module backpressured for the whole run, switch build | no other module moves more than 1% | not measured. The switch outputs have no per-module credit, and `tready` holds every module of an output, so `dv/switch_top/switch_tb.py::output_backpressure` checks the other outputs instead (at least 97% of their bytes sent during the stall, `doc/switch.rst`) | none |
-| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
-| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `dv/switch_top/reload_tb.py::full_reload`, one run with `pytest dv/switch_top`. `make test` runs the test with its checks, but its figures were not taken from that run |
+| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets, each module's identical and in its order. The reloaded module's backlog now drains as reloading drops during its drop mode, so the order between modules is not compared | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
+| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | each other module's packets identical on every output, first new-bank packet 49 cycles after the commit, with the reloaded module's queues released at the reload | `make test` (`dv/switch_top/reload_tb.py::full_reload`) |
 | commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top/acceptance_tb.py::full_reload`, `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/top/stateful_tb.py::shadow_swap`) |
 | 60-byte packet through an editing egress program in idle egress, descriptor on the enqueue port (Q) to its last beat | constant, at most 75 cycles (NIC) and 76 (switch) | 71 cycles on the NIC build and 72 on the switch build, the same for each of 12 packets | `make test` (`dv/top/egress_programs_tb.py::single_queue_rate`, `dv/switch_top/egress_programs_tb.py::single_queue_rate`) |
 | one queue of 60-byte packets through an editing egress program | one packet per cycle on the NIC output | 1.000 packets per cycle over a backlog of 240. A switch output took 0.446 per cycle (64-byte frames at 50 Gb/s need 0.19) | `make test` (the same tests) |
@@ -236,8 +237,8 @@ work and are not part of this block.
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +447.0 ps (a buffer free-list count to the admission usage), -1,534.9 ps before buffering. 507,532 cells, 42.4 minutes, 3.2 GB | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (940 of 940) and 100.0% of branches (1,068 of 1,068) with 30 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once a stale exclusion had been removed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
-| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row | `make formal` |
-| mutants run in CI | every one killed, at most two waived | 29 killed (run as tests of `dv/test_mutants.py`), 1 waived as equivalent (M012), 2 retired (M026 does not build, M023's line is gone). Of the 13 egress pipeline rows M100 to M112, 11 killed and 2 waived as equivalent (M110, M112), which makes one waiver more than allowed (known issues). The older rows were not run again on the egress pipeline's RTL | `make test`, the egress rows with `pytest dv/test_mutants.py -k "M100 or ... or M112"` |
+| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row. Two full-size proofs for the waived mutants also run here (mutants row) | `make formal` |
+| mutants run in CI | every one killed or proved equivalent, at most two waived, each with a reason | Of rows M001 to M032, 29 killed when last run (as tests of `dv/test_mutants.py`), M012 waived, M023 retired because its line is gone and M026 because it does not build. Two of the killed rows, M014 and M017, were retired since, because the egress pipeline removed their lines. Of the 13 egress pipeline rows M100 to M112, 11 killed, M112 waived and M110 retired because its line is gone (the refused header register has no reset now). The two waived rows are proved equivalent at full size, M112 by a SymbiYosys miter with k-induction (33 s) and M012 by a Yosys equivalence check (262 s) with a proof that the deparser clamps the push length (20 s). The older rows were not run again on the egress pipeline's RTL | `make test`, the egress rows with `pytest dv/test_mutants.py -k "M100 or ... or M112"`, the proofs with `make mutant-proofs` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock: `ingress` +533.2 ps, `egress` +500.2 ps, `buffer` +311.9 ps and `stage` +302.1 ps on the RTL with the registers between ports and macros (`7157c1d` and `14d3209`), `parser` +261.6 ps with its table RAMs on macros at every size but before those registers (`725531d`), `cfg` +697.3 ps and `core` (paths between units) +447.0 ps on the RTL of release 1.0, and `deparser` +417.0 ps on an earlier commit whose deparser RTL differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). The parser, deparser and core have not been run on the RTL with the port registers (known issues), so no single table has passed with every unit on today's RTL. Run one at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
@@ -327,10 +328,11 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | buffer answers left open near the limits | where a frame's admission depends on a cell free or a bank choice that the ports do not show (at a module's quota while its cells may be freed, or above about 1,950 held cells after a release), the model allows both outcomes and the scoreboard follows the one the block shows (`doc/interface.rst`, Buffer admission). Until a packet's outcome is shown its module's count is carried as a range capped at its static quota, so a later answer of that module can be open where an exact model would decide it. The model still stops when such a frame updates a stateful word or the ECC log. In the buffer-full runs with credit during the fill nearly every drop reason is open and is taken from the module's counters, so those runs check the split between quota and full refusals only through each module's total |
 | formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit form closed in 80 s and the 16-word form, error log included, in 18 s (Bitwuzla) when run by hand and are left out of `make formal` for time. The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
 | landing slot proofs split at the ports | the launch (`egress_launch`) and the landing buffer (`landing_slots`) are proved each with the other's rule assumed, the launch at 4 slots on one output and 2 slots on each of four outputs with its queues cut out, and the landing buffer with its output streams and cell reader cut out. That the egress pipeline carries each launch's `egress_desc` to the landing unchanged is not proved. Both checkers run in both top builds, where each asserts the rule that the other proof assumes (`doc/verification.rst`, Landing slots and the bank at the egress launch) |
-| three mutants waived, one more than allowed | M012, M110 and M112 are equivalent (their reasons are in `dv/mutants.tsv`), and the requirements allow two waivers, so `make mutants` stops on the count. No eqy or mcy check of M110 and M112 was run. M110's line is the reset of a data register (`refused_header_r` in `mns_cfg_banks`), which could go without reset |
+| mutant M012 proved equivalent only with the push length clamped | The editor check holds while the push length stays within the 64-byte template. The deparser clamps it, which `deparser_push` proves, but the editor alone is not equivalent for longer pushes. The editor check takes about 5 minutes and runs under `make mutant-proofs`, outside CI. The push bound has no concurrent SVA form run in the deparser tests |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
 | long top-level runs | the Verilated NIC top takes about 0.7 ms of CPU per cycle on a quiet machine and 1.1 ms or more on a busy one. About 72% of a top-level test's CPU time is spent in the Verilated model and the rest mostly in Python (perf on `random_traffic`, `doc/verification.rst`, Model profile, Testbench speed and Reference model speed). A profile by RTL module (`make model-profile`) found the deparser's byte select (20.5% of the model) and the table RAMs' write port mux, which ran on every input change, as the largest costs. Their rewrite in forms that Verilator evaluates cheaply took about 25% off the CPU time of `top_tb.random_traffic` (21.05 to 15.86 s, 0.92 to 0.69 ms per cycle) and of `top_tb.latency`, and 19% off `switch_tb.random_traffic` (1.40 to 1.14 ms per cycle), with identical logs. The rest of the model's time is spread over the design, no RTL module holding more than about 9% of it. The init sweep and the image load are 46% of the cycles of a short test and are repeated by every top-level test, and the image load is bound by the management stream. A faster testbench and reference model left the CPU time of each measured test within about 5%. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level) |
+| CI time with the egress pipeline likely over 30 minutes on eight cores | the egress pipeline makes a simulated cycle of either top about 1.5 times as costly and the C++ of each top build about 1.6 times as large. Computed from the release 1.0 runs and not run, `bash .ci/run` would take 29 to 41 minutes on eight cores and about 81 on two (`doc/verification.rst`, CI time with the egress pipeline) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
@@ -342,7 +344,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | egress pipeline tests at the top level | the top testbenches hand every observed egress launch to the model, and every release 1.0 top test runs with the egress pipeline in place. Only one top-level test runs egress programs (`egress_tb.py` on each build: an egress ACL drop, an ECN mark, a loaded program with its enable clear and a module with none). The other top-level tests of the egress pipeline's Verification section (ingress pop or push through egress programs, the share run with egress pushes and pops, the buffer at its limit behind a full landing buffer, drop mode with a large backlog, a commit with packets queued without credit, one queue at one packet per cycle, an egress stateful word beside a write and a scrub slot, reset with packets in each part of the egress path) are not written yet |
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
-| M4 outside the model's bound | the readings of `o_meta.usage` at the launch lie outside the model's usage bound in many launches of the top-level tests, above and below it (for example 24 where the model gives 59 to 61, and 50 where it gives 10 to 13). The model's cell accounting was written for the release 1.0 egress, where a packet's cells are freed as it is transmitted, and it is not known yet whether it or the block is wrong. The egress pipeline frees header cell 0 at the launch and the other cells at the output join's reads. The testbench logs and counts each such reading (`report_launches` at the end of a test) and gives the model the block's value, which the egress pass uses in any case, so an M4 reading fails no test. No egress program of the top-level tests reads M4 |
+| M4 outside the model's bound | the readings of `o_meta.usage` at the launch lie outside the model's usage bound in a few launches of the top-level tests, above and below it: 7 of 240 in the NIC `egress_acl_and_marking`, 1 of 320 on the switch, 21 and 45 of about 18,600 in the two runs of `dwrr_backpressured_tenant` (for example 12 where the model gives 46 to 53). The model's cell accounting was written for the release 1.0 egress, where a packet's cells are freed as it is transmitted, and it is not known yet whether it or the block is wrong. The egress pipeline frees header cell 0 at the launch and the other cells at the output join's reads. The testbench logs and counts each such reading (`report_launches` at the end of a test) and gives the model the block's value, which the egress pass uses in any case, so an M4 reading fails no test. No egress program of the top-level tests reads M4 |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | M4 readings outside the model's bound on the NIC build | a launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation and reads about 30 to 37 cells above the bound. The environment logs such launches (1 to 5 in `egress_programs`, `commit_with_backlog`, `full_reload_with_backlog` and `egress_tb.py::egress_acl_and_marking`) and the egress pass goes on with the observed M4. `usage_at_issue` fails on any |
 | egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
