@@ -2547,9 +2547,9 @@ M012 holds only while the push length stays within the template, which
 the deparser clamps. The editor has no reset and three register stages.
 It therefore receives only clamped lengths from the fifth cycle after
 power-up and holds nothing older from the eighth, before the first header
-that a reset lets through can leave the deparser. The push bound is
-checked by the proof only. It has no concurrent form bound into the
-deparser tests.
+that a reset lets through can leave the deparser. The push bound checker
+is also bound into the four deparser test builds in its concurrent form
+(``a_push_in_template``), counting its five cycles from reset there.
 
 The methods were chosen as follows. eqy had written 30,223 partitions of
 the editor, each for a Yosys process of its own, when it was stopped,

@@ -2,7 +2,13 @@
 
 from dv.common.harness import run_unit
 
-SOURCES = ["rtl/common/common.f", "rtl/deparser/deparser.f"]
+SOURCES = [
+    "rtl/common/common.f",
+    "rtl/deparser/deparser.f",
+    # Checker of the push bound proof, run here in its concurrent form
+    "dv/formal/mns_deparser_push_check.sv",
+    "dv/formal/mns_deparser_push_bind.sv",
+]
 
 
 def test_deparser_nic():
