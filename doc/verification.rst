@@ -1328,6 +1328,9 @@ the egress tasks took 265 s for 23 tasks at a load of about 13 to 15, 67
 s of it for the six egress tasks then present. A later run with the
 ``egress_launch`` ``switch8`` task took 420 s for all 24 tasks on a busier
 machine, 114 s of it for the seven egress tasks (44 s for ``switch8``).
+With the two proofs for the waived mutants, one ``make formal`` took 391
+s for 26 tasks, 35 s of it for those two, beside other work on the
+machine.
 
 A checker follows one word or packet at a time, except the overlay bank
 checkers, which follow every packet in the proof and in simulation. In the proof the choice
