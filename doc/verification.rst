@@ -1432,6 +1432,9 @@ the egress tasks took 265 s for 23 tasks at a load of about 13 to 15, 67
 s of it for the six egress tasks then present. A later run with the
 ``egress_launch`` ``switch8`` task took 420 s for all 24 tasks on a busier
 machine, 114 s of it for the seven egress tasks (44 s for ``switch8``).
+With the two proofs for the waived mutants, one ``make formal`` took 391
+s for 26 tasks, 35 s of it for those two, beside other work on the
+machine.
 
 A checker follows one word or packet at a time, except the overlay bank
 checkers, which follow every packet in the proof and in simulation. In the proof the choice
@@ -2651,9 +2654,9 @@ M012 holds only while the push length stays within the template, which
 the deparser clamps. The editor has no reset and three register stages.
 It therefore receives only clamped lengths from the fifth cycle after
 power-up and holds nothing older from the eighth, before the first header
-that a reset lets through can leave the deparser. The push bound is
-checked by the proof only. It has no concurrent form bound into the
-deparser tests.
+that a reset lets through can leave the deparser. The push bound checker
+is also bound into the four deparser test builds in its concurrent form
+(``a_push_in_template``), counting its five cycles from reset there.
 
 The methods were chosen as follows. eqy had written 30,223 partitions of
 the editor, each for a Yosys process of its own, when it was stopped,
