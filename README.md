@@ -204,14 +204,15 @@ work and are not part of this block.
 |---|---|---|---|
 | 64-byte frame (60 stream bytes), first beat accepted to descriptor linked into its queue, NIC build | constant, at most 110 cycles | 106 cycles (descriptor on the enqueue port at 105, linked one cycle later), the same idle, with the other modules loaded, during the DWRR run and during the full reload | `make test` (`dv/top/top_tb.py::latency`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::full_reload`) |
 | the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded | `make test` (`dv/switch_top/switch_tb.py::latency`) |
+| 60-byte packet through idle egress, descriptor on the enqueue port to its last transmit beat | constant, at most 75 cycles on the NIC build and 76 on the switch build | 71 cycles on the NIC build (176 from the first beat) and 72 on every port of the switch build (181), each a constant | `make test` (`dv/top/top_tb.py::latency`, `dv/switch_top/switch_tb.py::latency`) |
 | line rate, NIC build, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | 200.0 to 200.4 Gb/s offered and delivered at each of 11 sizes (64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes), no drop, `rx_tready` never low. The sizes between them were not run at the top level | `make test` (`dv/top/top_tb.py::line_rate`) |
 | line rate, switch build, four ports at 50 Gb/s each, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | 199.4 to 200.4 Gb/s offered and delivered at the same 11 sizes, each port 49.7 to 50.3 Gb/s, no drop. The port stage alone took every size from 64 to 704 bytes and every residue of 128 up to 9,216 bytes at 50 Gb/s per port (`dv/switch_port/switch_port_tb.py::size_sweep_line_rate`) | `make test` (`dv/switch_top/switch_tb.py::line_rate`) |
 | DWRR shares, weights 1:2:4:8, 20,000 mixed packets at 200 Gb/s, each module offering 1.67 times its share of the host output and held at its quota | each within 3% of its share | +0.50%, +0.03%, +0.14%, -0.14% over cycles 40,000 to 163,677 of the traffic, every queue holding at least 283, 175, 137 and 46 packets at each sample of that window | `make test` (`dv/top/acceptance_tb.py::dwrr_shares`) |
 | the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top/acceptance_tb.py::dwrr_backpressured_tenant`) |
 | DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `dv/switch_top/switch_tb.py::dwrr_per_output`, one run with `pytest dv/switch_top`. `make test` runs the test with its 3% check, but its figures were not taken from that run |
 | a module backpressured for the whole run, switch build | no other module moves more than 1% | not measured. The switch outputs have no per-module credit, and `tready` holds every module of an output, so `dv/switch_top/switch_tb.py::output_backpressure` checks the other outputs instead (at least 97% of their bytes sent during the stall, `doc/switch.rst`) | none |
-| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets identical and in order | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
-| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | the other modules' packets identical on every output, first new-bank packet 11 cycles after the commit | `dv/switch_top/reload_tb.py::full_reload`, one run with `pytest dv/switch_top`. `make test` runs the test with its checks, but its figures were not taken from that run |
+| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets, each module's identical and in its order. The reloaded module's backlog now drains as reloading drops during its drop mode, so the order between modules is not compared | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
+| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | each other module's packets identical on every output, first new-bank packet 49 cycles after the commit, with the reloaded module's queues released at the reload | `make test` (`dv/switch_top/reload_tb.py::full_reload`) |
 | commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top/acceptance_tb.py::full_reload`, `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/top/stateful_tb.py::shadow_swap`) |
 | 60-byte packet through an editing egress program in idle egress, descriptor on the enqueue port (Q) to its last beat | constant, at most 75 cycles (NIC) and 76 (switch) | 71 cycles on the NIC build and 72 on the switch build, the same for each of 12 packets | `make test` (`dv/top/egress_programs_tb.py::single_queue_rate`, `dv/switch_top/egress_programs_tb.py::single_queue_rate`) |
 | one queue of 60-byte packets through an editing egress program | one packet per cycle on the NIC output | 1.000 packets per cycle over a backlog of 240. A switch output took 0.446 per cycle (64-byte frames at 50 Gb/s need 0.19) | `make test` (the same tests) |
@@ -337,8 +338,9 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
 | unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` of the units was not run again, so the unit rows under Measured results are those of the RTL before the rewrites |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
-| egress match-action pipeline not built | it is specified for the next release in `doc/egress_pipeline.rst`. No RTL, register or top-level test of it exists, and release 1.0 refuses a record with the egress select as malformed with cause 2. The reference model's egress pass is tested on its own (`dv/model/test_egress_model.py`) |
-| the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass) |
+| egress pipeline tests at the top level | the top testbenches hand every observed egress launch to the model, and every release 1.0 top test runs with the egress pipeline in place. Only one top-level test runs egress programs (`egress_tb.py` on each build: an egress ACL drop, an ECN mark, a loaded program with its enable clear and a module with none). The other top-level tests of the egress pipeline's Verification section (ingress pop or push through egress programs, the share run with egress pushes and pops, the buffer at its limit behind a full landing buffer, drop mode with a large backlog, a commit with packets queued without credit, one queue at one packet per cycle, an egress stateful word beside a write and a scrub slot, reset with packets in each part of the egress path) are not written yet |
+| the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
+| M4 outside the model's bound | the readings of `o_meta.usage` at the launch lie outside the model's usage bound in a few launches of the top-level tests, above and below it: 7 of 240 in the NIC `egress_acl_and_marking`, 1 of 320 on the switch, 21 and 45 of about 18,600 in the two runs of `dwrr_backpressured_tenant` (for example 12 where the model gives 46 to 53). The model's cell accounting was written for the release 1.0 egress, where a packet's cells are freed as it is transmitted, and it is not known yet whether it or the block is wrong. The egress pipeline frees header cell 0 at the launch and the other cells at the output join's reads. The testbench logs and counts each such reading (`report_launches` at the end of a test) and gives the model the block's value, which the egress pass uses in any case, so an M4 reading fails no test. No egress program of the top-level tests reads M4 |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | switch build: a transmit event can trail its last beat | `mns_landing` has one `o_tx_event` port for four outputs, so when several outputs end a packet in one cycle their events queue and leave one per cycle. The egress pipeline specification asks for each event one cycle after its last beat, which one port cannot give. The unit tests saw events up to 16 cycles after the last beat (`pytest dv/landing`, `event_burst`), and the NIC build sends every event one cycle after (`doc/landing.rst`, Packet end) |
 | M4 readings outside the model's bound on the NIC build | a launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation and reads about 30 to 37 cells above the bound. The environment logs such launches (1 to 5 in `egress_programs`, `commit_with_backlog`, `full_reload_with_backlog` and `egress_tb.py::egress_acl_and_marking`) and the egress pass goes on with the observed M4. `usage_at_issue` fails on any |
