@@ -122,24 +122,10 @@ async def start(build, dut, builder: ImageBuilder):
     return env
 
 
-async def check_egress_counters(env, modules):
-    """Egress drop counters 21 to 26 of each module against the model."""
-    checked = 0
-    for module in modules:
-        for index in EGRESS_COUNTERS:
-            seen = await env.read_counter(module, index)
-            expected = env.model.counters[module][index]
-            if seen != expected:
-                env.error(f"egress counter {index} of module {module} reads {seen}, model {expected}")
-            checked += 1
-    env.log.info("%d egress drop counters checked against the model", checked)
-
-
 async def finish(env, modules=range(c.N_MODULES)):
-    """Drain, every counter of every module and the cell audit."""
+    """Drain, all 27 counters of every module and the cell audit."""
     await env.drain()
     await env.check_counters(modules)
-    await check_egress_counters(env, modules)
     await env.audit_cells()
     env.report_launches()
     env.assert_clean()

@@ -338,10 +338,8 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
 | unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` of the units was not run again, so the unit rows under Measured results are those of the RTL before the rewrites |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
-| egress pipeline tests at the top level | the top testbenches hand every observed egress launch to the model, and every release 1.0 top test runs with the egress pipeline in place. Only one top-level test runs egress programs (`egress_tb.py` on each build: an egress ACL drop, an ECN mark, a loaded program with its enable clear and a module with none). The other top-level tests of the egress pipeline's Verification section (ingress pop or push through egress programs, the share run with egress pushes and pops, the buffer at its limit behind a full landing buffer, drop mode with a large backlog, a commit with packets queued without credit, one queue at one packet per cycle, an egress stateful word beside a write and a scrub slot, reset with packets in each part of the egress path) are not written yet |
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
-| M4 outside the model's bound | the readings of `o_meta.usage` at the launch lie outside the model's usage bound in a few launches of the top-level tests, above and below it: 7 of 240 in the NIC `egress_acl_and_marking`, 1 of 320 on the switch, 21 and 45 of about 18,600 in the two runs of `dwrr_backpressured_tenant` (for example 12 where the model gives 46 to 53). The model's cell accounting was written for the release 1.0 egress, where a packet's cells are freed as it is transmitted, and it is not known yet whether it or the block is wrong. The egress pipeline frees header cell 0 at the launch and the other cells at the output join's reads. The testbench logs and counts each such reading (`report_launches` at the end of a test) and gives the model the block's value, which the egress pass uses in any case, so an M4 reading fails no test. No egress program of the top-level tests reads M4 |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | switch build: a transmit event can trail its last beat | `mns_landing` has one `o_tx_event` port for four outputs, so when several outputs end a packet in one cycle their events queue and leave one per cycle. The egress pipeline specification asks for each event one cycle after its last beat, which one port cannot give. The unit tests saw events up to 16 cycles after the last beat (`pytest dv/landing`, `event_burst`), and the NIC build sends every event one cycle after (`doc/landing.rst`, Packet end) |
-| M4 readings outside the model's bound on the NIC build | a launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation and reads about 30 to 37 cells above the bound. The environment logs such launches (1 to 5 in `egress_programs`, `commit_with_backlog`, `full_reload_with_backlog` and `egress_tb.py::egress_acl_and_marking`) and the egress pass goes on with the observed M4. `usage_at_issue` fails on any |
+| M4 outside the model's bound | a few launches of the NIC top-level tests read `o_meta.usage` 30 to 38 cells above the model's bound (for example 23 of 18,588 launches in `dwrr_shares`, 14 of 1,103 in `same_word_line_rate`, up to 7 in the egress tests). A launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation. The testbench logs each such reading and the egress pass uses the block's value, so it fails no test except `usage_at_issue`, which passes on both builds. Two model faults behind readings below and above the bound were fixed (`doc/verification.rst`, Egress pass). The switch tests showed none in the last run |
 | egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
