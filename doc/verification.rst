@@ -3426,8 +3426,11 @@ unit to each top, and every one of them is evaluated in every cycle. The
 tops were built from the release 1.0 tree and from the tree with the egress
 pipeline, without coverage counters and without a compiler cache, one
 build at a time with three jobs. The ``random_traffic`` test of each top
-then ran on both builds side by side. CPU is user plus system time of the
-simulator process, which also runs the Python testbench. The runs of one
+then ran on both builds side by side. The builds and runs went through
+``build_top`` and ``run_case`` of ``dv/common/top_runner.py``, called from
+a timing wrapper that is not part of the repository. CPU is user plus
+system time of the simulator process, which also runs the Python
+testbench. The runs of one
 test take the same cycles on both trees apart from the egress latency, so
 the CPU time compares directly. On the egress tree the NIC test ends with
 errors of the egress launch check, but only after its full run.
@@ -3483,9 +3486,11 @@ compare less well than the sizes of their C++, which grew by 63%.
 To see where the added time goes, both NIC tops were profiled as ``make
 model-profile`` does it, with ``scripts/model_profile.py record
 random_traffic`` in each tree. The two recordings ran side by side at a
-load of about 29. On the egress tree ``record`` stops with the test's
-failure after perf has written its samples, so ``scripts/model_profile.py
-report`` wrote the report from them. The simulator process took 20,768
+load of about 29. On the egress tree ``record`` then stopped with the
+test's failure after perf had written its samples, so
+``scripts/model_profile.py report`` wrote the report from them. ``record``
+now writes the report of a failing run before it fails. The simulator
+process took 20,768
 samples on release 1.0 and 31,912 with the egress pipeline. The model's
 share grew from 16,410 to 26,947 samples (64%) and Python's from 3,782 to
 4,320 (14%).

@@ -73,8 +73,12 @@ def record(testcase: str, kind: str):
     print(f"recording {testcase} on the {kind} build with perf", flush=True)
     command = [sys.executable, __file__, "run", testcase, kind]
     perf = ["perf", "record", "-e", "cpu-clock", "-F", str(SAMPLE_HZ), "-o", str(folder / "perf.data"), "--"]
-    subprocess.run([*perf, *command], check=True)
+    # Report a failing run as well, then fail, so that a test that does not
+    # pass yet can still be profiled
+    recorded = subprocess.run([*perf, *command])
     report(kind)
+    if recorded.returncode:
+        sys.exit(f"{testcase} failed under perf with status {recorded.returncode}, the report covers its run")
 
 
 def report(kind: str):
