@@ -40,8 +40,9 @@ PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 .PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report model-speed formal mutants soak model-profile synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset macro-inputs clean
 
 # Parallel jobs, from the cores this run may use (nproc follows taskset).
-# At most four checks run beside the top builds and the tests, because two
-# elaborations take about 12 GiB.
+# At most four checks run beside the top builds and the tests, and the
+# elaborations take turns on a lock, because one full-size elaboration with
+# the egress pipeline passed 8.7 GiB.
 JOBS ?= $(shell nproc)
 CHECK_JOBS ?= $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 
@@ -96,7 +97,7 @@ elab-%:
 	@echo "== elab $*: $($*_TOPS)"
 	@mkdir -p build/elab/$*
 	FLIST=$($*_FLIST) TOPS="$($*_TOPS)" DEFINES="$($*_DEFINES)" OUT_DIR=build/elab/$* \
-	  $(YOSYS) -q -l build/elab/$*/elab.log -c syn/elab.tcl
+	  flock build/elab/lock $(YOSYS) -q -l build/elab/$*/elab.log -c syn/elab.tcl
 
 # Unit inputs that reach a RAM macro pin without a flop, every unit of
 # both builds at full and reduced sizes (outside CI)

@@ -3675,9 +3675,20 @@ test of about 34,000 cycles adds about 1.3% to the tests step. The
 rewrites above take about 2% from a simulated cycle, which does not change
 the estimate.
 
+The full-size elaboration of the NIC top with the egress pipeline
+(``make elab-nic``) was stopped by the kernel's out-of-memory killer at
+8.75 GB resident, in Yosys' ``check`` pass after flattening, on the shared
+machine. Release 1.0 took 5.9 GB. Two such elaborations beside the top
+builds would not fit in the 24 GiB of a CI machine, so every ``elab-%``
+target now takes a lock (``flock build/elab/lock``) and the elaborations
+run one at a time, while the proofs and lint still run beside them. In
+the two eight-core runs of release 1.0 the checks finished 740 and 980 s
+before the builds and tests, which leaves room for the elaborations in
+turn.
+
 What was not measured: the coverage builds, the reduced-size tops, the
-unit builds and tests, the mutants and the checks of the egress tree, and
-a whole CI run.
+unit builds and tests, the mutants, the checks of the egress tree and
+the peak memory of a whole elaboration, and a whole CI run.
 
 Coverage
 --------
