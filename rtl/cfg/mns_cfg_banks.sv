@@ -140,7 +140,7 @@ module mns_cfg_banks
     end
   end
 
-  // Count packets per module and bank, rise and falls of one cycle all apply
+  // Count packets per module and bank, rises and falls in one cycle all apply
   for (genvar module_index = 0; module_index < N_MODULES; module_index++) begin : g_module
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       logic enter;
@@ -170,6 +170,9 @@ module mns_cfg_banks
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           32'(count_r[module_index][bank]) + 32'(enter) >=
           32'(leave_ingress) + 32'(leave_egress));
+      a_count_no_overflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(count_r[module_index][bank] == '1 && enter && !leave_ingress && !leave_egress));
 `endif
     end
 
