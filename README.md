@@ -9,14 +9,15 @@ dedicated management stream. One core (`mns_core`) is shipped in two
 builds: `mns_nic_top` (one 1,024-bit MAC stream in, one 1,024-bit host
 stream out with credits) and `mns_switch_top` (four 256-bit ports each way).
 
-This is release 1.0. It has every feature of the specification, listed
-below with the tests that show each one. The known issues at the end list
-the targets that it misses and the checks that were not run, with the
-reason for each. The egress match-action pipeline, the first feature after
-this release, is specified in `doc/egress_pipeline.rst` and is not built.
-Only the reference model runs its egress pass so far, so that the RTL can
-be checked against it when it is built (`doc/verification.rst`, Egress
-pass).
+This is release 1.0 with the first feature after it, the egress
+match-action pipeline (`doc/egress_pipeline.rst`), built into both builds:
+a second parse, four egress stages and a deparser after the queues, with a
+landing buffer in front of the outputs. Release 1.0 has every feature of
+the specification, listed below with the tests that show each one. The
+known issues at the end list the targets that it misses and the checks
+that were not run, with the reason for each. The egress pipeline has not
+yet been synthesized or timed, and CI with it in the tops takes longer than
+its target (known issues).
 
 ```
              +---------+   window    +--------+   +---------+     +---------+   +----------+
@@ -195,9 +196,28 @@ packet and counter with the reference model.
 | the whole block at the reduced sizes of `MNS_LAYOUT_SMALL` (3 modules, 1,024 buffer cells, one container of each width, two parse steps, small stage tables, `doc/pnr.rst`, Blocks and sizes): both tops lint, elaborate and run random traffic against the model at the same sizes | `make lint`, `make elab`, `dv/top/test_top_small.py::test_top_small[top_tb.random_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[switch_tb.random_traffic]`, `dv/model/test_model.py::test_small_sizes_and_traffic`, `dv/model/test_model.py::test_small_tenant_image_is_current` |
 | table RAMs swept after reset, the action RAM and stateful arrays one row of every macro tile per cycle | `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_tile_sweep]`, `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_macros_tile_sweep]`, `dv/top/top_tb.py::first_cycle_after_reset` |
 
-An egress match-action pipeline, longest-prefix match in SRAM, a second
-pipeline for 400 Gb/s, telemetry insertion and recirculation are later
-work and are not part of this block.
+### Egress match-action pipeline
+
+| feature | tests |
+|---|---|
+| egress programs on every module at once after the queues: an ACL drop, ECN marking by queueing delay (M3) and by buffer usage (M4), a push at egress after an ingress pop, a pop at egress after an ingress push, a bridged word from ingress, an egress stateful counter on consecutive cycles, modules with their program off beside them | `dv/top/egress_programs_tb.py::egress_programs`, `dv/switch_top/egress_programs_tb.py::egress_programs`, `dv/top/egress_tb.py::egress_acl_and_marking` on both builds |
+| a release 1.0 image, and egress tables loaded with every egress enable clear, give the bytes, drops and counters of release 1.0 | `dv/top/egress_programs_tb.py::release_image` and its switch twin, and every release 1.0 top-level test run with the egress pipeline in place |
+| the egress window cut at the enqueued header length after an ingress pop or push | `dv/top/egress_programs_tb.py::window_length_after_ingress_edits` and its switch twin |
+| egress partition violation, stateful index on an egress segment limit, double-bit errors in an egress action row and stateful word, each flagging only its owner | `dv/top/egress_programs_tb.py::egress_errors` and its switch twin |
+| a commit with the module's packets queued and in both pipelines, each packet on one bank in both, a shadow swap of egress tables, an old-bank write refused past `BANK_HOLD_LIMIT` while other modules' records pass | `dv/top/egress_programs_tb.py::commit_with_backlog` and its switch twin, `dv/cfg/test_cfg.py::test_egress`, `dv/formal/overlay_bank.sby` (egress parser, stage and deparser tasks) |
+| drop mode and a full reload with a backlog queued, the other modules unchanged | `dv/top/egress_programs_tb.py::drop_mode_with_backlog`, `::full_reload_with_backlog` and their switch twins |
+| DWRR with a signed deficit corrected at landing, shares within 3% with egress pushes and pops | `dv/top/egress_programs_tb.py::shares_with_egress_edits` and its switch twin, `dv/egress/test_egress.py` |
+| landing buffer of 128 slots, reserved at issue, landed and freed in ring order per output, an output held by `tready` stopping only itself | `dv/landing/test_landing.py`, `dv/switch_top/egress_programs_tb.py::output_held_fills_its_slots`, `dv/formal/egress_launch.sby`, `dv/formal/landing_slots.sby` |
+| the buffer at its limit behind a full landing buffer, no descriptor row read after its header cell 0 is freed | `dv/top/egress_programs_tb.py::buffer_limit_behind_landing` and its switch twin |
+| one queue of 60-byte packets through an editing egress program at one packet per cycle on the NIC, constant idle latency | `dv/top/egress_programs_tb.py::single_queue_rate` and its switch twin |
+| queueing delay and buffer usage at issue in M3 and M4 | `dv/top/egress_programs_tb.py::usage_at_issue` and its switch twin, `dv/egress/test_egress.py` |
+| egress stateful words beside configuration writes and scrub slots on the egress maintenance port | `dv/top/egress_programs_tb.py::stateful_with_maintenance` and its switch twin, `dv/cfg/test_cfg.py` |
+| reset in mid-traffic with packets in every part of the egress path | `dv/top/egress_programs_tb.py::reset_mid_traffic` and its switch twin |
+| the egress modes of the parser, stage and deparser, the window length, bypass, and record and scrub selection by the egress select | `dv/parser/test_parser.py`, `dv/stage/test_stage.py`, `dv/deparser/test_deparser.py`, `dv/ingress/test_ingress.py` |
+
+Longest-prefix match in SRAM, a second pipeline for 400 Gb/s, telemetry
+insertion and recirculation are later work and are not part of this
+block.
 
 ## Measured results
 
