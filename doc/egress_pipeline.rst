@@ -139,8 +139,8 @@ to ``K``. From ``K`` on each step has a fixed latency.
      - window, window length, sideband and metadata enter the egress
        parser
    * - ``K + 13 + 10 * s``
-     - vector enters egress stage ``s``, its ``ahead_t`` two cycles
-       earlier
+     - vector enters egress stage ``s``, its ``ahead_t`` three cycles
+       earlier (``T_AHEAD_STAGE``)
    * - ``K + 53``
      - vector enters the egress deparser
    * - ``K + 60``
@@ -155,7 +155,7 @@ to ``K``. From ``K`` on each step has a fixed latency.
 With idle egress and a free read port, ``I = Q + 2`` and ``K = I + 2``. A
 60-byte packet enqueued into idle egress must leave its last beat a
 constant number of cycles after ``Q``, at most 75 on the NIC build and 76
-on the switch build (12 and 13 in release 1.0, plus the launch and the
+on the switch build (13 and 14 in release 1.0, plus the launch and the
 egress pipeline).
 
 Egress header vector
