@@ -791,17 +791,20 @@ stage, the four free lists of the buffer) is laid out once.
 Small blocks can also be laid out together in one run, through a group
 wrapper that only instantiates them and brings every port of each out to
 its own top-level port, with the name of the member as a prefix
-(``i_stash_key`` for ``i_key`` of the stash). The one group so far,
-``mns_stage_layout_group``, holds the stage's scrub sequencer, range check,
-stash and operand crossbar (7,365 cells, 1,818 port bits). Its wrapper and
-file list are kept in ``syn/orfs/groups``, apart from ``rtl``, because the
-group exists only for layout and is no part of either build.
-``make lint-format`` checks the wrapper, and it was linted by hand with
-Verilator ``-Wall`` and slang at both sizes. You lay the group out with
+(``i_stash_key`` for ``i_key`` of the stash). Two groups hold blocks of
+the stage. ``mns_stage_layout_group`` holds the scrub sequencer, range
+check, stash and operand crossbar (7,365 cells, 1,818 port bits), and
+``mns_stage_lookup_group`` holds the key extractor, the ternary match and
+the configuration decoder (10,156 cells, 2,995 port bits). Their wrappers
+and file list are kept in ``syn/orfs/groups``, apart from ``rtl``, because
+the groups exist only for layout and are no part of either build.
+``make lint-format`` checks the wrappers, and they were linted by hand with
+Verilator ``-Wall`` and slang at both sizes. You lay the groups out with
 
 .. code-block:: sh
 
-   make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=6 PNR_WORK=build/pnr/mns_stage_layout_group
+   make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=build/pnr/mns_stage_layout_group
+   make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=build/pnr/mns_stage_lookup_group
 
 Three submodules are above 40,000 cells alone. The output stream of the
 egress (43,071 cells) and the checksum unit of the deparser (132,176) are
@@ -844,10 +847,11 @@ Some small blocks have many port bits for their area. The stage's
 configuration decoder (``mns_stage_cfg``) has 1,551 port bits and 222
 um\ :sup:`2` of cells, which at 40% utilization gives a die of about 24 um
 a side. The NIC port stage needed about 211 um of die edge for 2,198 pins,
-so by the same density this block needs about 150 um against the 94 um it
-gets, and it will likely stop in pin placement as the NIC port stage did at
-40%. This is computed, not run. Such a block needs a lower
-``CORE_UTILIZATION`` or a place in a group.
+so by the same density this block would need about 150 um against the
+94 um it gets. It is therefore laid out in the lookup group, and that group
+at ``CORE_UTILIZATION=25``, which gives its 2,995 pins a die edge of about
+330 um where about 290 um are needed. These edge lengths are computed from
+the cell area, not measured.
 
 .. list-table::
    :header-rows: 1
@@ -1054,54 +1058,139 @@ buffer's cell store come last, because their RAM macros take write data
 straight from the block's inputs, which gave the whole egress its hold
 failure (see Global-route figures).
 
-.. list-table::
+Results by submodule
+~~~~~~~~~~~~~~~~~~~~
+
+Each block was laid out from a clean work folder on the RTL of
+``1e16ae9``, at 4 threads, on a build machine shared with simulations,
+proofs and elaborations at a load of 7 to 20 on 8 cores. A routed block's
+figures come from ``make pnr-report`` with extracted wires at both
+corners. A block that stopped is given with its last finished step and
+the figures of that step. The run time is the wall time of the flow
+steps, and the peak is the largest resident memory of one process, both
+from ``/usr/bin/time -v``. The rows are grouped by unit. No block of the
+buffer, parser, deparser or egress has been started.
+
+.. list-table:: Stage blocks
    :header-rows: 1
-   :widths: 16 24 12 14 10 10 14
+   :widths: 15 15 12 11 11 12 12 12
 
    * - block, ``PARAMS``
      - last finished step
-     - cells after synthesis
+     - cells after synthesis, instances
      - area, utilization
-     - setup WC
-     - hold BC
+     - unrouted nets, router DRC
+     - setup WC (BC)
+     - hold BC (WC)
      - run time, peak memory
-   * - ``mns_stage_exact``
-     - global placement and detailed placement (``3_place``). Clock tree
-       synthesis stopped in legalization (below). Slacks with wires
-       estimated from the placement, before the clock tree
-     - 23,057 (32 macros), 26,974 instances after placement
+   * - ``mns_stage_layout_group`` (scrub, range check, stash, crossbar),
+       ``STAGE_ID=0``
+     - routed and extracted, every target met
+     - 7,365, 9,064
+     - 1,114 um\ :sup:`2`, 46%
+     - 0 of 9,817, 0
+     - +1,043.7 ps (+1,500.2 ps)
+     - +51.8 ps (+103.0 ps)
+     - 28.4 minutes, 3.9 GB in detailed routing
+   * - ``mns_stage_exact``, ``HOLD_SLACK_MARGIN=-1000``
+     - global routing (``5_1_grt``). Detailed routing stopped (below).
+       Global-route figures
+     - 21,961 (32 macros), 28,140
      - 12,512 um\ :sup:`2`, 41%
-     - +289.8 ps
-     - +36.7 ps
-     - 32 minutes at 6 threads, 0.9 GB
-   * - ``mns_stage_layout_group``, ``STAGE_ID=0``
-     - not started
-     - 7,365
-     -
-     -
-     -
-     -
+     - 0 of 28,374 without a global route, not detail-routed
+     - +0.9 ps (+843.8 ps)
+     - -6.7 ps (-58.4 ps), hold not repaired
+     - 12 minutes through global routing, 1.3 GB. 13.0 GB in detailed
+       routing
+   * - ``mns_stage_lookup_group`` (key extractor, ternary match,
+       configuration decoder), ``STAGE_ID=0``, ``CORE_UTILIZATION=25``
+     - routed and extracted, every target met
+     - 10,156, 13,083
+     - 1,941 um\ :sup:`2`, 29%
+     - 0 of 13,597, 0
+     - +1,122.0 ps (+1,543.4 ps)
+     - +51.9 ps (+100.8 ps)
+     - 46.2 minutes after a synthesis of 0.6 minutes, 6.2 GB in
+       detailed routing
 
-No other block of the table has been started. The slacks above are from
-the slack script on the database of the last finished step:
+The blocks were run with these commands, and their figures read with
+``make pnr-report`` (with ``PNR_TARGET=grt`` for a block stopped after
+global routing):
 
 .. code-block:: sh
 
-   STAGE=3_place RESULTS_DIR=build/pnr/mns_stage_exact/results/asap7/mns_stage_exact/base openroad -no_init -exit syn/orfs/corner_slack.tcl
+   make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group
+   make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact HOLD_SLACK_MARGIN=-1000
+   make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group
+   make pnr-report DESIGN=mns_stage_layout_group PNR_WORK=$PWD/build/pnr/mns_stage_layout_group
+
+The stage layout group needed 6 hold buffers for 3 endpoints in clock
+tree synthesis and none in global routing. Its detailed routing took 21
+minutes (2,377 violations after the first pass, 363, 283, 5, 1, 1 and
+none after the seventh). The lookup group needed 10 hold buffers for 5
+endpoints in clock tree synthesis and none in global routing, and its pins
+were placed on the die of ``CORE_UTILIZATION=25``. Its detailed routing
+took 32 minutes at a machine load of about 20 (2,641 violations after the
+first pass, 315, 158, 4 and none after the fifth). Its synthesis was run
+first with ``PNR_TARGET=synth`` in the same work folder.
 
 The exact match unit places its 32 bucket RAM macros in rows along the top
-and bottom edges of the die, 4 um apart. Clock tree synthesis then put
-seven leaf buffers of the macro clock pins in the gaps between them,
-farther from a free site than the 27 um that the legalization of that step
-may move a cell, and the flow stopped (``DPL-0036``) after 22 seconds of
-the step. Legalization of the saved database of the failed step
-(``4_1_error.odb``) with the reach of detailed placement placed every
-instance, with a largest move of 45.2 um, and ``syn/orfs/legalize.tcl``
-now gives that reach to the clock tree and global routing steps (see Flow
-settings). The layout was not continued from its placement, because the
-build machine's one layout slot was taken by full-size unit synthesis runs
-for the rest of the time available, and the same wait kept every other
-block from starting.
+and bottom edges of the die. Clock tree synthesis puts leaf buffers of the
+macro clock pins in the gaps between them, and ``syn/orfs/legalize.tcl``
+now gives the legalization of that step the reach of detailed placement.
+The flow log of the step shows the hook sourced and a reach of 18,518
+sites and 740 rows (1,000 um and 200 um), and every one of 25,845 cells
+was placed, with a largest move of 57.3 um, where the earlier run had
+stopped with ``DPL-0036``.
+
+The first run of the exact match unit, with the config's hold margin of
+50 ps, then stopped in the hold repair of clock tree synthesis
+(``RSZ-0060``, the most buffers it may insert) after 5 minutes of flow
+steps at 0.8 GB. Repair counts a path that misses hold at either corner,
+and it found 2,364 endpoints below the margin, the worst reported at
+-112.7 ps. It inserted 5,626 hold buffers and stopped with ``key_r[79]``
+still reported at -59.9 ps. Timed after global routing in the second
+run, in which hold was not repaired, the failing endpoints are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - corner
+     - endpoints
+     - start points
+     - worst hold slack
+   * - WC
+     - 231 key register bits (``key_r``), the reset register and a scrub
+       request register of the bucket RAM wrappers
+     - ``i_key``, ``i_rst_n``, ``i_scrub_en``
+     - -58.4 ps
+   * - BC
+     - 11 write data pins of the bucket RAM macros of way 1
+       (``g_way[1].u_bucket.u_ram``)
+     - the RAM wrapper's write-back data register (``writeback_data_r``)
+     - -6.7 ps
+
+At the slow corner the clock of the key register arrives later than the
+300 ps minimum input delay plus the port's wire, so a register loaded
+straight from an input port misses hold there. No register can be added
+in front of it, because the key register is itself the first flop
+after the port. The fix that the flow attempted, hold buffers on more
+than 2,000 paths, exceeded its limit. The fast-corner failures start at a
+flop inside the block and would be repaired by the flow's hold repair,
+which the second run skipped with ``HOLD_SLACK_MARGIN=-1000`` to reach
+routing. The worst setup path after global routing, at +0.9 ps, runs from
+the RAM wrapper's row select register (``rd_row_r``) through a bucket
+macro's read data and the SECDED syndrome to the ``o_scrub_double``
+output.
+
+The detailed routing of the second run did not finish. Its first pass was
+killed by the kernel at 90% of the pass, 28 minutes into the step, at
+13.0 GB, when other builds left 0.8 GB of the machine's memory
+available (5,242 violations at 80%). It was started again from the
+global-route result at a machine load of about 18, reached 50% of the
+first pass in 24 minutes at 10.9 GB, and was stopped so that the lookup
+group could run in the time left.
 
 Global-route figures
 --------------------
@@ -1409,12 +1498,38 @@ fails when the check fails:
        ``o_init_done``
      - 3,000
      - pass, ``o_init_done`` 1,030 cycles after reset
+   * - ``mns_stage_exact``
+     - reduced
+     - scrub answer and its flags, violation, hit, ECC error flags,
+       ``o_init_done``
+     - 3,000
+     - pass, ``o_init_done`` 256 cycles after reset
+   * - ``mns_stage_layout_group`` (``STAGE_ID=0``)
+     - reduced
+     - scrub enables and answer valid, range violations, stash hit and
+       violation
+     - 2,000
+     - pass
+   * - ``mns_stage_lookup_group`` (``STAGE_ID=0``)
+     - reduced
+     - predicate, ternary hit and violation, table write enables and error
+       injects, ``o_init_done``
+     - 500
+     - pass, ``o_init_done`` 20 cycles after reset
 
 The netlists are those of ``make pnr ... PNR_TARGET=synth`` (see Blocks and
-sizes), and for ``mns_cfg`` the netlist of its layout run. The
+sizes), and for ``mns_cfg`` and the three stage blocks the netlist of their
+layout runs. The
 reduced-size ingress, buffer and stage netlists were run after the
-containers were cut. On copies of the egress and stage testbenches that
-never assert reset, every cycle was reported unknown and the check failed. The unit netlists of ``make synth`` run in the NIC
+containers were cut. On copies of the egress, stage and exact match testbenches that
+never assert reset, every cycle was reported unknown and the check failed,
+and on such a copy of the lookup group's testbench the first 16 cycles.
+The lookup group's testbench reports the stage's table sweeps done 20
+cycles after reset, so that the decoder's ``o_init_done`` must come from
+its own reset. The stage layout group passes the check even on a copy
+that never asserts reset, because its control outputs become known from
+the idle inputs alone. For that group the check shows only that the
+outputs are known. The unit netlists of ``make synth`` run in the NIC
 top's random traffic test with ``make netlist-test`` (:doc:`verification`,
 Synthesized netlists).
 

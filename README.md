@@ -262,22 +262,29 @@ and deparser stay above 40,000 cells even at the reduced sizes, so they are
 laid out one submodule, or one group of small submodules, at a time, with
 the parameters that the unit gives each instance. The plan, with the cells
 of every block, is in `doc/pnr.rst` (Layout by submodule). The rows of the
-whole units below are from the earlier runs that stopped at global routing
-or before it.
+whole egress, buffer, parser, stage and deparser below are from the earlier
+runs that stopped at global routing or before it. The blocks of a unit
+follow its row. They were laid out on the RTL of `1e16ae9` at 4 threads,
+and a block that stopped is given at its last finished step. Only blocks of
+the stage have been started. The fast-corner slacks of the configuration
+controller, the two port stages and the ingress were timed before the
+report script read the extracted wires at the fast corner, so they were
+taken without wires there (`doc/pnr.rst`, Checking a run).
 
-| block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | make target |
-|---|---|---|---|---|---|---|---|---|
-| `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +31.1 ps | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
-| `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | +50.9 ps | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
-| `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +49.8 ps | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
-| `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +31.5 ps | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
-| `mns_egress` | reduced, `HOLD_SLACK_MARGIN=-1000` | 52,525 (61 macros) | 15,979, 41% after clock tree synthesis | not routed: global routing ended after 91 minutes with overflow 1,317 | | +419.4 ps after clock tree synthesis, placement parasitics (best figure, not a global-route figure) | -180.1 ps, hold not repaired | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000` |
-| `mns_buffer` | reduced | 59,412 (56 macros) | 104,590, 40% at the floorplan | not routed, stopped in global placement | | +527.8 ps at the floorplan, ideal clock (best figure) | +1.9 ps at the floorplan | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement | | +579.1 ps at the floorplan, ideal clock (best figure) | +23.6 ps at the floorplan | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_stage_exact` (submodule of the stage) | reduced | 23,057 (32 macros) | 12,512, 41% after placement | not routed, stopped in the legalization of clock tree synthesis (that legalization has since been given a longer reach) | | +289.8 ps after placement, placement parasitics, no clock tree | +36.7 ps after placement | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_exact` |
-| `mns_stage_layout_group` (scrub, range check, stash and crossbar of the stage) | reduced, `STAGE_ID=0` | 7,365 | not started | | | | | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_WORK=build/pnr/mns_stage_layout_group` |
+| block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | run time, peak memory | make target |
+|---|---|---|---|---|---|---|---|---|---|
+| `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +31.1 ps | 9,827 s at 6 threads, 15.5 GB | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
+| `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | +50.9 ps | not recorded | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
+| `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +49.8 ps | 3,821 s at 6 threads, 16.0 GB | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
+| `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +31.5 ps | 6,680 s at 6 threads, 23.4 GB | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
+| `mns_egress` | reduced, `HOLD_SLACK_MARGIN=-1000` | 52,525 (61 macros) | 15,979, 41% after clock tree synthesis | not routed: global routing ended after 91 minutes with overflow 1,317 | | +419.4 ps after clock tree synthesis, placement parasitics (best figure, not a global-route figure) | -180.1 ps, hold not repaired | 130 minutes to the end of global routing, 1.8 GB | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000` |
+| `mns_buffer` | reduced | 59,412 (56 macros) | 104,590, 40% at the floorplan | not routed, stopped in global placement | | +527.8 ps at the floorplan, ideal clock (best figure) | +1.9 ps at the floorplan | 19 minutes, 0.8 GB | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement | | +579.1 ps at the floorplan, ideal clock (best figure) | +23.6 ps at the floorplan | 7 minutes, 0.7 GB | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_stage_layout_group` (stage: scrub, range check, stash, crossbar) | reduced, `STAGE_ID=0` | 7,365 | 1,114, 46% | 0 of 9,817 | 0 | +1,043.7 ps | +51.8 ps | 28.4 minutes at 4 threads, 3.9 GB | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_stage_exact` (stage: exact match) | reduced, `HOLD_SLACK_MARGIN=-1000` | 21,961 (32 macros) | 12,512, 41% after global routing | 0 without a global route, detailed routing not finished | | +0.9 ps after global routing | -6.7 ps after global routing, hold not repaired (-58.4 ps at WC, from the `i_key` port) | 12 minutes and 1.3 GB through global routing, 13.0 GB in detailed routing | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact HOLD_SLACK_MARGIN=-1000`, then `make pnr-report ... PNR_TARGET=grt` |
+| `mns_stage_lookup_group` (stage: key extractor, ternary match, configuration decoder) | reduced, `STAGE_ID=0`, `CORE_UTILIZATION=25` | 10,156 | 1,941, 29% | 0 of 13,597 | 0 | +1,122.0 ps | +51.9 ps | 46.2 minutes at 4 threads, 6.2 GB | `make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
 
 The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
@@ -308,6 +315,9 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `mns_buffer` | full and reduced | 3,000 | pass at both, every cell free after the sweep (2,051 and 259 cycles) |
 | `mns_egress` | reduced | 500 | pass |
 | `mns_stage` | reduced | 3,000 | pass, `o_init_done` 1,030 cycles after reset, run before the action RAM and stateful arrays swept all their tiles at once |
+| `mns_stage_exact` | reduced | 3,000 | pass, `o_init_done` 256 cycles after reset |
+| `mns_stage_layout_group` | reduced | 2,000 | pass, but also passes without reset, because its control outputs become known from the idle inputs alone |
+| `mns_stage_lookup_group` | reduced | 500 | pass, `o_init_done` 20 cycles after reset, after the table sweeps that the testbench reports done |
 
 ## Known issues
 
@@ -327,7 +337,8 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
-| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are now planned as 38 submodule blocks, four of the stage also grouped for one run, each counted by the flow's synthesis (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`, `doc/pnr.rst`, Layout by submodule). Only the stage's exact match unit was started. It stopped in clock tree synthesis because seven clock buffers sat between its edge macros beyond the reach of legalization, which has since been widened for that step (checked by hand on the saved database, not yet in a flow run). No other block was started, because the machine's layout slot was held by full-size unit syntheses for the rest of the time available. The logic in the module body of each unit, of the egress output stream and of the deparser's checksum unit (203 to 48,795 cells) is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. The cell RAM of the egress output stream and the buffer's cell store take RAM write data straight from their inputs, as the whole egress did when it failed hold after clock tree synthesis. The whole egress now registers `i_read_data` before those macros, so no unit input reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but it has not been laid out again |
+| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are laid out as 38 submodule blocks, some of the stage's in groups (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar and the group of key extractor, ternary match and configuration decoder meet every target. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. The stage's overlay, action RAM, stateful ALU, VLIW RAM, ALU array and vector delay RAM, and every block of the buffer, parser, deparser and egress, have not been started. The logic in the module body of each unit, of the egress output stream and of the deparser's checksum unit (203 to 48,795 cells) is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. The cell RAM of the egress output stream and the buffer's cell store take RAM write data straight from their inputs, as the whole egress did when it failed hold after clock tree synthesis. The whole egress now registers `i_read_data` before those macros, so no unit input reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but it has not been laid out again |
+| fast-corner layout slacks of four blocks taken without wires | the report script read the extracted SPEF once without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_cfg`, `mns_nic_port`, `mns_switch_port` and `mns_ingress` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. Those four blocks have not been laid out or timed again (`doc/pnr.rst`, Checking a run) |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule, every block of these units is at most about 40,000 cells except two of the deparser: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
