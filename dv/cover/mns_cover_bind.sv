@@ -77,3 +77,50 @@ bind mns_cfg_decoder mns_record_error_cover u_record_error_cover (
     .i_error(o_error),
     .i_cause(o_error_cause)
 );
+
+bind mns_egress mns_launch_cover #(
+    .N_OUTPUTS   (N_OUTPUTS),
+    .OUTPUT_SLOTS(OUTPUT_SLOTS)
+) u_launch_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_deq_valid     (deq_valid),
+    .i_slot_free     (i_slot_free),
+    .i_maint_slot    (maint_slot_r),
+    .i_launch_waiting(cand_valid_r)
+);
+
+bind mns_egress_dwrr mns_dwrr_cover u_dwrr_cover (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_deq_valid      (o_deq_valid),
+    .i_deq_queue      (o_deq_queue),
+    .i_land_valid     (i_land_valid),
+    .i_land_queue     (i_land_queue),
+    .i_land_correction(i_land_correction)
+);
+
+bind mns_landing mns_landing_cover #(
+    .N_OUTPUTS(N_OUTPUTS),
+    .OUTPUT_W (OUTPUT_W),
+    .RING_W   (RING_W)
+) u_landing_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_fetch_valid (fetch_valid),
+    .i_fetch_output(fetch_output),
+    .i_ring        (ring_r)
+);
+
+bind mns_landing_stream mns_landing_stream_cover u_stream_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_cell_pop(o_cell_pop),
+    .i_discard (packet_r.discard)
+);
+
+bind mns_cfg_banks mns_bank_cover u_bank_cover (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_refuse(refuse)
+);

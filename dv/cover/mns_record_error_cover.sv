@@ -29,5 +29,7 @@ module mns_record_error_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_error && i_cause == MGMT_START_IN_RECORD);
   c_missing_start :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_error && i_cause == MGMT_MISSING_START);
+  c_egress_stage :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_error && i_cause == MGMT_EGRESS_STAGE);
 
 endmodule
