@@ -3507,7 +3507,7 @@ Exclusions
 ``dv/coverage_exclusions.txt`` lists code left out of the figures, each
 entry with its reason. An entry names a line range or a function, and a
 function entry follows the function when lines above it move. There are
-three kinds:
+four kinds:
 
 .. list-table::
    :header-rows: 1
@@ -3517,7 +3517,8 @@ three kinds:
      - entries
    * - constant functions
      - ``check_mask`` of the SECDED encoder and decoder, ``pick_macro`` of
-       both RAM wrappers and ``ecc_bits``. They are called only for
+       the single-port RAM wrapper, and ``ram_macro``, ``ram_tile_depth``
+       and ``ecc_bits`` of the package. They are called only for
        localparams and port widths, so Verilator evaluates them as it
        elaborates and their points never run
    * - unreachable by design
@@ -3525,12 +3526,16 @@ three kinds:
        every state of its state type. The flag of the stage's partition
        checker for a bucket read outside the partition, which the exact
        unit never issues because it reads base + (hash & (count - 1)) and
-       nothing when that sum passes the table. The flag of the bank
-       arbiter's ``a_most_free_first`` check, because the writers take
-       the first ranks and a bank ranks behind every bank with more free
-       cells. The arm of ``mns_cfg_counters`` for a read past index 20,
-       because ``mns_cfg_regs`` sends a counter read only for the 21
-       mapped indices and answers the others itself
+       nothing when that sum passes the table. The flag of the bank arbiter's
+       ``a_most_free_first`` check, because the writers take the first
+       ranks and a bank ranks behind every bank with more free cells. The
+       arm of ``mns_cfg_counters`` for a read past index 26, because
+       ``mns_cfg_regs`` sends a counter read only for the 27 mapped
+       indices and answers the others itself
+   * - reduced sizes only
+     - the selector checks of the key extractor, because at full size a
+       4-bit H selector and a 3-bit D selector cannot pass the last
+       container
    * - out of reach of simulation
      - the saturation of the scrubber's pass timer, which needs a pass of
        more than 2\ :sup:`32` - 1 cycles
@@ -3606,24 +3611,53 @@ one point.
      - every test that loads an image, ``commit_mid_pipeline``,
        ``drop_mode_around_reload``
    * - ``mns_cfg_decoder``
-     - each of the 10 malformed-record causes
-     - ``drop_reasons`` (the record-error log)
+     - each of the 11 malformed-record causes of the decoder, the egress
+       stage past 3 included
+     - ``drop_reasons`` (the record-error log),
+       ``test_egress_malformed_records``
+   * - ``mns_cfg_banks``
+     - a held record refused at ``BANK_HOLD_LIMIT``
+     - ``test_hold_limit_cycle_rule``, ``test_held_records_refused``
+   * - ``mns_egress``
+     - every landing slot of an output reserved, and an egress maintenance
+       slot in the cycle in which a launch candidate waits
+     - ``landing_slot_limit``, ``maintenance_slots``, the buffer fill
+       tests of both builds
+   * - ``mns_egress_dwrr``
+     - a nonzero landing correction and an issue charged to the same
+       deficit in one cycle
+     - ``deficit_corrections``, ``mixed_traffic``
+   * - ``mns_landing``
+     - a read of the last slot of an output's ring, so that the ring wraps
+     - ``ring_order``, ``slot_free_timing``, the longer top-level tests
+   * - ``mns_landing_stream``
+     - a payload cell of a dropped packet read and discarded
+     - ``dropped_packets``, ``drop_output_time``
 
 Results
 ~~~~~~~
 
-The figures below come from one coverage run of RTL 49a828a (a copy of
-``rtl/`` at that commit, ``MNS_RTL_ROOT``) on a machine shared with other
-builds, with the load between 7 and 24 on its 8 cores. The unit tests ran
-first with ``pytest -n 2`` (96 tests, 2,387 s wall, 1,760 CPU seconds,
-all passed), and the scrubber and NIC deparser tests ran again after the
-tests of the stash and ternary owners, the last stateful stage, the
-``push_len`` limit and the header across the window end were added. The
-49 top-level tests of both builds then ran, mostly with ``pytest -n 2``
-and some in a second, serial pytest started early to reach the cover
-points sooner, so two to four simulations ran at a time. Every one of
-them passed and wrote its counters. This took 58 minutes of wall time,
-the 7.7 minutes of the switch top's coverage build included.
+The figures below come from one coverage run of the RTL of commit
+d2e046f with the cover points of this page, on a machine shared with
+other builds and a layout, at a load between 11 and 30 on its 8 cores.
+The run used 3 cores. It was started as ``make coverage
+COVERAGE_JOBS=3``, which builds both tops and runs the longest top-level
+tests first. After the first 20 tests (10 top-level simulations and 10
+quick tests) had passed, it was stopped, so that the unit figures would
+come early. The rest ran in two pytest sessions under ``MNS_COVERAGE=1``
+with ``-n 3``, and the counters already written were kept. The unit tests
+ran first (74 tests, 63 of them simulations, 17.5 minutes, all passed),
+then the remaining top-level and model tests (157 tests, 30.5 minutes, 2
+failed). The whole took about 83 minutes of wall time, the coverage
+builds of both tops included. The counters were then merged with
+``make coverage-report``.
+
+Two top-level tests failed, ``acceptance_tb.full_reload`` and
+``reload_tb.full_reload``. Both ran to their end and wrote their counters,
+and both failed only at the final check of the reloaded module's
+counters, because the test did not yet count that module's drops at the
+egress launch with its reloading drops. The test has since been changed
+so, and the change was not part of this run.
 
 .. list-table:: Unit tests alone
    :header-rows: 1
@@ -3634,41 +3668,45 @@ the 7.7 minutes of the switch top's coverage build included.
      - branch points reached
      - points excluded
    * - buffer
-     - 100.0% (98 of 98)
-     - 98.9% (172 of 174)
-     - 0
+     - 100.0% (119 of 119)
+     - 99.5% (183 of 184)
+     - 2
    * - cfg
-     - 100.0% (202 of 202)
-     - 98.5% (203 of 206)
-     - 23
+     - 100.0% (283 of 283)
+     - 100.0% (254 of 254)
+     - 5
    * - common
-     - 100.0% (34 of 34)
-     - 100.0% (52 of 52)
-     - 18
+     - 100.0% (36 of 36)
+     - 100.0% (56 of 56)
+     - 19
    * - deparser
-     - 100.0% (135 of 135)
-     - 100.0% (104 of 104)
-     - 13
+     - 100.0% (149 of 149)
+     - 100.0% (116 of 116)
+     - 0
    * - egress
-     - 100.0% (77 of 77)
-     - 99.1% (107 of 108)
+     - 100.0% (51 of 51)
+     - 100.0% (108 of 108)
      - 0
    * - ingress
-     - 100.0% (123 of 123)
-     - 99.5% (193 of 194)
+     - 100.0% (125 of 125)
+     - 100.0% (200 of 200)
+     - 0
+   * - landing
+     - 100.0% (64 of 64)
+     - 100.0% (122 of 122)
      - 0
    * - parser
-     - 100.0% (53 of 53)
-     - 100.0% (84 of 84)
-     - 5
+     - 100.0% (65 of 65)
+     - 100.0% (88 of 88)
+     - 0
    * - stage
-     - 100.0% (155 of 155)
-     - 100.0% (124 of 124)
+     - 100.0% (166 of 166)
+     - 100.0% (128 of 128)
      - 6
    * - RTL
-     - 100.0% (877 of 877)
-     - 99.3% (1,039 of 1,046)
-     - 65
+     - 100.0% (1,058 of 1,058)
+     - 99.9% (1,255 of 1,256)
+     - 32
    * - macro models (not in the RTL total)
      - 100.0% (10 of 10)
      - 100.0% (28 of 28)
@@ -3683,116 +3721,71 @@ the 7.7 minutes of the switch top's coverage build included.
      - branch points reached
      - points excluded
    * - buffer
-     - 100.0% (98 of 98)
-     - 99.4% (173 of 174)
-     - 0
+     - 100.0% (119 of 119)
+     - 100.0% (184 of 184)
+     - 2
    * - cfg
-     - 100.0% (202 of 202)
-     - 98.5% (203 of 206)
-     - 23
+     - 100.0% (283 of 283)
+     - 100.0% (254 of 254)
+     - 5
    * - common
-     - 100.0% (34 of 34)
-     - 100.0% (52 of 52)
-     - 18
+     - 100.0% (36 of 36)
+     - 100.0% (56 of 56)
+     - 19
    * - deparser
-     - 100.0% (135 of 135)
-     - 100.0% (104 of 104)
-     - 13
+     - 100.0% (149 of 149)
+     - 100.0% (116 of 116)
+     - 0
    * - egress
-     - 100.0% (77 of 77)
+     - 100.0% (51 of 51)
      - 100.0% (108 of 108)
      - 0
    * - ingress
-     - 100.0% (123 of 123)
-     - 99.5% (193 of 194)
+     - 100.0% (125 of 125)
+     - 100.0% (200 of 200)
+     - 0
+   * - landing
+     - 100.0% (64 of 64)
+     - 100.0% (122 of 122)
      - 0
    * - parser
-     - 100.0% (53 of 53)
-     - 100.0% (84 of 84)
-     - 5
+     - 100.0% (65 of 65)
+     - 100.0% (88 of 88)
+     - 0
    * - stage
-     - 100.0% (155 of 155)
-     - 100.0% (124 of 124)
+     - 100.0% (166 of 166)
+     - 100.0% (128 of 128)
      - 6
    * - top
-     - 100.0% (3 of 3)
-     - 100.0% (2 of 2)
+     - 100.0% (5 of 5)
+     - 100.0% (4 of 4)
      - 0
    * - RTL
-     - 100.0% (880 of 880)
-     - 99.5% (1,043 of 1,048)
-     - 65
+     - 100.0% (1,063 of 1,063)
+     - 100.0% (1,260 of 1,260)
+     - 32
    * - macro models (not in the RTL total)
      - 100.0% (10 of 10)
      - 100.0% (28 of 28)
      - 0
 
-Without any exclusion the unit and top-level tests reach 96.4% of the
-line points and 98.0% of the branch points. The top-level tests add the
-points of ``rtl/top`` and two branch points, one in the buffer's
-admission and one in egress credits. Five branch points were reached by
-no test in that run. Two of them now have a unit test and three are
-excluded with their reasons:
+The 13 exclusions matched 32 points. Without them the same counters
+reach 98.9% of the line points (1,063 of 1,075) and 99.0% of the branch
+points (1,267 of 1,280), so no exclusion was needed to reach the target.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 40 30
+The unit tests alone missed one branch point, the flag of
+``mns_buffer_admission`` line 262 for a module's usage past the number of
+cells, which feeds the assertion ``a_usage_matches``. The top-level tests
+reach it while reset is asserted at their start and the usage registers
+still hold their random initial values, because outside reset the
+assertion would fail.
 
-   * - point
-     - condition
-     - now
-   * - ``mns_buffer_bank_arbiter`` line 89
-     - a writer's bank holding fewer free cells than a bank no writer
-       took
-     - excluded, because the ranking gives the writers the banks with the
-       most free cells
-   * - ``mns_cfg_counters`` line 130
-     - a counter read at an index past the last counter
-     - excluded, because ``mns_cfg_regs`` sends no such read
-   * - ``mns_cfg_regs`` line 266
-     - a write of ``ERR_INJECT`` without byte 3 in the cycle in which a
-       record uses the armed injection
-     - reached by ``test_injection_use_meets_partial_write`` of
-       :doc:`cfg`, in two of its eight rounds
-   * - ``mns_cfg_scrub`` line 473
-     - the pass timer saturating, which needs a pass of 2\ :sup:`32` - 1
-       cycles
-     - excluded
-   * - ``mns_ingress_frame`` line 81
-     - a frame length past the width of the length field
-     - reached by ``length_saturation`` of :doc:`ingress`
+All 112 cover points were hit, and ``dv/cover/known_misses.txt`` lists
+none. The 61 points of the units were hit by the unit tests alone, and
+the 51 of ``mns_core`` by the top-level tests. The report, with 131
+counter files and 13 exclusions, ended with "coverage target met".
 
-Of the 105 cover points, 103 were hit in that run: the 54 of the units in
-the unit tests alone, stateful read code 7 included, and 49 of the 51 of
-``mns_core``. The two missed were ``c_first_cycle_management`` and
-``c_first_cycle_credit``, which asked for a management word and a credit
-in the first cycle after reset, while the design keeps those streams
-closed until ``INIT_DONE``. They now ask for a transfer in the first
-cycle that each stream is ready after reset, and
-``dv/cover/known_misses.txt`` lists no point.
-
-These changes were checked on coverage builds with the tests that bear on
-them, and the whole coverage run has not been repeated. The deparser,
-parser, ingress, configuration and stage unit tests (``test_deparser``,
-``test_parser``, ``test_ingress``, ``test_cfg`` and ``test_stage``)
-reach every arm of the six rewritten functions, line 266 of
-``mns_cfg_regs`` and line 81 of ``mns_ingress_frame``, and with them alone
-the configuration unit is at 100.0% of its lines and branches.
-``first_cycle_after_reset`` of the NIC build hits both restated points,
-and that of the switch build the management point, because the switch
-build holds its credit stream closed.
-
-A report over the counters of those runs alone was also made. Beside the
-eight counter files of the five unit tests it read twelve NIC runs
-(``first_cycle_after_reset`` and the eleven tests whose sequences were
-moved or changed) and eleven switch runs (``first_cycle_after_reset`` and the ten
-tests on the shared sequences), 31 counter files in all. It gave 100.0% of the lines (920 of 920)
-and 99.3% of the branches (1,037 of 1,044), with 27 points excluded by
-the 10 entries, each of which matched a point. It failed only on 16
-``mns_core`` cover points (drop reasons, admission answers, the host
-stall and the reset in mid-traffic) that the tests not run hit. The seven
-branch points it did not reach sit in the buffer and egress, whose unit
-tests were not run.
+The cost below was measured on the release 1.0 RTL and not again.
 
 .. list-table:: Cost of the NIC top under coverage
    :header-rows: 1
