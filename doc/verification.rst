@@ -3652,6 +3652,13 @@ failed). The whole took about 83 minutes of wall time, the coverage
 builds of both tops included. The counters were then merged with
 ``make coverage-report``.
 
+The RTL merged after that run adds two assertions (``a_count_no_overflow``
+of ``mns_cfg_banks`` and the generate block around ``a_bypass_ahead`` of
+``mns_stage``), which carry no points. They move the lines below them, so
+the exclusion of the bucket check moved from line 886 to 888, and
+``make coverage-report`` refuses the counters of this run as older than
+the sources until the tests run again.
+
 Two top-level tests failed, ``acceptance_tb.full_reload`` and
 ``reload_tb.full_reload``. Both ran to their end and wrote their counters,
 and both failed only at the final check of the reloaded module's
