@@ -1112,6 +1112,15 @@ buffer, parser, deparser or egress has been started.
      - +51.9 ps (+100.8 ps)
      - 46.2 minutes after a synthesis of 0.6 minutes, 6.2 GB in
        detailed routing
+   * - ``mns_stage_alu_array``
+     - routed and extracted, every target met
+     - 8,612, 8,294
+     - 864 um\ :sup:`2`, 40%
+     - 0 of 8,409, 0
+     - +1,023.0 ps (+1,466.3 ps)
+     - +112.2 ps (+195.1 ps)
+     - 17.0 minutes after a synthesis of 0.3 minutes, 3.6 GB in
+       detailed routing
 
 The blocks were run with these commands, and their figures read with
 ``make pnr-report`` (with ``PNR_TARGET=grt`` for a block stopped after
@@ -1122,6 +1131,7 @@ global routing):
    make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group
    make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact HOLD_SLACK_MARGIN=-1000
    make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group
+   make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array
    make pnr-report DESIGN=mns_stage_layout_group PNR_WORK=$PWD/build/pnr/mns_stage_layout_group
 
 The stage layout group needed 6 hold buffers for 3 endpoints in clock
@@ -1132,7 +1142,11 @@ endpoints in clock tree synthesis and none in global routing, and its pins
 were placed on the die of ``CORE_UTILIZATION=25``. Its detailed routing
 took 32 minutes at a machine load of about 20 (2,641 violations after the
 first pass, 315, 158, 4 and none after the fifth). Its synthesis was run
-first with ``PNR_TARGET=synth`` in the same work folder.
+first with ``PNR_TARGET=synth`` in the same work folder, as was the ALU
+array's. The ALU array needed no hold buffer. Its detailed routing took
+12 minutes at a load of about 5 (2,584 violations after the first pass,
+436, 247, 12 and none after the fifth). Its instance count after layout is
+below its cell count, because the repair steps removed buffers.
 
 The exact match unit places its 32 bucket RAM macros in rows along the top
 and bottom edges of the die. Clock tree synthesis puts leaf buffers of the
@@ -1529,7 +1543,8 @@ cycles after reset, so that the decoder's ``o_init_done`` must come from
 its own reset. The stage layout group passes the check even on a copy
 that never asserts reset, because its control outputs become known from
 the idle inputs alone. For that group the check shows only that the
-outputs are known. The unit netlists of ``make synth`` run in the NIC
+outputs are known. The ALU array has no reset input and no testbench, so
+the check was not run on its netlist. The unit netlists of ``make synth`` run in the NIC
 top's random traffic test with ``make netlist-test`` (:doc:`verification`,
 Synthesized netlists).
 
