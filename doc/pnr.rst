@@ -1063,7 +1063,7 @@ Results by submodule
 
 Each block was laid out from a clean work folder on the RTL of
 ``1e16ae9``, at 4 threads, on a build machine shared with simulations,
-proofs and elaborations at a load of 7 to 20 on 8 cores. A routed block's
+proofs and elaborations at a load of 4 to 22 on 8 cores. A routed block's
 figures come from ``make pnr-report`` with extracted wires at both
 corners. A block that stopped is given with its last finished step and
 the figures of that step. The run time is the wall time of the flow
@@ -1121,6 +1121,15 @@ buffer, parser, deparser or egress has been started.
      - +112.2 ps (+195.1 ps)
      - 17.0 minutes after a synthesis of 0.3 minutes, 3.6 GB in
        detailed routing
+   * - ``mns_stage_vliw``
+     - routed and extracted, every target met
+     - 1,836 (2 macros), 2,684
+     - 862 um\ :sup:`2`, 43%
+     - 0 of 2,571, 0
+     - +685.3 ps (+1,188.4 ps)
+     - +46.2 ps (+106.5 ps)
+     - 7.9 minutes after a synthesis of 0.3 minutes, 2.5 GB in
+       detailed routing
 
 The blocks were run with these commands, and their figures read with
 ``make pnr-report`` (with ``PNR_TARGET=grt`` for a block stopped after
@@ -1132,6 +1141,7 @@ global routing):
    make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact HOLD_SLACK_MARGIN=-1000
    make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group
    make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array
+   make pnr DESIGN=mns_stage_vliw FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_vliw
    make pnr-report DESIGN=mns_stage_layout_group PNR_WORK=$PWD/build/pnr/mns_stage_layout_group
 
 The stage layout group needed 6 hold buffers for 3 endpoints in clock
@@ -1147,6 +1157,12 @@ array's. The ALU array needed no hold buffer. Its detailed routing took
 12 minutes at a load of about 5 (2,584 violations after the first pass,
 436, 247, 12 and none after the fifth). Its instance count after layout is
 below its cell count, because the repair steps removed buffers.
+The VLIW RAM, with its two macros, needed 137 hold buffers for 104
+endpoints in clock tree synthesis and 18 for 17 endpoints in global
+routing. Its hold slack at the fast corner, +46.2 ps, is below the flow's
+repair margin of 50 ps but not negative. Its detailed routing took 4
+minutes (548 violations after the first pass, 41, 25 and none after the
+fourth).
 
 The exact match unit places its 32 bucket RAM macros in rows along the top
 and bottom edges of the die. Clock tree synthesis puts leaf buffers of the
@@ -1530,12 +1546,17 @@ fails when the check fails:
        injects, ``o_init_done``
      - 500
      - pass, ``o_init_done`` 20 cycles after reset
+   * - ``mns_stage_vliw``
+     - reduced
+     - scrub answer and its flags, ECC error flags, ``o_init_done``
+     - 2,000
+     - pass, ``o_init_done`` 96 cycles after reset
 
 The netlists are those of ``make pnr ... PNR_TARGET=synth`` (see Blocks and
-sizes), and for ``mns_cfg`` and the three stage blocks the netlist of their
+sizes), and for ``mns_cfg`` and the four stage blocks the netlist of their
 layout runs. The
 reduced-size ingress, buffer and stage netlists were run after the
-containers were cut. On copies of the egress, stage and exact match testbenches that
+containers were cut. On copies of the egress, stage, exact match and VLIW RAM testbenches that
 never assert reset, every cycle was reported unknown and the check failed,
 and on such a copy of the lookup group's testbench the first 16 cycles.
 The lookup group's testbench reports the stage's table sweeps done 20
