@@ -341,8 +341,9 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
-| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are laid out as 38 submodule blocks, some of the stage's in groups (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM meet every target. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. The stage's overlay, action RAM, stateful ALU and vector delay RAM, and every block of the buffer, parser, deparser and egress, have not been started. The logic in the module body of each unit, of the egress output stream and of the deparser's checksum unit (203 to 48,795 cells) is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. The cell RAM of the egress output stream and the buffer's cell store take RAM write data straight from their inputs, as the whole egress did when it failed hold after clock tree synthesis. The whole egress now registers `i_read_data` before those macros, so no unit input reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but it has not been laid out again |
+| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are laid out as 38 submodule blocks, some of the stage's in groups (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM meet every target. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. The stage's overlay, action RAM, stateful ALU and vector delay RAM, and every block of the buffer, parser, deparser and egress, have not been started. The logic in the module body of each unit, of the egress output stream and of the deparser's checksum unit (203 to 48,795 cells) is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. The cell RAM of the egress output stream and the buffer's cell store take RAM write data straight from their inputs, as the whole egress did when it failed hold after clock tree synthesis. The whole egress now registers `i_read_data` before those macros, so no unit input reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but it has not been laid out again |
 | fast-corner layout slacks of four blocks taken without wires | the report script read the extracted SPEF once without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_cfg`, `mns_nic_port`, `mns_switch_port` and `mns_ingress` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. Those four blocks have not been laid out or timed again (`doc/pnr.rst`, Checking a run) |
+| netlist reset check of the stage layout group cannot see a missing reset | the control outputs of the group of scrub sequencer, range check, stash and crossbar become known from the idle inputs alone, so `make netlist-reset DESIGN=mns_stage_layout_group PNR_SMALL=1 ...` also passes on a copy of its testbench that never asserts reset. For this group the check shows only that the outputs are known (`doc/pnr.rst`, Netlist out of reset) |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule, every block of these units is at most about 40,000 cells except two of the deparser: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
