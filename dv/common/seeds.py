@@ -4,6 +4,7 @@ import os
 import random
 from pathlib import Path
 
+from dv.model.mns_model.records import write_whole
 from dv.model.traffic import TENANT_IMAGE_NAME, tenant_image, tenant_set
 
 SEED_VARIABLE = "MNS_SEED"
@@ -51,9 +52,7 @@ class TrafficSeeds:
         if self.seed is None:
             return self.fixed_image
         path = self.image_dir / f"{Path(TENANT_IMAGE_NAME).stem}_seed_{self.seed}.img"
-        path.parent.mkdir(parents=True, exist_ok=True)
-        path.write_text(tenant_image(self.seed))
-        return path
+        return write_whole(path, tenant_image(self.seed))
 
     def describe(self) -> str:
         source = f"{SEED_VARIABLE}={self.seed}" if self.seed is not None else f"fixed, {SEED_VARIABLE} unset"

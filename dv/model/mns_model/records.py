@@ -1,5 +1,7 @@
 """Management records and the configuration image"""
 
+import os
+import tempfile
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -102,9 +104,16 @@ def format_image(records, title: str = "") -> str:
 
 
 def write_image(path, records, title: str = "") -> Path:
+    return write_whole(path, format_image(records, title))
+
+
+def write_whole(path, text: str) -> Path:
+    """Replace a file whole: tests run side by side and may write and read the same file name."""
     path = Path(path)
     path.parent.mkdir(parents=True, exist_ok=True)
-    path.write_text(format_image(records, title))
+    with tempfile.NamedTemporaryFile("w", dir=path.parent, prefix=path.name + ".", delete=False) as temporary:
+        temporary.write(text)
+    os.replace(temporary.name, path)
     return path
 
 
