@@ -4,7 +4,8 @@ module mns_stage_lookup_group
   import mns_pkg::*;
   import mns_stage_pkg::*;
 #(
-    parameter int STAGE_ID = 0
+    parameter int STAGE_ID = 0,
+    parameter bit EGRESS   = 1'b0
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -60,7 +61,8 @@ module mns_stage_lookup_group
   );
 
   mns_stage_cfg #(
-      .STAGE_ID(STAGE_ID)
+      .STAGE_ID(STAGE_ID),
+      .EGRESS  (EGRESS)
   ) u_cfg (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
