@@ -237,11 +237,14 @@ pnr-report:
 # Synthesized netlist of one unit from X through reset in Icarus, for
 # example make netlist-reset DESIGN=mns_egress PNR_SMALL=1. NO_RESET=1 runs
 # a copy that never asserts reset and passes only if the check then fails.
+# EGRESS=1 gives the testbench the widths of an egress-mode block.
 NETLIST ?= $(PNR_WORK)/results/$(PNR_BLOCK_DIR)/1_2_yosys.v
 NO_RESET ?= 0
+EGRESS ?= 0
 
 netlist-reset:
-	OUT_DIR=$(CURDIR)/build/netlist LAYOUT_SMALL=$(PNR_SMALL) NO_RESET=$(NO_RESET) dv/netlist/reset_x.sh $(DESIGN) $(NETLIST)
+	OUT_DIR=$(CURDIR)/build/netlist LAYOUT_SMALL=$(PNR_SMALL) NO_RESET=$(NO_RESET) EGRESS=$(EGRESS) \
+	  dv/netlist/reset_x.sh $(DESIGN) $(NETLIST)
 
 # NIC top with one unit's netlist from make synth or make unit-timing,
 # flattened to generic gates, under random traffic (outside CI). The

@@ -50,7 +50,7 @@ module mns_stage_lookup_group_reset_tb;
       .o_ternary_hit         (ternary_hit),
       .o_ternary_index       (ternary_index),
       .o_ternary_violation   (ternary_violation),
-      .i_cfg_cfg             (1061'd0),
+      .i_cfg_cfg             (1062'd0),
       .i_cfg_tables_init_done(tables_init_done),
       .o_cfg_wr_en           (wr_en),
       .o_cfg_wr_row          (wr_row),

@@ -48,6 +48,11 @@ if [[ ${LAYOUT_SMALL:-0} == 1 ]]; then
   defines+=(-DMNS_LAYOUT_SMALL)
 fi
 
+# A block of an egress stage, parser or deparser has its own widths
+if [[ ${EGRESS:-0} == 1 ]]; then
+  defines+=(-DMNS_RESET_EGRESS)
+fi
+
 # Compile the netlist with the PDK cell models and the macro models. The
 # PDK's own dff.v repeats the flops of its sequential library, so it is left
 # out, and the specify blocks are not needed for a zero-delay run.
