@@ -3,3 +3,4 @@
 
 mns_stage_layout_group.sv
 mns_stage_lookup_group.sv
+mns_stage_table_group.sv
