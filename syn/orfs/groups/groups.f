@@ -6,3 +6,4 @@ mns_stage_lookup_group.sv
 mns_stage_table_group.sv
 mns_buffer_write_group.sv
 mns_buffer_read_group.sv
+mns_parser_walk_group.sv
