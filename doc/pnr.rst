@@ -484,8 +484,8 @@ The cells of each block after the flow's synthesis step were counted with
      - 41,759, 32 macros
    * - ``mns_egress``
      - ``rtl/nic.f``
-     - refused by the flow's synthesis (see below)
-     - 52,525, 61 macros
+     - refused by the flow's synthesis on the earlier RTL (see below)
+     - 16,251, 24 macros
    * - ``mns_buffer``
      - ``rtl/nic.f``
      - 215,687, 448 macros
@@ -506,10 +506,15 @@ The cells of each block after the flow's synthesis step were counted with
 The counts above were taken on earlier RTL. On the RTL of release 1.0 the
 flow's synthesis gives 80,153 cells for the parser and 323,181 for the
 deparser (``make netlist-test UNIT=... SMALL=1``) and 80,724 for the stage
-(``make pnr ... PNR_TARGET=grt``, see Global-route figures).
+(``make pnr ... PNR_TARGET=grt``, see Global-route figures). The egress
+count is from the RTL of ``86543ed``, after the cell reader and output
+streams moved from the egress to the landing unit. Before that move the
+egress held 52,525 cells and 61 macros at the reduced sizes. The units
+above 40,000 cells were not counted again on that RTL, because such a
+synthesis needs the machine's heavy slot.
 
 The ingress comes to about 40,000 cells at the reduced sizes, 1,759 above.
-The switch port stage, the egress and the buffer stay above 40,000 cells,
+The switch port stage and the buffer stay above 40,000 cells,
 because most of their logic is on the 1,024-bit words and 2,048-bit cells,
 which the reduced sizes keep. The parser and the deparser stay above it
 for the header window (below). The table gives the submodules that carry
@@ -526,23 +531,19 @@ share of the block.
    * - submodule
      - wide path
      - cells at reduced sizes
-   * - ``mns_egress_stream``
-     - realignment shifter of the output stream, chunk, residue and beat
-       registers on 1,024-bit beats
-     - 43,094, 45 macros (of 52,525 for ``mns_egress``)
    * - ``mns_buffer_cell_store``
-     - steering of three 2,048-bit writers onto four banks, and the bank
-       read select
-     - 26,834, 32 macros (of 59,412 for ``mns_buffer``)
+     - steering of three 2,048-bit writers onto four banks, the registers
+       of every bank access, and the bank read select
+     - 33,044, 32 macros (of 59,412 for ``mns_buffer`` on the earlier RTL)
    * - ``mns_buffer_payload_writer``
      - 1,024-bit word register, byte mask and half-cell register
      - 9,985
    * - ``mns_buffer_header_writer``
      - 2,560-bit header register and byte mask
-     - 8,206
+     - 8,410
    * - ``mns_buffer_reader``
-     - 2,048-bit read data register
-     - 6,857, 8 macros
+     - 2,048-bit read data path of the two read ports
+     - 2,358, 8 macros
    * - ``mns_ingress_frame``
      - byte mask of the 1,024-bit word and the first two words of a frame,
        which form the 2,048-bit header window
@@ -645,11 +646,12 @@ full size the decode was checked equal to the one before the change with
 a Yosys SAT miter of ``mns_stage_key``, ``mns_stage_alu_array`` and
 ``mns_stage_range``, run by hand.
 
-The full-size egress stops in the flow's synthesis, because Yosys infers
-its per-queue state arrays (33 queues, rounded up to 64 rows of up to 108
+On the RTL before the landing unit, the full-size egress stopped in the
+flow's synthesis, because Yosys inferred its per-queue state arrays (33 queues, rounded up to 64 rows of up to 108
 bits) as memories of up to 6,912 bits, over the flow's
 ``SYNTH_MEMORY_MAX_BITS`` of 4,096. At the reduced sizes those arrays have
-4 rows.
+4 rows. The full-size egress of today's RTL has not been run through the
+flow.
 
 Results
 -------
@@ -773,290 +775,433 @@ global routing stage of the run above.
 Layout by submodule
 -------------------
 
-The egress, buffer, stage, parser and deparser stay above 40,000 cells at
-the reduced sizes, so they are laid out one submodule at a time. Each
-block in the table below is laid out alone, at the reduced sizes, with the
+The buffer, stage, parser and deparser stay above 40,000 cells at the
+reduced sizes, so they are laid out one block at a time, where a block is
+one submodule or a group of small submodules. The egress scheduler and
+launch (``mns_egress``) holds 16,251 cells at the reduced sizes since its
+cell reader and output streams moved to the landing unit, so it is laid
+out whole. Each block is laid out alone, at the reduced sizes, with the
 same config and SDC as a whole unit and with the parameters that its unit
-gives the instance. Give each block its own work folder, because the two
-parse steps share one module name:
+gives the instance. Give each block its own work folder:
 
 .. code-block:: sh
 
-   make pnr DESIGN=mns_stage_cfg FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=6 PNR_WORK=build/pnr/mns_stage_cfg
-   make pnr-report DESIGN=mns_stage_cfg PNR_WORK=build/pnr/mns_stage_cfg
+   make pnr DESIGN=mns_stage_table_group FLIST=syn/orfs/groups/groups.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_table_group
+   make pnr-report DESIGN=mns_stage_table_group PNR_WORK=$PWD/build/pnr/mns_stage_table_group
 
 A submodule with several equal instances (the two stateful ALUs of the
 stage, the four free lists of the buffer) is laid out once.
 
-Small blocks can also be laid out together in one run, through a group
-wrapper that only instantiates them and brings every port of each out to
-its own top-level port, with the name of the member as a prefix
-(``i_stash_key`` for ``i_key`` of the stash). Two groups hold blocks of
-the stage. ``mns_stage_layout_group`` holds the scrub sequencer, range
-check, stash and operand crossbar (7,365 cells, 1,818 port bits), and
-``mns_stage_lookup_group`` holds the key extractor, the ternary match and
-the configuration decoder (10,156 cells, 2,995 port bits). Their wrappers
-and file list are kept in ``syn/orfs/groups``, apart from ``rtl``, because
-the groups exist only for layout and are no part of either build.
-``make lint-format`` checks the wrappers, and they were linted by hand with
-Verilator ``-Wall`` and slang at both sizes. You lay the groups out with
+Small blocks are laid out together in one run, through a group wrapper
+that only instantiates them and brings every port of each out to its own
+top-level port, with the name of the member as a prefix
+(``i_stash_key`` for ``i_key`` of the stash). The wrappers and their file
+list are kept in ``syn/orfs/groups``, apart from ``rtl``, because the
+groups exist only for layout and are no part of either build. A wrapper
+takes the parameters that the unit gives its members. ``make lint-format``
+checks the wrappers, and they were linted by hand with Verilator ``-Wall``
+and slang at both sizes, and at the reduced sizes with ``EGRESS=1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - group
+     - members
+   * - ``mns_stage_layout_group``
+     - scrub sequencer, stateful range check, stash, operand crossbar
+   * - ``mns_stage_lookup_group``
+     - key extractor, ternary match, configuration decoder
+   * - ``mns_stage_table_group``
+     - key extractor, key mask and segment overlays, action RAM, one
+       stateful ALU, vector delay RAM
+   * - ``mns_buffer_write_group``
+     - payload writer, header writer, bank arbiter, one bank free list
+   * - ``mns_buffer_read_group``
+     - cell reader, release path, admission
+   * - ``mns_parser_walk_group``
+     - program RAMs and both parse steps of the reduced sizes
+
+The egress pipeline instantiates the parser, four stages and the deparser
+a second time with ``EGRESS=1``. At the reduced sizes its stage tables have
+the same depths as those of the ingress stages, but ``EGRESS`` changes the
+configuration decoder, scrub sequencer and overlays, the 13-bit egress
+stateful address changes the range check and the stateful ALU, and
+``EGRESS`` changes the program RAMs and the module bodies of the parser
+and the deparser. Each block that holds one of these is laid out a second
+time in egress mode. Every other block is the same module with the same
+parameters in both pipelines, so one layout stands for both. ``EGRESS``
+also keeps actions from writing M3 and M4 in the ALU array, but the
+reduced sizes hold no M3 or M4, so the ALU array synthesizes to the same
+8,764 cells in both modes.
+
+Plan
+~~~~
+
+The table gives every block of the NIC build at the reduced sizes. The
+cells, macros and port bits come from the flow's synthesis on the RTL of
+``86543ed`` (``make pnr ... PNR_TARGET=synth PNR_CORES=2`` with the block's
+``DESIGN``, ``FLIST`` and ``PARAMS``, one block at a time, each in its own
+work folder), except where the row says otherwise. Every block took at
+most 3 minutes and 0.4 GB of memory, on a machine shared with a full-size
+synthesis and other builds at a load of about 5 to 20. A submodule counted
+alone keeps logic that the synthesis of its unit removes through the
+ports, so the counts of a unit add up to more than the count of the whole
+unit in Blocks and sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 8 10 10 30
+
+   * - block
+     - cells
+     - macros
+     - port bits
+     - ``CORE_UTILIZATION``
+     - state
+   * - ``mns_egress``, whole
+     - 16,251
+     - 24
+     - 5,672
+     - 35
+     - not started. The egress of Results and Global-route figures held the
+       cell reader and output streams
+   * - ``mns_landing``
+     -
+     -
+     -
+     -
+     - planned with the landing unit
+   * - ``mns_stage_layout_group``
+     - 7,281
+     -
+     - 1,819
+     - 40
+     - routed at 7,365 cells, every target met. Its RTL has changed since
+   * - ``mns_stage_lookup_group``
+     - 10,153
+     -
+     - 2,996
+     - 25
+     - routed at 10,156 cells, every target met. Its RTL has changed since
+   * - ``mns_stage_table_group``
+     - 28,481
+     - 47
+     - 1,959
+     - 40
+     - not started
+   * - ``mns_stage_exact``
+     - 21,961
+     - 32
+     - 775
+     - 40
+     - stopped before detailed routing, a listed miss (Results by submodule)
+   * - ``mns_stage_alu_array``
+     - 8,764
+     -
+     - 740
+     - 40
+     - routed at 8,612 cells, every target met. The ALU array has changed
+       since
+   * - ``mns_stage_vliw``
+     - 1,836
+     - 2
+     - 265
+     - 40
+     - routed, every target met
+   * - body of ``mns_stage`` (``STAGE_ID=0``)
+     - 3,153
+     -
+     - 1,916
+     -
+     - needs abstract views (below)
+   * - ``mns_stage_layout_group``, egress (``STAGE_ID=0 EGRESS=1 STATEFUL_INDEX_W=13``)
+     - 7,341
+     -
+     - 1,815
+     - 40
+     - not started
+   * - ``mns_stage_lookup_group``, egress (``STAGE_ID=0 EGRESS=1``)
+     - 10,160
+     -
+     - 2,996
+     - 25
+     - not started
+   * - ``mns_stage_table_group``, egress (``EGRESS=1 SEGMENT_ROW_W=83 STATEFUL_INDEX_W=13``)
+     - 28,051
+     - 46
+     - 1,915
+     - 40
+     - not started
+   * - body of ``mns_stage``, egress (``STAGE_ID=0 EGRESS=1 EXACT_BUCKETS=256 STASH_ENTRIES=2 TERNARY_ENTRIES=4 STATEFUL_DEPTH=1024``)
+     - 3,142
+     -
+     - 1,916
+     -
+     - needs abstract views
+   * - ``mns_buffer_cell_store``
+     - 33,044
+     - 32
+     - 8,255
+     - 40
+     - not started
+   * - ``mns_buffer_write_group``
+     - 19,222
+     - 2
+     - 10,295
+     - 4
+     - not started
+   * - ``mns_buffer_read_group``
+     - 9,834
+     - 16
+     - 5,563
+     - 20
+     - not started
+   * - body of ``mns_buffer``
+     - 222
+     -
+     - 7,186
+     -
+     - needs abstract views
+   * - ``mns_parser_walk_group``
+     - 22,326
+     - 12
+     - 9,474
+     - 6
+     - not started
+   * - ``mns_parser_extract``
+     - 38,164
+     -
+     - 2,251
+     - 40
+     - not started
+   * - body of ``mns_parser``
+     - 25,950
+     -
+     - 6,006
+     -
+     - needs abstract views
+   * - ``mns_parser_walk_group``, egress (``EGRESS=1``)
+     - 21,485
+     - 12
+     - 9,474
+     - 5
+     - not started
+   * - body of ``mns_parser``, egress (``EGRESS=1``)
+     - 25,950
+     -
+     - 6,006
+     -
+     - needs abstract views
+   * - ``mns_deparser_program``
+     - 30,197
+     -
+     - 1,823
+     - 40
+     - not started
+   * - ``mns_deparser_writeback``
+     - 24,035
+     -
+     - 6,293
+     - 10
+     - not started
+   * - ``mns_deparser_template``
+     - 17,775
+     -
+     - 1,201
+     - 40
+     - not started
+   * - ``mns_deparser_prefix`` (``IN_W=16``)
+     - 35,340
+     -
+     - 5,145
+     - 25
+     - not started
+   * - ``mns_deparser_prefix`` (``IN_W=17``)
+     - 37,308
+     -
+     - 5,273
+     - 25
+     - not started
+   * - body of ``mns_deparser_checksum``
+     - 48,795 on the RTL of ``1e16ae9``
+     -
+     -
+     -
+     - above 40,000 cells, needs abstract views
+   * - ``mns_deparser_editor``
+     - 129,781 on the RTL of ``1e16ae9``
+     -
+     -
+     -
+     - above 40,000 cells, cannot be split without an RTL change
+   * - body of ``mns_deparser`` (``N_OUTPUTS=1``)
+     - 4,331
+     -
+     - 6,479
+     -
+     - needs abstract views
+   * - ``mns_deparser_program``, egress (``EGRESS=1``)
+     - 30,017
+     -
+     - 1,823
+     - 40
+     - not started
+   * - body of ``mns_deparser``, egress (``N_OUTPUTS=1 EGRESS=1``)
+     - 4,331
+     -
+     - 6,479
+     -
+     - needs abstract views
+
+The blocks are laid out with these commands, one at a time, and each is
+read with ``make pnr-report`` with the same ``DESIGN`` and ``PNR_WORK``.
+The routed stage blocks whose RTL has changed are laid out again:
 
 .. code-block:: sh
 
-   make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=build/pnr/mns_stage_layout_group
-   make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=build/pnr/mns_stage_lookup_group
+   make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=35 PNR_WORK=$PWD/build/pnr/mns_egress
+   make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group
+   make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group
+   make pnr DESIGN=mns_stage_table_group FLIST=syn/orfs/groups/groups.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_table_group
+   make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact
+   make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array
+   make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0 EGRESS=1 STATEFUL_INDEX_W=13" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group_egress
+   make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0 EGRESS=1" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group_egress
+   make pnr DESIGN=mns_stage_table_group FLIST=syn/orfs/groups/groups.f PARAMS="EGRESS=1 SEGMENT_ROW_W=83 STATEFUL_INDEX_W=13" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_table_group_egress
+   make pnr DESIGN=mns_buffer_cell_store FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_buffer_cell_store
+   make pnr DESIGN=mns_buffer_write_group FLIST=syn/orfs/groups/groups.f PARAMS= PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=4 PNR_WORK=$PWD/build/pnr/mns_buffer_write_group
+   make pnr DESIGN=mns_buffer_read_group FLIST=syn/orfs/groups/groups.f PARAMS= PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=20 PNR_WORK=$PWD/build/pnr/mns_buffer_read_group
+   make pnr DESIGN=mns_parser_walk_group FLIST=syn/orfs/groups/groups.f PARAMS= PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=6 PNR_WORK=$PWD/build/pnr/mns_parser_walk_group
+   make pnr DESIGN=mns_parser_extract FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_parser_extract
+   make pnr DESIGN=mns_parser_walk_group FLIST=syn/orfs/groups/groups.f PARAMS="EGRESS=1" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=5 PNR_WORK=$PWD/build/pnr/mns_parser_walk_group_egress
+   make pnr DESIGN=mns_deparser_program FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_deparser_program
+   make pnr DESIGN=mns_deparser_writeback FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=10 PNR_WORK=$PWD/build/pnr/mns_deparser_writeback
+   make pnr DESIGN=mns_deparser_template FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_deparser_template
+   make pnr DESIGN=mns_deparser_prefix FLIST=rtl/nic.f PARAMS="IN_W=16" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_deparser_prefix16
+   make pnr DESIGN=mns_deparser_prefix FLIST=rtl/nic.f PARAMS="IN_W=17" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_deparser_prefix17
+   make pnr DESIGN=mns_deparser_program FLIST=rtl/nic.f PARAMS="EGRESS=1" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_deparser_program_egress
 
-Three submodules are above 40,000 cells alone. The output stream of the
-egress (43,071 cells) and the checksum unit of the deparser (132,176) are
-split one level further, into their own RAM, FIFOs and prefix units. The
-editor of the deparser (129,781) holds its pop and push shifters in its own
-module body, with no submodule, so it cannot be split without an RTL
-change, and it is not laid out.
+The VLIW RAM, whose count has not changed, has its command under Results
+by submodule. The exact match unit is listed with the config's hold
+margin, which stopped its first run in clock tree synthesis (Results by
+submodule), because the plan does not relax a target.
 
-The logic in the module body of each unit, and of the output stream and
-the checksum unit, belongs to no submodule. It is to be laid out as that
-module's own top, with every submodule a blackbox read from the abstract view
-(LEF and a timing model at each corner) that the flow writes of a finished
-block (the flow's ``generate_abstract`` target). A group wrapper cannot
-hold this logic, because a wrapper only instantiates and connects, and its
-paths end on the pins of the submodules, so they can only be timed against
-their abstracts. This is not set up. The config reads no abstracts yet, and
-the top of a unit can be laid out only after all of its submodules are.
-The body counts below come from the flow's synthesis with the submodules
-as blackboxes, for example:
+``CORE_UTILIZATION`` is 40 (the config's value) where the cells fill enough
+die for the pins, and lower where the port bits need more die edge than
+the cells give. The NIC port stage needed about 211 um of die edge for
+2,198 pins, about 0.096 um a pin. A block whose cells cover an area A at
+utilization U gets a square core of about 4 * sqrt(A / U) of edge, so the
+largest utilization that leaves room for its pins is A / (0.024 * pins)\
+:sup:`2`, with A the cell area of the flow's synthesis. The table's values
+are about three quarters of that bound, rounded down to a multiple of 5,
+or to a whole percent below 10, and 40 at most. For example the buffer
+write group has 10,295 port bits and 3,736 um\ :sup:`2` of cells, so its
+pins need about 990 um of edge and its bound is 6.1%, and at 4% its core
+has about 1,220 um. The two routed stage groups keep the values that they
+were routed with, 40 for the layout group (bound 51%) and 25 for the lookup
+group (bound 33%). These values are computed from
+the cell area, not measured, and the die grows with the buffers that the
+flow adds.
+
+The detailed routing of the blocks laid out so far took about 0.5 GB for
+every 1,000 cells (3.6 GB for the ALU array, 13.0 GB for the exact match
+unit when the kernel stopped it at 90% of the first pass, 15.5 GB for the
+configuration controller and 23.4 GB for the ingress at 41,833 cells).
+By that rate the cell store, the prefix units, the parser's extractor and
+the deparser program RAM (30,197 to 38,164 cells) need about 15 to 19 GB,
+so each of them must run alone on a build machine with nothing else large
+beside it. These figures are computed from the earlier runs, not measured.
+
+Inputs at macro pins
+~~~~~~~~~~~~~~~~~~~~
+
+A submodule's inputs come from flops of its unit, so the rule of Ports and
+macros holds in the unit, but a block laid out alone is timed with the
+SDC's 300 ps minimum input delay at every input. An input that reaches a
+macro pin without a flop must then meet hold against the late macro clock
+after clock tree synthesis, which the hold repair of the flow can fix on a
+few paths (137 hold buffers for the 104 endpoints of the VLIW RAM) but
+not on thousands (2,912 write data pins of the whole egress of the earlier
+RTL). ``syn/macro_inputs.tcl`` was run by hand on each block with macros
+at the reduced sizes (``TOP``, ``FLIST``, ``PARAMS`` and
+``DEFINES=-DMNS_LAYOUT_SMALL`` set as in ``syn/macro_inputs.sh``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - block
+     - inputs that reach macro pins without a flop
+   * - ``mns_egress``, ``mns_buffer_cell_store``
+     - none. The cell store registers every access before its bank RAMs
+   * - ``mns_stage_overlay``
+     - ``i_ahead`` to the read enable and address, and the write inputs to
+       the write pins, of all three overlays
+   * - ``mns_stage_action``, ``mns_stage_vliw``
+     - the read and write inputs to every pin of the RAM
+   * - ``mns_stage_stateful``
+     - ``i_read_en`` and ``i_read_addr`` to the read enable and address
+   * - ``mns_stage_exact``
+     - the key, live, base and count to the read pins and the write inputs
+       to the write pins of both ways
+   * - ``mns_buffer_reader``, ``mns_buffer_release``
+     - the link write (``i_link_valid``, ``i_link_addr``, ``i_link_data``)
+       to the write pins of the link RAM
+   * - ``mns_buffer_free_list``
+     - the sweep, take and put inputs to the write pins and read enable of
+       the ring
+   * - ``mns_parser_program``
+     - ``i_read`` to the read enable and address of every program RAM
+   * - ``mns_deparser_program``
+     - none, its RAM is built from flops at the reduced sizes
+
+None of these is a wide write data path fed from a 2,048-bit port, as the
+whole egress was, and the widest (action write data, 141 bits over 27
+tiles) is narrower than the VLIW RAM's was when its hold repair succeeded
+at 2 tiles. Whether the hold repair closes each of them is known only
+after its layout.
+
+Bodies and oversized blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The logic in the module body of each unit, and of the deparser's checksum
+unit, belongs to no submodule. It is to be laid out as that module's own
+top, with every submodule a blackbox read from the abstract view (LEF and
+a timing model at each corner) that the flow writes of a finished block
+(the flow's ``generate_abstract`` target). A group wrapper cannot hold this
+logic, because a wrapper only instantiates and connects, and its paths end
+on the pins of the submodules, so they can only be timed against their
+abstracts. This is not set up. The config reads no abstracts yet, and the
+top of a unit can be laid out only after all of its submodules are. The
+body counts come from the flow's synthesis with the submodules as
+blackboxes, for example:
 
 .. code-block:: sh
 
    make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS="N_PORTS=1" PNR_SMALL=1 PNR_TARGET=synth \
      SYNTH_BLACKBOXES="mns_buffer_free_list mns_buffer_bank_arbiter mns_buffer_cell_store mns_buffer_payload_writer mns_buffer_header_writer mns_buffer_reader mns_buffer_release mns_buffer_admission"
 
-Synthesis writes its statistics (``synth_stat.txt``), and the flow then
-stops in the next step, because the blackboxes have no LEF view. The
-blackbox instances are not counted.
+Synthesis writes its statistics (``synth_stat.txt``), and the blackbox
+instances are not counted. The flow then stops with an error when OpenROAD
+reads the netlist with its blackbox instances (``STA-0171``). The stage body was counted with every
+submodule and the delay RAM (``mns_ram_1r1w``) as blackboxes, the parser
+body with its program, steps and extractor, and the deparser body with its
+program, write-back, checksum, template and editor.
 
-Every other count was taken with
-``make pnr DESIGN=<block> FLIST=rtl/nic.f PARAMS=... PNR_SMALL=1 PNR_TARGET=synth PNR_CORES=2``,
-two at a time, each in its own work folder, on a machine at a load of 10
-to 35. Most blocks took under 3.5 minutes, the parser's extractor 6, the
-prefix units 5, the editor 11 and the checksum unit 25, with at most
-1.1 GB of memory. A submodule counted alone keeps logic that the
-synthesis of its unit removes through the ports, so the counts of a unit
-add up to more than the count of the whole unit in Blocks and sizes.
+Two blocks of the deparser stay above 40,000 cells. The editor holds its
+pop and push shifters in its own module body, with no submodule, so it
+cannot be split without an RTL change. The body of the checksum unit,
+outside its two prefix units, holds 48,795 cells. Neither was counted
+again, because a synthesis above 40,000 cells needs the machine's heavy
+slot, and their counts are from the RTL of ``1e16ae9``. The parser's header
+cache is instantiated in ``mns_core``, not in the parser, so it is not
+planned.
 
-Some small blocks have many port bits for their area. The stage's
-configuration decoder (``mns_stage_cfg``) has 1,551 port bits and 222
-um\ :sup:`2` of cells, which at 40% utilization gives a die of about 24 um
-a side. The NIC port stage needed about 211 um of die edge for 2,198 pins,
-so by the same density this block would need about 150 um against the
-94 um it gets. It is therefore laid out in the lookup group, and that group
-at ``CORE_UTILIZATION=25``, which gives its 2,995 pins a die edge of about
-330 um where about 290 um are needed. These edge lengths are computed from
-the cell area, not measured.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 30 18 18
-
-   * - block (instance)
-     - ``PARAMS``
-     - cells at reduced sizes
-     - macros
-   * - ``mns_stage_exact`` (``u_exact``)
-     -
-     - 23,057
-     - 32
-   * - ``mns_stage_ternary`` (``u_ternary``)
-     -
-     - 7,446
-     -
-   * - ``mns_stage_overlay`` (``u_overlay``)
-     -
-     - 6,919
-     - 12
-   * - ``mns_stage_action`` (``u_action``)
-     -
-     - 4,458
-     - 27
-   * - ``mns_stage_stateful`` (``u_stateful``, two)
-     -
-     - 3,549
-     - 8
-   * - ``mns_stage_alu_array`` (``u_alu_array``)
-     -
-     - 8,612
-     -
-   * - ``mns_stage_crossbar`` (``u_crossbar``)
-     -
-     - 3,900
-     -
-   * - ``mns_stage_stash`` (``u_stash``)
-     -
-     - 2,320
-     -
-   * - ``mns_stage_vliw`` (``u_vliw``)
-     -
-     - 1,844
-     - 2
-   * - ``mns_stage_key`` (``u_key``)
-     -
-     - 1,618
-     -
-   * - ``mns_stage_cfg`` (``u_cfg``)
-     - ``STAGE_ID=0``
-     - 1,035
-     -
-   * - ``mns_stage_range`` (``u_range``)
-     -
-     - 727
-     -
-   * - ``mns_stage_scrub`` (``u_scrub``)
-     - ``STAGE_ID=0``
-     - 362
-     -
-   * - ``mns_ram_1r1w`` (vector delay ``u_delay`` of the stage)
-     - ``DEPTH=8 WIDTH=292``
-     - 12,305
-     -
-   * - body of ``mns_stage``
-     - ``STAGE_ID=0``
-     - 2,734
-     -
-   * - ``mns_parser_program`` (``u_program``)
-     -
-     - 7,616
-     - 12
-   * - ``mns_parser_step`` (``g_step[0].u_step``)
-     - ``STEP=0``
-     - 8,002
-     -
-   * - ``mns_parser_step`` (``g_step[1].u_step``)
-     - ``STEP=1``
-     - 6,902
-     -
-   * - ``mns_parser_extract`` (``u_extract``)
-     -
-     - 38,164
-     -
-   * - body of ``mns_parser``
-     -
-     - 25,170
-     -
-   * - ``mns_deparser_program`` (``u_program``)
-     -
-     - 29,982
-     -
-   * - ``mns_deparser_writeback`` (``u_writeback``)
-     -
-     - 24,067
-     -
-   * - ``mns_deparser_template`` (``u_template``)
-     -
-     - 17,775
-     -
-   * - ``mns_deparser_prefix`` (``u_checksum.u_sum_prefix``)
-     - ``IN_W=16``
-     - 35,340
-     -
-   * - ``mns_deparser_prefix`` (``u_checksum.u_delta_prefix``)
-     - ``IN_W=17``
-     - 37,308
-     -
-   * - body of ``mns_deparser_checksum``
-     -
-     - 48,795
-     -
-   * - ``mns_deparser_editor`` (``u_editor``), not split
-     -
-     - 129,781
-     -
-   * - body of ``mns_deparser``
-     - ``N_OUTPUTS=1``
-     - 4,143
-     -
-   * - ``mns_egress_credits`` (``u_credits``)
-     -
-     - 1,173
-     -
-   * - ``mns_egress_dwrr`` (``u_dwrr``)
-     -
-     - 1,900
-     -
-   * - ``mns_egress_queues`` (``u_queues``)
-     -
-     - 4,207
-     - 8
-   * - ``mns_egress_reader`` (``u_reader``)
-     - ``N_OUTPUTS=1 RETURN_DEPTH=8``
-     - 4,695
-     - 8
-   * - ``mns_ram_1r1w`` (cell RAM ``u_stream.u_cells``)
-     - ``DEPTH=8 WIDTH=2048``
-     - 47
-     - 45
-   * - ``mns_fifo`` (beat FIFO ``u_stream.u_beats``)
-     - ``WIDTH=1039 DEPTH=2``
-     - 9,057
-     -
-   * - ``mns_fifo`` (tag FIFO ``u_stream.u_tags``)
-     - ``WIDTH=16 DEPTH=8``
-     - 758
-     -
-   * - body of ``mns_egress_stream``
-     - ``OUT_BYTES=128 RETURN_DEPTH=8``
-     - 10,492
-     -
-   * - body of ``mns_egress``, with its issue FIFO
-     - ``N_OUTPUTS=1 OUT_BYTES=128``
-     - 821
-     -
-   * - ``mns_buffer_cell_store`` (``u_cell_store``)
-     -
-     - 26,834
-     - 32
-   * - ``mns_buffer_payload_writer`` (``u_payload_writer``)
-     - ``N_PORTS=1``
-     - 9,985
-     -
-   * - ``mns_buffer_header_writer`` (``u_header_writer``)
-     -
-     - 8,206
-     -
-   * - ``mns_buffer_reader`` (``u_reader``)
-     -
-     - 6,857
-     - 8
-   * - ``mns_buffer_release`` (``u_release``)
-     -
-     - 3,831
-     - 8
-   * - ``mns_buffer_admission`` (``u_admission``)
-     - ``N_PORTS=1``
-     - 3,499
-     -
-   * - ``mns_buffer_free_list`` (``g_free_list[*].u_free_list``, four)
-     -
-     - 467
-     - 2
-   * - ``mns_buffer_bank_arbiter`` (``u_bank_arbiter``)
-     -
-     - 337
-     -
-   * - body of ``mns_buffer``
-     - ``N_PORTS=1``
-     - 203
-     -
-
-The parser's header cache is instantiated in ``mns_core``, not in the
-parser, so it is not in this table. The body of the egress output stream
-holds the realignment of the output beats. Counted with only its cell RAM
-as a blackbox, the stream holds 43,867 cells, 23,560 more than its body and
-its two FIFOs counted apart. That difference has not been traced.
-
-The blocks are laid out one at a time, in the order of the table, with
-the stage first. The cell RAM of the egress output stream and the
-buffer's cell store come last, because their RAM macros take write data
-straight from the block's inputs, which gave the whole egress its hold
-failure (see Global-route figures).
+The blocks are laid out one at a time, the egress first, then the stage
+blocks, the buffer, the parser and the deparser. A block that has no
+reset testbench under ``dv/netlist`` has no reset or no control output
+(see Netlist out of reset).
 
 Results by submodule
 ~~~~~~~~~~~~~~~~~~~~
@@ -1316,7 +1461,9 @@ unrepaired input paths, -279.2 ps at the slow corner and -180.1 ps at the
 fast corner. The input delay of the SDC stands for a neighbouring flop
 clocked with no insertion delay, which these paths cannot meet in this
 block. The egress has since registered ``i_read_data`` before the cell
-macros (see Ports and macros), and it has not been laid out again.
+macros (see Ports and macros), and later its cell reader and output
+streams, with those macros, moved to the landing unit. The egress of
+today's RTL has not been laid out.
 
 Global routing of the egress ran for 91 minutes, of which 959 s went to
 pin access. After its 30 extra iterations the router still had an
@@ -1464,17 +1611,127 @@ the per-cycle check and the report are shared in
 one body in ``dv/netlist/port_reset_tb.vh``. The check requires the
 control outputs to be unknown before the first clock edge, holds reset for
 4 cycles with every input idle, and then checks in every cycle that no
-control output is unknown. It also checks what an idle block must show at the end: no valid
-output, ``o_init_done`` set where the block sweeps its tables, and for the
-buffer every cell free. ``dv/netlist/reset_x.sh`` compiles and runs it and
-fails when the check fails:
+control output is unknown. It also checks what an idle block must show at
+the end: no valid output, ``o_init_done`` set where the block sweeps its
+tables, and for the buffer every cell free. ``dv/netlist/reset_x.sh``
+compiles and runs it and fails when the check fails:
 
 .. code-block:: sh
 
-   make netlist-reset DESIGN=mns_egress PNR_WORK=build/pnr PNR_SMALL=1
+   make netlist-reset DESIGN=mns_egress PNR_WORK=$PWD/build/pnr/mns_egress PNR_SMALL=1
 
-``PNR_SMALL=1`` selects the port widths of a netlist at reduced sizes, and
-``NETLIST`` names a netlist outside the work folder.
+``PNR_SMALL=1`` selects the port widths of a netlist at reduced sizes,
+``EGRESS=1`` those of an egress-mode block, and ``NETLIST`` names a netlist
+outside the work folder.
+
+A flop that idle inputs reload in every cycle becomes known without any
+reset, so a block made only of such flops passes the check even if its
+reset is missing. ``NO_RESET=1`` runs a copy of the testbench whose reset
+is never asserted (a copy of ``reset_check.vh`` in
+``build/netlist/no_reset``) and passes only if the check then fails, which
+shows that the check can see the block's reset:
+
+.. code-block:: sh
+
+   make netlist-reset DESIGN=mns_egress PNR_WORK=$PWD/build/pnr/mns_egress PNR_SMALL=1 NO_RESET=1
+
+The stage layout group's testbench therefore looks up its empty stash in
+every cycle, because the stash's entry valid bits are the only state of
+that group that idle inputs do not reload. A lookup must miss.
+
+The blocks of the plan in Layout by submodule were checked on the netlists
+of their flow synthesis (``PNR_TARGET=synth``) on the RTL of ``86543ed``,
+with and without ``NO_RESET=1``. A layout run writes the same netlist
+(``1_2_yosys.v``), so the check runs unchanged on a laid-out block. In the
+table, a member whose control outputs stay known in the copy without reset
+is named, because the check cannot see its reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 10 38
+
+   * - block
+     - control outputs checked
+     - cycles
+     - result, and the copy without reset
+   * - ``mns_egress``
+     - buffer read valid, credit ready, maintenance ready, launch valids of
+       the ahead record and the sideband, ``o_init_done``
+     - 500
+     - pass. Fails without reset through the read valid and the launch
+       valids
+   * - ``mns_stage_layout_group``, also egress
+     - scrub enables and answer valid, range violations, stash hit and
+       violation
+     - 2,000
+     - pass. Fails without reset through the stash. The scrub sequencer's
+       answer register is reloaded from its inputs, so its reset is not
+       seen
+   * - ``mns_stage_lookup_group``, also egress
+     - predicate, ternary hit and violation, table write enables and error
+       injects, ``o_init_done``
+     - 500
+     - pass, ``o_init_done`` 20 cycles after reset. Fails without reset in
+       the first 16 cycles, through ``o_init_done``
+   * - ``mns_stage_table_group``, also egress
+     - scrub answers and their flags of the overlays and the action RAM,
+       their ECC event flags, the stateful error flags, the three
+       ``o_init_done``
+     - 2,000
+     - pass, every table swept 128 cycles after reset. Fails without
+       reset. The overlay and action ECC event flags stay known
+   * - ``mns_stage_exact``
+     - scrub answer and its flags, violation, hit, ECC error flags,
+       ``o_init_done``
+     - 3,000
+     - pass, ``o_init_done`` 256 cycles after reset. Fails without reset
+   * - ``mns_stage_vliw``
+     - scrub answer and its flags, ECC error flags, ``o_init_done``
+     - 2,000
+     - pass, ``o_init_done`` 96 cycles after reset. Fails without reset
+   * - ``mns_buffer_write_group``
+     - cell requests, link, return and chain valids of both writers, the
+       enqueue valid, the bank choice, the free list's count and ready
+       flag
+     - 1,000
+     - pass, all 256 rows of the bank free. Fails without reset through
+       the bank arbiter and the free list. Every output of the payload
+       and header writers stays known, so their reset is not seen
+   * - ``mns_buffer_read_group``
+     - read ready and data valids, store read, release and free valids,
+       the release queue's full flag, the admission result, the free,
+       reserved and held cell counts, the module usage
+     - 1,000
+     - pass, all 1,024 cells free. Fails without reset through the release
+       path and the admission. Every output of the cell reader stays
+       known, so its reset is not seen
+   * - ``mns_parser_walk_group``, also egress
+     - scrub answer and its flags, the double-error drop, the ECC event
+       flags, ``o_init_done``, the walk state and extracted containers of
+       both steps
+     - 1,000
+     - pass, ``o_init_done`` 6 cycles after reset. Fails without reset
+       through the program RAMs. Every output of the two parse steps stays
+       known, so their reset is not seen
+   * - ``mns_deparser_program``
+     - scrub answer and its flags, the double-error drop, the ECC event
+       flags, ``o_init_done``
+     - 1,000
+     - pass, ``o_init_done`` 6 cycles after reset. Fails without reset
+
+Several blocks of the plan have no testbench. The stage ALU array, the
+parser's extractor and the deparser's write-back, template, prefix units,
+checksum unit and editor have no reset input, and the buffer's cell store
+has a reset but no control output, only its read data, and its reset flops
+are reloaded from its inputs in every cycle. The check has nothing to
+observe in them, so it was not written for them. The module bodies are not
+laid out yet and have no testbench.
+
+Earlier runs of the check, on netlists of earlier RTL, are listed below.
+The whole-unit testbenches of the stage and the buffer have not been
+updated for today's ports (the buffer's second read port, its bridged word
+and module usage, and the wider sideband), because those units are laid
+out by block.
 
 .. list-table::
    :header-rows: 1
@@ -1516,7 +1773,7 @@ fails when the check fails:
      - 3,000
      - pass at both sizes, ``o_init_done`` 2,051 cycles after reset with
        8,192 cells free, and 259 cycles with 1,024 cells free
-   * - ``mns_egress``
+   * - ``mns_egress``, with the cell reader and output streams
      - reduced
      - buffer read valid, stream valid, credit ready, transmit event valid,
        ``o_init_done``
@@ -1552,22 +1809,14 @@ fails when the check fails:
      - 2,000
      - pass, ``o_init_done`` 96 cycles after reset
 
-The netlists are those of ``make pnr ... PNR_TARGET=synth`` (see Blocks and
-sizes), and for ``mns_cfg`` and the four stage blocks the netlist of their
-layout runs. The
-reduced-size ingress, buffer and stage netlists were run after the
-containers were cut. On copies of the egress, stage, exact match and VLIW RAM testbenches that
-never assert reset, every cycle was reported unknown and the check failed,
-and on such a copy of the lookup group's testbench the first 16 cycles.
-The lookup group's testbench reports the stage's table sweeps done 20
-cycles after reset, so that the decoder's ``o_init_done`` must come from
-its own reset. The stage layout group passes the check even on a copy
-that never asserts reset, because its control outputs become known from
-the idle inputs alone. For that group the check shows only that the
-outputs are known. The ALU array has no reset input and no testbench, so
-the check was not run on its netlist. The unit netlists of ``make synth`` run in the NIC
-top's random traffic test with ``make netlist-test`` (:doc:`verification`,
-Synthesized netlists).
+The earlier netlists are those of ``make pnr ... PNR_TARGET=synth`` (see
+Blocks and sizes), and for ``mns_cfg`` and the four stage blocks the
+netlists of their layout runs. The reduced-size ingress, buffer and stage
+netlists were run after the containers were cut. The lookup group's
+testbench reports the stage's table sweeps done 20 cycles after reset, so
+that the decoder's ``o_init_done`` must come from its own reset. The unit
+netlists of ``make synth`` run in the NIC top's random traffic test with
+``make netlist-test`` (:doc:`verification`, Synthesized netlists).
 
 Unit synthesis
 --------------

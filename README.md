@@ -283,19 +283,27 @@ header window, the 231-bit match key), the pipeline depth and the RAM macro
 mapping stay as in the full build. `make pnr-report DESIGN=...` prints the
 figures of a finished block, with setup slack at the slow corner (WC) and
 hold slack at the fast corner (BC) after detailed routing with extracted
-parasitics. `doc/pnr.rst` has the details. The egress, buffer, stage, parser
-and deparser stay above 40,000 cells even at the reduced sizes, so they are
+parasitics. `doc/pnr.rst` has the details. The buffer, stage, parser and
+deparser stay above 40,000 cells even at the reduced sizes, so they are
 laid out one submodule, or one group of small submodules, at a time, with
-the parameters that the unit gives each instance. The plan, with the cells
-of every block, is in `doc/pnr.rst` (Layout by submodule). The rows of the
-whole egress, buffer, parser, stage and deparser below are from the earlier
-runs that stopped at global routing or before it. The blocks of a unit
-follow its row. They were laid out on the RTL of `1e16ae9` at 4 threads,
-and a block that stopped is given at its last finished step. Only blocks of
-the stage have been started. The fast-corner slacks of the configuration
-controller, the two port stages and the ingress were timed before the
-report script read the extracted wires at the fast corner, so they were
-taken without wires there (`doc/pnr.rst`, Checking a run).
+the parameters that the unit gives each instance. The egress scheduler and
+launch now holds 16,251 cells at the reduced sizes, because its cell reader
+and output streams moved to the landing unit, so it is laid out whole. The
+plan gives every block of the NIC build, egress-mode blocks of the egress
+pipeline included, with its cells on today's RTL, its port bits, the core
+utilization its pins need and the command that lays it out
+(`doc/pnr.rst`, Layout by submodule). The rows of the whole egress,
+buffer, parser, stage and deparser below are from the earlier runs that
+stopped at global routing or before it, and the egress row is of the
+egress that still held the cell reader and output streams. The blocks of a
+unit follow its row. They were laid out on the RTL of `1e16ae9` at 4
+threads, and a block that stopped is given at its last finished step. Only
+blocks of the stage have been started, and the layout group, lookup group
+and ALU array have changed since their layout. The fast-corner slacks of
+the configuration controller, the two port stages and the ingress were
+timed before the report script read the extracted wires at the fast
+corner, so they were taken without wires there (`doc/pnr.rst`, Checking a
+run).
 
 | block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -303,7 +311,7 @@ taken without wires there (`doc/pnr.rst`, Checking a run).
 | `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | +50.9 ps | not recorded | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
 | `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +49.8 ps | 3,821 s at 6 threads, 16.0 GB | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
 | `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +31.5 ps | 6,680 s at 6 threads, 23.4 GB | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
-| `mns_egress` | reduced, `HOLD_SLACK_MARGIN=-1000` | 52,525 (61 macros) | 15,979, 41% after clock tree synthesis | not routed: global routing ended after 91 minutes with overflow 1,317 | | +419.4 ps after clock tree synthesis, placement parasitics (best figure, not a global-route figure) | -180.1 ps, hold not repaired | 130 minutes to the end of global routing, 1.8 GB | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000` |
+| `mns_egress`, with the cell reader and output streams | reduced, `HOLD_SLACK_MARGIN=-1000` | 52,525 (61 macros) | 15,979, 41% after clock tree synthesis | not routed: global routing ended after 91 minutes with overflow 1,317 | | +419.4 ps after clock tree synthesis, placement parasitics (best figure, not a global-route figure) | -180.1 ps, hold not repaired | 130 minutes to the end of global routing, 1.8 GB | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000` |
 | `mns_buffer` | reduced | 59,412 (56 macros) | 104,590, 40% at the floorplan | not routed, stopped in global placement | | +527.8 ps at the floorplan, ideal clock (best figure) | +1.9 ps at the floorplan | 19 minutes, 0.8 GB | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement | | +579.1 ps at the floorplan, ideal clock (best figure) | +23.6 ps at the floorplan | 7 minutes, 0.7 GB | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
@@ -330,24 +338,40 @@ and the fast corner for hold. The other corner of each is in
 
 Cells are counted after the flow's synthesis (`make pnr ... PNR_TARGET=synth`,
 with `PNR_SMALL=1` for the reduced sizes). The synthesized netlist of every
-unit in the table below leaves reset with every control output known when
+block in the table below leaves reset with every control output known when
 started from X in Icarus (`make netlist-reset DESIGN=...`, with
-`PNR_SMALL=1` for a netlist at reduced sizes).
+`PNR_SMALL=1` for a netlist at reduced sizes and `EGRESS=1` for an
+egress-mode block). With `NO_RESET=1` the same target runs a copy of the
+testbench that never asserts reset and passes only if the check then
+fails, which shows that the check can see the block's reset. The planned
+blocks were run on the netlists of their flow synthesis on today's RTL,
+the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 
 | block | sizes | cycles checked | result |
 |---|---|---|---|
+| `mns_egress` | reduced, today's RTL | 500 | pass, and fails without reset |
+| `mns_stage_layout_group`, also egress | reduced, today's RTL | 2,000 | pass, and fails without reset through the stash, which the testbench looks up in every cycle |
+| `mns_stage_lookup_group`, also egress | reduced, today's RTL | 500 | pass, `o_init_done` 20 cycles after reset, and fails without reset |
+| `mns_stage_table_group`, also egress | reduced, today's RTL | 2,000 | pass, every table swept 128 cycles after reset, and fails without reset |
+| `mns_stage_exact` | reduced, today's RTL | 3,000 | pass, and fails without reset |
+| `mns_stage_vliw` | reduced, today's RTL | 2,000 | pass, and fails without reset |
+| `mns_buffer_write_group` | reduced, today's RTL | 1,000 | pass, and fails without reset, but only through the bank arbiter and free list. The payload and header writers' outputs stay known without reset |
+| `mns_buffer_read_group` | reduced, today's RTL | 1,000 | pass, every cell free, and fails without reset, but not through the cell reader, whose outputs stay known without reset |
+| `mns_parser_walk_group`, also egress | reduced, today's RTL | 1,000 | pass, and fails without reset through the program RAMs. The parse steps' outputs stay known without reset |
+| `mns_deparser_program` | reduced, today's RTL | 1,000 | pass, and fails without reset |
 | `mns_cfg` | full | 2,000 | pass, `o_init_done` 363 cycles after reset |
 | `mns_nic_port` | full | 200 | pass |
 | `mns_switch_port` | full | 200 | pass |
 | `mns_ingress` | full and reduced | 6,000 | pass at both, `o_init_done` 4,095 cycles after reset |
 | `mns_buffer` | full and reduced | 3,000 | pass at both, every cell free after the sweep (2,051 and 259 cycles) |
-| `mns_egress` | reduced | 500 | pass |
+| `mns_egress`, with the cell reader and output streams | reduced | 500 | pass |
 | `mns_stage` | reduced | 3,000 | pass, `o_init_done` 1,030 cycles after reset, run before the action RAM and stateful arrays swept all their tiles at once |
-| `mns_stage_exact` | reduced | 3,000 | pass, `o_init_done` 256 cycles after reset |
-| `mns_stage_layout_group` | reduced | 2,000 | pass, but also passes without reset, because its control outputs become known from the idle inputs alone |
-| `mns_stage_lookup_group` | reduced | 500 | pass, `o_init_done` 20 cycles after reset, after the table sweeps that the testbench reports done |
-| `mns_stage_vliw` | reduced | 2,000 | pass, `o_init_done` 96 cycles after reset |
-| `mns_stage_alu_array` | reduced | | not run, the block has no reset input and no testbench |
+| `mns_stage_exact` | reduced, layout netlist | 3,000 | pass, `o_init_done` 256 cycles after reset |
+| `mns_stage_layout_group` | reduced, layout netlist | 2,000 | pass with the earlier testbench, which kept the stash idle, so the check also passed without reset |
+| `mns_stage_lookup_group` | reduced, layout netlist | 500 | pass, `o_init_done` 20 cycles after reset, after the table sweeps that the testbench reports done |
+| `mns_stage_vliw` | reduced, layout netlist | 2,000 | pass, `o_init_done` 96 cycles after reset |
+| `mns_stage_alu_array`, `mns_parser_extract`, the deparser's write-back, template, prefix units, checksum unit and editor | reduced | | no testbench, the blocks have no reset input |
+| `mns_buffer_cell_store` | reduced | | no testbench, the block has a reset but no control output, and its reset flops are reloaded from its inputs in every cycle |
 
 ## Known issues
 
@@ -370,10 +394,10 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
-| five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are laid out as 38 submodule blocks, some of the stage's in groups (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM meet every target. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. The stage's overlay, action RAM, stateful ALU and vector delay RAM, and every block of the buffer, parser, deparser and egress, have not been started. The logic in the module body of each unit, of the egress output stream and of the deparser's checksum unit (203 to 48,795 cells) is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. The cell RAM of the egress output stream and the buffer's cell store take RAM write data straight from their inputs, as the whole egress did when it failed hold after clock tree synthesis. The whole egress now registers `i_read_data` before those macros, so no unit input reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but it has not been laid out again |
+| four units not laid out to a routing figure, and the egress not laid out on today's RTL | the buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are planned as 21 blocks, groups of small submodules among them, each with its make command (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM met every target, but all of them except the VLIW RAM have changed since and are to be laid out again. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. No other block has been started. The egress, now 16,251 cells without the cell reader and output streams, is laid out whole and has not been started either. The logic in the module body of each unit and of the deparser's checksum unit is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. Several blocks take inputs to RAM macro pins without a flop (the stage's overlays, action, VLIW, stateful and exact RAMs, the buffer's link RAMs and free-list rings, the parser's program RAMs), which a block laid out alone must close with hold repair. The cell store and the egress now register every input before their macros (`doc/pnr.rst`, Inputs at macro pins) |
 | fast-corner layout slacks of four blocks taken without wires | the report script read the extracted SPEF once without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_cfg`, `mns_nic_port`, `mns_switch_port` and `mns_ingress` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. Those four blocks have not been laid out or timed again (`doc/pnr.rst`, Checking a run) |
-| netlist reset check of the stage layout group cannot see a missing reset | the control outputs of the group of scrub sequencer, range check, stash and crossbar become known from the idle inputs alone, so `make netlist-reset DESIGN=mns_stage_layout_group PNR_SMALL=1 ...` also passes on a copy of its testbench that never asserts reset. For this group the check shows only that the outputs are known (`doc/pnr.rst`, Netlist out of reset) |
-| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, but leaves the egress at 52,525, the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on today's RTL (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule, every block of these units is at most about 40,000 cells except two of the deparser: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
+| netlist reset check cannot see the reset of some blocks | a flop that idle inputs reload in every cycle becomes known without reset, so `make netlist-reset ... NO_RESET=1`, which runs a copy of the testbench that never asserts reset, finds that the outputs of the buffer's payload and header writers and cell reader, the two parse steps and the stage's scrub sequencer stay known without reset. Their groups' checks fail without reset only through other members. The stage layout group's testbench now looks up its empty stash in every cycle, so its check fails without reset as it must (`doc/pnr.rst`, Netlist out of reset) |
+| reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, and the egress, without its cell reader and output streams, to 16,251, but leaves the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on the RTL before the egress pipeline, which were not counted again because a synthesis that large needs the machine's heavy slot (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule or group, every block of these units is at most 38,164 cells on today's RTL except two of the deparser, counted on the RTL of `1e16ae9`: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
 | unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` of the units was not run again, so the unit rows under Measured results are those of the RTL before the rewrites |
@@ -382,7 +406,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | M4 outside the model's bound | a few launches of the NIC top-level tests read `o_meta.usage` 30 to 38 cells above the model's bound (for example 23 of 18,588 launches in `dwrr_shares`, 14 of 1,103 in `same_word_line_rate`, up to 7 in the egress tests). A launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation. The testbench logs each such reading and the egress pass uses the block's value, so it fails no test except `usage_at_issue`, which passes on both builds. Two model faults behind readings below and above the bound were fixed (`doc/verification.rst`, Egress pass). The switch tests showed none in the last run |
 | egress pipeline not synthesized or timed | `make unit-timing` and `make synth` were not run on the new landing unit, the changed egress, buffer, parser, stage, deparser and configuration controller, or the paths between them, because the machine's one synthesis slot held layouts. The deparser now takes its window length straight from the header cache output into the pop check and the write-back cut, and the new `mns_egress` drives `o_ahead` from `i_read_ready` and `i_drop_mode` and `o_window` from `i_read_data` without a flop, so these port-to-port paths are untimed. `mns_landing` reached +1,372.5 ps (NIC) and +1,212.0 ps (switch) at the slow corner on its reduced-size netlist before placement (`doc/landing.rst`) |
-| landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so its layout has to go submodule by submodule like the other large units. It is not in the layout plan yet |
+| landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so its layout has to go submodule by submodule like the other large units. It is not in the layout plan yet, which leaves a row for it under the egress |
 | reduced-size model numbers ingress stateful ECC rows differently | under `MNS_LAYOUT_SMALL` the reference model numbers an ingress stateful word's ECC row as `alu * 1024 + address`, while the RTL and `doc/stage.rst` use `alu * 32768 + address`. No reduced-size top-level test injects a stateful error, so no test shows it |
 | egress launch and landing units repeat a round-robin function | `mns_egress`, `mns_landing` and `mns_landing_reader` each hold the same first-requester-after-a-pointer function and its pointer step. They could share one in a package |
 | egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
