@@ -839,6 +839,8 @@ Plan
 ~~~~
 
 The table gives every block of the NIC build at the reduced sizes. The
+switch build's buffer (``N_PORTS=4``), egress and deparser
+(``N_OUTPUTS=4``) take other parameters and are not planned. The
 cells, macros and port bits come from the flow's synthesis on the RTL of
 ``86543ed`` (``make pnr ... PNR_TARGET=synth PNR_CORES=2`` with the block's
 ``DESIGN``, ``FLIST`` and ``PARAMS``, one block at a time, each in its own
@@ -1156,11 +1158,13 @@ at the reduced sizes (``TOP``, ``FLIST``, ``PARAMS`` and
    * - ``mns_deparser_program``
      - none, its RAM is built from flops at the reduced sizes
 
-None of these is a wide write data path fed from a 2,048-bit port, as the
-whole egress was, and the widest (action write data, 141 bits over 27
-tiles) is narrower than the VLIW RAM's was when its hold repair succeeded
-at 2 tiles. Whether the hold repair closes each of them is known only
-after its layout.
+None of these is fed from a 2,048-bit port, as the whole egress was. The
+widest are the write data of the exact match unit (474-bit rows, two tiles
+deep in each way, about 1,900 macro data pins) and of the action RAM
+(141-bit rows, nine tiles deep, about 1,270 pins), computed from the row
+widths and tile counts. The VLIW RAM's hold repair closed 104 endpoints,
+and the whole egress's could not close 2,912. Whether the hold repair
+closes each of these blocks is known only after its layout.
 
 Bodies and oversized blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -292,8 +292,21 @@ and output streams moved to the landing unit, so it is laid out whole. The
 plan gives every block of the NIC build, egress-mode blocks of the egress
 pipeline included, with its cells on today's RTL, its port bits, the core
 utilization its pins need and the command that lays it out
-(`doc/pnr.rst`, Layout by submodule). The rows of the whole egress,
-buffer, parser, stage and deparser below are from the earlier runs that
+(`doc/pnr.rst`, Layout by submodule), summarized here with the cells of
+each block at the reduced sizes of the NIC build (flow synthesis, `make pnr
+... PNR_SMALL=1 PNR_TARGET=synth`):
+
+| unit | blocks to lay out, cells | left for abstract views or an RTL change |
+|---|---|---|
+| egress | `mns_egress` whole 16,251 | |
+| landing | planned with the landing unit | |
+| stage | layout group 7,281, lookup group 10,153, table group (overlays, action RAM, one stateful ALU, delay RAM) 28,481, exact match 21,961, ALU array 8,764, VLIW RAM 1,836, and in egress mode the layout group 7,341, lookup group 10,160 and table group 28,051 | body 3,153 (3,142 in egress mode) |
+| buffer | cell store 33,044, write group (payload and header writers, bank arbiter, one free list) 19,222, read group (cell reader, release, admission) 9,834 | body 222 |
+| parser | walk group (program RAMs and both parse steps) 22,326, extractor 38,164, and the walk group in egress mode 21,485 | body 25,950 in each mode |
+| deparser | program RAM 30,197, write-back 24,035, template 17,775, prefix units 35,340 and 37,308, and the program RAM in egress mode 30,017 | body 4,331 in each mode, checksum body 48,795 and editor 129,781 (earlier RTL, above 40,000 cells) |
+
+In the results below, the rows of the whole egress, buffer, parser, stage
+and deparser are from the earlier runs that
 stopped at global routing or before it, and the egress row is of the
 egress that still held the cell reader and output streams. The blocks of a
 unit follow its row. They were laid out on the RTL of `1e16ae9` at 4
