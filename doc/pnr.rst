@@ -1090,21 +1090,20 @@ margin, which stopped its first run in clock tree synthesis (Results by
 submodule), because the plan does not relax a target.
 
 ``CORE_UTILIZATION`` is 40 (the config's value) where the cells fill enough
-die for the pins, and lower where the port bits need more die edge than
-the cells give. The NIC port stage needed about 211 um of die edge for
-2,198 pins, about 0.096 um a pin. A block whose cells cover an area A at
+die for the pins, and lower where the port bits need more die edge than the
+cells give. The NIC port stage needed about 211 um of die edge for 2,198
+pins, about 0.096 um a pin. A block whose cells cover an area A at
 utilization U gets a square core of about 4 * sqrt(A / U) of edge, so the
 largest utilization that leaves room for its pins is A / (0.024 * pins)\
 :sup:`2`, with A the cell area of the flow's synthesis. The table's values
-are about three quarters of that bound, rounded down to a multiple of 5,
-or to a whole percent below 10, and 40 at most. For example the buffer
-write group has 10,295 port bits and 3,736 um\ :sup:`2` of cells, so its
-pins need about 990 um of edge and its bound is 6.1%, and at 4% its core
-has about 1,220 um. The two routed stage groups keep the values that they
-were routed with, 40 for the layout group (bound 51%) and 25 for the lookup
-group (bound 33%). These values are computed from
-the cell area, not measured, and the die grows with the buffers that the
-flow adds.
+are about three quarters of that bound, rounded down to a multiple of 5, or
+to a whole percent below 10, and 40 at most. For example the buffer write
+group has 10,295 port bits and 3,736 um\ :sup:`2` of cells, so its pins
+need about 990 um of edge and its bound is 6.1%, and at 4% its core has
+about 1,220 um. The two routed stage groups keep the values that they were
+routed with, 40 for the layout group (bound 51%) and 25 for the lookup
+group (bound 33%). These values are computed from the cell area, not
+measured, and the die grows with the buffers that the flow adds.
 
 The detailed routing of the blocks laid out so far took about 0.5 GB for
 every 1,000 cells (3.6 GB for the ALU array, 13.0 GB for the exact match
@@ -1188,10 +1187,11 @@ blackboxes, for example:
 
 Synthesis writes its statistics (``synth_stat.txt``), and the blackbox
 instances are not counted. The flow then stops with an error when OpenROAD
-reads the netlist with its blackbox instances (``STA-0171``). The stage body was counted with every
-submodule and the delay RAM (``mns_ram_1r1w``) as blackboxes, the parser
-body with its program, steps and extractor, and the deparser body with its
-program, write-back, checksum, template and editor.
+reads the netlist with its blackbox instances (``STA-0171``). The stage
+body was counted with every submodule and the delay RAM (``mns_ram_1r1w``)
+as blackboxes, the parser body with its program, steps and extractor, and
+the deparser body with its program, write-back, checksum, template and
+editor.
 
 Two blocks of the deparser stay above 40,000 cells. The editor holds its
 pop and push shifters in its own module body, with no submodule, so it
