@@ -89,7 +89,7 @@ mutants build without counters. It prints the elapsed time of each step.
 | `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, setup slack at the slow corner and hold slack at the fast corner with extracted parasitics, cells, area and utilization, failing on a missing report or a missed target (outside CI) |
 | `make netlist-test UNIT=... [SMALL=1]` | the NIC top with one unit's full-size netlist from `make synth` in place of its RTL, flattened to gates by Yosys with the ASAP7 Liberty functions and the project's macro models, under 300 frames of `top_tb`'s random traffic. With `SMALL=1` the unit is synthesized at the reduced sizes by the flow's synthesis step and runs in the reduced NIC top under the reduced-size traffic (outside CI) |
 | `make macro-inputs` | every unit of both builds at full and reduced sizes read by Yosys with the RAM macros as black boxes, failing if an input other than the clock reaches a macro input pin without a flop (outside CI) |
-| `make netlist-reset DESIGN=...` | the block's synthesized netlist from `make pnr` started from X in Icarus with its testbench in `dv/netlist`, failing if a control output is unknown after reset (outside CI) |
+| `make netlist-reset DESIGN=...` | the block's synthesized netlist from `make pnr` started from X in Icarus with its testbench in `dv/netlist`, failing if a control output is unknown after reset, and with `NO_RESET=1` a copy of the testbench that never asserts reset, failing if the check then passes (outside CI) |
 
 A top-level testbench module marks a test that fails on a listed design or
 testbench fault in its `KNOWN_FAILURES` dict. Such a test still runs and
