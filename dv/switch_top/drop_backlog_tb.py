@@ -5,8 +5,9 @@ import cocotb
 from dv.model import egress_programs as ep
 from dv.model.image import ImageBuilder
 from dv.switch_top.egress_programs_tb import SwitchBuild
-from dv.switch_top.switch_env import BEAT_BYTES, N_PORTS
+from dv.switch_top.switch_env import N_PORTS
 from dv.top import drop_backlog_tb as nic
+from dv.top.top_env import CREDIT_MAX
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
@@ -15,15 +16,14 @@ KNOWN_FAILURES = {}
 class SwitchBacklogBuild(SwitchBuild):
     """The switch build, with the backlog held by a zero quantum and spread over the four outputs.
 
+    A zero quantum is never served, also in drop mode, so it is written back
+    behind the drop mode record.
+
     An output held by tready would also hold the backlog, but the model
     cannot tell when such an output frees the cells of the packets it has
     read ahead, and this backlog takes the buffer close to the module's
     dynamic threshold (README known issues, switch limit tests).
     """
-
-    # Slots of each output and bytes it sends per cycle, doc/egress_pipeline.rst "Parameters"
-    output_slots = 32
-    output_bytes = BEAT_BYTES
 
     def check_receive(self, env):
         """tready low only in front of a start beat, doc/switch.rst "Line rate"."""
@@ -33,12 +33,12 @@ class SwitchBacklogBuild(SwitchBuild):
     def spread(self, builder: ImageBuilder, module: int, bank: int):
         ep.stats_output(builder, module, nic.SPREAD_ENTRIES[bank], N_PORTS, bank=bank)
 
-    async def hold_backlog(self, env, module: int):
-        await self.hold(env, [module])
+    def credit_backlog(self, env, module: int):
+        """Nothing: the switch build has no credits."""
 
-    async def release_backlog(self, env, module: int):
-        """Restore the quantum, which the model sees as the queue's credit."""
-        await self.serve(env, [module])
+    def credit_model(self, env, module: int, cycle: int):
+        """The model sees the quantum written back as the queue's credit, from the cycle its record was taken."""
+        env.model.credit(module, CREDIT_MAX, cycle)
 
     async def serve_reloaded(self, env, module: int):
         """Nothing: the quantum is back since drop mode on."""

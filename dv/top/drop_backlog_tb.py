@@ -21,7 +21,6 @@ from dv.top.egress_programs_tb import (
     egress_outcomes,
     finish,
     send_raw,
-    start,
     tagged,
 )
 from dv.top.top_env import CREDIT_MAX
@@ -31,6 +30,8 @@ KNOWN_FAILURES = {}
 
 # The module put in drop mode, and the others beside it with their egress programs
 RELOADED = 16
+# A module without traffic, put in drop mode in the run without it on the reloaded module
+SPARE = 30
 MARKED, FILTERED, PUSHED = 1, 2, 3
 OTHERS = (MARKED, FILTERED, PUSHED)
 BACKLOG_CELLS = 7000
@@ -41,8 +42,7 @@ RELOADED_ENTRIES = (RELOADED, RELOADED + 1)
 OTHER_ENTRIES = {MARKED: 1, FILTERED: 2, PUSHED: 3}
 # Share of the fill's frames that belong to the other modules
 FILL_OTHER_SHARE = 0.25
-# Frames of the other modules offered at line rate with the backlog held, then during the drain
-HELD_FRAMES = 400
+# Frames of the other modules offered at line rate while the backlog drains
 DRAIN_FRAMES = 2500
 # Every INGRESS_DROP_SPACING-th drain frame from the first spacing to INGRESS_DROP_WINDOW is one of the
 # reloaded module, so that the first one arrives well after drop mode on and the last one well before
@@ -61,6 +61,9 @@ DECODE_SLACK = 40
 IRQ_DELAY_LIMIT = 4
 # Cycles from a waiting drop mode off being issued (X + 3) to a read that must show it
 DROP_OFF_READ_SLACK = 24
+# The other modules' latency with and without drop mode, as a share of it
+LATENCY_TOLERANCE = 0.01
+BACKLOG_SEED = 45
 LONG_HOLD_LIMIT = 1_000_000
 RECORD_TIMEOUT = 200_000
 # The landing buffer may still hold 128 dropped packets of the module after its last landing, each
@@ -70,11 +73,13 @@ EMPTY_POLL_CYCLES = 100
 
 
 class NicBacklogBuild(NicBuild):
-    """The NIC build, with the backlog held by withholding the module's host credits."""
+    """The NIC build, with the backlog held by withholding the module's host credits.
 
-    # Slots of the output and bytes it sends per cycle, doc/egress_pipeline.rst "Parameters"
-    output_slots = 128
-    output_bytes = c.WORD_BYTES
+    A zero quantum holds the queue as well, so that both runs start serving
+    it in the same cycle, when the quantum record written behind a drop mode
+    record is issued. Without drop mode the queue is then served with the
+    credits posted just before.
+    """
 
     def check_receive(self, env):
         """The pipeline never waits on egress, so rx_tready never falls."""
@@ -85,11 +90,12 @@ class NicBacklogBuild(NicBuild):
         program.bank = bank
         build_image([program], builder)
 
-    async def hold_backlog(self, env, module: int):
-        """Post no credit, so the queue is not eligible until drop mode."""
+    def credit_backlog(self, env, module: int):
+        """Credits for the run without drop mode, posted without waiting so that both runs keep the same cycles."""
+        env.credit_source.send_nowait(env.credit_frame(module, CREDIT_MAX))
 
-    async def release_backlog(self, env, module: int):
-        """Nothing: in drop mode the queue is eligible without credit."""
+    def credit_model(self, env, module: int, cycle: int):
+        """Nothing: the model sees the host credits on the credit port."""
 
     async def serve_reloaded(self, env, module: int):
         await env.post_credits(module, CREDIT_MAX)
@@ -142,13 +148,18 @@ def other_frame(generator: random.Random, note: str) -> tuple:
     return tagged(module, generator.choice(SIZES), generator, destination), f"module {module} {note}"
 
 
-def latencies(env, first_sequence: int, last_sequence: int) -> list:
-    """Cycles from the first receive beat to the last transmit beat of the other modules' packets in a range of frames."""
+def others_delivered(env, first_tx: int, first_sequence: int, last_sequence: float = float("inf")) -> list:
+    """(module, bytes, cycles from the first receive beat to the last transmit beat) of the other modules' packets in a range of frames."""
     return [
-        timing.last - env.frames[outcome.sequence].beats[0]
-        for outcome, timing in env.tx_checked
+        (outcome.module, outcome.sent, timing.last - env.frames[outcome.sequence].beats[0])
+        for outcome, timing in env.tx_checked[first_tx:]
         if outcome.module in OTHERS and first_sequence <= outcome.sequence < last_sequence
     ]
+
+
+def latency_summary(delivered) -> tuple:
+    latencies = [latency for _, _, latency in delivered]
+    return sum(latencies) / len(latencies), max(latencies)
 
 
 def header_cycle(env, record, after: int = 0) -> int | None:
@@ -185,16 +196,12 @@ class RegisterPoll:
         raise AssertionError(f"register {self.address:#06x} did not change in {timeout} cycles")
 
 
-async def drop_backlog_sequence(build, dut):
-    env = await start(build, dut, backlog_image(build))
-    await build.serve(env, OTHERS)
-    await build.hold_backlog(env, RELOADED)
-    await env.write(c.REG_IRQ_ENABLE, c.IRQ_COMMIT_DONE | c.IRQ_MGMT_ERROR)
-    irq = IrqWatch(env)
-    generator = random.Random(45)
+async def fill_backlog(build, env, generator: random.Random) -> tuple:
+    """About 7,000 cells of the module queued among the other modules' frames, then frames into the ingress pipeline.
 
-    # Fill the module's backlog to about 7,000 cells, with the other modules' frames among it
-    dut._log.info("cycle %d: filling the backlog of module %d", env.cycle, RELOADED)
+    Returns the module's queued packets, their cells, and the cells that the block holds or reserves.
+    """
+    env.log.info("cycle %d: filling the backlog of module %d", env.cycle, RELOADED)
     frames, planned = [], 0
     while planned < BACKLOG_CELLS:
         if generator.random() < FILL_OTHER_SHARE:
@@ -205,35 +212,97 @@ async def drop_backlog_sequence(build, dut):
         frames.append(reloaded_frame(generator, size, "backlog"))
     await build.ports.offer_list(env, frames)
 
-    # Measure the other modules with the backlog held
-    held_first = len(env.model.outcomes)
-    await build.ports.offer_list(env, [other_frame(generator, "held") for _ in range(HELD_FRAMES)])
-    cells = sum(outcome.buffer.cells for outcome in env.model.expected[RELOADED])
-    buffer_held = await env.read(c.REG_BUFFER_HELD)
-    dut._log.info("cycle %d: module %d holds %d cells, BUFFER_HELD %d", env.cycle, RELOADED, cells, buffer_held)
+    # Frames of the module that are still in the ingress pipeline when the drain begins
     received = len(env.rx_done)
     await build.ports.offer_list(env, [reloaded_frame(generator, 60, "in the ingress pipeline") for _ in range(PIPELINE_FRAMES)])
-    while len(env.rx_done) < received + PIPELINE_FRAMES:
-        await FallingEdge(dut.clk)
-    await ClockCycles(dut.clk, DROP_ON_AFTER_FRAME)
+    while sum(1 for frame in env.rx_done[received:] if frame.note.endswith("in the ingress pipeline")) < PIPELINE_FRAMES:
+        await FallingEdge(env.dut.clk)
+    await ClockCycles(env.dut.clk, DROP_ON_AFTER_FRAME)
     backlog = list(env.model.expected[RELOADED])
-    early = [launch for launch in env.launches if launch.module == RELOADED]
+    cells = sum(outcome.buffer.cells for outcome in backlog)
 
-    # Drop mode on with two frames in the ingress pipeline, and a sync behind it
-    drop_first = len(env.model.outcomes)
-    drop_on = ImageBuilder()
-    drop_on.drop_mode(RELOADED, True)
-    dut._log.info("cycle %d: drop mode on, %d packets of module %d queued", env.cycle, len(backlog), RELOADED)
+    # Read the reserved cells first, so that a cell taken between the two reads is counted twice and never missed
+    taken_or_reserved = await env.read(c.REG_BUFFER_RESERVED)
+    taken_or_reserved += await env.read(c.REG_BUFFER_HELD)
+    env.log.info("cycle %d: module %d holds %d cells, the buffer holds or reserves %d", env.cycle, RELOADED, cells, taken_or_reserved)
+    return backlog, cells, taken_or_reserved
+
+
+async def run_start(build, env):
+    await env.start()
+    await env.configure(backlog_image(build))
+    assert not env.model.mgmt_errors, f"the model refused records of the image: {env.model.mgmt_errors}"
+    await build.serve(env, OTHERS)
+    await build.hold(env, [RELOADED])
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_COMMIT_DONE | c.IRQ_MGMT_ERROR)
+
+
+async def start_drain(build, env, generator: random.Random, dropped: int):
+    """Drop mode on for a module, the reloaded module's quantum behind it and a sync, then the other modules' traffic.
+
+    The run without drop mode puts a module without traffic in drop mode, so
+    that the quantum is issued in the same cycle in both runs, after the
+    drain of PIPE_DRAIN cycles. Returns the records, the sync count awaited
+    and the traffic.
+    """
+    builder = ImageBuilder()
+    builder.drop_mode(dropped, True)
+    for output in range(build.outputs):
+        builder.dwrr_quantum(RELOADED, c.QUANTUM_RESET, output)
     headers = len(env.mgmt_headers)
-    await env.configure(drop_on, wait=False)
+    await env.configure(builder, wait=False)
     sync_target = env.model.config.sync_count + 1
     await env.configure_words([(c.OP_SYNC << 60, True, True)], wait=False)
+    traffic = offer_drain(build, env, generator)
+    cocotb.start_soon(credit_model_at_quantum(build, env, headers + 1))
+    return builder.records[0], headers, sync_target, traffic
+
+
+async def credit_model_at_quantum(build, env, header: int):
+    """Give the model the queue's credit once the block has taken the first quantum record."""
+    while len(env.mgmt_headers) <= header:
+        await FallingEdge(env.dut.clk)
+    build.credit_model(env, RELOADED, env.mgmt_headers[header][0])
+
+
+def offer_drain(build, env, generator: random.Random):
+    return cocotb.start_soon(build.ports.offer(env, lambda index: drain_frame(generator, index), DRAIN_FRAMES).run())
+
+
+async def run_without_drop_mode(build, env) -> list:
+    """The same frames with the backlog sent instead of dropped, from the same point of the traffic."""
+    await run_start(build, env)
+    first_tx = len(env.tx_checked)
+    generator = random.Random(BACKLOG_SEED)
+    await fill_backlog(build, env, generator)
+    drain_first = len(env.model.outcomes)
+    env.log.info("cycle %d: serving the backlog without drop mode", env.cycle)
+    build.credit_backlog(env, RELOADED)
+    _, _, _, traffic = await start_drain(build, env, generator, SPARE)
+    await traffic
+    await env.finish((RELOADED, *OTHERS))
+    build.check_receive(env)
+    return others_delivered(env, first_tx, drain_first)
+
+
+async def run_with_drop_mode(build, env) -> list:
+    """Drop mode on the backlog, an early drop mode off, then the reload, every step checked."""
+    dut = env.dut
+    await run_start(build, env)
+    first_tx, first_rx = len(env.tx_checked), len(env.rx_done)
+    irq = IrqWatch(env)
+    generator = random.Random(BACKLOG_SEED)
+    backlog, cells, buffer_used = await fill_backlog(build, env, generator)
+    early = [launch for launch in env.launches if launch.module == RELOADED]
+
+    # Drop mode on with frames in the ingress pipeline, and the quantum and a sync behind it
+    drain_first = len(env.model.outcomes)
+    dut._log.info("cycle %d: drop mode on, %d packets of module %d queued", env.cycle, len(backlog), RELOADED)
+    drop_on, headers, sync_target, traffic = await start_drain(build, env, generator, RELOADED)
     sync_poll = RegisterPoll(env, c.REG_SYNC_COUNT)
-    traffic = cocotb.start_soon(build.ports.offer(env, lambda index: drain_frame(generator, index), DRAIN_FRAMES).run())
     await sync_poll.until(lambda value: value >= sync_target, RECORD_TIMEOUT)
-    drop_on_accepted = header_cycle(env, drop_on.records[0], headers)
+    drop_on_accepted = header_cycle(env, drop_on, headers)
     in_pipeline = [outcome for outcome in backlog if outcome.ingress_launch <= drop_on_accepted < outcome.buffer.enqueue]
-    await build.release_backlog(env, RELOADED)
     drop_mode = await env.read(c.REG_DROP_MODE_LO) >> RELOADED & 1
 
     # Drop mode off before the backlog has drained, refused past BANK_HOLD_LIMIT, and a sync behind it
@@ -280,7 +349,9 @@ async def drop_backlog_sequence(build, dut):
     commit_done = irq.rises[rises] if len(irq.rises) > rises else None
     emptied = await wait_empty(env)
     await env.audit_cells()
-    reloaded_tx = sum(1 for outcome, _ in env.tx_checked if outcome.module == RELOADED)
+    reloaded_tx = sum(1 for outcome, _ in env.tx_checked[first_tx:] if outcome.module == RELOADED)
+    delivered = others_delivered(env, first_tx, drain_first)
+    held = others_delivered(env, first_tx, 0, drain_first)
 
     # The module's frames after the reload, on its new programs
     dut._log.info("cycle %d: buffer empty since cycle %d, sending frames of module %d after the reload", env.cycle, emptied, RELOADED)
@@ -289,6 +360,7 @@ async def drop_backlog_sequence(build, dut):
     await build.ports.offer_list(env, [reloaded_frame(generator, 300, "after the reload") for _ in range(AFTER_FRAMES)])
     await finish(env, (RELOADED, *OTHERS))
     env.report_outcomes()
+    build.check_receive(env)
 
     # The backlog: counted, queued, and dropped at its egress launch as module reloading
     launches = [launch for launch in env.launches if launch.module == RELOADED]
@@ -298,11 +370,11 @@ async def drop_backlog_sequence(build, dut):
     egress_drops = await env.read_counter(RELOADED, c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD])
     ingress_drops = await env.read_counter(RELOADED, 3 + c.DROP_MODULE_RELOAD)
     dut._log.info(
-        "backlog of %d packets in %d cells (BUFFER_HELD %d), %d in the ingress pipeline at drop mode on, "
+        "backlog of %d packets in %d cells (%d held or reserved in the buffer), %d in the ingress pipeline at drop mode on, "
         "%d launched before drop mode, treatments %s, reasons %s, counter 21 %d, ingress reloading drops %d",
         len(backlog),
         cells,
-        buffer_held,
+        buffer_used,
         len(in_pipeline),
         len(early),
         treatments,
@@ -310,7 +382,7 @@ async def drop_backlog_sequence(build, dut):
         egress_drops,
         ingress_drops,
     )
-    assert cells >= BACKLOG_CELLS and buffer_held >= cells, f"backlog of {cells} cells, BUFFER_HELD {buffer_held}"
+    assert cells >= BACKLOG_CELLS and buffer_used >= cells, f"backlog of {cells} cells, {buffer_used} held or reserved in the buffer"
     assert not early, f"{len(early)} packets of module {RELOADED} launched before drop mode"
     assert in_pipeline, "no packet of the module was in the ingress pipeline when drop mode went on"
     assert len(backlog_launches) == len(backlog) and all(launch.reloading for launch in backlog_launches), (
@@ -319,7 +391,7 @@ async def drop_backlog_sequence(build, dut):
     assert treatments == {DROPPED} and reasons == {c.DROP_MODULE_RELOAD}, f"backlog treatments {treatments}, reasons {reasons}"
     assert egress_drops == len(backlog), f"counter 21 reads {egress_drops}, {len(backlog)} packets were queued"
     assert reloaded_tx == 0, f"{reloaded_tx} packets of module {RELOADED} left before drop mode off"
-    dropped_in_drop_mode = sum(1 for outcome in env.model.outcomes[drop_first:after_first] if outcome.module == RELOADED)
+    dropped_in_drop_mode = sum(1 for outcome in env.model.outcomes[drain_first:after_first] if outcome.module == RELOADED)
     assert ingress_drops == dropped_in_drop_mode and ingress_drops, f"{ingress_drops} ingress drops as reloading, {dropped_in_drop_mode} frames sent"
 
     # Records after drop mode on waited for the drain
@@ -371,32 +443,52 @@ async def drop_backlog_sequence(build, dut):
     assert commit_done is not None, "no commit done"
     assert expected_done <= commit_done <= expected_done + IRQ_DELAY_LIMIT, f"commit done in cycle {commit_done}, expected from {expected_done}"
 
-    # The other modules while the backlog drained. A packet of theirs may wait behind every landing slot of its
-    # output, each holding a dropped packet of the largest size, and behind one deficit of the module's packets
-    held_latency = latencies(env, held_first, drop_first)
-    drain_latency = latencies(env, drop_first, after_first)
-    largest = -(-max(BACKLOG_SIZES) // build.output_bytes)
-    latency_bound = max(held_latency) + build.output_slots * largest + -(-(c.QUANTUM_RESET + max(BACKLOG_SIZES)) // build.output_bytes)
+    # The other modules' latency with the backlog held and while it drained, logged for the known issues
+    mean_held, max_held = latency_summary(held)
+    mean_drain, max_drain = latency_summary(delivered)
     dut._log.info(
-        "other modules: %d packets with the backlog held, latency mean %.1f and max %d cycles, %d during the drain, mean %.1f and max %d (bound %d)",
-        len(held_latency),
-        sum(held_latency) / len(held_latency),
-        max(held_latency),
-        len(drain_latency),
-        sum(drain_latency) / len(drain_latency),
-        max(drain_latency),
-        latency_bound,
+        "other modules: latency mean %.1f and max %d cycles with the backlog held, %.1f and %d while it drained",
+        mean_held,
+        max_held,
+        mean_drain,
+        max_drain,
     )
-    assert max(drain_latency) <= latency_bound, f"another module's packet took {max(drain_latency)} cycles during the drain"
-    build.check_receive(env)
 
     # The module's frames after the reload ran its new egress program
-    after = [frame.outcome for frame in env.rx_done if frame.outcome is not None and frame.outcome.sequence >= after_first]
+    after = [frame.outcome for frame in env.rx_done[first_rx:] if frame.outcome is not None and frame.outcome.sequence >= after_first]
     corrections = [outcome.egress.correction if outcome.egress else None for outcome in after if outcome.module == RELOADED]
     assert corrections == [50] * AFTER_FRAMES, f"corrections after the reload {corrections}"
     for module in OTHERS:
         assert any(outcome.egress.treatment == PROCESSED for outcome in egress_outcomes(env, module)), f"module {module} never ran its egress program"
+    return delivered
 
+
+async def drop_backlog_sequence(build, dut):
+    env = await build.env_class.create(dut)
+    without = await run_without_drop_mode(build, env)
+    with_drop = await run_with_drop_mode(build, env)
+
+    # The other modules' packets and latency against the run without drop mode
+    mean_without, max_without = latency_summary(without)
+    mean_with, max_with = latency_summary(with_drop)
+    dut._log.info(
+        "other modules: %d packets and %d bytes without drop mode, %d and %d with it, "
+        "latency mean %.1f and max %d cycles without, %.1f and %d with",
+        len(without),
+        sum(len(data) for _, data, _ in without),
+        len(with_drop),
+        sum(len(data) for _, data, _ in with_drop),
+        mean_without,
+        max_without,
+        mean_with,
+        max_with,
+    )
+    for module in OTHERS:
+        sent_without = [data for owner, data, _ in without if owner == module]
+        sent_with = [data for owner, data, _ in with_drop if owner == module]
+        assert sent_with == sent_without, f"module {module} sent other packets during the drain than without drop mode"
+    assert abs(mean_with - mean_without) <= LATENCY_TOLERANCE * mean_without, "the other modules' mean latency moved by more than 1%"
+    assert abs(max_with - max_without) <= LATENCY_TOLERANCE * max_without, "the other modules' largest latency moved by more than 1%"
 
 def drain_frame(generator: random.Random, index: int) -> tuple:
     """The other modules at line rate, with a few frames of the module early on."""

@@ -440,7 +440,8 @@ class NicEnv:
             ),
             None,
         )
-        if outcome is None or outcome.undecided or outcome.buffer is None:
+        # An undecided head is checked too, because the model applies its usage bound to it at the launch
+        if outcome is None or outcome.buffer is None:
             return
         issue = outcome.buffer.enqueue + launch.delay
         if self.model.usage_allowed(launch.module, issue, launch.usage):
