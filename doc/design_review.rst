@@ -252,7 +252,9 @@ Egress match-action pipeline
 The plan of the egress pipeline was reviewed in the same way against the
 requirements and release 1.0 as built. Its rows continue the numbering
 above. Each covering test runs on both builds, in
-``dv/top/egress_programs_tb.py`` and ``dv/switch_top/egress_programs_tb.py``.
+``dv/top/egress_programs_tb.py`` and ``dv/switch_top/egress_programs_tb.py``,
+and ``drop_mode_on_large_backlog`` in the ``drop_backlog_tb.py`` of the same
+folders.
 
 .. list-table::
    :header-rows: 1
@@ -314,8 +316,11 @@ above. Each covering test runs on both builds, in
        output time that DWRR charged its module.
      - ``drop_mode_with_backlog`` and ``full_reload_with_backlog`` (120
        frames of 1,500 bytes queued, the other modules' bytes equal and
-       their latency within 1% of a run without the reload). The
-       7,000-cell case has no test yet.
+       their latency within 1% of a run without the reload), and
+       ``drop_mode_on_large_backlog`` (7,004 cells of frames up to 9,212
+       bytes queued, every cell free after the drain, the other modules'
+       bytes equal and their latency within 1% of a run that sends the
+       backlog).
    * - 19
      - A module moves a VXLAN push from its ingress to its egress program
        and commits with 300 packets queued behind slow host credits. With

@@ -1106,7 +1106,8 @@ Each test below runs on both builds from one sequence, the NIC one in
 ``dv/switch_top/egress_programs_tb.py``. The testbench hands every launch
 it observes to the model, so every byte that leaves is compared with the
 model's egress result. An M4 outside the model's bounds is logged by the
-environment, and only ``usage_at_issue`` fails on one. Each test ends with
+environment, also when the queue's next packet has an open admission, and
+only ``usage_at_issue`` fails on one. Each test ends with
 all 27 counters of its modules,
 the six egress drop counters (21 to 26) included, read against the model
 and with the cell audit. A queue is held by a DWRR quantum of zero and
@@ -1237,8 +1238,68 @@ marking.
        the launches is not observed, so the test uses a word that no
        update in flight reads
 
-Drop mode on a backlog of 7,000 cells has no test yet
-(``full_reload_with_backlog`` queues about 840).
+``drop_mode_on_large_backlog`` takes drop mode to a backlog of about
+7,000 cells. It is in ``dv/top/drop_backlog_tb.py`` and
+``dv/switch_top/drop_backlog_tb.py``, one sequence for both builds. Module
+16 queues stats frames of 1,500, 4,000 and 9,212 bytes until they hold at
+least 7,000 cells, with the frames of modules 1, 2 and 3 (ECN marking, an
+egress ACL and a VXLAN push at egress) among them. The queue is held by a
+quantum of zero and, on the NIC build, gets no host credit, so that in
+drop mode it is served without one. A zero quantum is never served, also
+in drop mode, so the quantum is written back in a record right behind the
+drop mode record. On the switch build the stats command spreads the
+frames over the four outputs. An output held by ``tready`` is not used,
+because the model cannot tell when such an output frees the cells it has
+read ahead, and this backlog takes the buffer close to the module's
+dynamic threshold.
+
+The block runs twice from reset with the same frames, once sending the
+backlog and once dropping it. The run that sends it posts the NIC credits
+without waiting and puts module 30, which has no traffic, in drop mode in
+place of module 16, so that the quantum record is issued in the same
+cycle in both runs. Each other module's packet waits behind the landing
+slots of its output, so its latency depends on how many packets of the
+backlog are ahead of it. In a first version of the test, which served the
+backlog a few cycles earlier in the run without drop mode, the same
+packets left with mean latencies 1.6% (NIC) and 1.1% (switch) apart.
+
+.. list-table:: ``drop_mode_on_large_backlog``
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - run
+     - drives
+     - checks
+   * - without drop mode
+     - the backlog served from the point of the traffic at which the other
+       run sends drop mode on, the other modules at the line rate
+     - every byte and counter against the model, ``rx_tready`` (NIC) or
+       the start-beat waits (switch), the cell audit
+   * - with drop mode
+     - two frames of the module in the ingress pipeline, drop mode on with
+       the quantum and a sync behind it, a drop mode off at
+       ``BANK_HOLD_LIMIT`` 4,096 followed by a sync, then new bank-1
+       tables, commit and drop mode off at a limit of 1,000,000, and 20
+       frames of the module after it, while the other modules run at the
+       line rate with 29 frames of the module among their first 600
+     - at least 7,000 cells queued and held or reserved in the buffer, the
+       frames in the ingress pipeline counted and queued, every backlog
+       launch in drop mode and dropped as module reloading, counter 21
+       equal to the backlog, no packet of the module sent before drop mode
+       off, its frames in drop mode dropped at ingress. The sync behind
+       drop mode on seen by no read answered before 106 cycles after the
+       drop mode header. The early drop mode off refused with cause 12 and
+       its header logged, its record-error interrupt 4,096 to 4,136 cycles
+       after its header, the module still in drop mode and the sync behind
+       it completed after the refusal. ``DROP_MODE_LO`` clear in no read
+       answered before ``X + 3`` and in a read sent by ``X + 27``, where
+       ``X`` is the last backlog landing, commit done on the interrupt pin
+       from ``X + 2``, every cell free before the next frames, and the new
+       egress program on each of them
+   * - both
+     -
+     - the other modules' packets during the drain equal and in the same
+       order, their mean and largest latency within 1%
 
 Formal proofs
 -------------

@@ -8,6 +8,7 @@ TOP_FOLDERS = ("switch_top", "top")
 LONGEST_FIRST = (
     "acceptance_tb.dwrr_backpressured_tenant",
     "acceptance_tb.dwrr_shares",
+    "drop_backlog_tb.drop_mode_on_large_backlog",
     "buffer_full_tb.outputs_held_during_fill",
     "buffer_full_tb.no_credit_during_fill",
     "buffer_full_tb.output_trickle_during_fill",

@@ -30,7 +30,7 @@ KNOWN_FAILURES = {}
 
 # The module put in drop mode, and the others beside it with their egress programs
 RELOADED = 16
-# A module without traffic, put in drop mode in the run without it on the reloaded module
+# A module without traffic, which the run without drop mode on the backlog puts in drop mode instead
 SPARE = 30
 MARKED, FILTERED, PUSHED = 1, 2, 3
 OTHERS = (MARKED, FILTERED, PUSHED)

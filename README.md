@@ -205,7 +205,7 @@ packet and counter with the reference model.
 | the egress window cut at the enqueued header length after an ingress pop or push | `dv/top/egress_programs_tb.py::window_length_after_ingress_edits` and its switch twin |
 | egress partition violation, stateful index on an egress segment limit, double-bit errors in an egress action row and stateful word, each flagging only its owner | `dv/top/egress_programs_tb.py::egress_errors` and its switch twin |
 | a commit with the module's packets queued and in both pipelines, each packet on one bank in both, a shadow swap of egress tables, an old-bank write refused past `BANK_HOLD_LIMIT` while other modules' records pass | `dv/top/egress_programs_tb.py::commit_with_backlog` and its switch twin, `dv/cfg/test_cfg.py::test_egress`, `dv/formal/overlay_bank.sby` (egress parser, stage and deparser tasks) |
-| drop mode and a full reload with a backlog queued, the other modules unchanged | `dv/top/egress_programs_tb.py::drop_mode_with_backlog`, `::full_reload_with_backlog` and their switch twins |
+| drop mode and a full reload with a backlog queued, the other modules unchanged, also with about 7,000 cells queued | `dv/top/egress_programs_tb.py::drop_mode_with_backlog`, `::full_reload_with_backlog` and their switch twins, `dv/top/drop_backlog_tb.py::drop_mode_on_large_backlog` and its switch twin |
 | DWRR with a signed deficit corrected at landing, shares within 3% with egress pushes and pops | `dv/top/egress_programs_tb.py::shares_with_egress_edits` and its switch twin, `dv/egress/test_egress.py` |
 | landing buffer of 128 slots, reserved at issue, landed and freed in ring order per output, an output held by `tready` stopping only itself | `dv/landing/test_landing.py`, `dv/switch_top/egress_programs_tb.py::output_held_fills_its_slots`, `dv/formal/egress_launch.sby`, `dv/formal/landing_slots.sby` |
 | the buffer at its limit behind a full landing buffer, no descriptor row read after its header cell 0 is freed | `dv/top/egress_programs_tb.py::buffer_limit_behind_landing` and its switch twin |
@@ -239,6 +239,7 @@ block.
 | one queue of 60-byte packets through an editing egress program | one packet per cycle on the NIC output | 1.000 packets per cycle over a backlog of 240. A switch output took 0.446 per cycle (64-byte frames at 50 Gb/s need 0.19) | `make test` (the same tests) |
 | DWRR shares, weights 1:2:4:8 on one output with a 50-byte push, a 50-byte pop and a 64-byte push at egress, 2,250 packets | each within 3% of its share | NIC +0.3%, +0.1%, +0.1%, -0.1%. Switch +1.6%, +0.5%, +0.2%, -0.4% | `make test` (`dv/top/egress_programs_tb.py::shares_with_egress_edits`, `dv/switch_top/egress_programs_tb.py::shares_with_egress_edits`) |
 | full reload of a module with 120 frames of 1,500 bytes queued, three others at half the line rate, against a run without the reload | the others' bytes and latency within 1% | bytes equal (540,836). Mean latency 365.4 and 367.0 cycles (+0.4%) and largest 1,609 in both on the NIC build, 214.2 and 214.3 and largest 331 in both on the switch build | `make test` (`egress_programs_tb.py::full_reload_with_backlog` of `dv/top` and `dv/switch_top`) |
+| drop mode on a module with 359 frames of 1,500 to 9,212 bytes queued in 7,004 cells, three others at the line rate, against a run that sends the backlog | every queued packet dropped at the egress launch, the cell audit clean, the others' bytes and latency within 1% | NIC: all 359 dropped as module reloading (counter 21), the last landing 21,327 cycles after drop mode on, every cell free before the next frames, the others' 2,250 packets (1,007,132 bytes) equal, mean latency 2,941.6 cycles sent and 2,932.7 dropped (-0.3%), largest 5,270 in both. Switch: the same drops, the last landing after 26,100 cycles, the same packets, mean 5,935.0 and 5,964.7 (+0.5%), largest 8,720 in both. An early drop mode off was refused 4,101 cycles after its header on both builds | `make test` (`drop_backlog_tb.py::drop_mode_on_large_backlog` of `dv/top` and `dv/switch_top`) |
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top/acceptance_tb.py::buffer_quota_and_threshold`) |
 | buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`) |
 | the same fill with one credit every 64 cycles (NIC) or transmit `tready` high in one cycle of 32 on every output (switch) | everything admitted enqueued and delivered, both refusal reasons reached, every cell free after the drain | NIC: 6,000 frames over 50,835 cycles, 8,161 held and 31 free after the fill, at most 8,169 reserved plus held in the samples, 1,510 quota and 215 full refusals, 4,316 packets delivered, 105 cycles for all 3,093 60-byte frames. Switch: 10,400 frames over 24,203 cycles, 8,159 held and 33 free after the fill, at most 8,184, 1,233 quota and 50 full refusals, 9,160 packets delivered, 109 cycles for all 6,643 60-byte frames. Nearly every drop reason is open here and is taken from the counters | `make test` (`dv/top/buffer_full_tb.py::credit_trickle_during_fill`, `dv/switch_top/buffer_full_tb.py::output_trickle_during_fill`) |
@@ -385,4 +386,4 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so its layout has to go submodule by submodule like the other large units. It is not in the layout plan yet |
 | reduced-size model numbers ingress stateful ECC rows differently | under `MNS_LAYOUT_SMALL` the reference model numbers an ingress stateful word's ECC row as `alu * 1024 + address`, while the RTL and `doc/stage.rst` use `alu * 32768 + address`. No reduced-size top-level test injects a stateful error, so no test shows it |
 | egress launch and landing units repeat a round-robin function | `mns_egress`, `mns_landing` and `mns_landing_reader` each hold the same first-requester-after-a-pointer function and its pointer step. They could share one in a package |
-| egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
+| other modules wait behind a large backlog's landing slots | DWRR orders the issues of an output, but the output sends its landing slots in ring order, so a packet of another module waits behind every slot of its output reserved before it. In `drop_mode_on_large_backlog` the other modules' latency (first beat to last beat) was 183.7 cycles on average and at most 206 on the NIC build while the 7,004-cell backlog was held, and 2,932.7 and 5,270 while it drained, dropped or sent alike. On the switch build it was 204.3 and 273, then 5,964.7 and 8,720. No figure of the specification bounds this wait |
