@@ -242,8 +242,8 @@ async def start_drain(build, env, generator: random.Random, dropped: int):
 
     The run without drop mode puts a module without traffic in drop mode, so
     that the quantum is issued in the same cycle in both runs, after the
-    drain of PIPE_DRAIN cycles. Returns the records, the sync count awaited
-    and the traffic.
+    drain of PIPE_DRAIN cycles. Returns the drop mode record, the number of
+    record headers taken before it, the sync count awaited and the traffic.
     """
     builder = ImageBuilder()
     builder.drop_mode(dropped, True)
