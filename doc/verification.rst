@@ -424,8 +424,12 @@ of every module match the model, and the cell audit reads
 You run the model tests with ``pytest dv/model`` and the top-level tests
 with ``pytest dv/top``. Both run under ``make test``. The top level is
 built once into ``build/top_nic`` and each test runs in its own simulation
-under ``build/top_nic/run/<test>``, so ``pytest -n`` spreads them over your
-cores. The build is repeated only when a source file changes.
+under ``build/top_nic/run/<testbench>.<test>`` (for example
+``build/top_nic/run/top_tb.latency``), so ``pytest -n`` spreads them over
+your cores. The folder and the coverage counter file carry the testbench
+name because two testbenches of one top hold a test named
+``reset_mid_traffic``, and side by side they would share one results file.
+The build is repeated only when a source file changes.
 
 Test plan
 ---------

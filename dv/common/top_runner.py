@@ -172,17 +172,20 @@ def run_case(
 ) -> Path:
     """Run one cocotb test of test_module in its own folder and fail on anything but one pass.
 
-    The folder is named after the test, or after run_name, so that runs of one
-    test with other seeds keep their own logs. environment is added to the
-    simulation's, and counters=False runs a build made without counters.
-    Returns the simulation log.
+    The folder is named after the testbench and the test, or after run_name,
+    so that runs of one test with other seeds keep their own logs.
+    environment is added to the simulation's, and counters=False runs a
+    build made without counters. Returns the simulation log.
     """
-    run_dir = target / "run" / (run_name or testcase)
+    # Name the folder and the counters by testbench too, because two
+    # testbenches of one top hold tests of the same name and run side by side
+    case = f"{test_module.rsplit('.', 1)[-1]}.{testcase}"
+    run_dir = target / "run" / (run_name or case)
     run_dir.mkdir(parents=True, exist_ok=True)
     results = run_dir / "results.xml"
     results.unlink(missing_ok=True)
     print(f"running {test_module}.{testcase} on {toplevel}", flush=True)
-    coverage_name = f"{target.name}.{testcase}"
+    coverage_name = f"{target.name}.{case}"
     env = {"PYTHONPATH": os.pathsep.join(filter(None, [str(REPO_ROOT), os.environ.get("PYTHONPATH")]))}
     env.update(environment or {})
     try:
