@@ -155,3 +155,12 @@ def stats_output(builder: ImageBuilder, module: int, first_entry: int, outputs: 
 def pass_through(egress: ImageBuilder, module: int, bank: int = 0):
     """An egress program that parses and changes no byte."""
     write_parse_graph(egress, module, bank, *parse_graph())
+
+
+def mark_every_module(builder: ImageBuilder, modules=range(c.N_MODULES), bank: int = 0) -> ImageBuilder:
+    """ECN marking at egress for each module, in egress stage module % 4 and ternary entry module, enabled in bank."""
+    egress = builder.egress_view()
+    for module in modules:
+        mark_all(egress, module, module, stage=module % c.N_EGRESS_STAGES, bank=bank)
+        builder.egress_enable(module, bank)
+    return builder

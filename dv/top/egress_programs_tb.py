@@ -37,6 +37,10 @@ INGRESS_ONLY = 20
 PROGRAM_MODULES = (ECN_DELAY, ECN_USAGE, ACL, PUSH, POP, BRIDGED, COUNTER, DISABLED, INGRESS_ONLY)
 ENABLED = (ECN_DELAY, ECN_USAGE, ACL, PUSH, POP, BRIDGED, COUNTER)
 HELD = (ECN_DELAY, ECN_USAGE, COUNTER)
+# Every other module, the operator module among them, marks at egress beside the set
+MARKING = tuple(module for module in range(c.N_MODULES) if module not in PROGRAM_MODULES)
+# Every third frame of the mixed traffic goes to the marking modules in turn
+MARKING_TURN = 3
 
 DENIED = "10.0.0.9"
 ALLOWED = ("10.0.0.8", "10.0.0.10", "10.0.1.9")
@@ -171,16 +175,25 @@ def program_frame(module: int, generator: random.Random, size: int | None = None
     return tagged(module, size, generator), f"module {module} {phase}"
 
 
+def marking_frame(module: int, generator: random.Random, phase: str = "") -> tuple:
+    """A frame of a marking module, untagged for the operator module, which takes the port default."""
+    size = generator.choice(SIZES)
+    if module < c.N_TENANTS:
+        return tagged(module, size, generator), f"module {module} {phase}"
+    packet = Ether(src="02:00:00:00:00:fe", dst="02:00:00:00:00:fd") / IP(src="10.1.0.1", dst="10.1.0.2", tos=0x28)
+    return pad(packet / UDP(sport=generator.randrange(1024, 65535), dport=80), size), f"module {module} {phase}"
+
+
 def program_image(build) -> ImageBuilder:
-    """Every program of the set at once, with the disabled and ingress-only modules beside them."""
+    """Every program of the set at once, with the disabled and ingress-only modules beside them and every other module marking."""
     builder = ImageBuilder()
     plain = [module for module in PROGRAM_MODULES if module not in (PUSH, COUNTER)]
-    build.classify(builder, plain + [COUNTER])
+    build.classify(builder, plain + [COUNTER, *MARKING])
     builder.vni_map(0, INGRESS_VNI, PUSH)
     builder.module_enable(PUSH)
 
     # Ingress programs
-    forwarded = [build.forward(module, module % c.N_STAGES) for module in (ECN_DELAY, ECN_USAGE, ACL, DISABLED, INGRESS_ONLY)]
+    forwarded = [build.forward(module, module % c.N_STAGES) for module in (ECN_DELAY, ECN_USAGE, ACL, DISABLED, INGRESS_ONLY, *MARKING)]
     build_image([*forwarded, VxlanDecap(PUSH, 1, [INGRESS_VNI]), VxlanEncap(POP, 0, TUNNELS)], builder)
     ep.bridged_source(builder, BRIDGED, BRIDGED_INGRESS_ENTRY, BRIDGED_VALUE)
     build.stats_ingress(builder, COUNTER)
@@ -198,6 +211,11 @@ def program_image(build) -> ImageBuilder:
     for module in ENABLED:
         builder.egress_enable(module, 0)
     builder.egress_enable(DISABLED, 0, enable=False)
+
+    # Ternary entries 32 and up, clear of the set's own
+    for position, module in enumerate(MARKING):
+        ep.mark_all(egress, module, 32 + position, stage=position % c.N_EGRESS_STAGES)
+        builder.egress_enable(module, 0)
     return builder
 
 
@@ -209,25 +227,29 @@ def consecutive_launches(env, module: int) -> int:
 async def egress_programs_sequence(build, dut):
     env = await start(build, dut, program_image(build))
     generator = random.Random(31)
-    others = [module for module in PROGRAM_MODULES if module not in HELD]
+    others = [module for module in range(c.N_MODULES) if module not in HELD]
     await build.serve(env, others)
     await build.hold(env, HELD)
 
-    # Traffic of every module, with the marking and counter modules held
+    # Traffic of all 33 modules, with the ECN and counter modules held
+    marking_generator = random.Random(45)
+
     def choose_mixed(phase):
         def choose(index):
+            if index % MARKING_TURN == MARKING_TURN - 1:
+                return marking_frame(MARKING[index // MARKING_TURN % len(MARKING)], marking_generator, phase)
             return program_frame(generator.choice(PROGRAM_MODULES), generator, phase=phase)
 
         return choose
 
-    await build.ports.offer(env, choose_mixed("held"), 160).run()
+    await build.ports.offer(env, choose_mixed("held"), 240).run()
     await ClockCycles(dut.clk, HOLD_CYCLES)
     dut._log.info("cycle %d: serving the held modules", env.cycle)
     await build.serve(env, HELD)
 
     # The counter module back to back, then everything again
     await build.ports.offer_list(env, [program_frame(COUNTER, generator, phase="burst") for _ in range(40)])
-    await build.ports.offer(env, choose_mixed("served"), 200).run()
+    await build.ports.offer(env, choose_mixed("served"), 300).run()
     await ClockCycles(dut.clk, 2000)
     for _ in range(12):
         for module in (ECN_DELAY, ECN_USAGE):
@@ -242,8 +264,17 @@ async def egress_programs_sequence(build, dut):
     for module in ENABLED:
         assert PROCESSED in treatments(env, module), f"module {module} was never processed at egress"
     assert treatments(env, DISABLED) == {PASSED} and treatments(env, INGRESS_ONLY) == {PASSED}
-    launched = sum(len(egress_outcomes(env, module)) for module in PROGRAM_MODULES)
+    launched = sum(len(egress_outcomes(env, module)) for module in range(c.N_MODULES))
     assert launched == len(env.launches), f"{len(env.launches)} launches seen, {launched} given to the model"
+
+    # All 33 modules launched in each phase of mixed traffic, the marking ones all processed and marked
+    for phase in ("held", "served"):
+        seen = {frame.outcome.module for frame in env.rx_done if frame.note.endswith(phase) and frame.outcome is not None and frame.outcome.egress is not None}
+        assert seen == set(range(c.N_MODULES)), f"modules {sorted(set(range(c.N_MODULES)) - seen)} not launched with the {phase} traffic"
+    for module in MARKING:
+        results = [outcome.egress for outcome in egress_outcomes(env, module)]
+        assert {result.treatment for result in results} == {PROCESSED}, f"marking module {module}: {treatments(env, module)}"
+        assert all(result.packet[TOS_BYTE if module < c.N_TENANTS else TOS_BYTE - 4] & ep.ECN_CE == ep.ECN_CE for result in results)
 
     # Both outcomes of each marking program
     for module in (ECN_DELAY, ECN_USAGE):
@@ -486,9 +517,27 @@ async def ecc_flags(env) -> int:
     return await env.read(c.REG_ECC_DOUBLE_LO) | await env.read(c.REG_ECC_DOUBLE_HI) << 32
 
 
+def limit_frames(phase: str) -> list:
+    """Indices just below and exactly on the segment limit and on the end of the array, back to back."""
+    frames = []
+    for module, index in ((LIMIT, LIMIT_WORDS - 1), (LIMIT, LIMIT_WORDS), (EDGE, 1), (EDGE, 2)):
+        frames.append((stats_frame(100 + module, 0, index, 1, size=60), f"module {module} word {index} {phase} limit"))
+    return frames
+
+
+def limit_reasons(env, module: int, index: int) -> set:
+    """Egress drop reasons of the module's frames on one index, None for a packet that passed."""
+    notes = f"module {module} word {index} "
+    return {
+        frame.outcome.egress.reason
+        for frame in env.rx_done
+        if frame.note.startswith(notes) and frame.outcome is not None and frame.outcome.egress is not None
+    }
+
+
 async def error_phase(build, env, generator, phase: str, owner: int):
     """Traffic of every module, then ECC_LOG against the model and the flag of the owner alone."""
-    await build.ports.offer_list(env, [error_frame(generator, phase) for _ in range(ERROR_FRAMES)])
+    await build.ports.offer_list(env, [error_frame(generator, phase) for _ in range(ERROR_FRAMES)] + limit_frames(phase))
     await env.drain()
     log, flags = await env.read(c.REG_ECC_LOG), await ecc_flags(env)
     env.log.info("%s: ECC_LOG %#x, model %s, ECC_DOUBLE %#x", phase, log, env.model.ecc_log, flags)
@@ -534,6 +583,13 @@ async def egress_errors_sequence(build, dut):
         assert seen == expected, f"egress counter {index} counts modules {sorted(seen)}, expected {sorted(expected)}"
     edge_words = {update.address for sequence, update in env.model.egress_stateful_log if update.address >= EDGE_OFFSET}
     assert edge_words == {EDGE_OFFSET, EDGE_OFFSET + 1}, f"words used at the end of the array: {sorted(edge_words)}"
+
+    # The last index inside each limit passes and the first on it drops, alone and back to back
+    on_limits = {(module, index): limit_reasons(env, module, index) for module, index in ((LIMIT, LIMIT_WORDS - 1), (LIMIT, LIMIT_WORDS), (EDGE, 1), (EDGE, 2))}
+    dut._log.info("egress drop reasons on the limits: %s", on_limits)
+    for (module, index), reasons in on_limits.items():
+        expected = {None} if (module, index) in ((LIMIT, LIMIT_WORDS - 1), (EDGE, 1)) else {c.DROP_STATEFUL_RANGE}
+        assert reasons == expected, f"module {module} index {index}: egress drop reasons {reasons}, expected {expected}"
 
 
 @cocotb.test()
@@ -612,8 +668,7 @@ async def queue_rate_sequence(build, dut):
     builder = ImageBuilder()
     build.classify(builder, [RATE_MODULE])
     build_image([build.forward(RATE_MODULE, 0)], builder)
-    ep.mark_all(builder.egress_view(), RATE_MODULE, 0)
-    builder.egress_enable(RATE_MODULE, 0)
+    ep.mark_every_module(builder)
     env = await start(build, dut, builder)
     probed = await env.watch_enqueue()
     assert probed is not None, "o_enq_valid of the buffer is not visible, so Q cannot be measured"
@@ -887,6 +942,7 @@ async def commit_sequence(build, dut):
         expected,
     )
     assert all(parts.values()), f"the commit did not meet packets everywhere: {parts}"
+    assert new, f"no packet of module {COMMITTED} on bank 1"
     assert pending, "COMMIT_PENDING clear while old-bank packets were queued"
     assert irq.rises, "no commit done"
     assert expected <= irq.rises[0] <= expected + IRQ_DELAY_LIMIT, f"commit done seen in cycle {irq.rises[0]}, expected from {expected}"
@@ -1020,8 +1076,13 @@ async def reload_run(build, env, reload: bool) -> dict:
         if outcome.module in RELOAD_OTHERS and outcome.sequence >= first_other
     ]
     reloaded = [frame.outcome for frame in env.rx_done[first_rx:] if frame.outcome is not None and frame.outcome.module == RELOADED]
+    packets = {}
+    for outcome, _ in env.tx_checked[first_tx:]:
+        if outcome.module in RELOAD_OTHERS and outcome.sequence >= first_other:
+            packets.setdefault(outcome.module, []).append(outcome.sent)
     return {
         "delivered": delivered,
+        "packets": packets,
         "backlog": [outcome.egress.treatment if outcome.egress else c.DROP_NAMES.get(outcome.reason) for outcome in reloaded[:RELOAD_BACKLOG]],
         "after": [outcome.egress.correction if outcome.egress else None for outcome in reloaded[RELOAD_BACKLOG:]],
         "egress drops": env.model.counters[RELOADED][c.EGRESS_DROP_COUNTER[c.DROP_MODULE_RELOAD]],
@@ -1062,6 +1123,7 @@ async def full_reload_sequence(build, dut):
     assert set(with_reload["backlog"]) == {DROPPED} and with_reload["egress drops"] == RELOAD_BACKLOG
     assert with_reload["after"] == [50] * 10, "the packets after the reload did not run the new egress program"
     assert bytes_with == bytes_without, "the other modules delivered other bytes during the reload"
+    assert with_reload["packets"] == without["packets"], "the other modules' packets differ from the run without the reload"
     assert abs(mean_with - mean_without) <= RELOAD_LATENCY_TOLERANCE * mean_without
     assert abs(max_with - max_without) <= RELOAD_LATENCY_TOLERANCE * max_without
 
