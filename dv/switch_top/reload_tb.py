@@ -7,8 +7,9 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from dv.model import egress_programs as ep
 from dv.model.image import ImageBuilder
-from dv.model.mns_model import BlockModel, Outcome
+from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.traffic import configure, frame_for, tenant_set
 from dv.switch_top.switch_env import N_PORTS, WORD_TO_NIC_BEAT, SwitchEnv, offer_on_ports, operator_on_every_port
@@ -20,7 +21,9 @@ from dv.top.acceptance_tb import (
     RELOAD_TAIL_CYCLES,
     RELOADED,
     Slot,
+    check_processed,
     count_reloading_drops,
+    egress_prediction,
     per_module,
     reload_records,
     reload_schedule,
@@ -111,7 +114,7 @@ async def reload_run(env: ReloadEnv, lanes, records, offset: int | None) -> tupl
     env.side_modules = {RELOADED}
     await env.start()
     await env.load_image(TENANT_IMAGE)
-    await env.configure(hold_reloaded())
+    await env.configure(ep.mark_every_module(hold_reloaded()))
     if not hasattr(env, "enqueues"):
         await env.watch_enqueue()
     env.enqueues.clear()
@@ -142,6 +145,7 @@ async def reload_run(env: ReloadEnv, lanes, records, offset: int | None) -> tupl
         [(module, data) for module, port, data in env.tx_seen if port == output and module != RELOADED]
         for output in range(N_PORTS)
     ]
+    check_processed(env, label)
     side_counters(env)
     await env.check_counters()
     await env.audit_cells()
@@ -187,14 +191,12 @@ async def full_reload(dut):
     # Predictions of the reloaded module's frames on its old and its new bank
     old_model = BlockModel(outputs=N_PORTS)
     old_model.load_image(TENANT_IMAGE)
-    old_model.load_words(hold_reloaded().words())
+    old_model.load_words(ep.mark_every_module(hold_reloaded()).words())
     new_model = copy.deepcopy(old_model)
     new_model.apply_records(records)
 
     def prediction(model, frame, bank):
-        outcome = Outcome(0, RELOADED, None)
-        reason, packet = model.pipeline(frame.data, RELOADED, bank, outcome)
-        return None if reason is not None else (packet, outcome.port)
+        return egress_prediction(model, frame.data, RELOADED, bank)
 
     # The reload releases the reloaded module's queues first. Its commit and its drop mode off
     # wait until its old-bank packets have landed, doc/egress_pipeline.rst "Banks, commit and

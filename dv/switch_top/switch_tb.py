@@ -10,8 +10,10 @@ from scapy.layers.l2 import Dot1Q, Ether
 
 from dv.common.harness import build_root
 from dv.common.seeds import TrafficSeeds
+from dv.model import egress_programs as ep
 from dv.model.image import ImageBuilder, imm, vliw_row
 from dv.model.mns_model import constants as c
+from dv.model.mns_model.egress_pass import PROCESSED
 from dv.model.mns_model.records import Record
 from dv.model.programs import ACTION_HIT, L2Forward, PassThrough, build_image
 from dv.model.traffic import TENANT_IMAGE_NAME, frame_for, mac_text, pad, random_size, tenant_set
@@ -76,6 +78,12 @@ def classify_all(builder: ImageBuilder, modules):
         builder.module_enable(module)
     for port in range(N_PORTS):
         builder.port_default(port, c.OPERATOR_MODULE)
+
+
+def unprocessed(env: SwitchEnv) -> list:
+    """A failure line unless every packet launched at egress ran its module's egress program."""
+    treatments = {frame.outcome.egress.treatment for frame in env.rx_done if frame.outcome is not None and frame.outcome.egress is not None}
+    return [] if treatments == {PROCESSED} else [f"treatments at egress {treatments}, every module has an egress program"]
 
 
 def forward_image(path: Path, output_of=lambda module: module % N_PORTS, modules=range(c.N_MODULES)) -> Path:
@@ -203,10 +211,11 @@ async def random_traffic(dut):
 
 @cocotb.test()
 async def latency(dut):
-    """First beat to descriptor linked of a 60-byte frame on every port, idle and under load."""
+    """First beat to descriptor linked of a 60-byte frame on every port, idle and under load, with an egress program on every module."""
     env = await SwitchEnv.create(dut)
     await env.start()
     await env.load_image(TENANT_IMAGE)
+    await env.configure(ep.mark_every_module(ImageBuilder()))
     probes = LATENCY_PROBES
     probed = await env.watch_enqueue()
     generator = random.Random(7)
@@ -266,6 +275,7 @@ async def latency(dut):
         if len(idle) != 1 or idle[0] > ENQUEUE_VALID_AFTER_FIRST_BEAT + EGRESS_IDLE_LAST_BEAT:
             failures.append(f"port {port}: idle transmit latency {idle}, at most one value up to "
                             f"{ENQUEUE_VALID_AFTER_FIRST_BEAT + EGRESS_IDLE_LAST_BEAT}")
+    failures.extend(unprocessed(env))
     assert not failures, "; ".join(failures)
 
 
@@ -285,10 +295,11 @@ def rate_row(env: SwitchEnv, size: int, frames, checked, period: float):
 
 @cocotb.test()
 async def line_rate(dut):
-    """Frames at 50 Gb/s on each of the four ports, 200 Gb/s in all from all 33 modules, for a sweep of sizes."""
+    """Frames at 50 Gb/s on each of the four ports, 200 Gb/s in all from all 33 modules, for a sweep of sizes, with an egress program on every module."""
     env = await SwitchEnv.create(dut)
     await env.start()
     await env.load_image(forward_image(IMAGE_DIR / "forward_line_rate.img"))
+    await env.configure(ep.mark_every_module(ImageBuilder()))
     generator = random.Random(8)
     rows = []
     for size in LINE_RATE_SIZES:
@@ -335,6 +346,8 @@ async def line_rate(dut):
         assert min(per_port) >= 49.5, f"{size} bytes: a port offered only {min(per_port):.1f} Gb/s"
         assert delivered >= 0.98 * offered, f"{size} bytes: delivered {delivered:.1f} of {offered:.1f} Gb/s"
         assert high - low <= 64 + 4 * port_cycles(size), f"{size} bytes: latency grows from {low} to {high} cycles"
+    marked = sum(1 for outcome, _ in env.tx_checked if outcome.egress is not None and outcome.egress.treatment == PROCESSED)
+    assert marked == len(env.tx_checked), f"{marked} of {len(env.tx_checked)} packets processed by their egress program"
 
 
 @cocotb.test()
@@ -382,10 +395,11 @@ async def line_rate_one_port(dut):
 
 @cocotb.test()
 async def output_backpressure(dut):
-    """One output held with tready low stalls only its own queues, the other outputs keep their rate."""
+    """One output held with tready low stalls only its own queues, the other outputs keep their rate, with an egress program on every module."""
     env = await SwitchEnv.create(dut)
     await env.start()
     await env.load_image(forward_image(IMAGE_DIR / "forward_backpressure.img"))
+    await env.configure(ep.mark_every_module(ImageBuilder()))
     generator = random.Random(11)
     stalled = 2
     sizes = (60, 128, 129, 300, 600)
@@ -449,6 +463,7 @@ async def output_backpressure(dut):
             failures.append(f"output {port}: latency grew from at most {before[-1]} to {during[-1]} cycles")
         if sent < 0.97 * arrived:
             failures.append(f"output {port} sent {sent} of {arrived} bytes during the stall")
+    failures.extend(unprocessed(env))
     assert not failures, "; ".join(failures)
 
 
@@ -464,7 +479,7 @@ SHARE_TOLERANCE = 0.03
 
 @cocotb.test()
 async def dwrr_per_output(dut):
-    """Weights 1:2:4:8 on one output and 8:4:2:1 on another, each output backlogged on its own."""
+    """Weights 1:2:4:8 on one output and 8:4:2:1 on another, each output backlogged on its own, with an egress program on every module."""
     env = await HeldQueuesEnv.create(dut)
     await env.start()
     builder = ImageBuilder()
@@ -476,7 +491,9 @@ async def dwrr_per_output(dut):
         for module, weight in zip(modules, DWRR_WEIGHTS[output]):
             builder.dwrr_quantum(module, 0, output)
             quanta[(module, output)] = DWRR_QUANTUM_UNIT * weight
-    await env.load_image(builder.save(IMAGE_DIR / "dwrr.img", "the weighted queues of outputs 1 and 3 held by a zero quantum"))
+    ep.mark_every_module(builder)
+    title = "the weighted queues of outputs 1 and 3 held by a zero quantum, every module marking at egress"
+    await env.load_image(builder.save(IMAGE_DIR / "dwrr.img", title))
     generator = random.Random(12)
 
     # Fill the held queues, each module in proportion to its weight
@@ -529,6 +546,7 @@ async def dwrr_per_output(dut):
             )
             if abs(deviation) > SHARE_TOLERANCE:
                 failures.append(f"output {output} module {module}: share {share:.4f}, target {target:.4f}")
+    failures.extend(unprocessed(env))
     assert not failures, "; ".join(failures)
 
 

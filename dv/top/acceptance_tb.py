@@ -16,9 +16,11 @@ from scapy.layers.inet import IP, UDP
 from scapy.layers.l2 import Dot1Q, Ether
 
 from dv.common.harness import build_root
+from dv.model import egress_programs as ep
 from dv.model.image import ExactTable, ImageBuilder
 from dv.model.mns_model import BlockModel, Outcome
 from dv.model.mns_model import constants as c
+from dv.model.mns_model.egress_pass import PROCESSED, egress_pass
 from dv.model.programs import Ipv4Router, PassThrough, build_image
 from dv.model.traffic import configure, frame_for, pad, tenant_set
 from dv.top.fast_axis import BeatAxiStreamSink, BeatAxiStreamSource
@@ -151,6 +153,18 @@ class AcceptanceEnv(NicEnv):
         self.mgmt_headers.clear()
 
 
+def check_processed(env: NicEnv, label: str):
+    """Every packet launched at egress ran its module's egress program."""
+    treatments = {}
+    for frame in env.rx_done:
+        if frame.outcome is not None and frame.outcome.egress is not None:
+            treatment = frame.outcome.egress.treatment
+            treatments[treatment] = treatments.get(treatment, 0) + 1
+    env.log.info("%s: egress treatments %s", label, treatments)
+    if set(treatments) != {PROCESSED}:
+        env.error(f"{label}: egress treatments {treatments}, every module has an egress program")
+
+
 def probe_latencies(env: NicEnv, module: int) -> list:
     """First beat accepted to o_enq_valid of every frame of the module, paired in order."""
     starts = [frame.beats[0] for frame in env.rx_done if frame.outcome is not None and frame.outcome.module == module]
@@ -242,7 +256,11 @@ def dwrr_image(path):
         builder.buffer_quota(module, WEIGHTED_QUOTA_CELLS, c.QUOTA_RESET_ALPHA_SHIFT)
     builder.buffer_quota(PROBE, PROBE_QUOTA_CELLS, c.QUOTA_RESET_ALPHA_SHIFT)
     builder.buffer_quota(BLOCKED, BLOCKED_QUOTA_CELLS, BLOCKED_ALPHA_SHIFT)
-    return builder.save(path, "pass-through modules, DWRR weights 1:2:4:8, weighted and probe quotas, a quota for the backpressured module")
+    ep.mark_every_module(builder)
+    return builder.save(
+        path,
+        "pass-through modules marking at egress, DWRR weights 1:2:4:8, weighted and probe quotas, a quota for the backpressured module",
+    )
 
 
 class HostModel:
@@ -418,6 +436,7 @@ async def dwrr_run(env: AcceptanceEnv, slots: list, frames: list, with_blocked: 
     await env.finish()
     if env.rx_ready_low:
         env.error(f"{label}: rx tready fell in {env.rx_ready_low} cycles")
+    check_processed(env, label)
 
     # Every weighted queue backlogged through the window, each at its quota before it opens
     offered, depths = {}, {}
@@ -812,6 +831,8 @@ def reload_records(old_program, generator: random.Random) -> list:
     for index in stash:
         record = rows.get((c.RES_STASH, stage, index))
         builder.write(c.RES_STASH, record.row() if record else 0, index=index, stage=stage)
+    # Egress program in the idle bank
+    ep.mark_every_module(builder, [module], bank=bank)
     builder.commit(module)
     builder.drop_mode(module, False)
     return builder.records
@@ -854,6 +875,7 @@ async def reload_run(env: AcceptanceEnv, slots, frames, records) -> ReloadRun:
     env.side_modules = {RELOADED}
     await env.start()
     await env.load_image(TENANT_IMAGE)
+    await env.configure(ep.mark_every_module(ImageBuilder()))
     if not hasattr(env, "enqueues"):
         await env.watch_enqueue()
     env.enqueues.clear()
@@ -881,6 +903,7 @@ async def reload_run(env: AcceptanceEnv, slots, frames, records) -> ReloadRun:
     await ClockCycles(env.dut.clk, 200)
     drops = await count_reloading_drops(env)
     others = [(module, data) for module, data in env.tx_log if module != RELOADED]
+    check_processed(env, label)
     side_counters(env)
     await env.check_counters()
     await env.audit_cells()
@@ -933,6 +956,21 @@ async def count_reloading_drops(env: NicEnv) -> int:
     return ingress + egress
 
 
+def egress_prediction(model: BlockModel, frame: bytes, module: int, bank: int):
+    """The packet of a frame after both passes on one bank and its output, or None for a drop.
+
+    The reload tests' egress programs read no metadata, so an idle egress
+    is taken for M3 and M4.
+    """
+    outcome = Outcome(0, module, None)
+    reason, packet = model.pipeline(frame, module, bank, outcome)
+    if reason is not None:
+        return None
+    header_length = len(packet) - max(0, len(frame) - c.WINDOW_BYTES)
+    result = egress_pass(model.config, packet, header_length, module, bank, outcome.port, outcome.bridged, 2, 0, 0)
+    return None if result.dropped else (result.packet, outcome.port)
+
+
 @cocotb.test()
 async def full_reload(dut):
     """One module reloaded in full while the other 32 run at line rate, their output unchanged."""
@@ -951,12 +989,13 @@ async def full_reload(dut):
     # Predictions of the reloaded module's frames on its old and its new bank
     old_model = BlockModel()
     old_model.load_image(TENANT_IMAGE)
+    old_model.load_words(ep.mark_every_module(ImageBuilder()).words())
     new_model = copy.deepcopy(old_model)
     new_model.apply_records(records)
 
     def prediction(model, frame, bank):
-        reason, packet = model.pipeline(frame, RELOADED, bank, Outcome(0, RELOADED, None))
-        return packet if reason is None else None
+        predicted = egress_prediction(model, frame, RELOADED, bank)
+        return predicted and predicted[0]
 
     baseline = await reload_run(env, slots, frames, [])
     reloaded = await reload_run(env, slots, frames, records)

@@ -10,9 +10,11 @@ from scapy.layers.l2 import Dot1Q, Ether
 
 from dv.common.harness import build_root
 from dv.common.seeds import TrafficSeeds
+from dv.model import egress_programs as ep
 from dv.model.image import ImageBuilder, key_bits, vliw_row
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
+from dv.model.mns_model.egress_pass import PROCESSED
 from dv.model.programs import Acl, L2Forward, PassThrough, build_image, parse_graph, write_parse_graph
 from dv.model.traffic import TENANT_IMAGE_NAME, frame_for, pad, random_size, tenant_set
 from dv.top.top_env import CREDIT_MAX, NicEnv, record_frame
@@ -583,10 +585,11 @@ async def reset_mid_traffic(dut):
 
 @cocotb.test()
 async def latency(dut):
-    """First beat to transmit of a 60-byte frame, idle and under load from every other module."""
+    """First beat to transmit of a 60-byte frame, idle and under load from every other module, with an egress program on every module."""
     env = await NicEnv.create(dut)
     await env.start()
     await env.load_image(TENANT_IMAGE)
+    await env.configure(ep.mark_every_module(ImageBuilder()))
     probe = by_kind("pass")[0]
     probed = await env.watch_enqueue()
     await env.post_credits(probe.module, CREDIT_MAX)
@@ -642,6 +645,8 @@ async def latency(dut):
         f"enqueue latency {sorted(set(enqueue))} cycles, the specification gives {ENQUEUE_VALID_AFTER_FIRST_BEAT}"
     )
     assert max(enqueue) + 1 <= LATENCY_LIMIT
+    processed = {frame.outcome.egress.treatment for frame in env.rx_done if frame.outcome is not None and frame.outcome.egress is not None}
+    assert processed == {PROCESSED}, f"treatments at egress {processed}, every module has an egress program"
 
 
 LINE_RATE_SIZES = (60, 61, 124, 125, 128, 129, 252, 256, 257, 1496, 9212)
@@ -649,10 +654,11 @@ LINE_RATE_SIZES = (60, 61, 124, 125, 128, 129, 252, 256, 257, 1496, 9212)
 
 @cocotb.test()
 async def line_rate(dut):
-    """Frames offered at 200 Gb/s from all 33 modules for a sweep of sizes, none dropped."""
+    """Frames offered at 200 Gb/s from all 33 modules for a sweep of sizes, none dropped, with an egress program on every module."""
     env = await NicEnv.create(dut)
     await env.start()
     await env.load_image(pass_through_image(IMAGE_DIR / "pass_through.img"))
+    await env.configure(ep.mark_every_module(ImageBuilder()))
     await env.post_all_credits()
     generator = random.Random(8)
     rows = []
@@ -692,3 +698,5 @@ async def line_rate(dut):
         assert offered >= 199.0, f"{size} bytes offered at {offered:.1f} Gb/s only"
         assert delivered >= 0.98 * offered, f"{size} bytes: delivered {delivered:.1f} of {offered:.1f} Gb/s"
         assert high - low <= 64, f"{size} bytes: latency grows from {low} to {high} cycles"
+    marked = sum(1 for outcome, _ in env.tx_checked if outcome.egress is not None and outcome.egress.treatment == PROCESSED)
+    assert marked == len(env.tx_checked), f"{marked} of {len(env.tx_checked)} packets processed by their egress program"
