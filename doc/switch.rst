@@ -382,7 +382,8 @@ these tests also make module 32 the default of the other three ports.
    * - ``latency``
      - 60-byte probe frames of modules 5, 11, 1 and 7 on ports 0 to 3,
        idle and between 60-byte frames of all other modules at 50 Gb/s on
-       every port
+       every port, with the ECN-marking egress program of every module
+       loaded
      - first beat accepted to ``o_enq_valid`` of the buffer, constant and
        equal to 109 (linked one cycle later, at most 110), and a constant of
        at most 185 (76 after ``o_enq_valid``) to the last transmit beat
@@ -390,8 +391,9 @@ these tests also make module 32 the default of the other three ports.
    * - ``line_rate``
      - the sizes of the NIC ``line_rate`` test at 50 Gb/s on each port,
        200 Gb/s in all, from all 33 modules, module ``m`` forwarded to
-       output ``m mod 4``
-     - no drop, every frame delivered and checked, delivered rate, start
+       output ``m mod 4``, every module marking at egress
+     - no drop, every frame delivered, processed at egress and checked,
+       delivered rate, start
        beats held for at most three cycles and ``tready`` never low inside
        a frame
    * - ``line_rate_one_port``
@@ -401,7 +403,8 @@ these tests also make module 32 the default of the other three ports.
        drop, delivered rate equal to the offered rate
    * - ``output_backpressure``
      - 50 Gb/s on every port spread over the four outputs, output 2 held
-       with ``tready`` low for 60% of the run
+       with ``tready`` low for 60% of the run, every module marking at
+       egress
      - output 2 sends nothing during the stall. On the other outputs the
        latency of packets that arrive during the stall stays within two
        600-byte packets of the latency before it, and at least 97% of the
@@ -409,7 +412,8 @@ these tests also make module 32 the default of the other three ports.
    * - ``dwrr_per_output``
      - quanta of 128 bytes times 1:2:4:8 on output 1 and 8:4:2:1 on
        output 3, 180 frames of 60 to 128 bytes per weight unit (5,400 in
-       all) queued while the quanta are zero, then the quanta restored
+       all) queued while the quanta are zero, then the quanta restored.
+       Every module marks at egress
      - nothing sent while held, and each module's share of its output's
        bytes from the restore until the first queue of the output runs
        empty, within 3% of its weighted share
@@ -626,8 +630,9 @@ these tests also make module 32 the default of the other three ports.
      - the schedule of the NIC ``full_reload`` at 50 Gb/s on each port,
        module 2 in every fourth slot of every port with 60-byte frames and
        its queues held by a zero quantum on every output. Two runs from
-       reset, starting on the same cycle after it, the second with the
-       reload of module 2 (3,183 words) 1,000 cycles in, which restores
+       reset, starting on the same cycle after it, every module marking
+       at egress, the second with the reload of module 2 (3,262 words,
+       its egress program included) 1,000 cycles in, which restores
        module 2's quanta first because its commit and drop mode off wait
        until its old-bank packets have landed. The quanta are restored
        after each run

@@ -589,16 +589,17 @@ Test plan
    * - ``latency``
      - 60-byte frames of one module, idle and between frames of all other
        modules at line rate, which have no credit so that egress stays
-       free
+       free, with the ECN-marking egress program of every module loaded
      - first beat accepted to first transmit beat, and to ``o_enq_valid``
        of the buffer when the simulation exposes it, constant and equal to
        the figures of :doc:`units` (acceptance target 2)
    * - ``line_rate``
      - frames of 60, 61, 124, 125, 128, 129, 252, 256, 257, 1,496 and
-       9,212 stream bytes from all 33 modules, offered at 200 Gb/s
-     - no drop, every frame delivered and checked, ``rx_tready`` never
-       low, delivered rate and latency spread (acceptance target 1,
-       design review 7 and 9)
+       9,212 stream bytes from all 33 modules, offered at 200 Gb/s, with
+       the ECN-marking egress program of every module loaded
+     - no drop, every frame delivered, processed at egress and checked,
+       ``rx_tready`` never low, delivered rate and latency spread
+       (acceptance target 1, design review 7 and 9)
 
 .. list-table:: Stateful top-level tests (``dv/top/stateful_tb.py``)
    :header-rows: 1
@@ -683,7 +684,7 @@ the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
        takes, posts 1,024 receive descriptors per queue when the traffic
        starts and one more for every packet it takes, every 64 cycles, so
        credits never limit a weighted queue. A 60-byte probe of a fifth
-       module every 150 cycles
+       module every 150 cycles. Every module marks at egress
      - each module's delivered bytes over the window within 3% of its
        weighted share, each module offering at least 1.5 times its share
        in the window and refused by its quota before the window opens,
@@ -724,7 +725,8 @@ the 4-byte FCS. The worst case for the 1,024-bit stream is therefore a
        the end. In the second run, after a reset, module 2 is reloaded
        under the traffic: drop mode on, every overlay row of the parser,
        the eight stages and the deparser in its idle bank, its exact
-       bucket, stash and action rows, commit, drop mode off (3,183 words)
+       bucket, stash and action rows, its egress program, commit, drop
+       mode off (3,262 words). Every module marks at egress
      - the other modules' packets bit-identical and in the same order in
        both runs, module 2's packets first on its old bank, then dropped as
        reloading, then on its new bank and never a mix, the first beat
@@ -1128,16 +1130,19 @@ marking.
      - drives
      - checks and covers
    * - ``egress_programs``
-     - nine modules at once: an egress ACL drop, ECN marking by M3 (400
+     - all 33 modules at once: an egress ACL drop, ECN marking by M3 (400
        cycles) and by M4 (16 cells), a VXLAN push at egress after an
        ingress pop, a pop at egress after an ingress push, a bridged word
        set at ingress and written into the IPv4 destination at egress, an
        egress stateful add and maximum on four words with initial words
        written through egress maintenance slots, a module with egress
        tables and its enable clear and one with no egress program. The
-       marking and counter modules are held for 900 cycles and then
-       served, and 40 counter frames follow back to back
-     - each module's treatment, both outcomes of each marking program,
+       other 24 modules, module 32 among them, mark every packet and send
+       every third frame of the mixed traffic. The ECN and counter modules
+       are held for 900 cycles and then served, and 40 counter frames
+       follow back to back
+     - every module launched in both phases of mixed traffic, each
+       module's treatment, both outcomes of each ECN program,
        drops, pushes and pops, the bridged word, at least five
        counter launches in consecutive cycles and some of them on the
        word the launch before updated, with stateful results equal to
@@ -1159,13 +1164,17 @@ marking.
    * - ``egress_errors``
      - an egress segment of 256 buckets from bucket 255, stateful ranges
        of 16 words at word 100 and at the end of the 8,192-word array,
-       frames on indices 0 to 17, and double-bit errors injected with
+       frames on indices 0 to 17, the last index inside each limit and
+       the first on it back to back, and double-bit errors injected with
        ``ERR_INJECT.EGRESS`` into an egress action row and then an egress
        stateful word, with a bystander in the same stage
      - partition, stateful range and ECC drops counted for their owners
        only, the last two words of the array used and no word past it,
        ``ECC_LOG`` against the model (egress RAM numbers) and
-       ``ECC_DOUBLE`` naming the owner alone after each error
+       ``ECC_DOUBLE`` naming the owner alone after each error, index 15
+       of the 16-word range and the last word of the array passing and
+       the first index on each limit dropped as a stateful range
+       violation
    * - ``usage_at_issue``
      - one module issuing a backlog of 60-byte packets while its long
        frames arrive, and a sweep that samples a 60-byte packet in idle
@@ -1175,7 +1184,8 @@ marking.
        cycle after its end request
    * - ``single_queue_rate``
      - 12 single 60-byte packets through an ECN-marking egress program,
-       then a backlog of 240 packets of one queue served at once
+       then a backlog of 240 packets of one queue served at once. Every
+       module has the marking program loaded
      - the latency from ``o_enq_valid`` to the last beat constant and at
        most 75 cycles (NIC) or 76 (switch), every probe marked, the
        backlog leaving at one packet per cycle on the NIC build and at
@@ -1214,7 +1224,8 @@ marking.
        the line rate, and drop mode on, new bank-1 tables, commit and drop
        mode off, against a run without the reload
      - the backlog dropped at egress, the next packets on the new egress
-       program, the other modules' bytes equal and their mean and largest
+       program, the other modules' packets equal packet for packet and
+       their mean and largest
        latency within 1% of the run without the reload (design review 18
        and 19)
    * - ``shares_with_egress_edits``
@@ -1243,6 +1254,190 @@ marking.
 
 Drop mode on a backlog of 7,000 cells has no test yet
 (``full_reload_with_backlog`` queues about 840).
+
+Cases at the top of both builds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The table below gives, for each case that the egress pipeline must show at
+the top level, the test of each build that drives it and checks it. A test
+named ``egress_programs_tb`` is in ``dv/top`` for the NIC build and in
+``dv/switch_top`` for the switch build, and both run one shared sequence.
+Every test in the table compares each packet with the model, reads the
+counters of its modules and ends with the cell audit. You run one of them
+with, for example, ``pytest dv/switch_top -k egress_programs_tb.egress_errors``.
+
+The release 1.0 acceptance tests in the table are the same tests as in
+release 1.0, not copies. Each now loads an ECN-marking egress program on
+all 33 modules (``mark_every_module`` in ``dv/model/egress_programs.py``,
+egress stage ``m mod 4`` and ternary entry ``m`` for module ``m``) before
+its traffic, and it fails when a packet launched at egress was not
+processed by that program. The marking changes no length, so the release
+1.0 targets apply unchanged. In the two full reload tests the reload also
+writes the module's egress program into its new bank, and the expected
+packets of the reloaded module are the model's ingress and egress passes
+on each bank (``egress_prediction`` in ``dv/top/acceptance_tb.py``).
+
+.. list-table:: Egress cases and their tests
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - case
+     - NIC build
+     - switch build
+   * - egress programs on all 33 modules at once: an ACL drop, ECN marking
+       by M3 and by M4, a VXLAN push at egress after an ingress pop, a pop
+       at egress after an ingress push, a bridged word set at ingress and
+       used at egress, an egress stateful counter updated by one module in
+       consecutive cycles, modules with their egress program off, and the
+       other 24 modules marking
+     - ``egress_programs_tb.py::egress_programs``, and the first check in
+       ``egress_tb.py::egress_acl_and_marking``
+     - the same two tests
+   * - design review 15, window length after an ingress pop or push
+     - ``egress_programs_tb.py::window_length_after_ingress_edits``
+     - the same
+   * - design review 16, DWRR shares with egress edits
+     - ``egress_programs_tb.py::shares_with_egress_edits``
+     - the same
+   * - design review 17, the buffer at its limit behind a full landing
+       buffer
+     - ``egress_programs_tb.py::buffer_limit_behind_landing``
+     - the same
+   * - design review 18, drop mode with a backlog
+     - ``egress_programs_tb.py::drop_mode_with_backlog`` and
+       ``::full_reload_with_backlog``
+     - the same
+   * - design review 19, the bank sampled at ingress, commit done and the
+       hold limit
+     - ``egress_programs_tb.py::commit_with_backlog`` and
+       ``::full_reload_with_backlog``
+     - the same
+   * - an egress partition violation, a stateful index on an egress
+       segment limit and on the end of the array, double-bit errors in an
+       egress action row and an egress stateful word, each flagging only
+       its owner
+     - ``egress_programs_tb.py::egress_errors``
+     - the same
+   * - a commit with the module's packets in its queue and in both
+       pipelines, a shadow swap of egress entries, an old-bank write
+       refused past the hold limit while another module's record passes
+     - ``egress_programs_tb.py::commit_with_backlog``
+     - the same
+   * - a full reload with a backlog queued
+     - ``egress_programs_tb.py::full_reload_with_backlog``
+     - the same
+   * - line rate at the release sizes, egress programs on all modules
+     - ``top_tb.py::line_rate``
+     - ``switch_tb.py::line_rate``
+   * - 64-byte latency to enqueue unchanged, egress programs on all
+       modules
+     - ``top_tb.py::latency`` (106 cycles to the linked descriptor), also
+       checked in ``acceptance_tb.py::dwrr_shares`` and ``::full_reload``
+     - ``switch_tb.py::latency`` (110 cycles), also checked in
+       ``reload_tb.py::full_reload``
+   * - DWRR 1:2:4:8, egress programs on all modules
+     - ``acceptance_tb.py::dwrr_shares`` (20,000 packets)
+     - ``switch_tb.py::dwrr_per_output`` (5,400 frames on two outputs).
+       The 20,000-packet run is not repeated on this build (known issues)
+   * - a backpressured module, egress programs on all modules
+     - ``acceptance_tb.py::dwrr_backpressured_tenant``
+     - cannot apply. The switch build has no host credits (:doc:`switch`),
+       so no module can be held alone. ``switch_tb.py::output_backpressure``
+       holds one output under the same egress programs
+   * - full reload with the other modules bit-identical, egress programs
+       on all modules
+     - ``acceptance_tb.py::full_reload``
+     - ``reload_tb.py::full_reload``
+   * - one queue of 60-byte packets at one packet per cycle through an
+       editing egress program, egress programs on all modules
+     - ``egress_programs_tb.py::single_queue_rate``
+     - the same test checks 0.19 packets per cycle. One packet per cycle
+       cannot apply, because a 60-byte packet takes two beats of a 256-bit
+       output (:doc:`egress_pipeline`, "Landing buffer and output join")
+   * - an output held by ``tready`` until its landing slots are full while
+       the other outputs go on
+     - cannot apply, because the NIC build has one output.
+       ``egress_programs_tb.py::buffer_limit_behind_landing`` checks that
+       the held output takes exactly its 128 slots
+     - ``egress_programs_tb.py::output_held_fills_its_slots`` (32 slots)
+   * - reset in mid-traffic with packets in every part of the egress path
+     - ``egress_programs_tb.py::reset_mid_traffic``
+     - the same
+
+Every test of the table was run on both builds with ``pytest -n 2`` or
+``-n 3`` (for example ``pytest -n 3 dv/top/test_top.py -k
+"top_tb.latency or acceptance_tb.full_reload"``) on a shared eight-core
+machine at a load of 8 to 20, and every one passed. The wall times below
+are pytest's call durations, or the simulator's real time where pytest
+printed none. ``dwrr_backpressured_tenant`` simulated both of its runs,
+because ``dwrr_shares`` waited behind it on the same worker.
+
+.. list-table:: Wall time of each test of the table, seconds
+   :header-rows: 1
+
+   * - test
+     - NIC
+     - switch
+   * - ``egress_programs`` (all 33 modules)
+     - 80
+     - 59
+   * - ``egress_errors``
+     - 64
+     - 30
+   * - ``window_length_after_ingress_edits``
+     - 51
+     - 75
+   * - ``shares_with_egress_edits``
+     - 115
+     - 232
+   * - ``buffer_limit_behind_landing``
+     - 85
+     - 212
+   * - ``drop_mode_with_backlog``
+     - 64
+     - 61
+   * - ``full_reload_with_backlog``
+     - 147
+     - 216
+   * - ``commit_with_backlog``
+     - 45
+     - 52
+   * - ``single_queue_rate``
+     - 53
+     - 41
+   * - ``output_held_fills_its_slots``
+     -
+     - 85
+   * - ``reset_mid_traffic`` of ``egress_programs_tb``
+     - 92
+     - 122
+   * - ``egress_acl_and_marking``
+     - 43
+     - 52
+   * - ``line_rate``
+     - 70
+     - 95
+   * - ``latency``
+     - 63
+     - 110
+   * - ``dwrr_shares``, ``dwrr_per_output``
+     - 594
+     - 159
+   * - ``dwrr_backpressured_tenant``, ``output_backpressure``
+     - 984
+     - 121
+   * - ``full_reload``
+     - 207
+     - 132
+
+The other tests of ``egress_programs_tb`` (``release_image``,
+``usage_at_issue`` and ``stateful_with_maintenance``) ran in the same
+batches and passed on both builds. Against the tree before the changes of
+this table, ``egress_programs`` on the NIC build grew from 22,777 to
+27,196 simulated cycles (54 and 80 s, the second at a higher load) and
+``egress_errors`` by 12 cycles. The marking programs of every module are
+726 records (2,607 words), which add about 2,600 cycles of image load to
+each release 1.0 test that loads them.
 
 Formal proofs
 -------------

@@ -200,16 +200,17 @@ packet and counter with the reference model.
 
 | feature | tests |
 |---|---|
-| egress programs on every module at once after the queues: an ACL drop, ECN marking by queueing delay (M3) and by buffer usage (M4), a push at egress after an ingress pop, a pop at egress after an ingress push, a bridged word from ingress, an egress stateful counter on consecutive cycles, modules with their program off beside them | `dv/top/egress_programs_tb.py::egress_programs`, `dv/switch_top/egress_programs_tb.py::egress_programs`, `dv/top/egress_tb.py::egress_acl_and_marking` on both builds |
+| egress programs on all 33 modules at once after the queues: an ACL drop, ECN marking by queueing delay (M3) and by buffer usage (M4), a push at egress after an ingress pop, a pop at egress after an ingress push, a bridged word from ingress, an egress stateful counter on consecutive cycles, modules with their program off beside them, the other modules marking | `dv/top/egress_programs_tb.py::egress_programs`, `dv/switch_top/egress_programs_tb.py::egress_programs`, `dv/top/egress_tb.py::egress_acl_and_marking` on both builds |
+| the release 1.0 acceptance runs with an egress program on all 33 modules: line rate at every release size, the 64-byte latency to enqueue (106 cycles on the NIC build, 110 on the switch build), DWRR 1:2:4:8, the backpressured module (NIC build only, because the switch build has no host credits) and the full reload with the other modules bit-identical | `dv/top/top_tb.py::line_rate`, `dv/top/top_tb.py::latency`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::dwrr_backpressured_tenant`, `dv/top/acceptance_tb.py::full_reload`, `dv/switch_top/switch_tb.py::line_rate`, `dv/switch_top/switch_tb.py::latency`, `dv/switch_top/switch_tb.py::dwrr_per_output`, `dv/switch_top/switch_tb.py::output_backpressure`, `dv/switch_top/reload_tb.py::full_reload` |
 | a release 1.0 image, and egress tables loaded with every egress enable clear, give the bytes, drops and counters of release 1.0 | `dv/top/egress_programs_tb.py::release_image` and its switch twin, and every release 1.0 top-level test run with the egress pipeline in place |
 | the egress window cut at the enqueued header length after an ingress pop or push | `dv/top/egress_programs_tb.py::window_length_after_ingress_edits` and its switch twin |
-| egress partition violation, stateful index on an egress segment limit, double-bit errors in an egress action row and stateful word, each flagging only its owner | `dv/top/egress_programs_tb.py::egress_errors` and its switch twin |
+| egress partition violation, stateful index on an egress segment limit and on the end of the egress array, double-bit errors in an egress action row and stateful word, each flagging only its owner | `dv/top/egress_programs_tb.py::egress_errors` and its switch twin |
 | a commit with the module's packets queued and in both pipelines, each packet on one bank in both, a shadow swap of egress tables, an old-bank write refused past `BANK_HOLD_LIMIT` while other modules' records pass | `dv/top/egress_programs_tb.py::commit_with_backlog` and its switch twin, `dv/cfg/test_cfg.py::test_egress`, `dv/formal/overlay_bank.sby` (egress parser, stage and deparser tasks) |
 | drop mode and a full reload with a backlog queued, the other modules unchanged | `dv/top/egress_programs_tb.py::drop_mode_with_backlog`, `::full_reload_with_backlog` and their switch twins |
 | DWRR with a signed deficit corrected at landing, shares within 3% with egress pushes and pops | `dv/top/egress_programs_tb.py::shares_with_egress_edits` and its switch twin, `dv/egress/test_egress.py` |
 | landing buffer of 128 slots, reserved at issue, landed and freed in ring order per output, an output held by `tready` stopping only itself | `dv/landing/test_landing.py`, `dv/switch_top/egress_programs_tb.py::output_held_fills_its_slots`, `dv/formal/egress_launch.sby`, `dv/formal/landing_slots.sby` |
-| the buffer at its limit behind a full landing buffer, no descriptor row read after its header cell 0 is freed | `dv/top/egress_programs_tb.py::buffer_limit_behind_landing` and its switch twin |
-| one queue of 60-byte packets through an editing egress program at one packet per cycle on the NIC, constant idle latency | `dv/top/egress_programs_tb.py::single_queue_rate` and its switch twin |
+| the buffer at its limit behind a full landing buffer, every byte and owner checked (that no descriptor row is read after its header cell 0 is freed is not checked by a test, see known issues) | `dv/top/egress_programs_tb.py::buffer_limit_behind_landing` and its switch twin |
+| one queue of 60-byte packets through an editing egress program at one packet per cycle on the NIC, with an egress program on every module, constant idle latency | `dv/top/egress_programs_tb.py::single_queue_rate` and its switch twin |
 | queueing delay and buffer usage at issue in M3 and M4 | `dv/top/egress_programs_tb.py::usage_at_issue` and its switch twin, `dv/egress/test_egress.py` |
 | egress stateful words beside configuration writes and scrub slots on the egress maintenance port | `dv/top/egress_programs_tb.py::stateful_with_maintenance` and its switch twin, `dv/cfg/test_cfg.py` |
 | reset in mid-traffic with packets in every part of the egress path | `dv/top/egress_programs_tb.py::reset_mid_traffic` and its switch twin |
@@ -223,18 +224,18 @@ block.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| 64-byte frame (60 stream bytes), first beat accepted to descriptor linked into its queue, NIC build | constant, at most 110 cycles | 106 cycles (descriptor on the enqueue port at 105, linked one cycle later), the same idle, with the other modules loaded, during the DWRR run and during the full reload | `make test` (`dv/top/top_tb.py::latency`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::full_reload`) |
-| the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded | `make test` (`dv/switch_top/switch_tb.py::latency`) |
+| 64-byte frame (60 stream bytes), first beat accepted to descriptor linked into its queue, NIC build | constant, at most 110 cycles | 106 cycles (descriptor on the enqueue port at 105, linked one cycle later), the same idle, with the other modules loaded, during the DWRR run and during the full reload, each with an egress program on every module | `make test` (`dv/top/top_tb.py::latency`, `dv/top/acceptance_tb.py::dwrr_shares`, `dv/top/acceptance_tb.py::full_reload`) |
+| the same on each of the four ports of the switch build | constant, at most 110 cycles | 110 cycles (descriptor at 109, linked at 110) on every port, idle and loaded, with an egress program on every module | `make test` (`dv/switch_top/switch_tb.py::latency`) |
 | 60-byte packet through idle egress, descriptor on the enqueue port to its last transmit beat | constant, at most 75 cycles on the NIC build and 76 on the switch build | 71 cycles on the NIC build (176 from the first beat) and 72 on every port of the switch build (181), each a constant | `make test` (`dv/top/top_tb.py::latency`, `dv/switch_top/switch_tb.py::latency`) |
-| line rate, NIC build, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | 200.0 to 200.4 Gb/s offered and delivered at each of 11 sizes (64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes), no drop, `rx_tready` never low. The sizes between them were not run at the top level | `make test` (`dv/top/top_tb.py::line_rate`) |
-| line rate, switch build, four ports at 50 Gb/s each, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | 199.4 to 200.4 Gb/s offered and delivered at the same 11 sizes, each port 49.7 to 50.3 Gb/s, no drop. The port stage alone took every size from 64 to 704 bytes and every residue of 128 up to 9,216 bytes at 50 Gb/s per port (`dv/switch_port/switch_port_tb.py::size_sweep_line_rate`) | `make test` (`dv/switch_top/switch_tb.py::line_rate`) |
-| DWRR shares, weights 1:2:4:8, 20,000 mixed packets at 200 Gb/s, each module offering 1.67 times its share of the host output and held at its quota | each within 3% of its share | +0.50%, +0.03%, +0.14%, -0.14% over cycles 40,000 to 163,677 of the traffic, every queue holding at least 283, 175, 137 and 46 packets at each sample of that window | `make test` (`dv/top/acceptance_tb.py::dwrr_shares`) |
-| the same run with a fifth module never given credit | no other module moves more than 1% | 0.000% for all four. The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources | `make test` (`dv/top/acceptance_tb.py::dwrr_backpressured_tenant`) |
-| DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames | each within 3% of its share | -0.60% to +0.53% | `dv/switch_top/switch_tb.py::dwrr_per_output`, one run with `pytest dv/switch_top`. `make test` runs the test with its 3% check, but its figures were not taken from that run |
+| line rate, NIC build, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | with an egress program on every module, 200.0 to 200.4 Gb/s offered and 199.8 to 200.9 Gb/s delivered at each of 11 sizes (64, 65, 128, 129, 132, 133, 256, 260, 261, 1,500 and 9,216 bytes), no drop, every packet processed at egress, `rx_tready` never low. The sizes between them were not run at the top level | `make test` (`dv/top/top_tb.py::line_rate`) |
+| line rate, switch build, four ports at 50 Gb/s each, all 33 modules active | 200 Gb/s for every frame size from 64 to 9,216 bytes, one header vector per cycle, no stall | with an egress program on every module, 199.4 to 201.4 Gb/s offered and delivered at the same 11 sizes, each port 49.8 to 50.3 Gb/s, no drop. The port stage alone took every size from 64 to 704 bytes and every residue of 128 up to 9,216 bytes at 50 Gb/s per port (`dv/switch_port/switch_port_tb.py::size_sweep_line_rate`) | `make test` (`dv/switch_top/switch_tb.py::line_rate`) |
+| DWRR shares, weights 1:2:4:8, 20,000 mixed packets at 200 Gb/s, each module offering 1.67 times its share of the host output and held at its quota | each within 3% of its share | with an egress program on every module, +0.01%, -0.07%, -0.02%, +0.02% over cycles 40,000 to 163,677 of the traffic, every queue holding at least 294, 190, 157 and 66 packets at each sample of that window | `make test` (`dv/top/acceptance_tb.py::dwrr_shares`) |
+| the same run with a fifth module never given credit | no other module moves more than 1% | with an egress program on every module, -0.090%, -0.002%, -0.078% and +0.031% (0.000% for all four in release 1.0). The fifth module's 956 of 1,025 frames were dropped as buffer quota, its 69 admitted packets (128 cells) were enqueued, `rx_tready` never fell. The run without the fifth module is taken from `dwrr_shares` when both ran on the same build and testbench sources. In the last run it was simulated in the same test and gave the bytes of `dwrr_shares` | `make test` (`dv/top/acceptance_tb.py::dwrr_backpressured_tenant`) |
+| DWRR per output, switch build, weights 1:2:4:8 and 8:4:2:1, 5,400 frames, an egress program on every module | each within 3% of its share | -0.98% to +0.34% | `dv/switch_top/switch_tb.py::dwrr_per_output`, one run with `pytest dv/switch_top`. `make test` runs the test with its 3% check, but its figures were not taken from that run |
 | a module backpressured for the whole run, switch build | no other module moves more than 1% | not measured. The switch outputs have no per-module credit, and `tready` holds every module of an output, so `dv/switch_top/switch_tb.py::output_backpressure` checks the other outputs instead (at least 97% of their bytes sent during the stall, `doc/switch.rst`) | none |
-| full reload of one module, the other 32 at line rate | bit-identical output of the others | 1,074 packets, each module's identical and in its order. The reloaded module's backlog now drains as reloading drops during its drop mode, so the order between modules is not compared | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
-| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | each other module's packets identical on every output, first new-bank packet 49 cycles after the commit, with the reloaded module's queues released at the reload | `make test` (`dv/switch_top/reload_tb.py::full_reload`) |
-| commit record accepted to the first packet launched on the new bank | at most 150 cycles | 29 cycles in the full reload (mostly the wait for the module's next frame), 2 to 9 cycles in the commit tests | `make test` (`dv/top/acceptance_tb.py::full_reload`, `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/top/stateful_tb.py::shadow_swap`) |
+| full reload of one module, the other 32 at line rate | bit-identical output of the others | with an egress program on every module and the reloaded module's written into its new bank, 1,074 packets, each module's identical and in its order. The reloaded module's backlog now drains as reloading drops during its drop mode, so the order between modules is not compared | `make test` (`dv/top/acceptance_tb.py::full_reload`) |
+| the same on the switch build, four ports | bit-identical output of the others, first packet on the new bank at most 150 cycles after the commit | with an egress program on every module, each other module's packets identical on every output (1,124 packets), first new-bank packet 8 cycles after the commit, with the reloaded module's queues released at the reload | `make test` (`dv/switch_top/reload_tb.py::full_reload`) |
+| commit record accepted to the first packet launched on the new bank | at most 150 cycles | 8 cycles in the full reload with egress programs loaded, 2 to 9 cycles in the commit tests | `make test` (`dv/top/acceptance_tb.py::full_reload`, `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/top/stateful_tb.py::shadow_swap`) |
 | 60-byte packet through an editing egress program in idle egress, descriptor on the enqueue port (Q) to its last beat | constant, at most 75 cycles (NIC) and 76 (switch) | 71 cycles on the NIC build and 72 on the switch build, the same for each of 12 packets | `make test` (`dv/top/egress_programs_tb.py::single_queue_rate`, `dv/switch_top/egress_programs_tb.py::single_queue_rate`) |
 | one queue of 60-byte packets through an editing egress program | one packet per cycle on the NIC output | 1.000 packets per cycle over a backlog of 240. A switch output took 0.446 per cycle (64-byte frames at 50 Gb/s need 0.19) | `make test` (the same tests) |
 | DWRR shares, weights 1:2:4:8 on one output with a 50-byte push, a 50-byte pop and a 64-byte push at egress, 2,250 packets | each within 3% of its share | NIC +0.3%, +0.1%, +0.1%, -0.1%. Switch +1.6%, +0.5%, +0.2%, -0.4% | `make test` (`dv/top/egress_programs_tb.py::shares_with_egress_edits`, `dv/switch_top/egress_programs_tb.py::shares_with_egress_edits`) |
@@ -367,7 +368,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
 | long top-level runs | the Verilated NIC top takes about 0.7 ms of CPU per cycle on a quiet machine and 1.1 ms or more on a busy one. About 72% of a top-level test's CPU time is spent in the Verilated model and the rest mostly in Python (perf on `random_traffic`, `doc/verification.rst`, Model profile, Testbench speed and Reference model speed). A profile by RTL module (`make model-profile`) found the deparser's byte select (20.5% of the model) and the table RAMs' write port mux, which ran on every input change, as the largest costs. Their rewrite in forms that Verilator evaluates cheaply took about 25% off the CPU time of `top_tb.random_traffic` (21.05 to 15.86 s, 0.92 to 0.69 ms per cycle) and of `top_tb.latency`, and 19% off `switch_tb.random_traffic` (1.40 to 1.14 ms per cycle), with identical logs. The rest of the model's time is spread over the design, no RTL module holding more than about 9% of it. The init sweep and the image load are 46% of the cycles of a short test and are repeated by every top-level test, and the image load is bound by the management stream. A faster testbench and reference model left the CPU time of each measured test within about 5%. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level) |
 | CI with the egress pipeline not run on two cores | the egress pipeline makes a simulated cycle of either top about 1.5 times as costly and the C++ of each top build about 1.6 times as large (`doc/verification.rst`, CI time with the egress pipeline). On eight cores `bash .ci/run` passed in 1,316 s with a warm compiler cache (Measured results). The 2-core run, which took 3,213 s before the egress pipeline, was not repeated, and about 60 minutes is computed from the ratio of the earlier runs. With an empty cache the top builds take about twice as long. A full-size elaboration passed 8.7 GiB, so the elaborations of CI now run one at a time |
-| `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs, an order that has not been run |
+| `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs. That order passed once, with egress programs on every module, when `dwrr_shares` had been given the same pytest worker after it |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
 | five units not laid out to a routing figure | the egress, buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are laid out as 38 submodule blocks, some of the stage's in groups (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM meet every target. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. The stage's overlay, action RAM, stateful ALU and vector delay RAM, and every block of the buffer, parser, deparser and egress, have not been started. The logic in the module body of each unit, of the egress output stream and of the deparser's checksum unit (203 to 48,795 cells) is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. The cell RAM of the egress output stream and the buffer's cell store take RAM write data straight from their inputs, as the whole egress did when it failed hold after clock tree synthesis. The whole egress now registers `i_read_data` before those macros, so no unit input reaches a macro pin without a flop (`make macro-inputs`, `doc/pnr.rst`, Ports and macros), but it has not been laid out again |
@@ -386,3 +387,5 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced-size model numbers ingress stateful ECC rows differently | under `MNS_LAYOUT_SMALL` the reference model numbers an ingress stateful word's ECC row as `alu * 1024 + address`, while the RTL and `doc/stage.rst` use `alu * 32768 + address`. No reduced-size top-level test injects a stateful error, so no test shows it |
 | egress launch and landing units repeat a round-robin function | `mns_egress`, `mns_landing` and `mns_landing_reader` each hold the same first-requester-after-a-pointer function and its pointer step. They could share one in a package |
 | egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
+| switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
+| descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
