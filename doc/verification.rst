@@ -1259,9 +1259,10 @@ Cases at the top of both builds
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The table below gives, for each case that the egress pipeline must show at
-the top level, the test of each build that drives it and checks it. A test
-named ``egress_programs_tb`` is in ``dv/top`` for the NIC build and in
-``dv/switch_top`` for the switch build, and both run one shared sequence.
+the top level, the test of each build that drives it and checks it. A
+test is named by its file and cocotb test, in ``dv/top`` for the NIC build
+and in ``dv/switch_top`` for the switch build. The two
+``egress_programs_tb.py`` files run one shared sequence for each test.
 Every test in the table compares each packet with the model, reads the
 counters of its modules and ends with the cell audit. You run one of them
 with, for example, ``pytest dv/switch_top -k egress_programs_tb.egress_errors``.
