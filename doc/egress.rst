@@ -83,7 +83,7 @@ Ports
    * - ``o_ahead``
      - ``ahead_t``
      - module, bank and ``bypass`` to the egress parser, in the launch
-       cycle ``K``
+       cycle ``K``, the cycle after the buffer takes the read
    * - ``o_window``, ``o_window_len``
      - ``logic [2047:0]``, ``window_len_t``
      - header cell 0 masked past ``min(header_len, 256)`` bytes, and that
@@ -243,7 +243,7 @@ Drop mode
 ``i_drop_mode`` is registered for eligibility and for the credit spend, so
 drop mode driven in cycle ``t`` makes the module's queues eligible without
 credit from decisions in ``t + 1``. The treatment at the launch uses
-``i_drop_mode`` of the launch cycle itself.
+``i_drop_mode`` of cycle ``K - 1``, in which the buffer takes the read.
 
 Launch
 ------
@@ -252,19 +252,22 @@ An issued packet waits in its output's issue FIFO with its issue cycle
 ``I``, its usage sample (``i_module_usage`` of its module in ``I``), whether
 it spent a credit and its landing slot. The launch takes the head of one
 FIFO per cycle, round robin over the outputs, and each output's packets in
-issue order. In the cycle after it takes a packet it presents the read of
-header cell 0 with release on buffer read port 0, and again in each cycle
-until the buffer takes it. The descriptor row is read in the cycle in
-which the packet is taken and kept in flops while the read waits.
+issue order. In the cycle in which it takes a packet it presents the read
+of header cell 0 with release on buffer read port 0. A refused read makes
+the packet the candidate, which presents the read again in each cycle
+until the buffer takes it, and the next packet is taken in the cycle in
+which the candidate's read is taken. The descriptor row is read in the
+cycle in which the packet is taken and kept in flops while the read waits.
 
-The cycle ``K`` in which the buffer takes the read is the launch. In that
-cycle the treatment is decided in this order:
+The buffer takes the read in cycle ``K - 1``, and the cycle ``K`` after it
+is the launch, in which ``o_ahead`` is driven from a flop. The treatment
+is decided in ``K - 1`` in this order:
 
 .. list-table::
    :header-rows: 1
    :widths: 36 64
 
-   * - condition in cycle ``K``
+   * - condition in cycle ``K - 1``
      - treatment
    * - ``i_drop_mode`` is set for the module
      - dropped as module reloading. ``o_ahead.bypass``, ``side.drop`` and
@@ -274,9 +277,11 @@ cycle the treatment is decided in this order:
    * - otherwise
      - processed by the module's egress program
 
-``o_ahead`` is driven in ``K``. The window, its length, the sideband and
-the metadata follow in ``K + 2``, with the header cell that the buffer
-returns in that cycle.
+An enable row written in ``K - 1`` already counts, so a row on the
+configuration bus in cycle ``t`` is used by launches from ``t + 2``
+(`Egress enables`_). The window, its length, the sideband and the metadata
+follow in ``K + 2``. The header cell that the buffer returns in ``K + 1``
+is masked and registered, so every launch output leaves from a flop.
 
 .. list-table:: Launch outputs in ``K + 2``
    :header-rows: 1
@@ -323,8 +328,8 @@ Maintenance slots
 ``o_egress_maint_ready`` follows ``i_init_done`` one cycle later, so a slot
 is taken in the cycle it is offered once the block is initialized. When a
 slot is taken in cycle ``m``, no header cell 0 read is presented in
-``m + 1``, ``o_ahead`` carries module 32 in ``m + 1``, and the slot reaches
-the parser with ``side.valid`` clear and ``side.maint`` set in ``m + 3``.
+``m + 1``, ``o_ahead`` carries module 32 in ``m + 2``, and the slot reaches
+the parser with ``side.valid`` clear and ``side.maint`` set in ``m + 4``.
 
 Egress enables
 ~~~~~~~~~~~~~~
@@ -332,6 +337,45 @@ Egress enables
 The egress enable of each module and bank is a flop, zero after reset. A
 row on the configuration bus in cycle ``t`` is used by launches from
 ``t + 2``.
+
+Paths between units
+-------------------
+
+``make unit-timing`` gives the logic beyond each port of a unit 600 ps,
+which holds only if no path runs through a unit from one port to another.
+In ``mns_egress`` every input ends at a flop or a RAM and every output
+leaves from flops, so it has no such path. ``mns_landing`` has none either.
+The paths of the launch that run through a neighbour are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - path
+     - through
+     - why it holds
+   * - ``i_read_ready`` to ``o_ahead``
+     - ``mns_egress``
+     - removed. ``o_ahead`` is registered, and the launch is the cycle
+       after the buffer takes the read
+   * - ``i_drop_mode`` to ``o_ahead``
+     - ``mns_egress``
+     - removed. Drop mode of the cycle in which the read is taken goes
+       into the ahead flop
+   * - ``i_read_data`` to ``o_window``
+     - ``mns_egress``
+     - removed. The byte mask sits in front of the window register, and
+       the parser takes the window one cycle later than the cell arrives
+   * - ``o_read_valid``, ``o_read_cell``, ``o_read_release`` back to
+       ``i_read_ready``
+     - ``mns_buffer``
+     - the buffer answers a read in the cycle it is presented, so its
+       reader holds a path from ``i_read_valid``, ``i_read_cell`` and
+       ``i_read_release`` to ``o_read_ready``. The path starts at the
+       candidate flops or the issue FIFO heads and ends at the launch flops
+       of ``mns_egress``, and the join reader of ``mns_landing`` meets it
+       the same way. It is not timed across the three units yet (see the
+       known issues in the README)
 
 Reset and initialization
 ------------------------

@@ -111,9 +111,9 @@ Packet timing
 
 Cycle numbers below are those of one packet. ``Q`` is the cycle in which
 its descriptor is on ``i_enq_valid`` of ``mns_egress``, ``I`` the cycle in
-which its output issues it and ``K`` the cycle in which the buffer takes
-its header cell 0 read, which is its launch. The egress side is elastic up
-to ``K``. From ``K`` on each step has a fixed latency.
+which its output issues it and ``K`` the cycle after the buffer takes its
+header cell 0 read, which is its launch. The egress side is elastic up to
+``K``. From ``K`` on each step has a fixed latency.
 
 .. list-table::
    :header-rows: 1
@@ -132,9 +132,11 @@ to ``K``. From ``K`` on each step has a fixed latency.
        are sampled for M3 and M4
    * - ``I + 1``
      - descriptor row read (earliest)
-   * - ``K >= I + 2``
-     - header cell 0 read taken, with release. ``o_ahead`` carries module,
-       bank and ``bypass``. Drop mode and the egress enable are sampled
+   * - ``K - 1 >= I + 1``
+     - header cell 0 read taken, with release. Drop mode and the egress
+       enable are sampled
+   * - ``K``
+     - ``o_ahead`` carries module, bank and ``bypass``
    * - ``K + 2``
      - window, window length, sideband and metadata enter the egress
        parser
@@ -249,8 +251,8 @@ The cycle counter is zero in the first cycle after reset, counts every
 cycle and wraps at 2^32. A read-only word is not written by an egress
 action. An ALU instruction for M3 or M4 and a stateful return to ``dst``
 19 or 20 write nothing at egress, as for M0 at ingress. M4 counts the
-packet's own cells, because header cell 0 is freed only after its read at
-``K``.
+packet's own cells, because header cell 0 is freed only after its read in
+``K - 1``.
 
 Scheduler and issue
 -------------------
@@ -291,20 +293,20 @@ An issued packet waits in its output's issue FIFO (4 packets) with its
 issue cycle, its usage sample and whether it spent a credit. The launch
 takes issued packets from the issue FIFOs round robin, at most one per
 cycle over all outputs, and each output's packets in issue order. For each
-packet it reads the descriptor row at the row of header cell 0, then
-presents the read of header cell 0 with release on buffer read port 0,
-again in each cycle until the buffer takes it. The row is read before the
-cell is freed, and the fields needed later travel with the packet to its
-landing slot.
+packet it reads the descriptor row at the row of header cell 0 and, in
+the same cycle, presents the read of header cell 0 with release on buffer
+read port 0, again in each cycle until the buffer takes it. The row is
+read before the cell is freed, and the fields needed later travel with the
+packet to its landing slot.
 
-In the launch cycle ``K`` the packet's treatment is decided, in this
-order:
+In cycle ``K - 1``, in which the buffer takes the read, the packet's
+treatment is decided in this order:
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - condition in cycle ``K``
+   * - condition in cycle ``K - 1``
      - treatment
    * - ``o_drop_mode`` of ``mns_cfg`` is set for the module
      - dropped as module reloading (reason 3). ``ahead_t.bypass`` is set,
@@ -325,8 +327,8 @@ on ``i_egress_maint_valid`` is taken (``o_egress_maint_ready``) at most
 two cycles after the offer begins, because the launch may hold back a
 header cell 0 read to make room for it. When the slot is taken in cycle
 ``m``, no header cell 0 read is taken in ``m + 1``, ``o_ahead`` carries
-module 32 in ``m + 1``, and the slot reaches the parser with
-``side.valid`` clear and ``side.maint`` set in ``m + 3``.
+module 32 in ``m + 2``, and the slot reaches the parser with
+``side.valid`` clear and ``side.maint`` set in ``m + 4``.
 
 The buffer takes one read per cycle, shared between port 0 (the launch)
 and port 1 (the output join). When both ports ask in one cycle they
@@ -1251,7 +1253,7 @@ Where requests meet
        it and commit done in ``w + BANK_HOLD_LIMIT`` comes too late
    * - drop mode on and an egress launch of the module in one cycle
      - the launch in cycle ``K`` is dropped when ``o_drop_mode`` is set
-       in cycle ``K``
+       in cycle ``K - 1``, in which its read is taken
    * - a count rise and a count fall of one module and bank in one cycle
      - both apply
    * - a join read with release and a full release queue

@@ -43,7 +43,7 @@ Header path timing
 
 After the queue the packet takes the egress pipeline. Cycle ``Q`` is the
 cycle in which its descriptor is on ``i_enq_valid`` of ``mns_egress`` and
-``K`` the cycle in which the buffer takes its header cell 0 read, which is
+``K`` the cycle after the buffer takes its header cell 0 read, which is
 its egress launch. The egress side is elastic up to ``K`` and has fixed
 latencies from there.
 
@@ -54,9 +54,10 @@ latencies from there.
      - event
    * - ``I >= Q + 2``
      - the output issues the packet and reserves a landing slot
-   * - ``K >= I + 2``
-     - header cell 0 read taken on buffer read port 0, with release.
-       ``mns_egress`` drives ``o_ahead``
+   * - ``K - 1 >= I + 1``
+     - header cell 0 read taken on buffer read port 0, with release
+   * - ``K``
+     - ``mns_egress`` drives ``o_ahead`` from a flop
    * - ``K + 2``
      - window, window length, sideband and metadata enter the egress
        parser

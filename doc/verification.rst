@@ -1403,11 +1403,12 @@ reset.
      - each launch takes the next slot of its output's ring while fewer
        than all of the output's slots are held, reads header cell 0 of a
        queued packet with that packet's module, and sends the module and
-       the bank of the packet's descriptor ahead. The sideband follows two
-       cycles later with the same module, bank, output and slot. The
-       launch takes the outputs round robin
+       the bank of the packet's descriptor ahead in the next cycle. The
+       sideband follows two cycles after the ahead record with the same
+       module, bank, output and slot. The launch takes the outputs round
+       robin
      - k-induction, depth 2
-     - 5 to 10 and 48
+     - 9 and 39
    * - ``landing_slots`` ``nic4``, ``switch8``
      - ``mns_landing``, one output of 4 slots and four outputs of 2
        slots, with the output streams and the cell reader cut out
@@ -1714,7 +1715,7 @@ The launch checker (``mns_egress_launch_check``) also follows each
 packet from its descriptor on ``i_enq`` to its launch. It keeps the
 module, bank and output of every first header cell from the enqueue and
 asserts that the launch reads a queued cell, charged to that module, and
-sends that module and bank ahead on ``o_ahead``. ``mns_egress`` has no
+sends that module and bank ahead on ``o_ahead`` in the next cycle. ``mns_egress`` has no
 input that shows the active bank, so a commit between the two cannot
 change the bank, and the enable row is read with the packet's own bank.
 The sideband two cycles later carries the same module, bank, output and
@@ -1736,10 +1737,12 @@ the units' part of that chain with ``EGRESS = 1``.
      - ``mns_egress``: a launch of an output finds fewer than
        ``OUTPUT_SLOTS`` of its slots held, and its sideband names the next
        slot of the output's ring
+   * - ``a_launch_own_cell``
+     - ``mns_egress``: a taken read is of the header cell 0 of a queued
+       packet, charged to its module
    * - ``a_launch_own_bank``
-     - ``mns_egress``: a launch reads the header cell 0 of a queued
-       packet, charged to its module, with ``o_ahead`` carrying that
-       module and the bank of its descriptor
+     - ``mns_egress``: in the cycle after a taken read, ``o_ahead``
+       carries the packet's module and the bank of its descriptor
    * - ``a_launch_round_robin``
      - ``mns_egress``: the launch takes the issue FIFOs round robin, the
        first one holding a packet at or after the output that follows the
@@ -1748,9 +1751,9 @@ the units' part of that chain with ``EGRESS = 1``.
      - ``mns_egress``: anything else on ``o_ahead`` is a maintenance slot
        of module 32 on bank 0
    * - ``a_side_follows_launch``
-     - ``mns_egress``: ``o_side`` is valid exactly two cycles after a
-       launch, with its module, bank and output, and is dropped or
-       bypassed exactly when the launch went ahead as bypassed
+     - ``mns_egress``: ``o_side`` is valid exactly two cycles after the
+       ahead record of a launch, with its module, bank and output, and is
+       dropped or bypassed exactly when the launch went ahead as bypassed
    * - ``a_enq_cell_not_held``
      - assumed by ``egress_launch``: a descriptor names a first cell that
        no queued or issued packet holds, a module below 33 and an output

@@ -110,7 +110,7 @@ def unpack(fields, word: int) -> dict:
 
 @dataclass
 class Launch:
-    """A header cell 0 read taken in cycle K, as the testbench expects it at K + 2."""
+    """A header cell 0 read taken in cycle K - 1, with its ahead in K and its window in K + 2."""
 
     packet: Packet
     issue: object
@@ -175,6 +175,7 @@ class EgressEnv:
         self.enable = {}
         self.enable_writes = deque()
         self.launches = []
+        self.ahead_checks = {}
         self.launch_checks = {}
         self.maint_checks = {}
         self.maint_aheads = {}
@@ -187,6 +188,7 @@ class EgressEnv:
         self.usage = [0] * N_QUEUES
         self.maint_offer = None
         self.maint_taken = []
+        self.maint_blocks = set()
         self.read_taken = False
         self.read_valid = False
         self.reads = 0
@@ -352,7 +354,7 @@ class EgressEnv:
                 self.release_reset()
             self.drive()
             # Sample after the inputs of this cycle have settled, since the
-            # ahead record and the window follow the read port combinationally
+            # read port and the decisions follow them combinationally
             await Timer(500, "ps")
             if not self.in_reset:
                 self.sample()
@@ -440,7 +442,8 @@ class EgressEnv:
             if value(dut.o_egress_maint_ready):
                 assert cycle - start <= 2, f"maintenance slot offered in {start} taken in {cycle}"
                 self.maint_taken.append(cycle)
-                self.maint_aheads[cycle + 1] = word
+                self.maint_blocks.add(cycle + 1)
+                self.maint_aheads[cycle + 2] = word
                 self.maint_offer = None
         else:
             dut.i_egress_maint_valid.value = 0
@@ -512,13 +515,18 @@ class EgressEnv:
                     self.outstanding_slots[output] += 1
                     assert self.outstanding_slots[output] <= self.output_slots
 
-        # Launch or maintenance slot at the ahead port
+        # No read in the cycle after a maintenance slot is taken
+        if cycle in self.maint_blocks:
+            self.maint_blocks.discard(cycle)
+            assert not self.read_valid, f"header cell 0 read presented in cycle {cycle} after a maintenance slot"
+
+        # Launch or maintenance slot at the ahead port, one cycle after the read is taken
         ahead = unpack(AHEAD_FIELDS, value(dut.o_ahead))
-        if self.read_taken:
-            self.launch(ahead)
+        taken = self.ahead_checks.pop(cycle, None)
+        if taken is not None:
+            self.launch(ahead, *taken)
         elif cycle in self.maint_aheads:
             word = self.maint_aheads.pop(cycle)
-            assert not self.read_valid, f"header cell 0 read presented in cycle {cycle} after a maintenance slot"
             assert ahead["valid"] and ahead["module_id"] == OPERATOR_MODULE and not ahead["bypass"], (
                 f"maintenance ahead in cycle {cycle}: {ahead}"
             )
@@ -526,6 +534,8 @@ class EgressEnv:
             self.hc_slot = (self.hc_slot + 1) % 128
         else:
             assert not ahead["valid"], f"ahead valid in cycle {cycle} without a launch: {ahead}"
+        if self.read_taken:
+            self.take_launch()
 
         # Sideband, metadata and window two cycles later
         self.check_side()
@@ -538,7 +548,8 @@ class EgressEnv:
             drop_mode=self.drop_mode,
         )
 
-    def launch(self, ahead: dict):
+    def take_launch(self):
+        """Match a taken read with the model's next issue of its output; drop mode counts from this cycle."""
         cycle = self.cycle
         cell = value(self.dut.o_read_cell)
         packet = self.cell_packet.pop(cell)
@@ -549,8 +560,12 @@ class EgressEnv:
             f"cycle {cycle}: output {packet.output} launched packet {packet.serial} of module {packet.module},"
             f" the model issued packet {issue.packet.serial} of module {issue.packet.module} next"
         )
+        self.ahead_checks[cycle + 1] = (packet, issue, self.drop_mode[packet.module])
+
+    def launch(self, ahead: dict, packet: Packet, issue, drop: bool):
+        """Check the ahead record of a launch in its cycle K, then expect its window and landing."""
+        cycle = self.cycle
         assert cycle >= issue.cycle + 2, f"packet {packet.serial} issued in {issue.cycle} launched in {cycle}"
-        drop = self.drop_mode[packet.module]
         passed = not self.enable.get((packet.module, packet.bank), 0)
         expected = {"bypass": int(drop or passed), "valid": 1, "module_id": packet.module, "bank": packet.bank}
         assert ahead == expected, f"cycle {cycle}: ahead {ahead}, expected {expected}"
@@ -654,6 +669,7 @@ class EgressEnv:
             or self.model.backlog()
             or any(self.model.issued)
             or self.returns
+            or self.ahead_checks
             or self.launch_checks
             or self.landings
             or self.frees

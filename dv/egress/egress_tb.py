@@ -417,7 +417,7 @@ async def drop_mode(dut):
             "no packet without credit drained in drop mode"
         )
 
-    # Drop mode toggled in mid-stream, each launch judged in its own cycle
+    # Drop mode toggled in mid-stream, each launch judged by the cycle its read is taken
     for _ in range(100):
         env.send(env.make_packet(reloading, env.rng.randint(1, 300), 0))
     for _ in range(40):
@@ -465,7 +465,7 @@ async def egress_enable(dut):
 
 @cocotb.test()
 async def maintenance_slots(dut):
-    """Maintenance slots reach the parser in m + 3 with the ahead of module 32 in m + 1."""
+    """Maintenance slots reach the parser in m + 4 with the ahead of module 32 in m + 2."""
     env = await started(dut, 23)
     env.offer_maint()
     await finish(env)

@@ -51,9 +51,15 @@ bind mns_egress mns_egress_launch_check #(
     .i_cand_valid (cand_valid_r),
     .i_cand       (cand_r),
     .i_cand_output(cand_output_r),
+    .i_k_valid    (k_valid_r),
+    .i_k_maint    (k_maint_r),
+    .i_k_bypass   (k_drop_r || k_pass_r),
+    .i_k          (k_issue_r),
+    .i_k_output   (k_output_r),
     .i_s1_valid   (s1_valid_r),
     .i_s1         (s1_issue_r),
     .i_s1_output  (s1_output_r),
+    .i_s1_bypass  (s1_drop_r || s1_pass_r),
     .i_launch_pointer(launch_pointer_r)
 `endif
 );

@@ -38,9 +38,15 @@ module mns_egress_launch_check
     input logic                                   i_cand_valid,
     input issue_t                                 i_cand,
     input logic [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_cand_output,
+    input logic                                   i_k_valid,
+    input logic                                   i_k_maint,
+    input logic                                   i_k_bypass,
+    input issue_t                                 i_k,
+    input logic [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_k_output,
     input logic                                   i_s1_valid,
     input issue_t                                 i_s1,
     input logic [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_s1_output,
+    input logic                                   i_s1_bypass,
     input logic [(N_OUTPUTS > 1 ? $clog2(N_OUTPUTS) : 1)-1:0] i_launch_pointer
 `endif
 );
@@ -48,13 +54,13 @@ module mns_egress_launch_check
   localparam int OUTPUT_SLOTS = LANDING_SLOTS / N_OUTPUTS;
   localparam int RING_W = $clog2(OUTPUT_SLOTS);
   localparam int HELD_W = $clog2(OUTPUT_SLOTS + 1);
-  localparam int LAUNCH_DELAY = 2;
+  localparam int LAUNCH_DELAY = 3;
   localparam module_id_t OPERATOR_ID = MODULE_W'(OPERATOR_MODULE);
 
   typedef logic [RING_W-1:0] ring_t;
   typedef logic [HELD_W-1:0] held_t;
 
-  // Packet at a launch, followed to its sideband
+  // Packet at a taken read, followed to its sideband
   typedef struct packed {
     logic          valid;
     logic          bypass;
@@ -78,6 +84,7 @@ module mns_egress_launch_check
   launch_t                  launched;
   launch_t                  delay_r    [1:LAUNCH_DELAY];
   logic                     launch_rule;
+  logic                     launch_ahead_rule;
   logic                     ahead_rule;
   logic                     side_rule;
   logic                     slot_rule;
@@ -97,7 +104,6 @@ module mns_egress_launch_check
   always_comb begin
     launched = '0;
     launched.valid = launch;
-    launched.bypass = i_ahead.bypass;
     launched.module_id = module_r[i_read_cell];
     launched.bank = bank_r[i_read_cell];
     launched.out_port = port_r[i_read_cell];
@@ -129,9 +135,15 @@ module mns_egress_launch_check
     end
   end
 
+  // The bypass bit joins the packet from its ahead record, one cycle after the read
   always_ff @(posedge i_clk) begin
     delay_r[1] <= i_rst_n ? launched : '0;
-    for (int cycle = 2; cycle <= LAUNCH_DELAY; cycle++) begin
+    delay_r[2] <= '0;
+    if (i_rst_n) begin
+      delay_r[2]        <= delay_r[1];
+      delay_r[2].bypass <= i_ahead.bypass;
+    end
+    for (int cycle = 3; cycle <= LAUNCH_DELAY; cycle++) begin
       delay_r[cycle] <= i_rst_n ? delay_r[cycle-1] : '0;
     end
   end
@@ -162,17 +174,19 @@ module mns_egress_launch_check
       i_enq.module_id < QUEUE_LIMIT && 32'(i_enq.port) < N_OUTPUTS);
 
   // A launch reads the header cell 0 of a queued packet, charged to its own
-  // module, and sends that module and the bank of its descriptor ahead
-  assign launch_rule = !launch || (live_r[i_read_cell] && i_read_module == module_r[i_read_cell] &&
-      i_ahead.valid && i_ahead.module_id == module_r[i_read_cell] &&
-      i_ahead.bank == bank_r[i_read_cell]);
+  // module, and sends that module and the bank of its descriptor ahead in
+  // the next cycle
+  assign launch_rule = !launch || (live_r[i_read_cell] && i_read_module == module_r[i_read_cell]);
+  assign launch_ahead_rule = !delay_r[1].valid || (i_ahead.valid &&
+      i_ahead.module_id == delay_r[1].module_id && i_ahead.bank == delay_r[1].bank);
 
   // Anything else ahead is a maintenance slot of the operator module on bank 0
-  assign ahead_rule = !i_ahead.valid || launch || (i_ahead.module_id == OPERATOR_ID && !i_ahead.bank &&
-      !i_ahead.bypass);
+  assign ahead_rule = !i_ahead.valid || delay_r[1].valid || (i_ahead.module_id == OPERATOR_ID &&
+      !i_ahead.bank && !i_ahead.bypass);
 
-  // The sideband follows two cycles later with the same module, bank and
-  // output, dropped or passed through exactly when it went ahead as bypassed
+  // The sideband follows two cycles after the ahead record with the same
+  // module, bank and output, dropped or passed through exactly when it went
+  // ahead as bypassed
   assign side_rule = i_side.valid == delay_r[LAUNCH_DELAY].valid && (!i_side.valid ||
       (i_side.module_id == delay_r[LAUNCH_DELAY].module_id &&
        i_side.bank == delay_r[LAUNCH_DELAY].bank &&
@@ -329,12 +343,21 @@ module mns_egress_launch_check
     end
   end
 
-  // The packets launched one and two cycles ago
-  assign launched_rule = i_s1_valid == delay_r[1].valid && (!i_s1_valid ||
-      (port_t'(i_s1_output) == delay_r[1].out_port && i_s1.module_id == delay_r[1].module_id &&
-       i_s1.entry.bank == delay_r[1].bank && i_s1.slot == delay_r[1].slot &&
+  // The packets launched one, two and three cycles ago, and the ahead
+  // record of the one before
+  assign launched_rule = i_k_valid == delay_r[1].valid && (!i_k_valid ||
+      (port_t'(i_k_output) == delay_r[1].out_port && i_k.module_id == delay_r[1].module_id &&
+       i_k.entry.bank == delay_r[1].bank && i_k.slot == delay_r[1].slot &&
        32'(delay_r[1].out_port) < N_OUTPUTS)) &&
-      (!delay_r[2].valid || 32'(delay_r[2].out_port) < N_OUTPUTS);
+      i_s1_valid == delay_r[2].valid && (!i_s1_valid ||
+      (port_t'(i_s1_output) == delay_r[2].out_port && i_s1.module_id == delay_r[2].module_id &&
+       i_s1.entry.bank == delay_r[2].bank && i_s1.slot == delay_r[2].slot &&
+       i_s1_bypass == delay_r[2].bypass && 32'(delay_r[2].out_port) < N_OUTPUTS)) &&
+      (!delay_r[3].valid || 32'(delay_r[3].out_port) < N_OUTPUTS) &&
+      !(i_k_valid && i_k_maint) && i_ahead.valid == (i_k_valid || i_k_maint) &&
+      (!i_k_valid || (i_ahead.module_id == i_k.module_id && i_ahead.bank == i_k.entry.bank &&
+       i_ahead.bypass == i_k_bypass)) &&
+      (!i_k_maint || (i_ahead.module_id == OPERATOR_ID && !i_ahead.bank && !i_ahead.bypass));
 
   // Start from reset, then take descriptors, frees and issues as the neighbours guarantee them
   always_comb begin
@@ -351,6 +374,7 @@ module mns_egress_launch_check
   always_comb begin
     if (started_r && i_rst_n) begin
       assert (launch_rule);
+      assert (launch_ahead_rule);
       assert (ahead_rule);
       assert (side_rule);
       assert (slot_rule);
@@ -370,8 +394,10 @@ module mns_egress_launch_check
     a_free_of_held_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) free_rule[out]);
   end
-  a_launch_own_bank :
+  a_launch_own_cell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_rule);
+  a_launch_own_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_ahead_rule);
   a_ahead_launch_or_maint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_rule);
   a_side_follows_launch :

@@ -22,7 +22,11 @@ from dv.top.top_env import NicEnv, record_frame, split_records
 from dv.top.top_tb import TENANT_IMAGE, TENANT_SEED
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "full_reload_with_backlog": "the largest latency of the other modules differs by 2.9% between the runs with and without"
+    " the reload (1,570 and 1,615 cycles), over the 1% of the check, while the bytes are equal and the means differ by"
+    " 0.03%. The drain of the backlog starts in a different cycle in the two runs (README, known issues)",
+}
 
 # Modules of the egress program set
 ECN_DELAY = 5

@@ -104,9 +104,18 @@ module mns_egress
   issue_t                          cand_r;
   desc_row_t                       cand_row;
   desc_row_t                       row_r;
+
+  // Launch in cycle K - 1, when the buffer takes the read
+  issue_t                          launch_issue;
+  output_t                         launch_output;
   logic                            launch_taken;
+  logic                            launch_direct;
   logic                            drop_now;
+  logic                            enable_now;
+  logic                            enable_forward;
   logic                            pass_now;
+  ahead_t                          ahead_nxt;
+  ahead_t                          ahead_r;
 
   // Maintenance slots
   logic                            maint_ready_r;
@@ -114,7 +123,17 @@ module mns_egress
   logic                            maint_slot_r;
   maint_t                          maint_r;
 
-  // Launch pipeline, K + 1 and K + 2
+  // Launch pipeline, K, K + 1 and K + 2
+  logic                            k_valid_r;
+  logic                            k_direct_r;
+  logic                            k_maint_r;
+  logic                            k_drop_r;
+  logic                            k_pass_r;
+  output_t                         k_output_r;
+  issue_t                          k_issue_r;
+  desc_row_t                       k_row_r;
+  maint_t                          k_maint_slot_r;
+  desc_row_t                       k_row;
   logic                            s1_valid_r;
   logic                            s1_maint_r;
   logic                            s1_drop_r;
@@ -128,10 +147,11 @@ module mns_egress
   egress_meta_t                    meta_nxt;
   window_len_t                     window_len_nxt;
   logic         [WINDOW_BYTES-1:0] mask_nxt;
+  logic         [    WINDOW_W-1:0] window_nxt;
   hv_side_t                        side_r;
   egress_meta_t                    meta_r;
   window_len_t                     window_len_r;
-  logic         [WINDOW_BYTES-1:0] mask_r;
+  logic         [    WINDOW_W-1:0] window_r;
 
   if (N_OUTPUTS < 1 || N_OUTPUTS > N_PORTS_MAX || LANDING_SLOTS % N_OUTPUTS != 0) begin : g_bad_outputs
     $error("N_OUTPUTS must be 1 to %0d and divide the landing slots", N_PORTS_MAX);
@@ -389,7 +409,9 @@ module mns_egress
       .o_rd_data     (desc_rd_data)
   );
 
-  // Hold the candidate until the buffer takes its header cell 0 read
+  // Hold the candidate until the buffer takes its header cell 0 read. A
+  // packet taken from its FIFO goes straight to the read port when no
+  // candidate waits, and becomes the candidate only if the read is refused.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
@@ -397,7 +419,7 @@ module mns_egress
     end else begin
       cand_first_r <= load;
       if (load) begin
-        cand_valid_r <= 1'b1;
+        cand_valid_r <= !launch_direct;
       end else if (launch_taken) begin
         cand_valid_r <= 1'b0;
       end
@@ -417,21 +439,61 @@ module mns_egress
     row_r <= cand_row;
   end
 
+  // Launch the candidate first, else the selected FIFO head
+  assign launch_issue = cand_valid_r ? cand_r : issue_head[select_output];
+  assign launch_output = cand_valid_r ? cand_output_r : select_output;
+
   // Present the read, except in the cycle after a maintenance slot is taken
-  assign o_read_valid   = cand_valid_r && !maint_slot_r;
-  assign o_read_cell    = cand_r.entry.first_cell;
+  assign o_read_valid = (cand_valid_r || select_valid) && !maint_slot_r;
+  assign o_read_cell = launch_issue.entry.first_cell;
   assign o_read_release = o_read_valid;
-  assign o_read_module  = cand_r.module_id;
-  assign launch_taken   = o_read_valid && i_read_ready;
+  assign o_read_module = launch_issue.module_id;
+  assign launch_taken = o_read_valid && i_read_ready;
 
-  // Decide the treatment in the launch cycle
-  assign drop_now = i_drop_mode[module_index_t'(cand_r.module_id)];
-  assign pass_now = !enable_r[cand_r.entry.bank][module_index_t'(cand_r.module_id)];
+  assign launch_direct = launch_taken && !cand_valid_r;
 
-  assign o_ahead.bypass = launch_taken && (drop_now || pass_now);
-  assign o_ahead.valid = launch_taken || maint_slot_r;
-  assign o_ahead.module_id = maint_slot_r ? OPERATOR_ID : cand_r.module_id;
-  assign o_ahead.bank = !maint_slot_r && cand_r.entry.bank;
+  // Decide the treatment when the read is taken. An enable row written in
+  // this cycle is forwarded, so that a row on the bus in t still counts
+  // from the launch in t + 2.
+  assign drop_now = i_drop_mode[module_index_t'(launch_issue.module_id)];
+  assign enable_forward = enable_wr && cfg_bank_r == launch_issue.entry.bank &&
+      cfg_module_r == launch_issue.module_id;
+  assign enable_now = enable_forward ? cfg_quantum_r[0] :
+      enable_r[launch_issue.entry.bank][module_index_t'(launch_issue.module_id)];
+  assign pass_now = !enable_now;
+
+  assign ahead_nxt.bypass = launch_taken && (drop_now || pass_now);
+  assign ahead_nxt.valid = launch_taken || maint_slot_r;
+  assign ahead_nxt.module_id = maint_slot_r ? OPERATOR_ID : launch_issue.module_id;
+  assign ahead_nxt.bank = !maint_slot_r && launch_issue.entry.bank;
+
+  // Cycle K, the ahead record leaves from a flop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r   <= '0;
+      k_valid_r <= 1'b0;
+      k_maint_r <= 1'b0;
+    end else begin
+      ahead_r   <= ahead_nxt;
+      k_valid_r <= launch_taken;
+      k_maint_r <= maint_slot_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    k_direct_r     <= launch_direct;
+    k_drop_r       <= drop_now;
+    k_pass_r       <= pass_now;
+    k_output_r     <= launch_output;
+    k_issue_r      <= launch_issue;
+    k_row_r        <= cand_row;
+    k_maint_slot_r <= maint_r;
+  end
+
+  assign o_ahead = ahead_r;
+
+  // A packet launched straight from its FIFO gets its row from the RAM now
+  assign k_row   = k_direct_r ? desc_row_t'(desc_rd_data) : k_row_r;
 
   // Take a maintenance slot as soon as it is offered
   always_ff @(posedge i_clk) begin
@@ -459,27 +521,34 @@ module mns_egress
       s1_valid_r <= 1'b0;
       s1_maint_r <= 1'b0;
     end else begin
-      s1_valid_r <= launch_taken;
-      s1_maint_r <= maint_slot_r;
+      s1_valid_r <= k_valid_r;
+      s1_maint_r <= k_maint_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_drop_r       <= drop_now;
-    s1_pass_r       <= pass_now;
-    s1_output_r     <= cand_output_r;
-    s1_issue_r      <= cand_r;
-    s1_row_r        <= cand_row;
-    s1_maint_slot_r <= maint_r;
+    s1_drop_r       <= k_drop_r;
+    s1_pass_r       <= k_pass_r;
+    s1_output_r     <= k_output_r;
+    s1_issue_r      <= k_issue_r;
+    s1_row_r        <= k_row;
+    s1_maint_slot_r <= k_maint_slot_r;
   end
 
-  // Build the sideband, metadata and window mask
+  // Build the sideband, metadata and window
   assign window_len_nxt = s1_row_r.header_len > WINDOW_HEADER_BYTES ?
       WINDOW_LEN_W'(WINDOW_BYTES) : WINDOW_LEN_W'(s1_row_r.header_len);
 
   always_comb begin
     for (int index = 0; index < WINDOW_BYTES; index++) begin
       mask_nxt[index] = s1_valid_r && index < 32'(window_len_nxt);
+    end
+  end
+
+  // Mask header cell 0 past the window length before its register
+  always_comb begin
+    for (int index = 0; index < WINDOW_BYTES; index++) begin
+      window_nxt[index*8+:8] = mask_nxt[index] ? i_read_data[index*8+:8] : 8'h00;
     end
   end
 
@@ -519,7 +588,6 @@ module mns_egress
       side_r       <= '0;
       meta_r       <= '0;
       window_len_r <= '0;
-      mask_r       <= '0;
     end else begin
       if (s1_valid_r || s1_maint_r) begin
         hc_slot_r <= hc_slot_r + 1'b1;
@@ -527,17 +595,14 @@ module mns_egress
       side_r       <= side_nxt;
       meta_r       <= meta_nxt;
       window_len_r <= s1_valid_r ? window_len_nxt : '0;
-      mask_r       <= mask_nxt;
     end
   end
 
-  // Mask the header cell past the window length
-  always_comb begin
-    for (int index = 0; index < WINDOW_BYTES; index++) begin
-      o_window[index*8+:8] = mask_r[index] ? i_read_data[index*8+:8] : 8'h00;
-    end
+  always_ff @(posedge i_clk) begin
+    window_r <= window_nxt;
   end
 
+  assign o_window = window_r;
   assign o_window_len = window_len_r;
   assign o_side = side_r;
   assign o_meta = meta_r;
@@ -553,7 +618,7 @@ module mns_egress
       end
     end else begin
       if (launch_taken) begin
-        row_live_r[cand_r.entry.first_cell] <= 1'b0;
+        row_live_r[launch_issue.entry.first_cell] <= 1'b0;
       end
       if (enq_valid_r) begin
         row_live_r[enq_r.header_cell[0]] <= 1'b1;
@@ -587,7 +652,7 @@ module mns_egress
       o_read_cell
   ));
   a_data_with_launch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_data_valid == side_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_data_valid == s1_valid_r);
   a_maint_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_egress_maint_valid && !o_egress_maint_ready |=> i_egress_maint_valid);
