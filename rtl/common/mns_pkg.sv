@@ -477,4 +477,30 @@ package mns_pkg;
     return tile_depth < depth ? tile_depth : depth;
   endfunction
 
+  // Round robin over up to N_PORTS_MAX requesters of which count exist: the
+  // first requester at or after the pointer, or the pointer if none asks
+  function automatic int round_robin_pick(logic [N_PORTS_MAX-1:0] request, int pointer, int count);
+    int   choice;
+    int   index;
+    logic found;
+    choice = pointer;
+    found  = 1'b0;
+    for (int step = 0; step < N_PORTS_MAX; step++) begin
+      index = pointer + step;
+      if (index >= count) begin
+        index = index - count;
+      end
+      if (!found && step < count && request[index]) begin
+        choice = index;
+        found  = 1'b1;
+      end
+    end
+    return choice;
+  endfunction
+
+  // Pointer after a grant, wrapping at count
+  function automatic int round_robin_next(int grant, int count);
+    return grant == count - 1 ? 0 : grant + 1;
+  endfunction
+
 endpackage
