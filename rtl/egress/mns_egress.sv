@@ -157,30 +157,6 @@ module mns_egress
     $error("N_OUTPUTS must be 1 to %0d and divide the landing slots", N_PORTS_MAX);
   end
 
-  // Round robin pick of the first requester at or after a pointer
-  function automatic output_t pick(input logic [N_OUTPUTS-1:0] request, input output_t pointer);
-    output_t choice;
-    logic    found;
-    int      index;
-    choice = pointer;
-    found  = 1'b0;
-    for (int step = 0; step < N_OUTPUTS; step++) begin
-      index = 32'(pointer) + step;
-      if (index >= N_OUTPUTS) begin
-        index = index - N_OUTPUTS;
-      end
-      if (!found && request[index]) begin
-        choice = OUTPUT_W'(index);
-        found  = 1'b1;
-      end
-    end
-    return choice;
-  endfunction
-
-  function automatic output_t after(input output_t grant);
-    return 32'(grant) == N_OUTPUTS - 1 ? '0 : grant + 1'b1;
-  endfunction
-
   // Register the configuration bus, the enqueue and drop mode
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -383,14 +359,16 @@ module mns_egress
   // read in every cycle in which it waits, because the candidate keeps its
   // own row from its first cycle on.
   assign select_valid = |issue_valid;
-  assign select_output = pick(issue_valid, launch_pointer_r);
+  assign select_output = output_t'(round_robin_pick(
+      N_PORTS_MAX'(issue_valid), 32'(launch_pointer_r), N_OUTPUTS
+  ));
   assign load = select_valid && (!cand_valid_r || launch_taken);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       launch_pointer_r <= '0;
     end else if (load) begin
-      launch_pointer_r <= after(select_output);
+      launch_pointer_r <= output_t'(round_robin_next(32'(select_output), N_OUTPUTS));
     end
   end
 

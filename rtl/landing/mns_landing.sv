@@ -118,30 +118,6 @@ module mns_landing
     $error("mns_landing supports N_OUTPUTS of 1 or %0d", N_PORTS_MAX);
   end
 
-  // Round robin pick of the first requester at or after a pointer
-  function automatic output_t pick(input logic [N_OUTPUTS-1:0] request, input output_t pointer);
-    output_t choice;
-    logic    found;
-    int      index;
-    choice = pointer;
-    found  = 1'b0;
-    for (int step = 0; step < N_OUTPUTS; step++) begin
-      index = 32'(pointer) + step;
-      if (index >= N_OUTPUTS) begin
-        index = index - N_OUTPUTS;
-      end
-      if (!found && request[index]) begin
-        choice = OUTPUT_W'(index);
-        found  = 1'b1;
-      end
-    end
-    return choice;
-  endfunction
-
-  function automatic output_t after(input output_t grant);
-    return 32'(grant) == N_OUTPUTS - 1 ? '0 : grant + 1'b1;
-  endfunction
-
   // Register the deparser outputs, which keeps every input off the RAM pins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -261,8 +237,10 @@ module mns_landing
     end
   end
 
-  assign fetch_valid  = |fetch_request;
-  assign fetch_output = pick(fetch_request, fetch_pointer_r);
+  assign fetch_valid = |fetch_request;
+  assign fetch_output = output_t'(round_robin_pick(
+      N_PORTS_MAX'(fetch_request), 32'(fetch_pointer_r), N_OUTPUTS
+  ));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,7 +248,7 @@ module mns_landing
       fetch_valid_r   <= 1'b0;
     end else begin
       if (fetch_valid) begin
-        fetch_pointer_r <= after(fetch_output);
+        fetch_pointer_r <= output_t'(round_robin_next(32'(fetch_output), N_OUTPUTS));
       end
       fetch_valid_r <= fetch_valid;
     end
@@ -435,8 +413,10 @@ module mns_landing
 `endif
     end
 
-    assign event_valid  = |event_request;
-    assign event_output = pick(event_request, event_pointer_r);
+    assign event_valid = |event_request;
+    assign event_output = output_t'(round_robin_pick(
+        N_PORTS_MAX'(event_request), 32'(event_pointer_r), N_OUTPUTS
+    ));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -444,7 +424,7 @@ module mns_landing
         tx_event_r      <= '0;
       end else begin
         if (event_valid) begin
-          event_pointer_r <= after(event_output);
+          event_pointer_r <= output_t'(round_robin_next(32'(event_output), N_OUTPUTS));
         end
         tx_event_r.valid     <= event_valid;
         tx_event_r.module_id <= candidate[event_output].module_id;

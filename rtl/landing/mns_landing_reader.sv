@@ -70,29 +70,9 @@ module mns_landing_reader
   port_t                                    cell_port_r;
   cell_data_t                               cell_r;
 
-  // Round robin pick of the first requester at or after a pointer
-  function automatic output_t pick(input logic [N_OUTPUTS-1:0] request, input output_t pointer);
-    output_t choice;
-    logic    found;
-    int      index;
-    choice = pointer;
-    found  = 1'b0;
-    for (int step = 0; step < N_OUTPUTS; step++) begin
-      index = 32'(pointer) + step;
-      if (index >= N_OUTPUTS) begin
-        index = index - N_OUTPUTS;
-      end
-      if (!found && request[index]) begin
-        choice = OUTPUT_W'(index);
-        found  = 1'b1;
-      end
-    end
-    return choice;
-  endfunction
-
-  function automatic output_t after(input output_t grant);
-    return 32'(grant) == N_OUTPUTS - 1 ? '0 : grant + 1'b1;
-  endfunction
+  if (N_OUTPUTS < 1 || N_OUTPUTS > N_PORTS_MAX) begin : g_bad_outputs
+    $error("N_OUTPUTS must be 1 to %0d", N_PORTS_MAX);
+  end
 
   // Packets waiting for their cell reads
   for (genvar out = 0; out < N_OUTPUTS; out++) begin : g_packet
@@ -142,7 +122,9 @@ module mns_landing_reader
 
   // One cell read per cycle
   assign read_grant_valid = |read_request;
-  assign read_grant = pick(read_request, read_pointer_r);
+  assign read_grant = output_t'(round_robin_pick(
+      N_PORTS_MAX'(read_request), 32'(read_pointer_r), N_OUTPUTS
+  ));
   assign read_taken = read_grant_valid && i_read_ready;
 
   assign o_read_valid = read_grant_valid;
@@ -154,7 +136,7 @@ module mns_landing_reader
     if (!i_rst_n) begin
       read_pointer_r <= '0;
     end else if (read_taken) begin
-      read_pointer_r <= after(read_grant);
+      read_pointer_r <= output_t'(round_robin_next(32'(read_grant), N_OUTPUTS));
     end
   end
 

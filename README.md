@@ -385,5 +385,4 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so its layout has to go submodule by submodule like the other large units. It is not in the layout plan yet |
 | reduced-size model numbers ingress stateful ECC rows differently | under `MNS_LAYOUT_SMALL` the reference model numbers an ingress stateful word's ECC row as `alu * 1024 + address`, while the RTL and `doc/stage.rst` use `alu * 32768 + address`. No reduced-size top-level test injects a stateful error, so no test shows it |
 | largest latency of the others in the NIC full reload test over 1% | `dv/top/egress_programs_tb.py::full_reload_with_backlog` fails its check of the largest latency: 1,570 cycles without the reload and 1,615 with it (+2.9%), while the bytes are equal and the means are 365.6 and 365.7 cycles. The largest latency is that of one frame behind the reloaded module's backlog, and the drain of the backlog starts in a different cycle in the two runs (on a credit without the reload, on drop mode with it). The test passed before the launch presented its read in the cycle it takes a packet, with 1,609 cycles in both runs, but there the frames with the largest latency already differed between the runs by up to 15 cycles (frame 66 took 1,594 and 1,609), so the equal maxima were not a property of the design. The test is listed as a known failure and still runs |
-| egress launch and landing units repeat a round-robin function | `mns_egress`, `mns_landing` and `mns_landing_reader` each hold the same first-requester-after-a-pointer function and its pointer step. They could share one in a package |
 | egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
