@@ -486,6 +486,11 @@ The cells of each block after the flow's synthesis step were counted with
      - ``rtl/nic.f``
      - refused by the flow's synthesis (see below)
      - 52,525, 61 macros
+   * - ``mns_landing`` (``N_OUTPUTS=1 OUT_BYTES=128``, and switch
+       ``N_OUTPUTS=4 OUT_BYTES=32``)
+     - ``rtl/nic.f``
+     - not counted
+     - 62,862, 98 macros, and switch 106,693, 266 macros
    * - ``mns_buffer``
      - ``rtl/nic.f``
      - 215,687, 448 macros
@@ -773,8 +778,9 @@ global routing stage of the run above.
 Layout by submodule
 -------------------
 
-The egress, buffer, stage, parser and deparser stay above 40,000 cells at
-the reduced sizes, so they are laid out one submodule at a time. Each
+The egress, landing unit, buffer, stage, parser and deparser stay above
+40,000 cells at the reduced sizes, so they are laid out one submodule at a
+time. Each
 block in the table below is laid out alone, at the reduced sizes, with the
 same config and SDC as a whole unit and with the parameters that its unit
 gives the instance. Give each block its own work folder, because the two
@@ -807,14 +813,16 @@ Verilator ``-Wall`` and slang at both sizes. You lay the groups out with
    make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=build/pnr/mns_stage_lookup_group
 
 Three submodules are above 40,000 cells alone. The output stream of the
-egress (43,071 cells) and the checksum unit of the deparser (132,176) are
-split one level further, into their own RAM, FIFOs and prefix units. The
+landing unit on the NIC build (51,412 cells) and the checksum unit of the
+deparser (132,176) are split one level further, into their own RAM, FIFOs
+and prefix units. The stream of a switch output (20,521 cells) is laid
+out whole. The
 editor of the deparser (129,781) holds its pop and push shifters in its own
 module body, with no submodule, so it cannot be split without an RTL
 change, and it is not laid out.
 
-The logic in the module body of each unit, and of the output stream and
-the checksum unit, belongs to no submodule. It is to be laid out as that
+The logic in the module body of each unit, and of the NIC output stream
+and the checksum unit, belongs to no submodule. It is to be laid out as that
 module's own top, with every submodule a blackbox read from the abstract view
 (LEF and a timing model at each corner) that the flow writes of a finished
 block (the flow's ``generate_abstract`` target). A group wrapper cannot
@@ -985,29 +993,65 @@ the cell area, not measured.
      -
      - 4,207
      - 8
-   * - ``mns_egress_reader`` (``u_reader``)
-     - ``N_OUTPUTS=1 RETURN_DEPTH=8``
-     - 4,695
-     - 8
-   * - ``mns_ram_1r1w`` (cell RAM ``u_stream.u_cells``)
-     - ``DEPTH=8 WIDTH=2048``
-     - 47
-     - 45
-   * - ``mns_fifo`` (beat FIFO ``u_stream.u_beats``)
-     - ``WIDTH=1039 DEPTH=2``
-     - 9,057
-     -
-   * - ``mns_fifo`` (tag FIFO ``u_stream.u_tags``)
-     - ``WIDTH=16 DEPTH=8``
-     - 758
-     -
-   * - body of ``mns_egress_stream``
-     - ``OUT_BYTES=128 RETURN_DEPTH=8``
-     - 10,492
-     -
+   * - ``mns_ram_1r1w`` (descriptor RAM ``u_desc``)
+     - ``DEPTH=1024 WIDTH=99``
+     - 1,284
+     - 16
    * - body of ``mns_egress``, with its issue FIFO
+     - ``N_OUTPUTS=1``
+     - 9,269
+     -
+   * - body of ``mns_egress``, with its four issue FIFOs
+     - ``N_OUTPUTS=4``
+     - 14,985
+     -
+   * - ``mns_landing_stream`` (``g_output[0].u_stream``), NIC, split below
+     - ``OUT_BYTES=128 RETURN_DEPTH=8``
+     - 51,412
+     - 56
+   * - ``mns_ram_1r1w`` (piece store ``u_store`` of the NIC stream)
+     - ``DEPTH=16 WIDTH=2560``
+     - 58
+     - 56
+   * - ``mns_fifo`` (beat FIFO ``u_beats`` of the NIC stream)
+     - ``WIDTH=1054 DEPTH=2``
+     - 9,188
+     -
+   * - ``mns_fifo`` (header tag FIFO ``u_header_tags`` of the NIC stream)
+     - ``WIDTH=31 DEPTH=8``
+     - 1,400
+     -
+   * - ``mns_fifo`` (cell tag FIFO ``u_cell_tags`` of the NIC stream)
+     - ``WIDTH=10 DEPTH=8``
+     - 515
+     -
+   * - body of ``mns_landing_stream``, NIC
+     - ``OUT_BYTES=128 RETURN_DEPTH=8``
+     - 19,147
+     -
+   * - ``mns_landing_stream`` (``g_output[*].u_stream``, four), switch
+     - ``OUT_BYTES=32 RETURN_DEPTH=4``
+     - 20,521
+     - 56
+   * - ``mns_landing_reader`` (``u_reader``), NIC
+     - ``N_OUTPUTS=1 RETURN_DEPTH=8``
+     - 9,168
+     -
+   * - ``mns_landing_reader`` (``u_reader``), switch
+     - ``N_OUTPUTS=4 RETURN_DEPTH=4``
+     - 12,294
+     -
+   * - ``mns_ram_1r1w`` (landing RAM ``u_slots``), both builds
+     - ``DEPTH=128 WIDTH=2639``
+     - 44
+     - 42
+   * - body of ``mns_landing``, NIC
      - ``N_OUTPUTS=1 OUT_BYTES=128``
-     - 821
+     - 3,978
+     -
+   * - body of ``mns_landing``, switch, with its four event FIFOs
+     - ``N_OUTPUTS=4 OUT_BYTES=32``
+     - 12,050
      -
    * - ``mns_buffer_cell_store`` (``u_cell_store``)
      -
@@ -1047,13 +1091,24 @@ the cell area, not measured.
      -
 
 The parser's header cache is instantiated in ``mns_core``, not in the
-parser, so it is not in this table. The body of the egress output stream
-holds the realignment of the output beats. Counted with only its cell RAM
-as a blackbox, the stream holds 43,867 cells, 23,560 more than its body and
-its two FIFOs counted apart. That difference has not been traced.
+parser, so it is not in this table. The body of the landing output stream
+holds the chunk cut and the realignment of the output beats. Counted whole,
+the NIC stream holds 51,412 cells, about 21,100 more than its body, its
+piece store and its three FIFOs counted apart (30,308). That difference has
+not been traced, and it was seen in the same stream when it was part of
+the egress.
+
+The landing unit comes to 62,862 cells on the NIC build and 106,693 on the
+switch build when synthesized whole. Its blocks stay under 40,000 cells on
+both builds: the NIC build needs the landing RAM, the reader, the body and
+the five parts of its one stream, and the switch build needs the landing
+RAM, the reader, the body and one stream laid out once for its four equal
+instances. The landing counts and the new egress counts were taken one at
+a time at ``PNR_CORES=2`` on a machine at a load of 17 to 21, each in half
+a minute to 4 minutes with at most 0.43 GB.
 
 The blocks are laid out one at a time, in the order of the table, with
-the stage first. The cell RAM of the egress output stream and the
+the stage first. The piece store of each landing output stream and the
 buffer's cell store come last, because their RAM macros take write data
 straight from the block's inputs, which gave the whole egress its hold
 failure (see Global-route figures).
@@ -1069,7 +1124,7 @@ corners. A block that stopped is given with its last finished step and
 the figures of that step. The run time is the wall time of the flow
 steps, and the peak is the largest resident memory of one process, both
 from ``/usr/bin/time -v``. The rows are grouped by unit. No block of the
-buffer, parser, deparser or egress has been started.
+buffer, parser, deparser, egress or landing unit has been started.
 
 .. list-table:: Stage blocks
    :header-rows: 1

@@ -283,10 +283,15 @@ header window, the 231-bit match key), the pipeline depth and the RAM macro
 mapping stay as in the full build. `make pnr-report DESIGN=...` prints the
 figures of a finished block, with setup slack at the slow corner (WC) and
 hold slack at the fast corner (BC) after detailed routing with extracted
-parasitics. `doc/pnr.rst` has the details. The egress, buffer, stage, parser
-and deparser stay above 40,000 cells even at the reduced sizes, so they are
-laid out one submodule, or one group of small submodules, at a time, with
-the parameters that the unit gives each instance. The plan, with the cells
+parasitics. `doc/pnr.rst` has the details. The egress, landing unit, buffer,
+stage, parser and deparser stay above 40,000 cells even at the reduced
+sizes, so they are laid out one submodule, or one group of small
+submodules, at a time, with the parameters that the unit gives each
+instance. The landing unit splits into its landing RAM, cell reader, body
+and output streams on both builds, and the one NIC stream (51,412 cells)
+further into its piece store, three FIFOs and body, of which the body is
+the largest at 19,147 cells. The four switch streams are equal and are
+laid out whole, at 20,521 cells each. The plan, with the cells
 of every block, is in `doc/pnr.rst` (Layout by submodule). The rows of the
 whole egress, buffer, parser, stage and deparser below are from the earlier
 runs that stopped at global routing or before it. The blocks of a unit
@@ -313,6 +318,7 @@ taken without wires there (`doc/pnr.rst`, Checking a run).
 | `mns_stage_alu_array` (stage: container ALUs) | reduced | 8,612 | 864, 40% | 0 of 8,409 | 0 | +1,023.0 ps | +112.2 ps | 17.0 minutes at 4 threads, 3.6 GB | `make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
 | `mns_stage_vliw` (stage: VLIW RAM) | reduced | 1,836 (2 macros) | 862, 43% | 0 of 2,571 | 0 | +685.3 ps | +46.2 ps | 7.9 minutes at 4 threads, 2.5 GB | `make pnr DESIGN=mns_stage_vliw FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_vliw`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
 | `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_landing` | reduced, NIC and switch | 62,862 (98 macros) and 106,693 (266 macros) | not laid out, planned by submodule (`doc/pnr.rst`, Layout by submodule) | | | | | | `make pnr DESIGN=mns_landing_reader FLIST=rtl/nic.f PARAMS="N_OUTPUTS=1 RETURN_DEPTH=8" PNR_SMALL=1 PNR_CORES=2 PNR_TARGET=synth PNR_WORK=$PWD/build/pnr/mns_landing_reader` and the like for each block |
 
 The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
@@ -382,7 +388,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | M4 outside the model's bound | a few launches of the NIC top-level tests read `o_meta.usage` 30 to 38 cells above the model's bound (for example 23 of 18,588 launches in `dwrr_shares`, 14 of 1,103 in `same_word_line_rate`, up to 7 in the egress tests). A launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation. The testbench logs each such reading and the egress pass uses the block's value, so it fails no test except `usage_at_issue`, which passes on both builds. Two model faults behind readings below and above the bound were fixed (`doc/verification.rst`, Egress pass). The switch tests showed none in the last run |
 | egress pipeline not synthesized or timed | `make unit-timing` and `make synth` were not run on the new landing unit, the changed egress, buffer, parser, stage, deparser and configuration controller, or the paths between them, because the machine's one synthesis slot held layouts. The deparser now takes its window length straight from the header cache output into the pop check and the write-back cut, and the buffer's reader answers a read in the cycle it is presented (`i_read_valid`, `i_read_cell` and `i_read_release` to `o_read_ready`), so these port-to-port paths are untimed. `mns_egress` and `mns_landing` have no such path (`doc/egress.rst`, Paths between units), but the egress figures in this README predate the registers that removed the last ones from `mns_egress`. `mns_landing` reached +1,372.5 ps (NIC) and +1,212.0 ps (switch) at the slow corner on its reduced-size netlist before placement (`doc/landing.rst`) |
-| landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so its layout has to go submodule by submodule like the other large units. It is not in the layout plan yet |
+| landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so it is planned submodule by submodule like the other large units, with no block above 20,521 cells (`doc/pnr.rst`, Layout by submodule). None of its blocks has been laid out, and the body of its NIC output stream, like the other module bodies, needs the abstract views that the config does not read yet. Counted whole, the NIC stream holds about 21,100 cells more than its parts counted apart, which has not been traced |
 | reduced-size model numbers ingress stateful ECC rows differently | under `MNS_LAYOUT_SMALL` the reference model numbers an ingress stateful word's ECC row as `alu * 1024 + address`, while the RTL and `doc/stage.rst` use `alu * 32768 + address`. No reduced-size top-level test injects a stateful error, so no test shows it |
 | largest latency of the others in the NIC full reload test over 1% | `dv/top/egress_programs_tb.py::full_reload_with_backlog` fails its check of the largest latency: 1,570 cycles without the reload and 1,615 with it (+2.9%), while the bytes are equal and the means are 365.6 and 365.7 cycles. The largest latency is that of one frame behind the reloaded module's backlog, and the drain of the backlog starts in a different cycle in the two runs (on a credit without the reload, on drop mode with it). The test passed before the launch presented its read in the cycle it takes a packet, with 1,609 cycles in both runs, but there the frames with the largest latency already differed between the runs by up to 15 cycles (frame 66 took 1,594 and 1,609), so the equal maxima were not a property of the design. The test is listed as a known failure and still runs |
 | egress case without a test | drop mode on a backlog of 7,000 cells (`full_reload_with_backlog` queues about 840) |
