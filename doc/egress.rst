@@ -345,28 +345,29 @@ Paths between units
 which holds only if no path runs through a unit from one port to another.
 In ``mns_egress`` every input ends at a flop or a RAM and every output
 leaves from flops, so it has no such path. ``mns_landing`` has none either.
-The paths of the launch that run through a neighbour are these:
+The table gives the launch ports that meet in one cycle and where their
+path ends.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 22 44
 
-   * - path
+   * - ports
      - through
-     - why it holds
-   * - ``i_read_ready`` to ``o_ahead``
-     - ``mns_egress``
-     - removed. ``o_ahead`` is registered, and the launch is the cycle
-       after the buffer takes the read
-   * - ``i_drop_mode`` to ``o_ahead``
-     - ``mns_egress``
-     - removed. Drop mode of the cycle in which the read is taken goes
-       into the ahead flop
-   * - ``i_read_data`` to ``o_window``
-     - ``mns_egress``
-     - removed. The byte mask sits in front of the window register, and
-       the parser takes the window one cycle later than the cell arrives
-   * - ``o_read_valid``, ``o_read_cell``, ``o_read_release`` back to
+     - path
+   * - ``i_read_ready`` and ``o_ahead``
+     - none
+     - ``o_ahead`` leaves a flop in ``K``, the cycle after the buffer takes
+       the read
+   * - ``i_drop_mode`` and ``o_ahead``
+     - none
+     - drop mode of the cycle in which the read is taken is registered
+       with the ahead record
+   * - ``i_read_data`` and ``o_window``
+     - none
+     - the byte mask is applied in front of the window register, which
+       the parser reads in ``K + 2``, one cycle after the cell arrives
+   * - ``o_read_valid``, ``o_read_cell``, ``o_read_release`` and
        ``i_read_ready``
      - ``mns_buffer``
      - the buffer answers a read in the cycle it is presented, so its
@@ -374,8 +375,9 @@ The paths of the launch that run through a neighbour are these:
        ``i_read_release`` to ``o_read_ready``. The path starts at the
        candidate flops or the issue FIFO heads and ends at the launch flops
        of ``mns_egress``, and the join reader of ``mns_landing`` meets it
-       the same way. It is not timed across the three units yet (see the
-       known issues in the README)
+       the same way. It breaks the budget inside the buffer, where the fix
+       belongs, and it is not yet timed across the units (see the known
+       issues in the README)
 
 Reset and initialization
 ------------------------
