@@ -868,12 +868,54 @@ unit in Blocks and sizes.
      - 35
      - not started. The egress of Results and Global-route figures held the
        cell reader and output streams
-   * - ``mns_landing``
+   * - ``mns_ram_1r1w``, landing RAM ``u_slots`` (``DEPTH=128 WIDTH=2639``)
+     - 44
+     - 42
      -
      -
+     - not started, port bits not counted
+   * - ``mns_landing_reader`` (``N_OUTPUTS=1 RETURN_DEPTH=8``)
+     - 9,168
+     - 
      -
      -
-     - planned with the landing unit
+     - not started, port bits not counted
+   * - body of ``mns_landing`` (``N_OUTPUTS=1 OUT_BYTES=128``)
+     - 3,978
+     - 
+     -
+     -
+     - not started, port bits not counted
+   * - ``mns_ram_1r1w``, piece store of the NIC stream (``DEPTH=16 WIDTH=2560``)
+     - 58
+     - 56
+     -
+     -
+     - not started, port bits not counted
+   * - ``mns_fifo``, beat FIFO of the NIC stream (``WIDTH=1054 DEPTH=2``)
+     - 9,188
+     - 
+     -
+     -
+     - not started, port bits not counted
+   * - ``mns_fifo``, header tag FIFO of the NIC stream (``WIDTH=31 DEPTH=8``)
+     - 1,400
+     - 
+     -
+     -
+     - not started, port bits not counted
+   * - ``mns_fifo``, cell tag FIFO of the NIC stream (``WIDTH=10 DEPTH=8``)
+     - 515
+     - 
+     -
+     -
+     - not started, port bits not counted
+   * - body of ``mns_landing_stream`` (``OUT_BYTES=128 RETURN_DEPTH=8``)
+     - 19,147
+     - 
+     -
+     -
+     - not started, port bits not counted
    * - ``mns_stage_layout_group``
      - 7,281
      -
@@ -1056,6 +1098,27 @@ unit in Blocks and sizes.
      -
      - needs abstract views
 
+The landing unit's rows are of the NIC build. The body of the landing output stream
+holds the chunk cut and the realignment of the output beats. Counted whole,
+the NIC stream holds 51,412 cells, about 21,100 more than its body, its
+piece store and its three FIFOs counted apart (30,308). That difference has
+not been traced, and it was seen in the same stream when it was part of
+the egress.
+
+The landing unit comes to 62,862 cells on the NIC build and 106,693 on the
+switch build when synthesized whole. Its blocks stay under 40,000 cells on
+both builds: the NIC build needs the landing RAM, the reader, the body and
+the five parts of its one stream, and the switch build needs the landing
+RAM, the reader, the body and one stream laid out once for its four equal
+instances. On the switch build a stream (``OUT_BYTES=32 RETURN_DEPTH=4``)
+holds 20,521 cells with 56 macros, the reader (``N_OUTPUTS=4
+RETURN_DEPTH=4``) 12,294 and the body with its four event FIFOs 12,050.
+The landing counts were taken one at a time at ``PNR_CORES=2`` on a
+machine at a load of 17 to 21, each in half a minute to 4 minutes with at
+most 0.43 GB. The egress count above was taken before the launch's window
+register was added, which puts 9,269 cells in the body of the NIC egress
+(14,985 on the switch build) against 821 before.
+
 The blocks are laid out with these commands, one at a time, and each is
 read with ``make pnr-report`` with the same ``DESIGN`` and ``PNR_WORK``.
 The routed stage blocks whose RTL has changed are laid out again:
@@ -1218,7 +1281,7 @@ corners. A block that stopped is given with its last finished step and
 the figures of that step. The run time is the wall time of the flow
 steps, and the peak is the largest resident memory of one process, both
 from ``/usr/bin/time -v``. The rows are grouped by unit. No block of the
-buffer, parser, deparser or egress has been started.
+buffer, parser, deparser, egress or landing unit has been started.
 
 .. list-table:: Stage blocks
    :header-rows: 1

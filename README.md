@@ -239,7 +239,7 @@ block.
 | 60-byte packet through an editing egress program in idle egress, descriptor on the enqueue port (Q) to its last beat | constant, at most 75 cycles (NIC) and 76 (switch) | 71 cycles on the NIC build and 72 on the switch build, the same for each of 12 packets | `make test` (`dv/top/egress_programs_tb.py::single_queue_rate`, `dv/switch_top/egress_programs_tb.py::single_queue_rate`) |
 | one queue of 60-byte packets through an editing egress program | one packet per cycle on the NIC output | 1.000 packets per cycle over a backlog of 240. A switch output took 0.446 per cycle (64-byte frames at 50 Gb/s need 0.19) | `make test` (the same tests) |
 | DWRR shares, weights 1:2:4:8 on one output with a 50-byte push, a 50-byte pop and a 64-byte push at egress, 2,250 packets | each within 3% of its share | NIC +0.3%, +0.1%, +0.1%, -0.1%. Switch +1.6%, +0.5%, +0.2%, -0.4% | `make test` (`dv/top/egress_programs_tb.py::shares_with_egress_edits`, `dv/switch_top/egress_programs_tb.py::shares_with_egress_edits`) |
-| full reload of a module with 120 frames of 1,500 bytes queued, three others at half the line rate, against a run without the reload | the others' bytes and latency within 1% | bytes equal (540,836). Mean latency 365.4 and 367.0 cycles (+0.4%) and largest 1,609 in both on the NIC build, 214.2 and 214.3 and largest 331 in both on the switch build | `make test` (`egress_programs_tb.py::full_reload_with_backlog` of `dv/top` and `dv/switch_top`) |
+| full reload of a module with 120 frames of 1,500 bytes queued, three others at half the line rate, against a run without the reload | the others' bytes and latency within 1% | bytes equal (540,836). NIC build: mean latency 365.6 and 365.7 cycles (+0.03%), largest 1,570 and 1,615 (+2.9%, over the target, see the known issues). Switch build: mean 214.3 in both and largest 331 in both | `make test` (`egress_programs_tb.py::full_reload_with_backlog` of `dv/top` and `dv/switch_top`) |
 | drop mode on a module with 359 frames of 1,500 to 9,212 bytes queued in 7,004 cells, three others at the line rate, against a run that sends the backlog | every queued packet dropped at the egress launch, the cell audit clean, the others' bytes and latency within 1% | NIC: all 359 dropped as module reloading (counter 21), the last landing 21,327 cycles after drop mode on, every cell free before the next frames, the others' 2,250 packets (1,007,132 bytes) equal, mean latency 2,941.6 cycles sent and 2,932.7 dropped (-0.3%), largest 5,270 in both. Switch: the same drops, the last landing after 26,100 cycles, the same packets, mean 5,935.0 and 5,964.7 (+0.5%), largest 8,720 in both. An early drop mode off was refused 4,101 cycles after its header on both builds | `make test` (`drop_backlog_tb.py::drop_mode_on_large_backlog` of `dv/top` and `dv/switch_top`) |
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top/acceptance_tb.py::buffer_quota_and_threshold`) |
 | buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`) |
@@ -301,7 +301,7 @@ each block at the reduced sizes of the NIC build (flow synthesis, `make pnr
 | unit | blocks to lay out, cells | left for abstract views or an RTL change |
 |---|---|---|
 | egress | `mns_egress` whole 16,251 | |
-| landing | planned with the landing unit | |
+| landing | landing RAM 44, cell reader 9,168, body 3,978, and the output stream split into its piece store 58, beat FIFO 9,188, two tag FIFOs 1,400 and 515 and body 19,147 (switch: each of four streams 20,521 whole) | |
 | stage | layout group 7,281, lookup group 10,153, table group (overlays, action RAM, one stateful ALU, delay RAM) 28,481, exact match 21,961, ALU array 8,764, VLIW RAM 1,836, and in egress mode the layout group 7,341, lookup group 10,160 and table group 28,051 | body 3,153 (3,142 in egress mode) |
 | buffer | cell store 33,044, write group (payload and header writers, bank arbiter, one free list) 19,222, read group (cell reader, release, admission) 9,834 | body 222 |
 | parser | walk group (program RAMs and both parse steps) 22,326, extractor 38,164, and the walk group in egress mode 21,485 | body 25,950 in each mode |
@@ -336,6 +336,7 @@ run).
 | `mns_stage_alu_array` (stage: container ALUs) | reduced | 8,612 | 864, 40% | 0 of 8,409 | 0 | +1,023.0 ps | +112.2 ps | 17.0 minutes at 4 threads, 3.6 GB | `make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
 | `mns_stage_vliw` (stage: VLIW RAM) | reduced | 1,836 (2 macros) | 862, 43% | 0 of 2,571 | 0 | +685.3 ps | +46.2 ps | 7.9 minutes at 4 threads, 2.5 GB | `make pnr DESIGN=mns_stage_vliw FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_vliw`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
 | `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_landing` | reduced, NIC and switch | 62,862 (98 macros) and 106,693 (266 macros) | not laid out, planned by submodule (`doc/pnr.rst`, Layout by submodule) | | | | | | `make pnr DESIGN=mns_landing_reader FLIST=rtl/nic.f PARAMS="N_OUTPUTS=1 RETURN_DEPTH=8" PNR_SMALL=1 PNR_CORES=2 PNR_TARGET=synth PNR_WORK=$PWD/build/pnr/mns_landing_reader` and the like for each block |
 
 The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
@@ -421,9 +422,9 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | M4 outside the model's bound | a few launches of the NIC top-level tests read `o_meta.usage` 30 to 38 cells above the model's bound (for example 23 of 18,588 launches in `dwrr_shares`, 14 of 1,103 in `same_word_line_rate`, up to 7 in the egress tests). A launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation. The testbench logs each such reading and the egress pass uses the block's value, so it fails no test except `usage_at_issue`, which passes on both builds. Two model faults behind readings below and above the bound were fixed (`doc/verification.rst`, Egress pass). The switch tests showed none in the last run |
 | egress pipeline not synthesized or timed | `make unit-timing` and `make synth` were not run on the new landing unit, the changed egress, buffer, parser, stage, deparser and configuration controller, or the paths between them, because the machine's one synthesis slot held layouts. The deparser now takes its window length straight from the header cache output into the pop check and the write-back cut, and the new `mns_egress` drives `o_ahead` from `i_read_ready` and `i_drop_mode` and `o_window` from `i_read_data` without a flop, so these port-to-port paths are untimed. `mns_landing` reached +1,372.5 ps (NIC) and +1,212.0 ps (switch) at the slow corner on its reduced-size netlist before placement (`doc/landing.rst`) |
-| landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so its layout has to go submodule by submodule like the other large units. It is not in the layout plan yet, which leaves a row for it under the egress |
 | reduced-size model numbers ingress stateful ECC rows differently | under `MNS_LAYOUT_SMALL` the reference model numbers an ingress stateful word's ECC row as `alu * 1024 + address`, while the RTL and `doc/stage.rst` use `alu * 32768 + address`. No reduced-size top-level test injects a stateful error, so no test shows it |
-| egress launch and landing units repeat a round-robin function | `mns_egress`, `mns_landing` and `mns_landing_reader` each hold the same first-requester-after-a-pointer function and its pointer step. They could share one in a package |
 | other modules wait behind a large backlog's landing slots | DWRR orders the issues of an output, but the output sends its landing slots in ring order, so a packet of another module waits behind every slot of its output reserved before it. In `drop_mode_on_large_backlog` the other modules' latency (first beat to last beat) was 183.7 cycles on average and at most 206 on the NIC build while the held backlog built up to 7,004 cells, and 2,932.7 and 5,270 while it drained, dropped or sent alike. On the switch build it was 204.3 and 273, then 5,964.7 and 8,720. No figure of the specification bounds this wait |
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
+| landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so it is planned submodule by submodule like the other large units, with no block above 20,521 cells (`doc/pnr.rst`, Layout by submodule). None of its blocks has been laid out, and the body of its NIC output stream, like the other module bodies, needs the abstract views that the config does not read yet. Counted whole, the NIC stream holds about 21,100 cells more than its parts counted apart, which has not been traced |
+| largest latency of the others in the NIC full reload test over 1% | `dv/top/egress_programs_tb.py::full_reload_with_backlog` fails its check of the largest latency: 1,570 cycles without the reload and 1,615 with it (+2.9%), while the bytes are equal and the means are 365.6 and 365.7 cycles. The largest latency is that of one frame behind the reloaded module's backlog, and the drain of the backlog starts in a different cycle in the two runs (on a credit without the reload, on drop mode with it). The test passed before the launch presented its read in the cycle it takes a packet, with 1,609 cycles in both runs, but there the frames with the largest latency already differed between the runs by up to 15 cycles (frame 66 took 1,594 and 1,609), so the equal maxima were not a property of the design. The test is listed as a known failure and still runs |
