@@ -28,6 +28,7 @@ from dv.model.programs import (
     Ipv4Router,
     L2Forward,
     PassThrough,
+    StatefulChain,
     VxlanDecap,
     VxlanEncap,
     COMMAND_NONE,
@@ -744,13 +745,51 @@ def test_stateful_double_bit_error():
     assert stats(model, 106, COUNT, 5, 0) == c.DROP_ECC
     assert model.ecc_log == (0x40 + 8 * 3 + 7, counter.address(0, 5), 6)
     assert stats(model, 106, COUNT_BYTES_ONLY, 5, 0) == c.DROP_ECC
-    assert model.ecc_log == (0x40 + 8 * 3 + 7, c.STATEFUL_WORDS + counter.address(1, 5), 6)
+    assert model.ecc_log == (0x40 + 8 * 3 + 7, 32768 + counter.address(1, 5), 6)
 
     # Clean writes end the drops
     write_word(0, 1, double=False)
     write_word(1, 160, double=False)
     assert stats(model, 106, COUNT, 5, 0) == (2, 220)
     assert model.ecc_double_modules == {6}
+
+
+def stateful_ecc_rows(module: int):
+    """ECC_LOG of a double-bit error in word 5 of each stateful array in stage 0, and the rows that doc/stage.rst gives."""
+    chain = StatefulChain(module)
+    model = program_model(chain)
+    logs, expected = [], []
+    for alu in range(2):
+        address = chain.partitions[0].stateful_offset[alu] + 5
+        for double in (True, False):
+            model.arm_injection(c.RES_STATEFUL, stage=0, double=double)
+            words = ImageBuilder()
+            words.stateful_word(0, alu, address, 0, module=module)
+            model.apply_records(words.records)
+            if double:
+                assert stats(model, 100 + module, 1, 5, 0) == c.DROP_ECC
+                logs.append(model.ecc_log)
+        expected.append((0x40 + 7, alu * 32768 + address, module))
+    return logs, expected
+
+
+STATEFUL_ECC_ROWS = """
+from dv.model.mns_model import constants as c
+from dv.model.test_model import stateful_ecc_rows
+
+assert c.STATEFUL_WORDS == 1024
+logs, expected = stateful_ecc_rows(1)
+print("reduced sizes, ECC_LOG of each stateful array", logs)
+assert logs == expected, expected
+"""
+
+
+def test_stateful_ecc_row_at_both_sizes():
+    """A stateful word's ECC row is alu * 32768 + address at the full and the reduced sizes, doc/stage.rst "RAM numbers"."""
+    logs, expected = stateful_ecc_rows(1)
+    print("full size, ECC_LOG of each stateful array", logs)
+    assert logs == expected
+    run_small(STATEFUL_ECC_ROWS)
 
 
 def test_tracker_operations():

@@ -323,8 +323,8 @@ def stage_runner(pipe: Pipe):
     stash_entries, ternary_limit = sizes.stash_entries, sizes.ternary_entries
     action_stash_first, action_ternary_first = sizes.action_stash_first, sizes.action_ternary_first
     stateful_words = sizes.stateful_words
-    # An egress stateful row is numbered on 8,192 words per ALU at every size
-    stateful_stride = 8192 if egress else c.STATEFUL_WORDS
+    # Number stateful ECC rows on the full-size address width, also at the reduced sizes
+    stateful_stride = 1 << (c.EGRESS_STATEFUL_ADDRESS_BITS if egress else c.STATEFUL_ADDRESS_BITS)
 
     # doc/stage.rst "Lookup", "Drops and range checks" and "Result and action"
     def run_stage(stage: int, vector: Vector, module: int, bank: int, config: ConfigState) -> StageResult:
