@@ -530,6 +530,9 @@ Test plan
      - AXI4-Lite ready in the first cycle and answering during the sweep,
        ``INIT_DONE`` low during the sweep, each stream taking its held
        transfer in its first ready cycle, the frame counted, the sync
+   * - ``test_stateful_ecc_row_at_both_sizes``
+     - the ECC row of a word of each array is ``alu * 32768 + address`` at
+       the full and the reduced sizes
        counted, the credit of two letting exactly two packets leave
    * - ``random_traffic``
      - 1,200 frames of 60 to 9,212 bytes from all 33 modules and every
@@ -3069,6 +3072,11 @@ limits of the reduced sizes given in :doc:`pnr`, "Blocks and sizes". Its
 layouts (``layouts.py``) are built from the size constants, so the VLIW
 row, the segment entry, the bucket row, the parse state row and the
 deparser program narrow as that table gives, and the stage, parser,
+``dv/top/test_top_small.py`` also runs
+``isolation_tb.stateful_array_1_ecc_row``, which puts a double-bit error
+into a word of stateful array 1 and reads ``ECC_LOG``, because the row
+number ``alu * 32768 + address`` keeps the full-size address width at the
+reduced sizes.
 deparser and ingress code take their counts from the same constants. The
 decoder refuses a stateful record for a word past the array, and a pop
 reads only the low bit of the header number in M1.

@@ -14,7 +14,7 @@ from dv.model.image import ExactTable, ImageBuilder
 from dv.model.mns_model import BlockModel
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
-from dv.model.programs import COUNT, COUNT_BYTES_ONLY, COUNT_READ, COUNT_RETURN_OLD, Ipv4Router
+from dv.model.programs import COUNT, COUNT_BYTES_ONLY, COUNT_READ, COUNT_RETURN_OLD, Ipv4Router, StatefulChain, build_image
 from dv.model.traffic import NETWORK, Tenant, configure, frame_for, mac_text, random_size, stats_frame, tenant_set
 from dv.top.port_set import PortSet
 from dv.top.top_env import NicEnv
@@ -774,6 +774,66 @@ async def stateful_double_bit_sequence(env: NicEnv, ports: PortSet):
     assert await env.read(c.REG_ECC_DOUBLE_LO) == 0 and not env.dut.irq.value
     assert await env.read(c.REG_ECC_LOG) == logged, "ECC_LOG changed without a new error"
     await env.finish()
+    env.report_outcomes()
+
+
+# A word of stateful array 1 in error, at the full and the reduced sizes
+ARRAY_ECC_MODULE = 1
+ARRAY_ECC_INDEX = 5
+ARRAY_ECC_FRAMES = 40
+# Stats command that runs both stateful ALUs of stage 0
+BOTH_ARRAYS_COMMAND = 1
+
+
+@cocotb.test()
+async def stateful_array_1_ecc_row(dut):
+    """A double-bit error in a word of stateful array 1 names row 32768 plus the address in ECC_LOG, at every size.
+
+    The row is alu * 2^15 + address also under MNS_LAYOUT_SMALL, where the
+    array holds 1,024 words, doc/stage.rst "RAM numbers".
+    """
+    env = await IsolationEnv.create(dut)
+    await env.start()
+    chain = StatefulChain(ARRAY_ECC_MODULE)
+    builder = ImageBuilder()
+    builder.vlan_map(100 + ARRAY_ECC_MODULE, ARRAY_ECC_MODULE)
+    builder.module_enable(ARRAY_ECC_MODULE)
+    build_image([chain], builder)
+    await env.configure(builder)
+    await env.post_all_credits(modules=[ARRAY_ECC_MODULE])
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_DOUBLE)
+    address = chain.partitions[0].stateful_offset[1] + ARRAY_ECC_INDEX
+    memory = env.model.config.stages[0].stateful[1]
+    generator = random.Random(18)
+
+    def stimulus():
+        frames = []
+        for _ in range(ARRAY_ECC_FRAMES):
+            index = generator.choice((ARRAY_ECC_INDEX, ARRAY_ECC_INDEX, 0))
+            frame = stats_frame(100 + ARRAY_ECC_MODULE, BOTH_ARRAYS_COMMAND, index, generator.getrandbits(16), generator.choice((60, 100, 300)))
+            frames.append((frame, f"{ARRAY_ECC_MODULE}:index {index}"))
+        return frames
+
+    def word_write() -> ImageBuilder:
+        words = ImageBuilder()
+        words.stateful_word(0, 1, address, memory.get(address, 0), module=ARRAY_ECC_MODULE)
+        return words
+
+    # Clean run, then the word of array 1 in error
+    frames, dropped = await ecc_phase(env, stimulus(), ARRAY_ECC_MODULE, "clean run")
+    assert frames and dropped == 0
+    await inject_double(env, word_write())
+    frames, dropped = await ecc_phase(env, stimulus(), ARRAY_ECC_MODULE, f"word {address} of array 1 in error")
+    on_word = [frame for frame in frames if frame.note.endswith(f"index {ARRAY_ECC_INDEX}")]
+    assert dropped == len(on_word) and dropped, f"{dropped} ECC drops, {len(on_word)} frames on the word"
+    await check_ecc_log(env, (0x40 + 7, 32768 + address, ARRAY_ECC_MODULE), ARRAY_ECC_MODULE)
+
+    # A clean write of the same value ends the drops
+    await clear_ecc_flags(env, ARRAY_ECC_MODULE)
+    await env.configure(word_write())
+    frames, dropped = await ecc_phase(env, stimulus(), ARRAY_ECC_MODULE, "word rewritten")
+    assert frames and dropped == 0
+    await env.finish([ARRAY_ECC_MODULE])
     env.report_outcomes()
 
 

@@ -1,4 +1,4 @@
-"""NIC top-level random traffic at the reduced sizes
+"""NIC top-level tests at the reduced sizes
 
 The top is built with MNS_LAYOUT_SMALL defined into its own folder, and the
 model in the simulation takes the same sizes from MNS_LAYOUT_SMALL=1. The
@@ -13,7 +13,7 @@ from dv.top.test_top import PUBLIC_SIGNALS, SOURCES, TOPLEVEL
 BUILD_DIR = "top_nic_small"
 
 # Cocotb tests run at the reduced sizes, and those that fail there on a listed fault
-TESTS = ["random_traffic"]
+TESTS = [("dv.top.top_tb", "random_traffic"), ("dv.top.isolation_tb", "stateful_array_1_ecc_row")]
 KNOWN_FAILURES = {}
 
 
@@ -23,7 +23,9 @@ def build():
 
 def params():
     marks = {name: [pytest.mark.xfail(reason=reason, strict=False)] for name, reason in KNOWN_FAILURES.items()}
-    return [pytest.param("dv.top.top_tb", name, id=f"top_tb.{name}", marks=marks.get(name, [])) for name in TESTS]
+    return [
+        pytest.param(module, name, id=f"{module.rsplit('.', 1)[1]}.{name}", marks=marks.get(name, [])) for module, name in TESTS
+    ]
 
 
 @pytest.mark.parametrize("test_module,testcase", params())
