@@ -299,10 +299,25 @@ on the transmit side. The model checks that M3 lies between 2 and
 ``K - Q - 2`` and that M4 lies within the module's usage that the buffer
 model allows one cycle either side of the issue cycle ``Q + M3``. The
 buffer model folds its counts up to two cycles before the latest
-admission request, so once a later frame has ended the model checks M4
-only against the module's static quota. A tally of a cycle before the
-fold would count changes made after that cycle, so the check falls back to
-the quota as soon as the earliest cycle it reads has been folded.
+admission request, so a tally of an earlier cycle would count the folded
+changes made after that cycle. The model therefore keeps each module's
+folded changes of the last 1,024 cycles with their cycles, and takes back
+those made at or after the cycle it tallies. Past that history, or behind
+the fold for a module with a packet whose admission is still open, the
+model checks M4 only against the module's static quota.
+
+The top-level testbenches give each launch to the model in the cycle in
+which they see it, two cycles after ``K`` and at least four after the
+issue. The model must by then hold every change that the block's M4 can
+count. The NIC testbench therefore gives a long frame's admission request
+in the cycle of the request (``BlockModel.start_long``, two cycles after
+the second beat, after that cycle's credit returns) and not at the frame's
+end, as the switch testbench does with its words. The switch testbench
+gives the credit of a queue that a quantum record serves from the cycle
+in which the record was accepted, as soon as it sees the record and not
+after the sync that follows it. An M4 outside the bound is an error on
+both builds. Each test logs how many readings it checked and how many of
+them against the counts rather than the quota.
 
 A packet dropped at egress keeps its landing slot, so the model frees its
 cells only once a packet of the same output that was launched after it has
@@ -348,6 +363,10 @@ values worked out by hand from :doc:`egress_pipeline` or built with scapy:
        ``test_usage_check_after_later_frames``
      - CE marking at a threshold of M3 and of M4, the M3 and M4 range
        checks
+   * - ``test_usage_behind_the_fold_follows_the_history``
+     - the M4 bounds behind the fold, tallied from the folded history,
+       equal to those of a buffer model that never folds, over 90 frames
+       with credits and sent packets
    * - ``test_egress_acl_drop_and_counters``
      - a deny rule, counter 26, the credit given back, the transmit
        counters
@@ -402,8 +421,9 @@ management and credit streams with ``AxiStreamSource``, takes the transmit
 stream with ``AxiStreamSink`` and reaches the registers with
 ``AxiLiteMaster``. A monitor samples every port at the falling edge of each
 cycle. It hands each received frame to the model with the accept cycle of
-every beat, as soon as its last beat is taken, and passes every credit
-return to the model. A scoreboard compares each transmitted packet, byte
+every beat, as soon as its last beat is taken, gives a long frame's
+admission request to the model in the cycle in which the block makes it,
+and passes every credit return to the model. A scoreboard compares each transmitted packet, byte
 for byte, with the next packet the model expects for its ``tdest``. The
 order between modules is not compared, because DWRR decides it from timing
 that the model does not follow, but the order within each module is. A
@@ -507,6 +527,9 @@ Test plan
    * - ``test_stateful_double_bit_error``
      - a word in error drops only the commands that use its ALU, ALU 0 is
        named when both words are in error, and clean writes end the drops
+   * - ``test_stateful_ecc_row_at_both_sizes``
+     - the ECC row of a word of each array is ``alu * 32768 + address`` at
+       the full and the reduced sizes
    * - ``test_dwrr_shares_1_2_4_8``
      - 20,000 mixed packets of four modules weighted 1:2:4:8, each
        module's bytes within 3% of its share
@@ -530,9 +553,6 @@ Test plan
      - AXI4-Lite ready in the first cycle and answering during the sweep,
        ``INIT_DONE`` low during the sweep, each stream taking its held
        transfer in its first ready cycle, the frame counted, the sync
-   * - ``test_stateful_ecc_row_at_both_sizes``
-     - the ECC row of a word of each array is ``alu * 32768 + address`` at
-       the full and the reduced sizes
        counted, the credit of two letting exactly two packets leave
    * - ``random_traffic``
      - 1,200 frames of 60 to 9,212 bytes from all 33 modules and every
@@ -1108,8 +1128,8 @@ Each test below runs on both builds from one sequence, the NIC one in
 ``dv/top/egress_programs_tb.py`` and the switch one in
 ``dv/switch_top/egress_programs_tb.py``. The testbench hands every launch
 it observes to the model, so every byte that leaves is compared with the
-model's egress result. An M4 outside the model's bounds is logged by the
-environment, and only ``usage_at_issue`` fails on one. Each test ends with
+model's egress result. An M4 outside the model's bounds fails the test
+(see `Egress pass`_). Each test ends with
 all 27 counters of its modules,
 the six egress drop counters (21 to 26) included, read against the model
 and with the cell audit. A queue is held by a DWRR quantum of zero and
@@ -3049,6 +3069,11 @@ laid out at those sizes is checked against the model as well.
 ``switch_tb.random_traffic`` on ``tb_switch_top``. They are the same cocotb
 tests as at full size, with the cell audit and every counter checked, and
 only the sizes, the tenant programs, the image and the frame mix change.
+``dv/top/test_top_small.py`` also runs
+``isolation_tb.stateful_array_1_ecc_row``, which puts a double-bit error
+into a word of stateful array 1 and reads ``ECC_LOG``, because the row
+number ``alu * 32768 + address`` keeps the full-size address width at the
+reduced sizes.
 Both run under ``make test``, and ``make tops`` builds them beside the
 full-size tops. You run them alone with
 
@@ -3072,11 +3097,6 @@ limits of the reduced sizes given in :doc:`pnr`, "Blocks and sizes". Its
 layouts (``layouts.py``) are built from the size constants, so the VLIW
 row, the segment entry, the bucket row, the parse state row and the
 deparser program narrow as that table gives, and the stage, parser,
-``dv/top/test_top_small.py`` also runs
-``isolation_tb.stateful_array_1_ecc_row``, which puts a double-bit error
-into a word of stateful array 1 and reads ``ECC_LOG``, because the row
-number ``alu * 32768 + address`` keeps the full-size address width at the
-reduced sizes.
 deparser and ingress code take their counts from the same constants. The
 decoder refuses a stateful record for a word past the array, and a pop
 reads only the low bit of the header number in M1.

@@ -869,6 +869,47 @@ def test_small_egress_sizes_and_pass():
     run_small(SMALL_EGRESS)
 
 
+def test_usage_behind_the_fold_follows_the_history():
+    """M4 bounds tallied behind the fold from each module's folded history equal those of a buffer model that never folds."""
+    builder = ingress_image([3, 4])
+    folding, whole = model_of(builder), model_of(builder)
+    whole.buffer.settle = lambda cycle: None
+    generator = random.Random(41)
+    cycle, credits, sent = 100, {3: 0, 4: 0}, {3: 0, 4: 0}
+    compared, behind = 0, 0
+    for _ in range(90):
+        module = generator.choice((3, 4))
+        size = generator.choice((60, 200, 300, 700, 1500))
+        frame = tagged_frame(100 + module, IP(), UDP(), size=size)
+        beats = list(range(cycle, cycle + -(-size // c.WORD_BYTES)))
+        cycle = beats[-1] + generator.randrange(1, 40)
+        for model in (folding, whole):
+            assert model.receive(frame, beats=beats).reason is None
+
+        # Credits now and then, and each module's oldest packet sent once its credit is there
+        if generator.random() < 0.6:
+            credited = generator.choice((3, 4))
+            credits[credited] += 1
+            for model in (folding, whole):
+                model.credit(credited, 1, cycle)
+        for host in (3, 4):
+            queue = folding.expected[host]
+            if queue and sent[host] < credits[host] and queue[0].buffer.enqueue + 30 < cycle:
+                sent[host] += 1
+                for model in (folding, whole):
+                    model.transmitted(host, cycle)
+
+        # Every issue cycle of the last 400 that the history reaches
+        for host in (3, 4):
+            for issue in range(cycle - 400, cycle - 4, 11):
+                if folding.usage_tallied(host, issue):
+                    compared += 1
+                    behind += issue - 1.5 < folding.buffer.horizon
+                    assert folding.usage_bounds(host, issue) == whole.usage_bounds(host, issue), (host, issue)
+    print(f"{compared} bounds compared, {behind} of them behind the fold, {sent} packets sent")
+    assert behind > 1000 and min(sent.values()) > 15
+
+
 def test_usage_check_after_later_frames():
     """A launch long after its issue, behind frames that ended later, is checked against the static quota."""
     builder = ingress_image([25])

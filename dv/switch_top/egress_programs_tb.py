@@ -13,7 +13,6 @@ from dv.switch_top.switch_env import N_PORTS, HeldQueuesEnv
 from dv.switch_top.switch_ports import SwitchPorts
 from dv.switch_top.switch_tb import PortForward, classify_all
 from dv.top import egress_programs_tb as nic
-from dv.top.top_env import CREDIT_MAX
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
@@ -65,11 +64,7 @@ class SwitchBuild:
         for module in modules:
             for output in range(N_PORTS):
                 builder.dwrr_quantum(module, (quanta or {}).get(module, c.QUANTUM_RESET), output)
-        first = len(env.mgmt_headers)
-        await env.configure(builder)
-        accepted = env.mgmt_headers[first][0]
-        for module in sorted(set(modules)):
-            env.model.credit(module, CREDIT_MAX, accepted)
+        await env.configure_serving(builder, modules)
 
     async def hold(self, env, modules):
         """A zero quantum on every output, which is never served."""

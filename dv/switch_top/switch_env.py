@@ -134,12 +134,6 @@ class SwitchEnv(NicEnv):
         waiting = sum(len(state.sent) + (state.open_frame is not None) + (state.cut_frame is not None) for state in self.ports)
         return waiting + len(self.handoff)
 
-    def receive_open_since(self):
-        """First beat of the oldest frame on any port not yet handed to the model, or None."""
-        frames = [frame for state in self.ports for frame in (state.open_frame, state.cut_frame) if frame is not None]
-        firsts = [frame.beats[0] for frame in (*frames, *self.handoff) if frame.beats]
-        return min(firsts, default=None)
-
     def unmatched_tx(self) -> int:
         return sum(len(queue) for queue in self.tx_queues)
 
@@ -545,6 +539,21 @@ class HeldQueuesEnv(SwitchEnv):
         builder = ImageBuilder()
         for (module, output), quantum in quanta.items():
             builder.dwrr_quantum(module, quantum, output)
-        await self.configure(builder)
-        for module in sorted({module for module, _ in quanta}):
-            self.model.credit(module, CREDIT_MAX, self.cycle)
+        await self.configure_serving(builder, {module for module, _ in quanta})
+
+    async def configure_serving(self, builder: ImageBuilder, modules):
+        """Send quantum records, and give the model each module's credit from the cycle in which the first was accepted.
+
+        The credit goes to the model as soon as that record is seen, because
+        the block may launch the modules' packets before the sync completes,
+        and the model checks M4 at each launch with the frees it knows.
+        """
+        first = len(self.mgmt_headers)
+        sending = cocotb.start_soon(self.configure(builder))
+        while len(self.mgmt_headers) <= first and not sending.done():
+            await FallingEdge(self.dut.clk)
+        if len(self.mgmt_headers) > first:
+            accepted = self.mgmt_headers[first][0]
+            for module in sorted(set(modules)):
+                self.model.credit(module, CREDIT_MAX, accepted)
+        await sending

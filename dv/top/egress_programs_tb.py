@@ -127,7 +127,6 @@ async def finish(env, modules=range(c.N_MODULES)):
     await env.drain()
     await env.check_counters(modules)
     await env.audit_cells()
-    env.report_launches()
     env.assert_clean()
 
 

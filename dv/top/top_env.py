@@ -78,6 +78,8 @@ class SentFrame:
     note: str = ""
     beats: list = field(default_factory=list)
     outcome: object = None
+    # Admission request of a long frame, given to the model before the frame ends
+    started: object = None
 
 
 @dataclass
@@ -106,8 +108,6 @@ class Scoreboard:
         self.delivered = [dict() for _ in range(c.N_MODULES)]
         # A test may choose between two predictions of a packet, as around a commit
         self.resolve = None
-        # Called before each packet is checked, to hand the model the launches it needs
-        self.before_check = None
 
     def check(self, tdest: int, data: bytes, timing=None, port: int | None = None):
         """Compare one packet and return its outcome, or None if the model expects nothing of the module.
@@ -125,8 +125,6 @@ class Scoreboard:
             else:
                 self.error(f"module {tdest} sent {len(data)} bytes that the model does not expect")
             return None
-        if self.before_check is not None:
-            self.before_check()
         outcome = self.model.transmitted(tdest, None if timing is None else timing.last, port, data)
         self.checked.append((outcome, timing))
         expected = outcome.sent if self.resolve is None else self.resolve(tdest, outcome, data)
@@ -170,7 +168,6 @@ class NicEnv:
         self.tx_packets = deque()
         self.tx_count = 0
         self.board = Scoreboard(self.model, self.error)
-        self.board.before_check = self.give_launches
         self.tx_checked = self.board.checked
         self.rx_ready_low = 0
         self.check_tx = True
@@ -183,8 +180,10 @@ class NicEnv:
         self.tx_beat_hook = None
         self.mgmt_headers = []
         self.launches = []
-        self.waiting_launches = deque()
         self.usage_misses = []
+        # M4 readings checked, and those checked against the buffer model's counts and not only the quota
+        self.usage_checked = 0
+        self.usage_tallied = 0
         # Last cycle in which the block may still apply a drop mode record sent to the model, per module
         self.drop_mode_pending = {}
         self.follow_launches = True
@@ -296,8 +295,6 @@ class NicEnv:
             # Egress launches, handed to the model in the block's order
             if launch_valid():
                 self.on_launch()
-            if self.waiting_launches:
-                self.give_launches(self.receive_open_since())
 
             # Receive beats, with rx_tready counted in every cycle
             rx_ready_now = rx_ready()
@@ -339,6 +336,12 @@ class NicEnv:
                 queue, count = value & 0x3F, value >> 16
                 self.model.credit(queue, count, self.cycle)
 
+            # Long frame's admission request in its own cycle, after that cycle's credits
+            frame = self.open_frame
+            if frame is not None and frame.started is None and len(frame.data) > c.WINDOW_BYTES and frame.note != "side":
+                if len(frame.beats) >= 2 and self.cycle >= frame.beats[1] + c.LONG_REQUEST_DELAY:
+                    self.start_long_frame(frame)
+
     def note_drop_mode_records(self, words):
         """Remember until when the block may not yet show each drop mode record that the model has taken."""
         for position, (word, start, _) in enumerate(words):
@@ -374,30 +377,14 @@ class NicEnv:
 
         # Packets that a test keeps from the model are launched without it
         if self.follow_launches and module not in getattr(self, "side_modules", ()):
-            self.waiting_launches.append(launch)
-
-    def receive_open_since(self):
-        """First beat of the oldest frame not yet handed to the model, or None."""
-        return None if self.open_frame is None or not self.open_frame.beats else self.open_frame.beats[0]
-
-    def give_launches(self, open_since=None):
-        """Hand the model the launches that wait, in the block's order.
-
-        The model bounds M4 by the buffer requests it knows, and a frame
-        reaches the model only at its last beat. A launch therefore waits
-        while a frame that began at or before its cycle is still arriving,
-        unless a packet check needs it first (no open_since given).
-        """
-        while self.waiting_launches:
-            launch = self.waiting_launches[0]
-            if open_since is not None and open_since <= launch.cycle:
-                return
-            self.waiting_launches.popleft()
             self.give_launch(launch)
 
     def give_launch(self, launch: Launch):
         """One launch to the model, with the block's drop mode while a drop mode record is on its way.
 
+        A launch is seen two cycles after K and at least four after its
+        issue. By then the model holds every admission request, credit and
+        packet that left up to the issue, so the launch is given at once.
         The model takes a record when the test sends it, and the block when
         the record reaches the head of the management stream, so in between
         the block's drop mode at the launch is the one to use.
@@ -411,7 +398,7 @@ class NicEnv:
                 kept = config.drop_mode[module]
                 config.drop_mode[module] = launch.reloading
                 self.log.info("cycle %d: launch of module %d with the block's drop mode %d", launch.cycle, module, launch.reloading)
-        if getattr(launch, "usage_unchecked", False):
+        if getattr(launch, "usage_missed", False):
             self.model.usage_allowed = lambda *_: True
         try:
             self.model.run_launches([launch])
@@ -423,13 +410,7 @@ class NicEnv:
             self.model.__dict__.pop("usage_allowed", None)
 
     def check_usage(self, launch: Launch):
-        """Log an M4 outside the model's bound and mark the launch, so that the model takes the block's reading.
-
-        The model's bound does not follow when the egress pipeline frees the
-        cells (known issues in README.md), so a reading outside it is logged
-        and counted instead of failing the test. The egress pass uses the
-        observed M4 in either case.
-        """
+        """Fail an M4 outside the model's bound, and let the egress pass go on with the block's reading."""
         if launch.module >= c.N_MODULES or launch.usage is None:
             return
         outcome = next(
@@ -443,31 +424,23 @@ class NicEnv:
         if outcome is None or outcome.undecided or outcome.buffer is None:
             return
         issue = outcome.buffer.enqueue + launch.delay
+        self.usage_checked += 1
+        if self.model.usage_tallied(launch.module, issue):
+            self.usage_tallied += 1
         if self.model.usage_allowed(launch.module, issue, launch.usage):
             return
         low, high = self.model.usage_bounds(launch.module, issue)
         self.usage_misses.append((launch.cycle, launch.module, launch.usage, low, high))
-        if len(self.usage_misses) <= MAX_REPORTED_ERRORS:
-            self.log.warning(
-                "cycle %d: M4 of module %d reads %d, outside the model's %d to %d",
-                launch.cycle,
-                launch.module,
-                launch.usage,
-                low,
-                high,
-            )
-        launch.usage_unchecked = True
+        self.error(f"M4 of module {launch.module} launched in {launch.cycle} reads {launch.usage}, outside the model's {low} to {high}")
+        launch.usage_missed = True
 
     def launch_undecided(self, module: int, output: int) -> bool:
         """The next packet of the queue that the model has not seen launched has an open admission."""
         if module >= c.N_MODULES:
             return False
-        skip = sum(1 for launch in self.waiting_launches if launch.module == module and launch.output == output)
         for outcome in self.model.expected[module]:
             if outcome.egress is None and (self.model.outputs == 1 or outcome.port == output):
-                if skip == 0:
-                    return outcome.undecided
-                skip -= 1
+                return outcome.undecided
         return False
 
     def input_handshake(self, name: str, valid: int, ready: int) -> bool:
@@ -497,12 +470,23 @@ class NicEnv:
         if last:
             self.finish_frame(None)
 
+    def start_long_frame(self, frame: SentFrame):
+        """Hand the model a long frame's admission request, so that launches issued after it see its reservation."""
+        try:
+            frame.started = self.model.start_long(frame.data, frame.mac_error, list(frame.beats), cut=frame.cut)
+        except Exception as failure:
+            frame.started = False
+            self.error(f"the model cannot ask for frame '{frame.note}' of {len(frame.data)} bytes: {failure!r}")
+
     def finish_frame(self, cut_at):
         """Hand a received frame to the model. A cut frame ends at the start beat that cuts it."""
         frame, self.open_frame = self.open_frame, None
         beats = frame.beats if cut_at is None else [*frame.beats[:-1], cut_at]
+        if frame.started is False:
+            self.rx_done.append(frame)
+            return
         try:
-            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, cut=frame.cut)
+            frame.outcome = self.model.receive(frame.data, frame.mac_error, beats=beats, cut=frame.cut, started=frame.started)
             self.frames[frame.outcome.sequence] = frame
             if self.log_frames:
                 outcome = frame.outcome
@@ -556,7 +540,6 @@ class NicEnv:
         await FallingEdge(self.dut.clk)
         self.model.reset()
         self.launches.clear()
-        self.waiting_launches.clear()
         self.board.forget()
         self.frames.clear()
         self.clear_traffic()
@@ -751,13 +734,14 @@ class NicEnv:
         await self.drain()
         await self.check_counters(modules)
         await self.audit_cells()
-        self.report_launches()
         self.assert_clean()
 
     def report_launches(self):
         self.log.info(
-            "%d egress launches observed, %d M4 readings outside the model's bound",
+            "%d egress launches observed, %d M4 readings checked, %d of them against the buffer counts and the rest against the quota, %d outside the model's bound",
             len(self.launches),
+            self.usage_checked,
+            self.usage_tallied,
             len(self.usage_misses),
         )
 
@@ -817,6 +801,7 @@ class NicEnv:
         self.log.info("packets checked: %d", len(self.tx_checked))
 
     def assert_clean(self):
+        self.report_launches()
         for name, count in self.accepted_in_reset.items():
             if count:
                 self.error(f"{name} accepted {count} transfers while reset was asserted")

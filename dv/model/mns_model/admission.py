@@ -20,6 +20,8 @@ READ_FREE_AFTER_LAST_BEAT = 4
 VISIBILITY_SLACK = 1
 # Cells taken from a bank in one cycle by rank
 RANK_HEADER0, RANK_HEADER1, RANK_PAYLOAD = 0, 1, 2
+# Cycles before the horizon for which each module's folded changes are kept
+FOLD_HISTORY_CYCLES = 1024
 
 
 class AdmissionAmbiguous(Exception):
@@ -138,6 +140,10 @@ class BufferModel:
         self.pending_held = [0] * c.N_MODULES
         self.pending_release = False
         self.banks_inexact = False
+        # Usage changes folded per module as (fold horizon, early, late, change), and the
+        # cycle from which each module's history is whole
+        self.folded = [deque() for _ in range(c.N_MODULES)]
+        self.history_start = [-NEVER] * c.N_MODULES
 
     # Window of a packet's cells
     def opens(self, packet: BufferPacket) -> float:
@@ -202,6 +208,8 @@ class BufferModel:
         if admitted:
             token.state = ADMITTED
             self.fold(token.module, token.reserved, token.held, token.released)
+            # Its changes are now settled at cycles that the history does not hold
+            self.history_start[token.module] = max(self.history_start[token.module], self.horizon)
         else:
             token.state = DROPPED
             frees = self.frees[token.module]
@@ -221,11 +229,19 @@ class BufferModel:
         self.tokens.remove(token)
         self.pending_release = any(other.released for other in self.tokens)
 
-    def fold_change(self, change: Change, release: bool):
-        """A change that every later request sees, booked to its packet while that is open."""
+    def fold_change(self, change: Change, release: bool, early: float | None = None, late: float | None = None):
+        """A change that every later request sees, booked to its packet while that is open.
+
+        early and late give the cycles of a change made at NEVER, such as the
+        frees of a packet, for the history of the module's usage.
+        """
         token = change.token
         if token is None or token.state == ADMITTED:
             self.fold(change.module, change.reserved, change.held, release)
+            delta = change.reserved + change.held
+            if delta:
+                history = (self.horizon, change.early if early is None else early, change.late if late is None else late, delta)
+                self.folded[change.module].append(history)
             return
         if token.dropped:
             return
@@ -285,10 +301,18 @@ class BufferModel:
                 if packet.token is not None and packet.token.pending:
                     packet.token.frees -= 1
                     packet.token.open_changes += 1
-                self.fold_change(Change(NEVER, NEVER, module, held=-packet.cells, token=packet.token), True)
+                change = Change(NEVER, NEVER, module, held=-packet.cells, token=packet.token)
+                self.fold_change(change, True, self.opens(packet), packet.late)
 
         self.replayed_free = self.replay(self.replayed_free, self.takes, horizon)
         self.takes = [take for take in self.takes if take.cycle >= horizon]
+
+        # Drop history that no later tally can reach
+        oldest = horizon - FOLD_HISTORY_CYCLES
+        for module, history in enumerate(self.folded):
+            while history and history[0][0] < oldest:
+                history.popleft()
+                self.history_start[module] = max(self.history_start[module], oldest)
 
         self.retire_tokens()
 
@@ -379,6 +403,61 @@ class BufferModel:
             open_held[owner] -= open_freed
         owners = {token.module for token in self.tokens}
         return reserved, held, usage, released, open_reserved, open_held, owners, cutoff
+
+    def usage_reaches(self, module: int, cutoff: float) -> bool:
+        """usage_at can tally the module's usage before cutoff, even behind the horizon."""
+        if any(token.module == module for token in self.tokens):
+            return cutoff >= self.horizon
+        return cutoff >= self.history_start[module]
+
+    def usage_at(self, module: int, cutoff: float, optimistic: bool) -> int:
+        """Reserved and held cells of one module with no open packet, before cutoff.
+
+        The same count as tally, for one module. Behind the horizon it takes
+        back the folded changes made at or after the cutoff, with the
+        history's cycles, and the frees of opened packets whose window opens
+        at or after it.
+        """
+        usage = self.settled_usage[module]
+        for when, changes in self.exact.items():
+            if when < cutoff:
+                for change in changes:
+                    if change.module == module and (change.token is None or change.token.state == ADMITTED):
+                        usage += change.reserved + change.held
+        for change in self.windows:
+            token = change.token
+            if change.module != module or (token is not None and token.state != ADMITTED):
+                continue
+            if (change.early if optimistic else change.late) < cutoff:
+                usage += change.held
+        frees = self.frees[module]
+        if optimistic:
+            usage -= self.opened_cells[module]
+            position = self.opened[module]
+            while position < len(frees) and self.opens(frees[position]) < cutoff:
+                if frees[position].token is None or not frees[position].token.pending:
+                    usage -= frees[position].cells
+                position += 1
+        else:
+            position = 0
+            while position < len(frees) and frees[position].late < cutoff:
+                if frees[position].token is None or not frees[position].token.pending:
+                    usage -= frees[position].cells
+                position += 1
+
+        # Take back what was folded at or after the cutoff
+        if cutoff < self.horizon:
+            for folded_at, early, late, delta in reversed(self.folded[module]):
+                if folded_at <= cutoff:
+                    break
+                if (early if optimistic else late) >= cutoff:
+                    usage -= delta
+            if optimistic:
+                for position in range(self.opened[module]):
+                    packet = frees[position]
+                    if (packet.token is None or not packet.token.pending) and self.opens(packet) >= cutoff:
+                        usage += packet.cells
+        return usage
 
     def seen_by(self, module: int, tally, with_pending: bool) -> Counts:
         reserved, held, usage, released, open_reserved, open_held, owners, cutoff = tally

@@ -723,16 +723,25 @@ class BlockModel:
         low, high = self.usage_bounds(module, issue)
         return low <= usage <= high
 
+    def usage_tallied(self, module: int, issue: int, offsets=(-1, 0, 1)) -> bool:
+        """The bound of usage_bounds comes from the buffer counts and not only from the static quota."""
+        return self.buffer.usage_reaches(module, issue + min(offsets) - 0.5)
+
     def usage_bounds(self, module: int, issue: int, offsets=(-1, 0, 1)):
         """Fewest and most cells of the module that the buffer model allows at the start of the issue cycle.
 
-        Counts are folded up to two cycles before the latest request. Once
-        that passes the earliest cycle asked for, only the static quota
-        bounds the usage, because a tally of an earlier cycle would count
-        the folded changes that came after it.
+        Counts are folded up to two cycles before the latest request. A
+        module with no open packet is tallied from its folded history for
+        up to FOLD_HISTORY_CYCLES behind that. Past the history, or behind
+        the fold for a module with an open packet, only the static quota
+        bounds the usage.
         """
-        if issue + min(offsets) < self.buffer.horizon:
+        cutoffs = [issue + offset - 0.5 for offset in offsets]
+        if not self.buffer.usage_reaches(module, min(cutoffs)):
             return 0, self.config.quota_cells[module]
+        if not any(token.module == module for token in self.buffer.tokens):
+            readings = [self.buffer.usage_at(module, cutoff, optimistic) for cutoff in cutoffs for optimistic in (False, True)]
+            return max(0, min(readings)), max(readings)
         tallies = [
             self.buffer.tally(issue + offset - 0.5, optimistic)
             for offset in offsets
