@@ -131,10 +131,12 @@ Where the specification leaves a choice, the model takes these readings:
   and the egress stateful arrays hold 1,024 words, so offset plus index
   must stay below 1,024 there where the page names 8,192.
 * No port shows whether an issue spent a credit, because that depends on
-  drop mode in the issue cycle. The model takes ``credit_spent`` from the
-  egress descriptor that the testbench observes at the launch. Without it,
-  the model assumes that drop mode did not change between the issue and
-  the launch.
+  drop mode in the issue cycle. The model predicts it from its own drop
+  mode at the launch, so it assumes that drop mode did not change between
+  the issue and the launch. The testbench checks the prediction against
+  ``credit_spent`` of the egress descriptor that it observes at the launch,
+  and gives the model that bit instead while a drop mode record that the
+  model has taken may not yet have reached the block.
 * The cells of a packet dropped at egress are freed after the cycle in
   which its last beat would have left, which no port shows. The join
   passes the slots of an output in ring order, so the model frees them by
@@ -291,7 +293,8 @@ launch between ``mns_egress`` and the egress parser and passes it on with
 ``run_launches``), in the block's order and interleaved with the records,
 because drop mode and the egress enable are read from the model's tables
 as they stand at the call. Each launch gives the module, the cycle ``K``,
-the output, the observed M3 and M4 and whether the issue spent a credit.
+the output, the observed M3 and M4 and the credit bit of the issue, which
+the model checks against its own prediction (``credit_seen``).
 The ``n``-th launch of a module on an output takes that queue's ``n``-th
 packet. When packets whose admission is still open are ahead in the queue,
 the observed window picks the one launched, as the transmitted data does

@@ -296,6 +296,29 @@ def test_drop_mode_at_the_egress_launch():
     assert model.pending() == 0
 
 
+def test_credit_spent_predicted_from_drop_mode():
+    """The model predicts whether an issue spent a credit, and follows the block's bit where they differ."""
+    builder = ingress_image([8])
+    model = model_of(builder)
+    model.credit(8, 2, 0)
+    frame = tagged_frame(108, IP(), UDP())
+    first, second = enqueue(model, frame), enqueue(model, frame)
+    model.launch(8, first.buffer.enqueue + 4, credit_seen=True)
+    assert first.egress.credit_spent
+
+    # In drop mode an issue spends none, so a bit that says otherwise is an error
+    model.apply_records([records.Record(c.OP_DROP_ON, module=8)])
+    with pytest.raises(AssertionError, match="shows credit_spent 1, the model predicts 0 from drop mode 1"):
+        model.launch(8, second.buffer.enqueue + 4, credit_seen=True)
+    assert second.egress.credit_spent and model.credit_log[8][-1] == (second.egress.launch + 61, 3)
+
+    # The switch build spends no credit
+    switch = model_of(builder, outputs=4)
+    outcome = enqueue(switch, frame)
+    switch.launch(8, outcome.buffer.enqueue + 4, outcome.port, credit_seen=False)
+    assert not outcome.egress.credit_spent
+
+
 def enqueue_refused(model: BlockModel, frame: bytes):
     return model.receive(frame).reason
 

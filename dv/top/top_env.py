@@ -387,17 +387,22 @@ class NicEnv:
         packet that left up to the issue, so the launch is given at once.
         The model takes a record when the test sends it, and the block when
         the record reaches the head of the management stream, so in between
-        the block's drop mode at the launch is the one to use.
+        the block's drop mode at the launch and its credit bit are the ones
+        to use.
         """
         self.check_usage(launch)
         config = self.model.config
         module = launch.module
         kept = None
-        if module < c.N_MODULES and launch.cycle <= self.drop_mode_pending.get(module, -1):
-            if config.drop_mode[module] != launch.reloading:
-                kept = config.drop_mode[module]
-                config.drop_mode[module] = launch.reloading
-                self.log.info("cycle %d: launch of module %d with the block's drop mode %d", launch.cycle, module, launch.reloading)
+        pending = module < c.N_MODULES and launch.cycle <= self.drop_mode_pending.get(module, -1)
+
+        # Let the model predict the issue's credit, and check the bit seen at the launch against it
+        if not pending:
+            launch.credit_seen, launch.credit_spent = launch.credit_spent, None
+        elif config.drop_mode[module] != launch.reloading:
+            kept = config.drop_mode[module]
+            config.drop_mode[module] = launch.reloading
+            self.log.info("cycle %d: launch of module %d with the block's drop mode %d", launch.cycle, module, launch.reloading)
         if getattr(launch, "usage_missed", False):
             self.model.usage_allowed = lambda *_: True
         try:

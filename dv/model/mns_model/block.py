@@ -103,6 +103,8 @@ class Launch:
     usage: int | None = None
     credit_spent: bool | None = None
     window: bytes | None = None
+    # Credit bit of the issue as seen at the launch, checked against the model's prediction
+    credit_seen: bool | None = None
 
 
 def payload_words(length: int, words: int) -> list:
@@ -612,15 +614,18 @@ class BlockModel:
         usage: int | None = None,
         credit_spent: bool | None = None,
         window: bytes | None = None,
+        credit_seen: bool | None = None,
     ) -> Outcome:
         """The block launched the next packet of the module's queue on the output at egress in cycle K.
 
         delay and usage are M3 and M4 as observed at the launch. Without
         them the model takes an idle egress (I = K - 2) and its own usage
-        bound. credit_spent is the issue's credit, taken from drop mode at
-        the launch when not given. window, the observed egress window,
-        picks among packets whose admission is still open. Records and
-        launches must be given in the order in which the block meets them.
+        bound. credit_spent is the issue's credit as the testbench gives it.
+        When not given, the model predicts it from drop mode at the call,
+        and credit_seen, the credit bit seen at the launch, is checked
+        against that prediction. window, the observed egress window, picks
+        among packets whose admission is still open. Records and launches
+        must be given in the order in which the block meets them.
         """
         outcome = self.next_launched(module, output, window)
         packet = outcome.buffer
@@ -637,9 +642,18 @@ class BlockModel:
         elif not self.usage_allowed(module, enqueue + delay, usage):
             low, high = self.usage_bounds(module, enqueue + delay)
             raise AssertionError(f"module {module}: launch in {cycle} shows usage {usage}, outside {low} to {high}")
+        # Only an issue on the NIC build outside drop mode spends a credit
         drop_mode = self.config.drop_mode[module]
+        predicted = not drop_mode and self.outputs == 1
+        credit_error = None
         if credit_spent is None:
-            credit_spent = not drop_mode
+            credit_spent = predicted
+            if credit_seen is not None and bool(credit_seen) != predicted:
+                credit_error = (
+                    f"module {module}: the launch in {cycle} shows credit_spent {int(bool(credit_seen))}, "
+                    f"the model predicts {int(predicted)} from drop mode {int(drop_mode)}"
+                )
+                credit_spent = bool(credit_seen)
         credit_spent = credit_spent and not self.credits_unlimited
 
         # Egress pipeline on the bank sampled at ingress
@@ -664,15 +678,18 @@ class BlockModel:
             self.ecc_report(*result.ecc, module)
         if not credit_spent and not self.credits_unlimited:
             self.shift_credits(outcome)
-        if not result.dropped:
-            return outcome
 
         # Dropped packets are counted and discarded at their turn on the output
-        self.count(module, c.EGRESS_DROP_COUNTER[result.reason])
-        self.expected[module].remove(outcome)
-        self.discarding[output].append(outcome)
-        if credit_spent:
-            self.give_back(module, result.landing)
+        if result.dropped:
+            self.count(module, c.EGRESS_DROP_COUNTER[result.reason])
+            self.expected[module].remove(outcome)
+            self.discarding[output].append(outcome)
+            if credit_spent:
+                self.give_back(module, result.landing)
+
+        # Raise a mispredicted credit only once the block's credit has been followed
+        if credit_error is not None:
+            raise AssertionError(credit_error)
         return outcome
 
     def run_launches(self, launches) -> list:
@@ -686,6 +703,7 @@ class BlockModel:
                 launch.usage,
                 launch.credit_spent,
                 launch.window,
+                launch.credit_seen,
             )
             for launch in launches
         ]

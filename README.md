@@ -378,7 +378,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
 | unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` of the units was not run again, so the unit rows under Measured results are those of the RTL before the rewrites |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
-| the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
+| the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model predicts whether an issue spent a credit from its own drop mode, and the testbench checks that against the bit seen at the launch, except while a drop mode record is on its way, when the model takes the bit. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | M4 not always checked against the buffer counts | the top-level testbenches check every M4 against the model's bound and fail on a reading outside it, on both builds. The bound comes from the module's counts one cycle either side of the issue, except for a packet whose admission is still open, which is not checked, and behind the latest admission request for a module with such a packet or more than 1,024 cycles back, where only the static quota bounds it. `dwrr_shares` checks 3,413 of its 18,588 launches, 3,079 of them against the counts, because most of its packets had an open admission (`doc/verification.rst`, Egress pass) |
 | egress pipeline not synthesized or timed | `make unit-timing` and `make synth` were not run on the new landing unit, the changed egress, buffer, parser, stage, deparser and configuration controller, or the paths between them, because the machine's one synthesis slot held layouts. The deparser now takes its window length straight from the header cache output into the pop check and the write-back cut, and the new `mns_egress` drives `o_ahead` from `i_read_ready` and `i_drop_mode` and `o_window` from `i_read_data` without a flop, so these port-to-port paths are untimed. `mns_landing` reached +1,372.5 ps (NIC) and +1,212.0 ps (switch) at the slow corner on its reduced-size netlist before placement (`doc/landing.rst`) |
