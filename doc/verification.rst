@@ -319,8 +319,9 @@ end, as the switch testbench does with its words. The switch testbench
 gives the credit of a queue that a quantum record serves from the cycle
 in which the record was accepted, as soon as it sees the record and not
 after the sync that follows it. An M4 outside the bound is an error on
-both builds. Each test logs how many readings it checked and how many of
-them against the counts rather than the quota.
+both builds. Each test logs how many readings of packets with a decided
+admission it checked, and how many of them against the counts rather than
+the quota.
 
 A packet dropped at egress keeps its landing slot, so the model frees its
 cells only once a packet of the same output that was launched after it has

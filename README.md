@@ -380,7 +380,7 @@ started from X in Icarus (`make netlist-reset DESIGN=...`, with
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model predicts whether an issue spent a credit from its own drop mode, and the testbench checks that against the bit seen at the launch, except while a drop mode record is on its way, when the model takes the bit. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
-| M4 not always checked against the buffer counts | the top-level testbenches check every M4 against the model's bound and fail on a reading outside it, on both builds. The bound comes from the module's counts one cycle either side of the issue, except for a packet whose admission is still open, which is not checked, and behind the latest admission request for a module with such a packet or more than 1,024 cycles back, where only the static quota bounds it. `dwrr_shares` checks 3,413 of its 18,588 launches, 3,079 of them against the counts, because most of its packets had an open admission (`doc/verification.rst`, Egress pass) |
+| M4 not always checked against the buffer counts | the top-level testbenches fail on an M4 outside the model's bound, on both builds. The bound comes from the module's counts one cycle either side of the issue, but only the static quota bounds it more than 1,024 cycles back, or behind the latest admission request while the module has a packet whose admission is still open. Of the 18,588 launches of `dwrr_shares`, 3,413 are of packets with a decided admission, and 3,079 of those are checked against the counts. The others, of modules at their quota with open admissions, are checked by the model mostly against the quota (`doc/verification.rst`, Egress pass) |
 | egress pipeline not synthesized or timed | `make unit-timing` and `make synth` were not run on the new landing unit, the changed egress, buffer, parser, stage, deparser and configuration controller, or the paths between them, because the machine's one synthesis slot held layouts. The deparser now takes its window length straight from the header cache output into the pop check and the write-back cut, and the new `mns_egress` drives `o_ahead` from `i_read_ready` and `i_drop_mode` and `o_window` from `i_read_data` without a flop, so these port-to-port paths are untimed. `mns_landing` reached +1,372.5 ps (NIC) and +1,212.0 ps (switch) at the slow corner on its reduced-size netlist before placement (`doc/landing.rst`) |
 | landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so its layout has to go submodule by submodule like the other large units. It is not in the layout plan yet |
 | egress launch and landing units repeat a round-robin function | `mns_egress`, `mns_landing` and `mns_landing_reader` each hold the same first-requester-after-a-pointer function and its pointer step. They could share one in a package |
