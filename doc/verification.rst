@@ -1267,6 +1267,57 @@ marking.
 Drop mode on a backlog of 7,000 cells has no test yet
 (``full_reload_with_backlog`` queues about 840).
 
+The M4 readings of the tests with the most launches are below, from one
+run of the four top-level test files (``pytest -n 3`` on
+``dv/top/test_top.py``, ``dv/switch_top/test_switch_top.py`` and their
+reduced-size twins, as ``make test`` runs them). A reading is counted
+when its packet's admission was decided at the launch. No reading of any
+of the 99 tests lay outside the model's bound.
+
+.. list-table:: M4 readings at the egress launch
+   :header-rows: 1
+
+   * - test
+     - build
+     - launches
+     - readings checked
+     - against the counts
+   * - ``acceptance_tb.dwrr_shares``
+     - NIC
+     - 18,588
+     - 3,413
+     - 3,079
+   * - ``stateful_tb.same_word_line_rate``
+     - NIC
+     - 1,103
+     - 1,103
+     - 1,103
+   * - ``egress_programs_tb.shares_with_egress_edits``
+     - NIC, switch
+     - 2,250
+     - 2,250
+     - 2,250
+   * - ``egress_programs_tb.commit_with_backlog``
+     - NIC, switch
+     - 1,012
+     - 1,012
+     - 1,012
+   * - ``egress_programs_tb.buffer_limit_behind_landing``
+     - NIC
+     - 412
+     - 107
+     - 107
+   * - ``egress_tb.egress_acl_and_marking``
+     - NIC, switch
+     - 240, 320
+     - 240, 320
+     - 240, 320
+   * - ``buffer_full_tb.output_trickle_during_fill``
+     - switch
+     - 9,264
+     - 2,247
+     - 1,596
+
 Formal proofs
 -------------
 
