@@ -336,7 +336,7 @@ class NicEnv:
                 queue, count = value & 0x3F, value >> 16
                 self.model.credit(queue, count, self.cycle)
 
-            # Long frame's admission request in its own cycle, after that cycle's credits
+            # Give a long frame's admission request in its own cycle, after that cycle's credits
             frame = self.open_frame
             if frame is not None and frame.started is None and len(frame.data) > c.WINDOW_BYTES and frame.note != "side":
                 if len(frame.beats) >= 2 and self.cycle >= frame.beats[1] + c.LONG_REQUEST_DELAY:
@@ -403,7 +403,8 @@ class NicEnv:
             kept = config.drop_mode[module]
             config.drop_mode[module] = launch.reloading
             self.log.info("cycle %d: launch of module %d with the block's drop mode %d", launch.cycle, module, launch.reloading)
-        if getattr(launch, "usage_missed", False):
+        # Skip the model's own M4 check where the testbench has made it
+        if getattr(launch, "usage_checked", False):
             self.model.usage_allowed = lambda *_: True
         try:
             self.model.run_launches([launch])
@@ -415,7 +416,11 @@ class NicEnv:
             self.model.__dict__.pop("usage_allowed", None)
 
     def check_usage(self, launch: Launch):
-        """Fail an M4 outside the model's bound, and let the egress pass go on with the block's reading."""
+        """Fail an M4 outside the model's bound, and let the egress pass go on with the block's reading.
+
+        A launch whose packet has an open admission is left to the model,
+        which checks M4 against the packet that the window picks.
+        """
         if launch.module >= c.N_MODULES or launch.usage is None:
             return
         outcome = next(
@@ -432,12 +437,12 @@ class NicEnv:
         self.usage_checked += 1
         if self.model.usage_tallied(launch.module, issue):
             self.usage_tallied += 1
+        launch.usage_checked = True
         if self.model.usage_allowed(launch.module, issue, launch.usage):
             return
         low, high = self.model.usage_bounds(launch.module, issue)
         self.usage_misses.append((launch.cycle, launch.module, launch.usage, low, high))
         self.error(f"M4 of module {launch.module} launched in {launch.cycle} reads {launch.usage}, outside the model's {low} to {high}")
-        launch.usage_missed = True
 
     def launch_undecided(self, module: int, output: int) -> bool:
         """The next packet of the queue that the model has not seen launched has an open admission."""
