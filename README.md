@@ -159,7 +159,7 @@ packet and counter with the reference model.
 | egress scheduler: 33 queues per output as two interleaved lists, one packet a cycle from one queue, header and payload cells realigned | `dv/egress/egress_tb.py::single_queue_rate`, `dv/egress/egress_tb.py::mixed_traffic`, `dv/egress/egress_tb.py::long_packets`, `dv/formal/egress_queues.sby::queues2` |
 | configuration controller: management-stream decoder, commit, AXI4-Lite registers, 64-bit counters per module, interrupts | `dv/cfg/cfg_tb.py::test_every_record_type`, `dv/cfg/cfg_tb.py::test_malformed_records`, `dv/cfg/cfg_tb.py::test_register_access`, `dv/cfg/cfg_tb.py::test_counters`, `dv/cfg/cfg_tb.py::test_interrupts_and_ecc`, `dv/formal/cfg_decoder.sby::words2` |
 | malformed management records discarded and logged (count wrapping at 2^32, last cause and logged word, record-error interrupt), busy while a record is received or waits | `dv/cfg/cfg_tb.py::test_malformed_records`, `dv/cfg/cfg_tb.py::test_reset_mid_record`, `dv/formal/cfg_decoder.sby::words2`, `dv/formal/cfg_decoder.sby::cover` |
-| SECDED on every table and stateful RAM with a scrubber, a double-bit error dropping the packet and flagging only its module. Stash and ternary entries are flops without check bits (see known issues) | `dv/common_units/ecc_ram_tb.py::scrub_corrects_single_errors`, `dv/cfg/scrub_tb.py::test_scrub_errors_and_owners`, `dv/top/scrub_tb.py::single_bit_errors_corrected`, `dv/top/scrub_tb.py::double_bit_error_flags_owner`, `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/top/isolation_tb.py::parser_double_bit_error`, `dv/top/isolation_tb.py::stateful_word_double_bit_error` |
+| SECDED on every table and stateful RAM with a scrubber, a double-bit error dropping the packet and flagging only its module. Stash and ternary entries are flops without check bits (see known issues) | `dv/common_units/ecc_ram_tb.py::scrub_corrects_single_errors`, `dv/cfg/scrub_tb.py::test_scrub_errors_and_owners`, `dv/top/scrub_tb.py::single_bit_errors_corrected`, `dv/top/scrub_tb.py::double_bit_error_flags_owner`, `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/top/isolation_tb.py::parser_double_bit_error`, `dv/top/isolation_tb.py::stateful_word_double_bit_error`, `dv/top/isolation_tb.py::stateful_array_1_ecc_row` (also at the reduced sizes) |
 
 ### Builds
 
@@ -193,7 +193,7 @@ packet and counter with the reference model.
 | line, branch and cover-point coverage | `make coverage-report` after a run with `MNS_COVERAGE=1` |
 | formal proofs at reduced sizes, each checker also run in simulation | `make formal` |
 | mutants | `dv/test_mutants.py::test_mutant_is_killed` under `make test`, `make mutants` |
-| the whole block at the reduced sizes of `MNS_LAYOUT_SMALL` (3 modules, 1,024 buffer cells, one container of each width, two parse steps, small stage tables, `doc/pnr.rst`, Blocks and sizes): both tops lint, elaborate and run random traffic against the model at the same sizes | `make lint`, `make elab`, `dv/top/test_top_small.py::test_top_small[top_tb.random_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[switch_tb.random_traffic]`, `dv/model/test_model.py::test_small_sizes_and_traffic`, `dv/model/test_model.py::test_small_tenant_image_is_current` |
+| the whole block at the reduced sizes of `MNS_LAYOUT_SMALL` (3 modules, 1,024 buffer cells, one container of each width, two parse steps, small stage tables, `doc/pnr.rst`, Blocks and sizes): both tops lint, elaborate and run random traffic against the model at the same sizes | `make lint`, `make elab`, `dv/top/test_top_small.py::test_top_small[top_tb.random_traffic]`, `dv/top/test_top_small.py::test_top_small[isolation_tb.stateful_array_1_ecc_row]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[switch_tb.random_traffic]`, `dv/model/test_model.py::test_small_sizes_and_traffic`, `dv/model/test_model.py::test_small_tenant_image_is_current` |
 | table RAMs swept after reset, the action RAM and stateful arrays one row of every macro tile per cycle | `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_tile_sweep]`, `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_macros_tile_sweep]`, `dv/top/top_tb.py::first_cycle_after_reset` |
 
 ### Egress match-action pipeline
@@ -418,11 +418,10 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
 | unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` of the units was not run again, so the unit rows under Measured results are those of the RTL before the rewrites |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
-| the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, whether an issue spent a credit, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
+| the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model predicts whether an issue spent a credit from its own drop mode, and the testbench checks that against the bit seen at the launch, except while a drop mode record is on its way, when the model takes the bit. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
-| M4 outside the model's bound | a few launches of the NIC top-level tests read `o_meta.usage` 30 to 38 cells above the model's bound (for example 23 of 18,588 launches in `dwrr_shares`, 14 of 1,103 in `same_word_line_rate`, up to 7 in the egress tests). A launch waits for the frame arriving at its cycle before it goes to the model, but a packet check hands the model every waiting launch, so a launch given while a long frame that began before it is still arriving misses that frame's 37-cell reservation. The testbench logs each such reading and the egress pass uses the block's value, so it fails no test except `usage_at_issue`, which passes on both builds. Two model faults behind readings below and above the bound were fixed (`doc/verification.rst`, Egress pass). The switch tests showed none in the last run |
+| M4 not always checked against the buffer counts | the top-level testbenches fail on an M4 outside the model's bound, on both builds. The bound comes from the module's counts one cycle either side of the issue, but only the static quota bounds it more than 1,024 cycles back, or behind the latest admission request while the module has a packet whose admission is still open. Of the 18,588 launches of `dwrr_shares`, 3,413 are of packets with a decided admission, and 3,079 of those are checked against the counts. The others, of modules at their quota with open admissions, are checked by the model mostly against the quota (`doc/verification.rst`, Egress pass) |
 | egress pipeline not synthesized or timed | `make unit-timing` and `make synth` were not run on the new landing unit, the changed egress, buffer, parser, stage, deparser and configuration controller, or the paths between them, because the machine's one synthesis slot held layouts. The deparser now takes its window length straight from the header cache output into the pop check and the write-back cut, and the new `mns_egress` drives `o_ahead` from `i_read_ready` and `i_drop_mode` and `o_window` from `i_read_data` without a flop, so these port-to-port paths are untimed. `mns_landing` reached +1,372.5 ps (NIC) and +1,212.0 ps (switch) at the slow corner on its reduced-size netlist before placement (`doc/landing.rst`) |
-| reduced-size model numbers ingress stateful ECC rows differently | under `MNS_LAYOUT_SMALL` the reference model numbers an ingress stateful word's ECC row as `alu * 1024 + address`, while the RTL and `doc/stage.rst` use `alu * 32768 + address`. No reduced-size top-level test injects a stateful error, so no test shows it |
 | other modules wait behind a large backlog's landing slots | DWRR orders the issues of an output, but the output sends its landing slots in ring order, so a packet of another module waits behind every slot of its output reserved before it. In `drop_mode_on_large_backlog` the other modules' latency (first beat to last beat) was 183.7 cycles on average and at most 206 on the NIC build while the held backlog built up to 7,004 cells, and 2,932.7 and 5,270 while it drained, dropped or sent alike. On the switch build it was 204.3 and 273, then 5,964.7 and 8,720. No figure of the specification bounds this wait |
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
