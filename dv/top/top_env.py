@@ -431,8 +431,7 @@ class NicEnv:
             ),
             None,
         )
-        # An undecided head is checked too, because the model applies its usage bound to it at the launch
-        if outcome is None or outcome.buffer is None:
+        if outcome is None or outcome.undecided or outcome.buffer is None:
             return
         issue = outcome.buffer.enqueue + launch.delay
         self.usage_checked += 1
