@@ -7,7 +7,6 @@ from dv.model.image import ImageBuilder
 from dv.switch_top.egress_programs_tb import SwitchBuild
 from dv.switch_top.switch_env import N_PORTS
 from dv.top import drop_backlog_tb as nic
-from dv.top.top_env import CREDIT_MAX
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
@@ -32,13 +31,6 @@ class SwitchBacklogBuild(SwitchBuild):
 
     def spread(self, builder: ImageBuilder, module: int, bank: int):
         ep.stats_output(builder, module, nic.SPREAD_ENTRIES[bank], N_PORTS, bank=bank)
-
-    def credit_backlog(self, env, module: int):
-        """Nothing: the switch build has no credits."""
-
-    def credit_model(self, env, module: int, cycle: int):
-        """The model sees the quantum written back as the queue's credit, from the cycle its record was taken."""
-        env.model.credit(module, CREDIT_MAX, cycle)
 
     async def serve_reloaded(self, env, module: int):
         """Nothing: the quantum is back since drop mode on."""

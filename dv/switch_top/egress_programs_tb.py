@@ -71,6 +71,13 @@ class SwitchBuild:
         for module in sorted(set(modules)):
             env.model.credit(module, CREDIT_MAX, accepted)
 
+    def credit_backlog(self, env, module: int):
+        """Nothing: the switch build has no credits."""
+
+    def credit_model(self, env, module: int, cycle: int):
+        """The model sees the quantum written back as the queue's credit, from the cycle its record was taken."""
+        env.model.credit(module, CREDIT_MAX, cycle)
+
     async def hold(self, env, modules):
         """A zero quantum on every output, which is never served."""
         builder = ImageBuilder()

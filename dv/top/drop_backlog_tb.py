@@ -18,6 +18,7 @@ from dv.top.egress_programs_tb import (
     SIZES,
     IrqWatch,
     NicBuild,
+    credit_model_at_header,
     egress_outcomes,
     finish,
     send_raw,
@@ -89,13 +90,6 @@ class NicBacklogBuild(NicBuild):
         program = PassThrough(module, 4 + bank)
         program.bank = bank
         build_image([program], builder)
-
-    def credit_backlog(self, env, module: int):
-        """Credits for the run without drop mode, posted without waiting so that both runs keep the same cycles."""
-        env.credit_source.send_nowait(env.credit_frame(module, CREDIT_MAX))
-
-    def credit_model(self, env, module: int, cycle: int):
-        """Nothing: the model sees the host credits on the credit port."""
 
     async def serve_reloaded(self, env, module: int):
         await env.post_credits(module, CREDIT_MAX)
@@ -254,15 +248,8 @@ async def start_drain(build, env, generator: random.Random, dropped: int):
     sync_target = env.model.config.sync_count + 1
     await env.configure_words([(c.OP_SYNC << 60, True, True)], wait=False)
     traffic = offer_drain(build, env, generator)
-    cocotb.start_soon(credit_model_at_quantum(build, env, headers + 1))
+    cocotb.start_soon(credit_model_at_header(build, env, RELOADED, headers + 1))
     return builder.records[0], headers, sync_target, traffic
-
-
-async def credit_model_at_quantum(build, env, header: int):
-    """Give the model the queue's credit once the block has taken the first quantum record."""
-    while len(env.mgmt_headers) <= header:
-        await FallingEdge(env.dut.clk)
-    build.credit_model(env, RELOADED, env.mgmt_headers[header][0])
 
 
 def offer_drain(build, env, generator: random.Random):

@@ -18,15 +18,11 @@ from dv.model.programs import IPV4, PassThrough, VxlanDecap, VxlanEncap, build_i
 from dv.model.traffic import frame_for, pad, random_size, stats_fields, stats_frame, tenant_set
 from dv.top.isolation_tb import ecc_log_value
 from dv.top.port_set import PortSet
-from dv.top.top_env import NicEnv, record_frame, split_records
+from dv.top.top_env import CREDIT_MAX, NicEnv, record_frame, split_records
 from dv.top.top_tb import TENANT_IMAGE, TENANT_SEED
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "full_reload_with_backlog": "the largest latency of the other modules differs by 2.9% between the runs with and without"
-    " the reload (1,570 and 1,615 cycles), over the 1% of the check, while the bytes are equal and the means differ by"
-    " 0.03%. The drain of the backlog starts in a different cycle in the two runs (README, known issues)",
-}
+KNOWN_FAILURES = {}
 
 # Modules of the egress program set
 ECN_DELAY = 5
@@ -113,6 +109,13 @@ class NicBuild:
             builder.dwrr_quantum(module, (quanta or {}).get(module, c.QUANTUM_RESET))
         await env.configure(builder)
         await env.post_all_credits(modules=modules)
+
+    def credit_backlog(self, env, module: int):
+        """Host credits for a held queue, posted without waiting so that runs with and without drop mode keep the same cycles."""
+        env.credit_source.send_nowait(env.credit_frame(module, CREDIT_MAX))
+
+    def credit_model(self, env, module: int, cycle: int):
+        """Nothing: the model sees the host credits on the credit port."""
 
     async def hold(self, env, modules):
         """A zero quantum, which is never served, doc/egress.rst "Scheduling"."""
@@ -1000,9 +1003,13 @@ async def commit_with_backlog(dut):
 
 # Full reload with a backlog queued, in drop mode at the egress launch
 RELOADED = 16
+# A module without traffic, which the run without the reload puts in drop mode instead
+SPARE = 30
 RELOAD_OTHERS = (1, 2, 3)
 RELOAD_BACKLOG = 120
 RELOAD_TRAFFIC = 2400
+# Drop mode off waits for the backlog to land, which takes a switch output longer than BANK_HOLD_LIMIT after reset
+RELOAD_HOLD_LIMIT = 1_000_000
 # Other modules' latency with and without the reload, as a share of it
 RELOAD_LATENCY_TOLERANCE = 0.01
 
@@ -1040,6 +1047,8 @@ async def reload_run(build, env, reload: bool) -> dict:
     await env.start()
     first_tx, first_rx = len(env.tx_checked), len(env.rx_done)
     await env.configure(reload_image(build))
+    await env.write(c.REG_BANK_HOLD_LIMIT, RELOAD_HOLD_LIMIT)
+    env.model.bank_hold_limit = RELOAD_HOLD_LIMIT
     await build.serve(env, RELOAD_OTHERS)
     await build.hold(env, [RELOADED])
     generator = random.Random(40)
@@ -1056,19 +1065,25 @@ async def reload_run(build, env, reload: bool) -> dict:
 
     traffic = cocotb.start_soon(build.ports.offer(env, others, RELOAD_TRAFFIC).run())
     await ClockCycles(env.dut.clk, 300)
+
+    # Serve the backlog from a quantum record that is issued in the same cycle in both runs, because the
+    # other modules' packets wait behind its landing slots. Without the reload the spare module takes drop mode.
+    serve = ImageBuilder()
+    serve.drop_mode(RELOADED if reload else SPARE, True)
+    for output in range(build.outputs):
+        serve.dwrr_quantum(RELOADED, c.QUANTUM_RESET, output)
     if reload:
-        drop_on = ImageBuilder()
-        drop_on.drop_mode(RELOADED, True)
-        records = reload_records(build)
-        records.records = records.records[1:]
-        await env.configure(drop_on)
-        await build.serve(env, [RELOADED])
-        await env.configure(records, wait=False)
-    else:
-        await build.serve(env, [RELOADED])
+        serve.records += reload_records(build).records[1:]
+    build.credit_backlog(env, RELOADED)
+    headers = len(env.mgmt_headers)
+    env.log.info("cycle %d: drop mode on module %d and the quantum of module %d %s", env.cycle, RELOADED if reload else SPARE, RELOADED, label)
+    await env.configure(serve, wait=False)
+    cocotb.start_soon(credit_model_at_header(build, env, RELOADED, headers + 1))
     await traffic
     await env.drain()
     await env.sync(timeout=40000)
+    refused = await env.read(c.REG_MGMT_ERROR_COUNT)
+    assert refused == 0, f"{refused} records refused {label}"
 
     # The module after the reload
     await build.ports.offer_list(env, [(tagged(RELOADED, 300, generator), "after") for _ in range(10)])
@@ -1080,6 +1095,18 @@ async def reload_run(build, env, reload: bool) -> dict:
         if outcome.module in RELOAD_OTHERS and outcome.sequence >= first_other
     ]
     reloaded = [frame.outcome for frame in env.rx_done[first_rx:] if frame.outcome is not None and frame.outcome.module == RELOADED]
+    first_launch = min(launch.cycle for launch in env.launches if launch.module == RELOADED)
+    quantum_taken = env.mgmt_headers[headers + 1][0]
+    worst = max(delivered, key=lambda packet: packet[2])
+    env.log.info(
+        "%s: quantum record taken in cycle %d, first backlog launch in cycle %d, largest latency %d cycles (module %d, %d bytes)",
+        label,
+        quantum_taken,
+        first_launch,
+        worst[2],
+        worst[0],
+        worst[1],
+    )
     packets = {}
     for outcome, _ in env.tx_checked[first_tx:]:
         if outcome.module in RELOAD_OTHERS and outcome.sequence >= first_other:
@@ -1093,9 +1120,29 @@ async def reload_run(build, env, reload: bool) -> dict:
     }
 
 
+async def credit_model_at_header(build, env, module: int, header: int):
+    """Give the model the queue's credit once the block has taken the given record header."""
+    while len(env.mgmt_headers) <= header:
+        await FallingEdge(env.dut.clk)
+    build.credit_model(env, module, env.mgmt_headers[header][0])
+
+
 def latency_summary(delivered) -> tuple:
     latencies = [latency for _, _, latency in delivered]
     return sum(latencies) / len(latencies), max(latencies)
+
+
+def latency_moves(without, with_reload) -> list:
+    """Cycles by which each packet's latency moved between two runs, for the packets where it did, matched by module and order."""
+    latencies = {}
+    for run, delivered in enumerate((without, with_reload)):
+        for module, _, latency in delivered:
+            latencies.setdefault((run, module), []).append(latency)
+    moves = []
+    for module in RELOAD_OTHERS:
+        pairs = zip(latencies.get((0, module), []), latencies.get((1, module), []))
+        moves += [abs(second - first) for first, second in pairs if second != first]
+    return moves
 
 
 async def full_reload_sequence(build, dut):
@@ -1115,6 +1162,8 @@ async def full_reload_sequence(build, dut):
         mean_with,
         max_with,
     )
+    moved = latency_moves(without["delivered"], with_reload["delivered"])
+    dut._log.info("other modules: %d packets with another latency with the reload, by at most %d cycles", len(moved), max(moved, default=0))
     dut._log.info(
         "module %d: backlog %s without the reload, %s with it (%d egress drops), corrections after it %s",
         RELOADED,
