@@ -1253,6 +1253,25 @@ marking.
        the launches is not observed, so the test uses a word that no
        update in flight reads
 
+``full_reload_with_backlog`` runs the block twice from reset with the
+same frames. Module 16 queues 120 frames of 1,500 bytes behind a quantum
+of zero, and its host credits are posted while the quantum holds it. The
+quantum is then written back in a record right behind a drop mode record,
+which names module 16 in the run with the reload and module 30, which has
+no traffic, in the run without it. The quantum record is therefore issued
+in the same cycle in both runs, and the backlog starts to drain at the same
+point of the other modules' traffic. This matters because a packet of
+modules 1, 2 and 3 on the NIC output waits behind every landing slot
+reserved for the backlog before it. In a first version of the test the
+run without the reload was served on the credit return that followed the
+quantum, and the run with it on the quantum written after drop mode on.
+The drain started 61 cycles later with the reload, 483 of the 1,200 other
+packets changed latency (from 572 cycles shorter to 90 cycles longer), and
+the largest latency was 1,570 and 1,615 cycles. Both runs set
+``BANK_HOLD_LIMIT`` to 1,000,000, because the switch output takes longer
+than the reset limit of 4,096 cycles to land the backlog that drop mode
+off waits for, and a refused record fails the run.
+
 ``drop_mode_on_large_backlog`` takes drop mode to a backlog of about
 7,000 cells. It is in ``dv/top/drop_backlog_tb.py`` and
 ``dv/switch_top/drop_backlog_tb.py``, one sequence for both builds. Module

@@ -239,7 +239,7 @@ block.
 | 60-byte packet through an editing egress program in idle egress, descriptor on the enqueue port (Q) to its last beat | constant, at most 75 cycles (NIC) and 76 (switch) | 71 cycles on the NIC build and 72 on the switch build, the same for each of 12 packets | `make test` (`dv/top/egress_programs_tb.py::single_queue_rate`, `dv/switch_top/egress_programs_tb.py::single_queue_rate`) |
 | one queue of 60-byte packets through an editing egress program | one packet per cycle on the NIC output | 1.000 packets per cycle over a backlog of 240. A switch output took 0.446 per cycle (64-byte frames at 50 Gb/s need 0.19) | `make test` (the same tests) |
 | DWRR shares, weights 1:2:4:8 on one output with a 50-byte push, a 50-byte pop and a 64-byte push at egress, 2,250 packets | each within 3% of its share | NIC +0.3%, +0.1%, +0.1%, -0.1%. Switch +1.6%, +0.5%, +0.2%, -0.4% | `make test` (`dv/top/egress_programs_tb.py::shares_with_egress_edits`, `dv/switch_top/egress_programs_tb.py::shares_with_egress_edits`) |
-| full reload of a module with 120 frames of 1,500 bytes queued, three others at half the line rate, against a run without the reload | the others' bytes and latency within 1% | bytes equal (540,836). NIC build: mean latency 365.6 and 365.7 cycles (+0.03%), largest 1,570 and 1,615 (+2.9%, over the target, see the known issues). Switch build: mean 214.3 in both and largest 331 in both | `make test` (`egress_programs_tb.py::full_reload_with_backlog` of `dv/top` and `dv/switch_top`) |
+| full reload of a module with 120 frames of 1,500 bytes queued, three others at half the line rate, against a run without the reload | the others' bytes and latency within 1% | bytes equal (540,836), each module's packets identical. NIC build: mean latency 361.5 cycles and largest 1,597 in both runs, every packet with the same latency. Switch build: mean 214.2 and largest 331 in both, 57 packets a few cycles apart (at most 4) | `make test` (`egress_programs_tb.py::full_reload_with_backlog` of `dv/top` and `dv/switch_top`) |
 | drop mode on a module with 359 frames of 1,500 to 9,212 bytes queued in 7,004 cells, three others at the line rate, against a run that sends the backlog | every queued packet dropped at the egress launch, the cell audit clean, the others' bytes and latency within 1% | NIC: all 359 dropped as module reloading (counter 21), the last landing 21,327 cycles after drop mode on, every cell free before the next frames, the others' 2,250 packets (1,007,132 bytes) equal, mean latency 2,941.6 cycles sent and 2,932.7 dropped (-0.3%), largest 5,270 in both. Switch: the same drops, the last landing after 26,100 cycles, the same packets, mean 5,935.0 and 5,964.7 (+0.5%), largest 8,720 in both. An early drop mode off was refused 4,101 cycles after its header on both builds | `make test` (`drop_backlog_tb.py::drop_mode_on_large_backlog` of `dv/top` and `dv/switch_top`) |
 | buffer quota of 300 cells, dynamic threshold with alpha 1/16 | the specification's limits | 300 cells held and 52 refused, threshold 481 cells alone and 249 beside 3,960 held cells | `make test` (`dv/top/acceptance_tb.py::buffer_quota_and_threshold`) |
 | buffer filled by all 33 modules at 200 Gb/s with no credit (NIC) or every queue held (switch), then one-cell frames 120 cycles apart | everything admitted enqueued and delivered, the pipeline never waiting on egress, as close to 8,192 cells as the buffer-full rule lets (8,189 held and 3 free for one-cell requests with nothing reserved) | NIC: 6,000 frames over 47,576 cycles, 8,184 cells held after the line-rate fill and 8,189 held, 0 reserved, 3 free at the limit, 2,334 frames refused as buffer quota and 290 as buffer full, equal to the counters and to offered less delivered, 3,394 packets delivered, `o_enq_valid` 105 cycles after the first beat for all 2,456 60-byte frames, `rx_tready` never low, 8,192 cells free after the drain. Switch: 10,400 frames over 25,464 cycles, 8,169 held after the fill, 8,189 held, 0 reserved, 3 free at the limit, 2,155 quota and 89 full refusals, 8,189 packets delivered, 109 cycles for all 5,896 60-byte frames, `tready` low only in front of a start beat and for at most 3 cycles | `make test` (`dv/top/buffer_full_tb.py::no_credit_during_fill`, `dv/switch_top/buffer_full_tb.py::outputs_held_during_fill`) |
@@ -427,4 +427,3 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
 | landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so it is planned submodule by submodule like the other large units, with no block above 20,521 cells (`doc/pnr.rst`, Layout by submodule). None of its blocks has been laid out, and the body of its NIC output stream, like the other module bodies, needs the abstract views that the config does not read yet. Counted whole, the NIC stream holds about 21,100 cells more than its parts counted apart, which has not been traced |
-| largest latency of the others in the NIC full reload test over 1% | `dv/top/egress_programs_tb.py::full_reload_with_backlog` fails its check of the largest latency: 1,570 cycles without the reload and 1,615 with it (+2.9%), while the bytes are equal and the means are 365.6 and 365.7 cycles. The largest latency is that of one frame behind the reloaded module's backlog, and the drain of the backlog starts in a different cycle in the two runs (on a credit without the reload, on drop mode with it). The test passed before the launch presented its read in the cycle it takes a packet, with 1,609 cycles in both runs, but there the frames with the largest latency already differed between the runs by up to 15 cycles (frame 66 took 1,594 and 1,609), so the equal maxima were not a property of the design. The test is listed as a known failure and still runs |
