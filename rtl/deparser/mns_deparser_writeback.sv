@@ -61,34 +61,40 @@ module mns_deparser_writeback
     end
   end
 
-  // Mark the bytes each container covers, as bits and as byte masks
+  // Mark the bytes each container covers, as bits and as byte masks. The run
+  // of a container is placed in a pair of rows, and each row takes it through
+  // the row decode, because a shift of the whole byte mask costs the
+  // simulator a loop over its 64 words for every container in every cycle.
   for (genvar container = 0; container < N_CONTAINERS; container++) begin : g_cover
-    logic [ DECODE_SIZE-1:0]      low;
-    logic [ DECODE_SIZE-1:0]      high;
-    logic [ DECODE_SIZE-1:0][7:0] low_bytes;
-    logic [WINDOW_BYTES-1:0]      start;
-    logic [WINDOW_BYTES-1:0][7:0] start_bytes;
+    localparam int RUN = (1 << container_width(container)) - 1;
 
-    assign low  = DECODE_SIZE'(1) << offset_r[container][DECODE_W-1:0];
-    assign high = DECODE_SIZE'(enable_r[container]) << offset_r[container][OFFSET_W-1:DECODE_W];
+    logic [  DECODE_SIZE-1:0]      high;
+    logic [  DECODE_SIZE-1:0]      below;
+    logic [2*DECODE_SIZE-1:0]      run;
+    logic [2*DECODE_SIZE-1:0][7:0] run_bytes;
+    logic [ WINDOW_BYTES-1:0]      span;
+    logic [ WINDOW_BYTES-1:0][7:0] span_bytes;
 
-    for (genvar column = 0; column < DECODE_SIZE; column++) begin : g_low_bytes
-      assign low_bytes[column] = {8{low[column]}};
+    assign high  = DECODE_SIZE'(enable_r[container]) << offset_r[container][OFFSET_W-1:DECODE_W];
+    assign below = high << 1;
+    assign run   = (2 * DECODE_SIZE)'(RUN) << offset_r[container][DECODE_W-1:0];
+
+    for (genvar column = 0; column < 2 * DECODE_SIZE; column++) begin : g_run_bytes
+      assign run_bytes[column] = {8{run[column]}};
     end
 
-    for (genvar row = 0; row < DECODE_SIZE; row++) begin : g_start
-      assign start[row*DECODE_SIZE+:DECODE_SIZE] = {DECODE_SIZE{high[row]}} & low;
-      assign start_bytes[row*DECODE_SIZE+:DECODE_SIZE] = {(DECODE_SIZE * 8) {high[row]}} & low_bytes;
+    // Take the low half in the offset row and the high half in the row above
+    for (genvar row = 0; row < DECODE_SIZE; row++) begin : g_row
+      assign span[row*DECODE_SIZE+:DECODE_SIZE] =
+          ({DECODE_SIZE{high[row]}} & run[DECODE_SIZE-1:0]) |
+          ({DECODE_SIZE{below[row]}} & run[2*DECODE_SIZE-1:DECODE_SIZE]);
+      assign span_bytes[row*DECODE_SIZE+:DECODE_SIZE] =
+          ({(DECODE_SIZE * 8) {high[row]}} & run_bytes[DECODE_SIZE-1:0]) |
+          ({(DECODE_SIZE * 8) {below[row]}} & run_bytes[2*DECODE_SIZE-1:DECODE_SIZE]);
     end
 
-    always_comb begin
-      covered[container] = start;
-      covered_bytes[container] = start_bytes;
-      for (int step = 1; step < container_width(container); step = step * 2) begin
-        covered[container] = covered[container] | (covered[container] << step);
-        covered_bytes[container] = covered_bytes[container] | (covered_bytes[container] << (8 * step));
-      end
-    end
+    assign covered[container] = span;
+    assign covered_bytes[container] = span_bytes;
   end
 
   // Rotate each container so that its bytes sit in the lanes of their window bytes
