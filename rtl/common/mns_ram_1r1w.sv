@@ -179,16 +179,35 @@ module mns_ram_1r1w #(
   // RAMs gate their sweep and scrub accesses with a registered reset. An
   // address check is built only where the address can reach past its
   // limit, because every assertion costs the simulator a call in each cycle.
-  if (DEPTH < 2 ** ADDR_W) begin : g_address_checks
-    a_wr_addr_range :
-    assert property (@(posedge i_clk) (##2 i_wr_en) |-> 32'(i_wr_addr) < DEPTH);
-    a_rd_addr_range :
-    assert property (@(posedge i_clk) (##2 i_rd_en) |-> 32'(i_rd_addr) < DEPTH);
-  end
+  //
+  // The skip is counted here in place of a ##2 in each check, which gives
+  // the same cycles. Verilator keeps a ring of attempts for every ##2 and
+  // reads the assertion controls four more times per cycle for it. The
+  // count must start from zero as the first attempt does, and Verilator
+  // refuses an initial block beside always_ff, so it uses a plain always.
+  if (DEPTH < 2 ** ADDR_W || TILE_DEPTH < 2 ** ADDR_W) begin : g_checks
+    logic [1:0] checked_edges_r;
 
-  if (TILE_DEPTH < 2 ** ADDR_W) begin : g_tile_check
-    a_all_tiles_row :
-    assert property (@(posedge i_clk) (##2 i_wr_en && i_wr_all_tiles) |-> 32'(i_wr_addr) < TILE_DEPTH);
+    initial checked_edges_r = 2'd0;
+
+    always @(posedge i_clk) begin
+      if (checked_edges_r != 2'd2) begin
+        checked_edges_r <= checked_edges_r + 2'd1;
+      end
+    end
+
+    if (DEPTH < 2 ** ADDR_W) begin : g_address_checks
+      a_wr_addr_range :
+      assert property (@(posedge i_clk) checked_edges_r == 2'd2 && i_wr_en |-> 32'(i_wr_addr) < DEPTH);
+      a_rd_addr_range :
+      assert property (@(posedge i_clk) checked_edges_r == 2'd2 && i_rd_en |-> 32'(i_rd_addr) < DEPTH);
+    end
+
+    if (TILE_DEPTH < 2 ** ADDR_W) begin : g_tile_check
+      a_all_tiles_row :
+      assert property (@(posedge i_clk)
+          checked_edges_r == 2'd2 && i_wr_en && i_wr_all_tiles |-> 32'(i_wr_addr) < TILE_DEPTH);
+    end
   end
 `endif
 
