@@ -4178,6 +4178,234 @@ took 5.8% and 1.8%.
      - Verilator took 65 CPU seconds in 63 s of wall time, so it found
        nothing to run in parallel
 
+Byte masks of the write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The NIC top of the egress tree was sampled with ``python
+scripts/model_profile.py record --ordinary random_traffic`` on a build
+without counters. The simulator process took 16,172 samples, 80.6% of them
+in the model and 16.6% in the Python interpreter. Within the model,
+assertion control took 7.1% (``assertOnMask`` 4.2% and ``assertCtlGet``
+2.9%) and ``_vl_insert_WW`` 3.2%. The functions of the ordinary build carry
+no module name, so each was charged to the instance whose signals it names
+most often, by a script that is not part of the repository. The functions
+of the two ``mns_deparser_writeback`` instances held 12.5% of the model,
+the largest share of any module, and most calls of ``_vl_insert_WW`` came
+from them.
+
+The cause was the byte mask of each container. It was widened from the
+start byte by shifting the whole 2,048-bit mask by 8, 16 and 32 bits and
+merging each shifted copy with an OR. A shift by 8 or 16 bits is not
+aligned to the 32-bit words of the model, so Verilator runs it through
+``_vl_insert_WW``, a loop
+over all 64 words, for every container of both deparsers in every cycle.
+The covered bits were widened in the same way on 256 bits.
+
+The write-back now places the run of a container (as many ones as it has
+bytes) in a field of two rows of 16 bytes, shifted by the low half of the
+offset. Each row of the window takes the low half of the field when the
+high half of the offset selects that row, and the high half of the field
+when it selects the row below. A run that would pass the last byte of the
+window is cut off as before. No wide shift is left in the module, and the
+rotation, the selection tree and every register are unchanged. No test,
+seed, run length or check changed.
+
+The old and new mask logic of all 40 containers were put side by side in
+two wrapper modules, with the registered offsets and enables as inputs.
+Yosys (``equiv_make``, then ``equiv_simple``) paired 92,800 bits by name,
+the covered bits, the byte masks and the row decodes, and proved every one
+of them equal, with none unproven, in 402 CPU seconds. The rest of the
+module is the same text before and after. One SAT miter of the same
+wrappers (``sat -prove``) was stopped after 15 minutes on a problem of 2.7
+million variables. The wrappers and scripts are not part of the
+repository.
+
+The NIC top was built from the commit before the change and with it,
+without counters, with an empty compiler cache and two jobs on two pinned
+cores (``taskset -c 0,1``). ``top_tb.random_traffic`` then ran on both
+builds, both runs started together and pinned to one core each, and a
+second pair ran with the cores swapped. CPU is user plus system time of the
+command, which includes the simulator and Python. The machine carried a
+load of about 20 from other work. Both simulator logs of each pair matched
+line for line apart from the wall-clock columns.
+
+.. list-table:: ``top_tb.random_traffic``, 24,919 cycles, before and after the change
+   :header-rows: 1
+
+   * - run
+     - before, CPU seconds (cycles per CPU second)
+     - after, CPU seconds (cycles per CPU second)
+   * - first pair
+     - 31.88 (782)
+     - 30.80 (809)
+   * - second pair, cores swapped
+     - 33.31 (748)
+     - 32.07 (777)
+
+The test takes 3.4% and 3.7% less CPU time. Sampled again after the
+change, ``_vl_insert_WW`` fell from 414 samples to 46, and the write-back's
+share of the model from 12.5% (and most of ``_vl_insert_WW``) to 9.1%.
+What remains there is the selection tree itself, 39 nodes each of which
+merges two 2,048-bit vectors through a byte mask.
+
+.. list-table:: Top builds of the NIC top without counters, empty compiler cache, two jobs on two pinned cores
+   :header-rows: 1
+
+   * - build
+     - CPU seconds
+     - wall seconds (CPU use)
+   * - before the change
+     - 415
+     - 497 (83%)
+   * - after the change
+     - 419
+     - 865 (48%)
+
+The two builds compiled the same amount of code. The second ran while
+other work took the same two cores, which the wall time shows.
+
+The write-back was synthesized and timed alone before and after the change
+with ``syn/unit_timing.sh`` (``TOPS=mns_deparser_writeback``, full size)
+at the ASAP7 slow corner after pre-placement buffering, the two runs one
+after the other under the slot lock, each from a copy of its own tree. The
+deparser unit was not synthesized again (``make synth``), so the unit
+figures of the README are those of earlier RTL.
+
+.. list-table:: ``mns_deparser_writeback`` alone, before and after the change
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+   * - cells
+     - 185,513
+     - 160,534
+   * - area
+     - 20,186 um2
+     - 18,091 um2
+   * - worst slack
+     - +1,427.2 ps
+     - +1,508.5 ps
+   * - run, wall (CPU seconds)
+     - 21 min 23 s (476)
+     - 7 min 54 s (437)
+
+The new masks take 13.5% fewer cells and 10.4% less area, and the worst
+slack grew by 81.3 ps. The figures before the change are those given for
+the byte select in Rewrites for the model.
+
+Address checks of the RAM wrapper
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The address checks of ``mns_ram_1r1w`` skip the first two clock edges. They
+were written with ``##2`` at the start of each property, for which
+Verilator builds a ring of attempts per assertion, updates it in every
+cycle and reads the assertion controls four more times per cycle. The NIC
+model held such rings for 433 assertions, 423 of them the address checks of
+RAM wrappers. Each wrapper that
+has a check now counts its first two edges in a two-bit register of its
+own, and each check reads that count instead of starting with ``##2``.
+The register starts from zero through an ``initial`` block, as the first
+attempt of a ``##2`` does, in a plain ``always`` block, since Verilator
+stops on a variable that is set by ``initial`` and ``always_ff``. The
+checks sit outside ``SYNTHESIS``, which Yosys defines, so neither the
+netlists nor the proofs see the change.
+
+A property ``(##2 a) |-> b`` fails in every cycle from the third edge on
+in which ``a`` holds and ``b`` does not, and so does ``count == 2 && a |->
+b`` with a count of the edges before the current one that stops at two.
+Both forms were also run side by side in Verilator, the old and the new
+wrapper on the same random ports for 100,000 cycles, at 40 rows of 46 bits
+so that all three checks are built. About one address in sixteen was out
+of range, and the first four edges carried out-of-range addresses. Every
+check failed in exactly the same cycles in both wrappers (3,212, 3,153 and
+1,556 failures, the first at the third edge). A second run at 100 rows of
+64 bits gave the same result for the two address checks. The testbench is
+not part of the repository.
+
+The NIC model now holds rings for 10 assertions of other units. The NIC top with
+both changes was built in the same way as the two builds of the byte masks
+(392 CPU seconds, 769 s of wall time at 50% CPU use), and
+``top_tb.random_traffic`` ran in pairs as before, against the build with
+the byte masks alone and against the build from before both changes. Every
+pair of simulator logs matched line for line apart from the wall-clock
+columns. The third pair ran at a lower load than the others.
+
+.. list-table:: ``top_tb.random_traffic``, 24,919 cycles, CPU seconds (cycles per CPU second)
+   :header-rows: 1
+
+   * - pair
+     - first build
+     - with the new address checks as well
+   * - byte masks alone, first pair
+     - 28.75 (867)
+     - 25.08 (994)
+   * - byte masks alone, cores swapped
+     - 28.92 (862)
+     - 26.54 (939)
+   * - before both changes
+     - 30.94 (805)
+     - 26.55 (939)
+
+The address checks took 12.8% and 8.2% off the test, and both changes
+together 14.2%. Sampled again with ``record --ordinary``, assertion
+control fell from 7.1% of the model's samples to 1.2%, so most of its
+calls came from the ``##2`` rings and not from the checks themselves. If
+every top-level test gains as much, the tests and mutants step of a CI
+run, of which the top-level simulations were taken as 85% in CI time with
+the egress pipeline, takes about 12% less.
+
+On the new RTL, ``make lint``, ``make elab``, the unit tests of
+``dv/common_units``, ``dv/buffer``, ``dv/cfg``,
+``dv/deparser``, ``dv/egress``, ``dv/ingress``, ``dv/landing``,
+``dv/parser``, ``dv/stage`` and ``dv/switch_port`` (74 tests) passed, and
+so did ``random_traffic``, ``egress_acl_and_marking``,
+``window_length_after_ingress_edits`` and ``shares_with_egress_edits`` on
+both tops (``pytest -n 2 dv/top dv/switch_top -k ...``, 8 tests). The
+mutants, the proofs and a coverage run were not repeated, and the speed
+of the switch top was not measured.
+
+Build time of a top
+~~~~~~~~~~~~~~~~~~~
+
+Single files of the NIC top build above were compiled again by hand, one
+at a time on one pinned core, to see where a cold build spends its time.
+Every model file is compiled against the precompiled header, which holds
+the declaration of the whole model and takes 110 MB on disk for each of
+the two optimization levels. Loading it costs 0.31 CPU seconds per file,
+or about 85 CPU seconds over the 273 files of the build. Without it, each
+file parses the same declarations itself in about 3.7 CPU seconds. Two
+files of per-cycle code took 3.5 and 2.9 CPU seconds with the header and
+5.3 and 6.6 without it, so the header stays.
+
+The run-time library (``verilated.cpp``, ``verilated_dpi.cpp``,
+``verilated_vpi.cpp`` and ``verilated_threads.cpp``) took 19.3 CPU seconds
+at ``-Os`` (``OPT_GLOBAL``), 19.6 at ``-O1`` and 10.9 at ``-O0``. Its files
+do not read the precompiled header, so the compiler cache keeps them after
+the first top of a run, and ``-O0`` would save about 8 seconds once per
+cold run while slowing ``assertOnMask``, which runs in every cycle.
+``OPT_GLOBAL`` was left at ``-Os``. The constructor files already compile
+at ``-O0`` (``OPT_SLOW`` is empty), and the function split was measured in
+Build cost of the top-level models. No build option was changed.
+
+Python side of a top-level test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_tb.random_traffic`` was also run under cocotb's profiler
+(``COCOTB_ENABLE_PROFILING=1``, which writes ``cocotb.pstat`` into the
+run folder). Of the 46 seconds that the profiler counted, the clocked
+monitor of ``top_env.py`` took 14.1 seconds with everything it calls, of
+which 8.8 went to the receive path of the reference model
+(``on_rx_beat``). The largest cost of any single function was the
+admission tally of the reference model (``admission.py``, ``tally``), 2.7
+seconds in 9,266 calls. The signal reads of the monitors and drivers took
+2.3 seconds in 253,000 calls, and the rest was spread over cocotb's
+scheduler, which resumed a task about 77,000 times. The profiler adds a fixed
+cost to every call, so these shares overstate the many small calls (see
+Testbench speed). The tally decides which open packets a request sees, and
+a faster form would save about 3% of a run at most, so it was left as it
+is.
+
 CI time with the egress pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
