@@ -4350,8 +4350,36 @@ columns. The third pair ran at a lower load than the others.
 The address checks took 12.8% and 8.2% off the test, and both changes
 together 14.2%. Sampled again with ``record --ordinary``, assertion
 control fell from 7.1% of the model's samples to 1.2%, so most of its
-calls came from the ``##2`` rings and not from the checks themselves. If
-every top-level test gains as much, the tests and mutants step of a CI
+calls came from the ``##2`` rings and not from the checks themselves.
+
+Because the CPU time of one test moves with the load, the build from
+before both changes and the build with both also ran the test under
+callgrind (``valgrind --tool=callgrind`` around the simulator, started by a
+wrapper that is not part of the repository), whose instruction count does
+not depend on the load. Both logs matched line for line apart from the
+wall-clock columns.
+
+.. list-table:: Instructions of ``top_tb.random_traffic`` under callgrind, simulator process
+   :header-rows: 1
+
+   * - function
+     - before both changes
+     - with both changes
+   * - whole run
+     - 86.05 billion
+     - 69.74 billion
+   * - ``_vl_insert_WW``
+     - 8.75 billion (10.2%)
+     - 0.56 billion (0.8%)
+   * - ``VerilatedContext::assertOnMask``
+     - 5.13 billion (6.0%)
+     - 0.89 billion (1.3%)
+   * - ``VerilatedContext::assertCtlGet``
+     - 1.62 billion (1.9%)
+     - 0.28 billion (0.4%)
+
+The run took 19.0% fewer instructions, more than its CPU time fell in the
+pairs above. If every top-level test gains as much, the tests and mutants step of a CI
 run, of which the top-level simulations were taken as 85% in CI time with
 the egress pipeline, takes about 12% less.
 
