@@ -13,6 +13,7 @@ from dv.switch_top.switch_env import N_PORTS, HeldQueuesEnv
 from dv.switch_top.switch_ports import SwitchPorts
 from dv.switch_top.switch_tb import PortForward, classify_all
 from dv.top import egress_programs_tb as nic
+from dv.top.top_env import CREDIT_MAX
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {}
