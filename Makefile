@@ -166,7 +166,8 @@ soak: venv
 # the table of results (make synth), or one block when TOP is given on the
 # command line (make synth TOP=... FLIST=... PARAMS=...). SYNTH_UNITS picks
 # the units to run again, and the table still lists every unit.
-SYNTH_UNITS ?= cfg ingress egress landing buffer deparser stage parser core
+SYNTH_UNITS ?= cfg ingress egress landing buffer deparser deparser_egress stage stage_egress \
+  parser parser_egress core
 
 synth:
 ifeq ($(origin TOP),file)
@@ -186,23 +187,38 @@ endif
 # make unit-timing UNIT=buffer. The stage takes about an hour. UNIT=core
 # joins the interface logic of every unit to time the paths between them.
 UNIT ?= stage
-TIMING_UNITS := stage ingress buffer deparser egress landing cfg core
+TIMING_UNITS := stage stage_egress ingress buffer deparser deparser_egress egress landing cfg core
 # Source counts as mns_core sets them
 cfg_TIMING_PARAMS := N_ECC_SOURCES=17 N_INIT_SOURCES=20
+# Egress instances with the parameters mns_core gives them
+stage_egress_TIMING_TOP := mns_stage
+stage_egress_TIMING_PARAMS := EGRESS=1 EXACT_BUCKETS=256 STASH_ENTRIES=16 TERNARY_ENTRIES=64 \
+  STATEFUL_DEPTH=8192
+deparser_egress_TIMING_TOP := mns_deparser
+deparser_egress_TIMING_PARAMS := EGRESS=1
 
 unit-timing:
 	$(if $(filter $(UNIT),$(TIMING_UNITS)),,$(error UNIT must be one of $(TIMING_UNITS)))
 	@echo "== $(UNIT) timing"
-	OUT_DIR=$(CURDIR)/build/unit_timing/$(UNIT) TOPS=mns_$(UNIT) FLIST=$(CURDIR)/rtl/nic.f \
-	  PARAMS="$($(UNIT)_TIMING_PARAMS)" YOSYS=$(YOSYS) syn/unit_timing.sh
+	OUT_DIR=$(CURDIR)/build/unit_timing/$(UNIT) TOPS=$(or $($(UNIT)_TIMING_TOP),mns_$(UNIT)) \
+	  FLIST=$(CURDIR)/rtl/nic.f PARAMS="$($(UNIT)_TIMING_PARAMS)" YOSYS=$(YOSYS) syn/unit_timing.sh
 
 stage-timing:
 	$(MAKE) unit-timing UNIT=stage
 
-# Whole parser and one parse step at the slow corner, about an hour
+# Whole parser and one parse step at the slow corner, about an hour.
+# PARSER_EGRESS=1 times the egress parser instead. The parse step has no
+# EGRESS parameter, so its figure covers both parsers.
+PARSER_EGRESS ?= 0
+
 parser-timing:
+ifeq ($(PARSER_EGRESS),1)
+	@echo "== egress parser timing"
+	OUT_DIR=$(CURDIR)/build/timing_egress TOPS=mns_parser PARAMS=EGRESS=1 syn/parser_timing.sh
+else
 	@echo "== parser timing"
 	OUT_DIR=$(CURDIR)/build/timing syn/parser_timing.sh
+endif
 
 PNR_CORES ?= $(shell nproc)
 PNR_WORK ?= $(CURDIR)/build/pnr

@@ -6,7 +6,20 @@ import sys
 from datetime import datetime, timezone
 from pathlib import Path
 
-UNITS = ["cfg", "ingress", "egress", "landing", "buffer", "deparser", "stage", "parser", "core"]
+UNITS = [
+    "cfg",
+    "ingress",
+    "egress",
+    "landing",
+    "buffer",
+    "deparser",
+    "deparser_egress",
+    "stage",
+    "stage_egress",
+    "parser",
+    "parser_egress",
+    "core",
+]
 
 
 class Unparsed(Exception):
@@ -36,8 +49,20 @@ def flop_net(netlist: Path, instance: str) -> str:
     return output.group(1).strip().lstrip("\\").replace(" [", "[") if output else instance
 
 
+def is_parser(unit: str) -> bool:
+    return unit in ("parser", "parser_egress")
+
+
+def result_dir(build: Path, unit: str) -> Path:
+    if unit == "parser":
+        return build / "timing"
+    if unit == "parser_egress":
+        return build / "timing_egress"
+    return build / "unit_timing" / unit
+
+
 def end_points(out_dir: Path, top: str, unit: str) -> str:
-    if unit != "parser":
+    if not is_parser(unit):
         match = find_last(r"^worst path from (\S+) to (\S+)", out_dir / f"{top}.sta.log")
         return f"{match.group(1)} to {match.group(2)}"
 
@@ -50,8 +75,9 @@ def end_points(out_dir: Path, top: str, unit: str) -> str:
 
 
 def result(build: Path, unit: str) -> list[str]:
-    top = f"mns_{unit}"
-    out_dir = build / ("timing" if unit == "parser" else f"unit_timing/{unit}")
+    # An egress instance is its module run with the egress parameters
+    top = f"mns_{unit.removesuffix('_egress')}"
+    out_dir = result_dir(build, unit)
     times = out_dir / f"{top}.time"
     if not times.is_file():
         raise Unparsed("not run")
@@ -62,7 +88,7 @@ def result(build: Path, unit: str) -> list[str]:
     area = float(find_last(rf"^\s*Chip area for (?:top )?module '\\{top}': ([\d.]+)", stat).group(1))
 
     # Worst setup slack after pre-placement buffering
-    log = out_dir / (f"{top}.repair.log" if unit == "parser" else f"{top}.sta.log")
+    log = out_dir / (f"{top}.repair.log" if is_parser(unit) else f"{top}.sta.log")
     slack = float(find_last(r"^worst slack max (-?[\d.]+)", log).group(1))
 
     # Wall time and peak memory of the whole run

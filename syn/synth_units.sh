@@ -5,18 +5,19 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build
-units=${UNITS-cfg ingress egress landing buffer deparser stage parser core}
+units=${UNITS-cfg ingress egress landing buffer deparser deparser_egress stage stage_egress parser parser_egress core}
 min_available_gb=${MIN_AVAILABLE_GB:-8}
 make=${MAKE:-make}
 
 status=0
 for unit in $units; do
-  if [[ $unit == parser ]]; then
-    out_dir=$build/timing
-  else
-    out_dir=$build/unit_timing/$unit
-  fi
-  top=mns_$unit
+  # An egress instance is timed as its module with the egress parameters
+  case $unit in
+    parser) out_dir=$build/timing ;;
+    parser_egress) out_dir=$build/timing_egress ;;
+    *) out_dir=$build/unit_timing/$unit ;;
+  esac
+  top=mns_${unit%_egress}
   mkdir -p "$out_dir"
 
   # Leave a unit out rather than start it short of memory, because each
@@ -36,6 +37,9 @@ for unit in $units; do
   if [[ $unit == parser ]]; then
     TOPS=$top /usr/bin/time -v -o "$out_dir/$top.time" \
       "$make" -C "$root" --no-print-directory parser-timing || status=1
+  elif [[ $unit == parser_egress ]]; then
+    /usr/bin/time -v -o "$out_dir/$top.time" \
+      "$make" -C "$root" --no-print-directory parser-timing PARSER_EGRESS=1 || status=1
   else
     /usr/bin/time -v -o "$out_dir/$top.time" \
       "$make" -C "$root" --no-print-directory unit-timing UNIT="$unit" || status=1
