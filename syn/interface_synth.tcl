@@ -7,7 +7,7 @@ set top $::env(TOP)
 set out_dir $::env(OUT_DIR)
 set flist $::env(FLIST)
 set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
-set units {mns_ingress mns_parser mns_header_cache mns_stage mns_deparser mns_buffer mns_egress mns_cfg}
+set units {mns_ingress mns_parser mns_header_cache mns_stage mns_deparser mns_buffer mns_egress mns_landing mns_cfg}
 
 # The deparser edits the header in the cycle its inputs arrive, so its
 # input logic is most of the unit and too large to join here. Its own run
