@@ -1644,14 +1644,14 @@ largest resident memory of one process of the run.
      - RTL
      - critical path
    * - ``cfg``
-     - 26,707
-     - 8,670
-     - +697.3
-     - 1.2 min
-     - 0.3 GB
-     - ``ab4ba93``
-     - ``u_counters.u_rx.add_base_r[64]`` to the write data of a counter
-       RAM macro. +726.7 ps as mapped, before buffering
+     - 41,182
+     - 11,822
+     - +523.7
+     - 1.1 min
+     - 0.4 GB
+     - ``86543ed``
+     - ``u_irq.ecc_valid_r[15]`` to ``u_irq.corrected_count_r[31]``.
+       +640.5 ps as mapped, before buffering
    * - ``ingress``
      - 90,991
      - 23,663
@@ -1662,24 +1662,34 @@ largest resident memory of one process of the run.
      - ``i_word[1031]`` to ``u_classify.vni_r[20]``. +614.2 ps as mapped,
        before buffering
    * - ``egress``
-     - 113,615
-     - 54,297
-     - +500.2
-     - 4.5 min
-     - 0.7 GB
-     - ``7157c1d``
-     - ``g_output[0].u_queues.head_r[27][1]`` to
-       ``g_output[0].u_issue.data_r[3][9]``. -250.6 ps as mapped, before
+     - 87,231
+     - 64,346
+     - +5.9
+     - 3.1 min
+     - 0.6 GB
+     - ``dcf5c98``
+     - ``g_output[0].u_queues.head_r[13][1]`` to
+       ``g_output[0].u_dwrr.deficit_r[479]``. -376.8 ps as mapped, before
        buffering
+   * - ``landing``
+     - 63,229
+     - 24,682
+     - +1,175.2
+     - 0.8 min
+     - 0.5 GB
+     - ``86543ed``
+     - ``land_egress_r[22]`` to the output ``o_land[10]``. -809.3 ps as
+       mapped, before buffering
    * - ``buffer``
-     - 168,705
-     - 776,455
-     - +311.9
-     - 5.6 min
+     - 168,591
+     - 776,439
+     - +350.9
+     - 4.0 min
      - 1.2 GB
-     - ``7157c1d``
-     - ``i_admit_module[0]`` to ``u_admission.usage_r[3][5]``. -828.8 ps
-       as mapped, before buffering
+     - ``86543ed``
+     - ``i_admit_module[3]`` to the ``u_admission.usage_r`` flop that
+       drives ``o_module_usage[246]``. -828.8 ps as mapped, before
+       buffering
    * - ``deparser``
      - 659,800
      - 81,243

@@ -250,9 +250,10 @@ block.
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +302.1 ps (the write address of stateful array 1 through the forwarding compare to `hv_result[1345]`), -13,014.8 ps as mapped before buffering. 911,737 cells, 35.7 minutes, 4.2 GB, with the registers between ports and macros. Before them, with its overlays on macros at every size (no change at full size), it gave +268.3 ps with 909,800 cells, 139,762 flops and 1,126 macros. With the earlier carry-select ALU it missed by 13.3 ps on a 64-bit ALU add. The ALUs now build their carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +261.6 ps (a transition row read from its macro through its SECDED syndrome to `program_ecc[7]`), -483.8 ps as mapped before buffering. 646,380 cells with 72,954 flops and 80 macros, 21.7 minutes, 2.8 GB | `make synth SYNTH_UNITS=parser` (`make parser-timing`) |
 | ingress, full size, same method | 2,500 ps | +533.2 ps (`i_word` to `u_classify.vni_r[20]`), +614.2 ps before buffering. 90,991 cells, 2.5 minutes, with the VLAN read registered from the port stage's head | `make synth SYNTH_UNITS=ingress` (`make unit-timing UNIT=ingress`) |
-| buffer, full size, same method | 2,500 ps | +311.9 ps (`i_admit_module` to `u_admission.usage_r`), -828.8 ps before buffering. 168,705 cells, 5.6 minutes, 1.2 GB, with every bank access made from flops. It was -562.8 ps at first and met after the admission sums moved beside the decision | `make synth SYNTH_UNITS=buffer` (`make unit-timing UNIT=buffer`) |
-| egress, full size, same method | 2,500 ps | +500.2 ps (`u_queues.head_r` to `u_issue.data_r`), -250.6 ps before buffering. 113,615 cells, 4.5 minutes, with the returned cells registered. It was -126.3 ps at first and met after both credit counts were formed before the schedule | `make synth SYNTH_UNITS=egress` (`make unit-timing UNIT=egress`) |
-| configuration controller, same method | 2,500 ps | +697.3 ps (counter base register to the counter RAM macro). 26,707 cells, 1.2 minutes | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
+| buffer, full size, same method, with the two read ports and the module usage | 2,500 ps | +350.9 ps (`i_admit_module` to `u_admission.usage_r`, the flops behind `o_module_usage`), -828.8 ps before buffering. 168,591 cells, 4.0 minutes, 1.2 GB, on `86543ed`. Release 1.0 gave +311.9 ps. It was -562.8 ps at first and met after the admission sums moved beside the decision | `make synth SYNTH_UNITS=buffer` (`make unit-timing UNIT=buffer`) |
+| egress, full size, same method, with the launch | 2,500 ps | +5.9 ps (`g_output[0].u_queues.head_r` to `g_output[0].u_dwrr.deficit_r`, 39 logic cells and 25 buffers), -376.8 ps before buffering. 87,231 cells, 3.1 minutes, 0.6 GB, on `dcf5c98` (RTL of `86543ed`). Release 1.0 gave +500.2 ps | `make synth SYNTH_UNITS=egress` (`make unit-timing UNIT=egress`) |
+| configuration controller, same method, with the bank counts | 2,500 ps | +523.7 ps (`u_irq.ecc_valid_r` to the corrected-error count `u_irq.corrected_count_r`), +640.5 ps before buffering. 41,182 cells, 1.1 minutes, 0.4 GB, on `86543ed`. Release 1.0 gave +697.3 ps | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
+| landing buffer and output join, full size, same method | 2,500 ps | +1,175.2 ps (`land_egress_r` to the `o_land` output), -809.3 ps before buffering. 63,229 cells with 10,048 flops and 98 macros, 0.8 minutes, 0.5 GB, on `86543ed` | `make synth SYNTH_UNITS=landing` (`make unit-timing UNIT=landing`) |
 | deparser, full size, same method | 2,500 ps | +417.0 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +624.8 ps before buffering. 659,800 cells, 71.7 minutes, 3.1 GB. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +447.0 ps (a buffer free-list count to the admission usage), -1,534.9 ps before buffering. 507,532 cells, 42.4 minutes, 3.2 GB | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
