@@ -1691,14 +1691,14 @@ largest resident memory of one process of the run.
        drives ``o_module_usage[246]``. -828.8 ps as mapped, before
        buffering
    * - ``deparser``
-     - 659,800
-     - 81,243
-     - +417.0
-     - 71.7 min
-     - 3.1 GB
-     - ``b7822f7``
+     - 661,739
+     - 81,459
+     - +445.5
+     - 36.5 min
+     - 3.5 GB
+     - ``dcf5c98``
      - ``u_checksum.u_delta_prefix.block_sum[0]`` to
-       ``u_checksum.delta_prefix[3095]``. +624.8 ps as mapped, before
+       ``u_checksum.delta_prefix[3095]``. +627.5 ps as mapped, before
        buffering
    * - ``stage``
      - 911,737

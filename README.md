@@ -254,7 +254,7 @@ block.
 | egress, full size, same method, with the launch | 2,500 ps | +5.9 ps (`g_output[0].u_queues.head_r` to `g_output[0].u_dwrr.deficit_r`, 39 logic cells and 25 buffers), -376.8 ps before buffering. 87,231 cells, 3.1 minutes, 0.6 GB, on `dcf5c98` (RTL of `86543ed`). Release 1.0 gave +500.2 ps | `make synth SYNTH_UNITS=egress` (`make unit-timing UNIT=egress`) |
 | configuration controller, same method, with the bank counts | 2,500 ps | +523.7 ps (`u_irq.ecc_valid_r` to the corrected-error count `u_irq.corrected_count_r`), +640.5 ps before buffering. 41,182 cells, 1.1 minutes, 0.4 GB, on `86543ed`. Release 1.0 gave +697.3 ps | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
 | landing buffer and output join, full size, same method | 2,500 ps | +1,175.2 ps (`land_egress_r` to the `o_land` output), -809.3 ps before buffering. 63,229 cells with 10,048 flops and 98 macros, 0.8 minutes, 0.5 GB, on `86543ed` | `make synth SYNTH_UNITS=landing` (`make unit-timing UNIT=landing`) |
-| deparser, full size, same method | 2,500 ps | +417.0 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +624.8 ps before buffering. 659,800 cells, 71.7 minutes, 3.1 GB. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
+| deparser, full size, same method, with the window length input | 2,500 ps | +445.5 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +627.5 ps before buffering. 661,739 cells, 36.5 minutes, 3.5 GB, on `dcf5c98` (RTL of `86543ed`). Release 1.0 gave +417.0 ps. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +447.0 ps (a buffer free-list count to the admission usage), -1,534.9 ps before buffering. 507,532 cells, 42.4 minutes, 3.2 GB | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (940 of 940) and 100.0% of branches (1,068 of 1,068) with 30 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once a stale exclusion had been removed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
