@@ -536,10 +536,13 @@ port. The paths between units are timed with ``make unit-timing
 UNIT=core``. It synthesizes ``mns_core`` from an interface logic model of
 every unit and times the joined netlist with the same pre-placement method
 (``syn/unit_timing.tcl``). Nothing is reduced in size. Every unit is read
-at full size with the parameters its instance has, each of the eight
-stages with its own ``STAGE_ID``, so the configuration bus fans out to the
-same units and every bus has its real width. The core's own logic, the
-scrub bus registers and the OR of the scrub answers, is kept whole.
+at full size with the parameters its instance has, so the configuration
+bus fans out to the same units and every bus has its real width. Each of
+the eight ingress and four egress stages has its own model with its own
+``STAGE_ID``, and the egress parser, stages and deparser are read with
+``EGRESS`` set and the egress stages with the egress sizes. The landing
+unit has a model like the others. The core's own logic, the scrub bus
+registers and the OR of the scrub answers, is kept whole.
 
 ``syn/interface_synth.tcl`` reduces each unit to these parts:
 
@@ -551,20 +554,24 @@ scrub bus registers and the OR of the scrub answers, is kept whole.
 The logic between two flops inside a unit is removed, because the unit's
 own run times it. Clock and reset are not followed, since they reach every
 flop. Arrays are read as flops, so an asynchronous read lies on the path
-like any other gate.
+like any other gate. A path from a unit input to a unit output with no
+flop between them, such as the buffer's read answer, is kept whole, so it
+is timed from the flops of the unit that drives the input to those of the
+unit that takes the output.
 
 Three simplifications apply. A flop or macro whose output also drives
 logic inside its unit is seen with its interface loads only, so its
 buffering can be slightly faster than in the whole design. The inputs of
 flops and macros that only launch interface paths are driven from extra
 ports during synthesis, so that it keeps them, and these ports become
-undriven nets again before timing, so they start no path. The deparser
+undriven nets again before timing, so they start no path. Each deparser
 edits the header in the cycle its inputs arrive, so the logic behind ``i_hv``, ``i_side``,
 ``i_hc_window`` and ``i_hc_record`` is most of the unit and is left to its
 own run, which gives those inputs 600 ps. They are driven straight from
 the last stage's vector flops and from the header cache macros (218 ps
 from clock to output), each with no other load. The read request that the
-deparser passes to the header cache is kept.
+deparser passes to the header cache and the logic behind
+``i_hc_window_len`` are kept.
 
 The long admission request is formed from flops at both ends of the
 boundary. Ingress takes the module, the checks of the second word and the
