@@ -341,14 +341,17 @@ deparser RTL it timed.
      - 3aae686, binary prefix read index
      - 810f024, one-hot prefix read selects
      - c958f4a, carry-save checksum sums
+     - dcf5c98, window length input
    * - worst setup slack
      - -510.3 ps, total -23,366.6 ps
      - -73.8 ps, total -293.4 ps
      - +389.2 ps
+     - +445.5 ps
    * - before buffering
      - -49.5 ps
      - +219.4 ps
      - +584.7 ps
+     - +627.5 ps
    * - worst path
      - a bit of ``low_word_c5_r`` through 1,470 ps of buffers on its
        fanout, the read mux and the 31-term sum to ``total_c6_r``
@@ -356,15 +359,19 @@ deparser RTL it timed.
        sum, mapped with long carry chains, to ``total_c6_r``
      - ``u_template.ipv4_offset_c3_r`` through the shift of the pushed
        IPv4 header to ``u_template.ipv4_sum_c4_r``
+     - ``u_checksum.u_delta_prefix.block_sum[0]`` to
+       ``u_checksum.delta_prefix[3095]``
    * - cells
      - 725,335 after synthesis (85,072 um2), plus 103,514 buffers
      - 654,432 after synthesis (80,978 um2), plus 99,962 buffers
      - 660,041 after synthesis (81,232 um2), plus 101,754 buffers
+     - 661,739 after synthesis (81,459 um2), plus 101,986 buffers
    * - run time and memory
      - synthesis 55 minutes and 2.8 GB, buffering and timing 14 minutes
        and 3.4 GB
      - 73 minutes in all (synthesis 60), 3.3 GB peak
      - 59 minutes in all (synthesis 46), 3.3 GB peak
+     - 36.5 minutes in all (synthesis 29), 3.5 GB peak
 
 In the second run every endpoint within 300 ps of failing was in the
 checksum unit, as listed by a report added to that run's OpenSTA session.
@@ -374,10 +381,16 @@ push shifters of ``mns_deparser_editor`` had more than 300 ps. The sums
 were then kept in carry-save form with end-around carries, so cycle 5 has
 no carry chain and cycle 6 adds one 16-bit pair, and the third run meets
 the clock. The runs leave out placement, wire delay, the clock tree, hold and
-the fast corner. These runs timed the deparser before the window length
-input and the egress mode were added, and they have not been repeated
-since. The window length now comes from the header cache output in cycle
-1 instead of the descriptor length.
+the fast corner.
+
+The fourth run times the deparser with ``EGRESS`` clear after the window
+length input was added. The window length now comes from the header cache
+output in cycle 1 instead of the descriptor length. OpenSTA, run by hand
+on the buffered netlist of that run, gives +1,380.8 ps from
+``i_hc_window_len`` (600 ps input delay) through the header length sum to
+its cycle 2 register, and +1,052.6 ps from ``i_hc_record`` through the pop
+check. The deparser with ``EGRESS`` set is timed with ``make unit-timing
+UNIT=deparser_egress``.
 
 Verification
 ------------

@@ -1701,16 +1701,16 @@ largest resident memory of one process of the run.
        ``u_checksum.delta_prefix[3095]``. +627.5 ps as mapped, before
        buffering
    * - ``stage``
-     - 911,737
-     - 426,310
-     - +302.1
-     - 35.7 min
-     - 4.2 GB
-     - ``14d3209``
-     - the write address of stateful array 1
-       (``g_stateful[1].u_stateful.u_ram.i_wr_addr[12]``) through the
-       forwarding compare to ``hv_result[1345]``. -13,014.8 ps as mapped,
-       before buffering
+     - 921,364
+     - 427,219
+     - +220.6
+     - 32.9 min
+     - 4.3 GB
+     - ``b4e5406``
+     - the row select register of the VLIW RAM
+       (``u_vliw.u_ram.u_ram.g_macro.rd_row_r[0]``) through the tile read
+       mux and the SECDED correction to ``operands[1239]``. -17,967.7 ps
+       as mapped, before buffering
    * - ``parser``
      - 646,380
      - 105,622
