@@ -1662,15 +1662,15 @@ largest resident memory of one process of the run.
      - ``i_word[1031]`` to ``u_classify.vni_r[20]``. +614.2 ps as mapped,
        before buffering
    * - ``egress``
-     - 87,231
-     - 64,346
-     - +5.9
-     - 3.1 min
+     - 89,217
+     - 65,111
+     - +6.2
+     - 3.2 min
      - 0.6 GB
-     - ``dcf5c98``
-     - ``g_output[0].u_queues.head_r[13][1]`` to
-       ``g_output[0].u_dwrr.deficit_r[479]``. -376.8 ps as mapped, before
-       buffering
+     - ``d14415e``
+     - ``g_output[0].u_queues.head_r[8][1]`` to
+       ``g_output[0].u_dwrr.deficit_r[158]``. -1,008.7 ps as mapped,
+       before buffering
    * - ``landing``
      - 63,229
      - 24,682
