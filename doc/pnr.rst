@@ -1653,13 +1653,13 @@ largest resident memory of one process of the run.
      - ``u_irq.ecc_valid_r[15]`` to ``u_irq.corrected_count_r[31]``.
        +640.5 ps as mapped, before buffering
    * - ``ingress``
-     - 90,991
-     - 23,663
-     - +533.2
-     - 2.5 min
+     - 91,134
+     - 23,688
+     - +522.6
+     - 1.6 min
      - 0.6 GB
-     - ``7157c1d``
-     - ``i_word[1031]`` to ``u_classify.vni_r[20]``. +614.2 ps as mapped,
+     - ``9053b8a``
+     - ``i_word[1030]`` to ``u_classify.vni_r[4]``. +690.9 ps as mapped,
        before buffering
    * - ``egress``
      - 89,217
