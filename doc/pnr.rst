@@ -1960,63 +1960,73 @@ largest resident memory of one process of the run.
      - RTL
      - critical path
    * - ``cfg``
-     - 26,707
-     - 8,670
-     - +697.3
-     - 1.2 min
-     - 0.3 GB
-     - ``ab4ba93``
-     - ``u_counters.u_rx.add_base_r[64]`` to the write data of a counter
-       RAM macro. +726.7 ps as mapped, before buffering
+     - 41,182
+     - 11,822
+     - +523.7
+     - 1.1 min
+     - 0.4 GB
+     - ``86543ed``
+     - ``u_irq.ecc_valid_r[15]`` to ``u_irq.corrected_count_r[31]``.
+       +640.5 ps as mapped, before buffering
    * - ``ingress``
-     - 90,991
-     - 23,663
-     - +533.2
-     - 2.5 min
+     - 91,134
+     - 23,688
+     - +522.6
+     - 1.6 min
      - 0.6 GB
-     - ``7157c1d``
-     - ``i_word[1031]`` to ``u_classify.vni_r[20]``. +614.2 ps as mapped,
+     - ``9053b8a``
+     - ``i_word[1030]`` to ``u_classify.vni_r[4]``. +690.9 ps as mapped,
        before buffering
    * - ``egress``
-     - 113,615
-     - 54,297
-     - +500.2
-     - 4.5 min
-     - 0.7 GB
-     - ``7157c1d``
-     - ``g_output[0].u_queues.head_r[27][1]`` to
-       ``g_output[0].u_issue.data_r[3][9]``. -250.6 ps as mapped, before
-       buffering
+     - 89,217
+     - 65,111
+     - +6.2
+     - 3.2 min
+     - 0.6 GB
+     - ``d14415e``
+     - ``g_output[0].u_queues.head_r[8][1]`` to
+       ``g_output[0].u_dwrr.deficit_r[158]``. -1,008.7 ps as mapped,
+       before buffering
+   * - ``landing``
+     - 63,229
+     - 24,682
+     - +1,175.2
+     - 0.8 min
+     - 0.5 GB
+     - ``86543ed``
+     - ``land_egress_r[22]`` to the output ``o_land[10]``. -809.3 ps as
+       mapped, before buffering
    * - ``buffer``
-     - 168,705
-     - 776,455
-     - +311.9
-     - 5.6 min
+     - 168,591
+     - 776,439
+     - +350.9
+     - 4.0 min
      - 1.2 GB
-     - ``7157c1d``
-     - ``i_admit_module[0]`` to ``u_admission.usage_r[3][5]``. -828.8 ps
-       as mapped, before buffering
+     - ``86543ed``
+     - ``i_admit_module[3]`` to the ``u_admission.usage_r`` flop that
+       drives ``o_module_usage[246]``. -828.8 ps as mapped, before
+       buffering
    * - ``deparser``
-     - 659,800
-     - 81,243
-     - +417.0
-     - 71.7 min
-     - 3.1 GB
-     - ``b7822f7``
+     - 661,739
+     - 81,459
+     - +445.5
+     - 36.5 min
+     - 3.5 GB
+     - ``dcf5c98``
      - ``u_checksum.u_delta_prefix.block_sum[0]`` to
-       ``u_checksum.delta_prefix[3095]``. +624.8 ps as mapped, before
+       ``u_checksum.delta_prefix[3095]``. +627.5 ps as mapped, before
        buffering
    * - ``stage``
-     - 911,737
-     - 426,310
-     - +302.1
-     - 35.7 min
-     - 4.2 GB
-     - ``14d3209``
-     - the write address of stateful array 1
-       (``g_stateful[1].u_stateful.u_ram.i_wr_addr[12]``) through the
-       forwarding compare to ``hv_result[1345]``. -13,014.8 ps as mapped,
-       before buffering
+     - 921,364
+     - 427,219
+     - +220.6
+     - 32.9 min
+     - 4.3 GB
+     - ``b4e5406``
+     - the row select register of the VLIW RAM
+       (``u_vliw.u_ram.u_ram.g_macro.rd_row_r[0]``) through the tile read
+       mux and the SECDED correction to ``operands[1239]``. -17,967.7 ps
+       as mapped, before buffering
    * - ``parser``
      - 646,380
      - 105,622
