@@ -1711,6 +1711,17 @@ largest resident memory of one process of the run.
        (``u_vliw.u_ram.u_ram.g_macro.rd_row_r[0]``) through the tile read
        mux and the SECDED correction to ``operands[1239]``. -17,967.7 ps
        as mapped, before buffering
+   * - ``stage_egress``
+     - 444,601
+     - 162,885
+     - +335.7
+     - 12.5 min
+     - 2.1 GB
+     - ``9053b8a``
+     - the write address of stateful array 0
+       (``g_stateful[0].u_stateful.u_ram.i_wr_addr[4]``) through the
+       forwarding compare to ``hv_result[1514]``. -2,402.2 ps as mapped,
+       before buffering
    * - ``parser``
      - 646,380
      - 105,622
@@ -1724,15 +1735,16 @@ largest resident memory of one process of the run.
        buffering, on the module ID ahead that drives the read address of
        all 80 program RAM macros
    * - ``core`` (paths between units)
-     - 507,532
-     - 1,624,261
-     - +447.0
-     - 42.4 min
-     - 3.2 GB
-     - ``ab4ba93``
-     - ``u_buffer.g_free_list[0].u_free_list.count_r[2]`` to
-       ``u_buffer.u_admission.usage_r[44]``. -1,534.9 ps as mapped,
-       before buffering
+     - 840,772
+     - 1,796,471
+     - +5.7
+     - 36.6 min
+     - 4.6 GB
+     - ``ef3c9ff``
+     - ``u_egress.g_output[0].u_dwrr.deficit_r[80]`` to
+       ``u_egress.g_output[0].u_dwrr.deficit_r[619]``, kept in the egress
+       model because the landing correction feeds the same sum. +226.8 ps
+       as mapped, before buffering
 
 Every unit meets the clock. The stage, which missed it by 13.3 ps with a
 carry-select adder in its container ALUs, meets it with the Kogge-Stone

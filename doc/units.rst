@@ -579,9 +579,9 @@ cell count from the classification it holds since the first word (not
 from the VNI match of the cycle), and the buffer still decides in the
 cycle the request arrives and answers in the cycle after it.
 
-The figures below were measured on the release 1.0 core, before the
-egress pipeline and the landing buffer were added, and have not been run
-again since.
+The figures below come from ``make synth SYNTH_UNITS=core`` on commit
+``ef3c9ff``, with the egress pipeline, the landing unit and the registered
+outputs of the egress launch.
 
 .. list-table:: ``make unit-timing UNIT=core`` at 2,500 ps, slow corner
    :header-rows: 1
@@ -589,22 +589,30 @@ again since.
    * - result
      - value
    * - worst setup slack
-     - +491.1 ps, total negative slack 0 ps. Before buffering -1,542.7 ps
+     - +5.7 ps, total negative slack 0 ps. Before buffering +226.8 ps
    * - worst path
-     - core input ``i_word`` (600 ps input delay) to the ingress UDP port
-       register (``u_classify.dst_port_r``). The ten worst endpoints all
-       start there
+     - ``u_egress.g_output[0].u_dwrr.deficit_r`` through the deficit sum
+       back to ``deficit_r``, inside ``mns_egress``
+   * - worst endpoints
+     - the 400 worst endpoints, from +5.7 to +240.3 ps, are the DWRR
+       deficit and credit flops of ``mns_egress``. Every other endpoint
+       has at least +240.3 ps
    * - cells
-     - 512,007 after synthesis (91,915 flops and 3,568 macros), plus
-       114,424 buffers
+     - 840,772 after synthesis (160,244 flops and 3,766 macros), plus
+       110,303 buffers
    * - run time and memory
-     - 41 minutes in all (synthesis 30 minutes, buffering and timing 10
-       minutes), 3.4 GB peak
+     - 36.6 minutes in all (synthesis 28 minutes), 4.6 GB peak
 
-The figures come from the committed script, run end to end on a clean
-copy of the committed RTL. Before the admission request was moved onto
-held flops, the same method gave -102.9 ps (total -9,341.7 ps) on the path
-from ``u_classify.vni_r`` through the request to ``u_admission.usage_r``.
+The deficit and credit sums of ``mns_egress`` also take the landing
+correction and the credit give-back from ``i_land``, so their whole logic
+is kept in the egress model, and the worst paths of the core are those of
+the unit's own run (+6.2 ps on the same RTL). The 400 endpoints were
+listed by OpenSTA, run by hand on the buffered netlist of this run. The
+buffer's read answer is timed in this run from the launch and join flops
+through ``mns_buffer`` back to ``mns_egress`` and ``mns_landing``, and
+none of its endpoints is among the 400. Release 1.0 gave +491.1 ps by
+this method, on the path from the core input ``i_word`` to
+``u_classify.dst_port_r``.
 
 The run leaves out the following, and you should not read it as a sign-off
 of the core:
@@ -613,8 +621,8 @@ of the core:
   ideal clock
 - hold and the fast corner
 - the logic between two flops inside a unit, which each unit's own run
-  times
+  times, except where it feeds an interface path as in the deficit sums
 - the deparser logic behind its header inputs, left to its own run
-- the paths report lists only the ten worst endpoints, so the worst path
-  from one unit to another is not named. Its slack is at least the
-  +491.1 ps above
+- the worst path from one unit to another, which is not named. Its slack
+  is at least the +5.7 ps above, and at least +240.3 ps where it ends
+  outside the egress deficit and credit flops

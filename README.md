@@ -248,6 +248,7 @@ block.
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
 | random traffic of both tops at the reduced sizes | every packet and counter equal to the model, every cell free after the drain | NIC 1,200 of 1,200 packets, all 16 stateful ALUs used. Switch 732 packets (327, 130, 135 and 140 per output). 1,024 cells free, none reserved or held, after each. Without pipeline drops and frames over 2,048 bytes (known issues) | `make test` (`dv/top/test_top_small.py`, `dv/switch_top/test_switch_top_small.py`) |
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +220.6 ps (the row select register of the VLIW RAM, `u_vliw.u_ram.u_ram.g_macro.rd_row_r`, through the tile read mux and SECDED correction to the operand register `operands[1239]`, 22 logic cells and 36 buffers), -17,967.7 ps as mapped before buffering. 921,364 cells with 141,610 flops and 1,127 macros, 32.9 minutes, 4.3 GB, on `b4e5406` (RTL of `86543ed`, with the table sizes as parameters). Release 1.0 gave +302.1 ps. With the earlier carry-select ALU it missed by 13.3 ps on a 64-bit ALU add. The ALUs now build their carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
+| egress match-action stage (`EGRESS` set, 256 buckets per way, 16 stash and 64 ternary entries, 8,192 stateful words), same method | 2,500 ps | +335.7 ps (the write address of stateful array 0, `g_stateful[0].u_stateful.u_ram.i_wr_addr`, through the forwarding compare to `hv_result[1514]`, 30 logic cells and 19 buffers), -2,402.2 ps before buffering. 444,601 cells with 53,294 flops and 412 macros, 12.5 minutes, 2.1 GB, on `9053b8a` | `make synth SYNTH_UNITS=stage_egress` (`make unit-timing UNIT=stage_egress`) |
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering | 2,500 ps | +261.6 ps (a transition row read from its macro through its SECDED syndrome to `program_ecc[7]`), -483.8 ps as mapped before buffering. 646,380 cells with 72,954 flops and 80 macros, 21.7 minutes, 2.8 GB | `make synth SYNTH_UNITS=parser` (`make parser-timing`) |
 | ingress, full size, same method, with the window length output | 2,500 ps | +522.6 ps (`i_word` to `u_classify.vni_r[4]`), +690.9 ps before buffering. 91,134 cells, 1.6 minutes, 0.6 GB, on `9053b8a`, with the VLAN read registered from the port stage's head. Release 1.0 gave +533.2 ps | `make synth SYNTH_UNITS=ingress` (`make unit-timing UNIT=ingress`) |
 | buffer, full size, same method, with the two read ports and the module usage | 2,500 ps | +350.9 ps (`i_admit_module` to `u_admission.usage_r`, the flops behind `o_module_usage`), -828.8 ps before buffering. 168,591 cells, 4.0 minutes, 1.2 GB, on `86543ed`. Release 1.0 gave +311.9 ps. It was -562.8 ps at first and met after the admission sums moved beside the decision | `make synth SYNTH_UNITS=buffer` (`make unit-timing UNIT=buffer`) |
@@ -255,7 +256,7 @@ block.
 | configuration controller, same method, with the bank counts | 2,500 ps | +523.7 ps (`u_irq.ecc_valid_r` to the corrected-error count `u_irq.corrected_count_r`), +640.5 ps before buffering. 41,182 cells, 1.1 minutes, 0.4 GB, on `86543ed`. Release 1.0 gave +697.3 ps | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
 | landing buffer and output join, full size, same method | 2,500 ps | +1,175.2 ps (`land_egress_r` to the `o_land` output), -809.3 ps before buffering. 63,229 cells with 10,048 flops and 98 macros, 0.8 minutes, 0.5 GB, on `86543ed` | `make synth SYNTH_UNITS=landing` (`make unit-timing UNIT=landing`) |
 | deparser, full size, same method, with the window length input | 2,500 ps | +445.5 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +627.5 ps before buffering. 661,739 cells, 36.5 minutes, 3.5 GB, on `dcf5c98` (RTL of `86543ed`). Release 1.0 gave +417.0 ps. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
-| paths between units: the interface logic of every unit at full size joined in `mns_core`, same method | 2,500 ps | +447.0 ps (a buffer free-list count to the admission usage), -1,534.9 ps before buffering. 507,532 cells, 42.4 minutes, 3.2 GB | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
+| paths between units: the interface logic of every unit at full size joined in `mns_core`, egress pipeline and landing unit included, same method | 2,500 ps | +5.7 ps, +226.8 ps before buffering. 840,772 cells with 160,244 flops and 3,766 macros, 36.6 minutes, 4.6 GB, on `ef3c9ff` (with the registered egress launch outputs). The 400 worst endpoints all lie in `mns_egress` (its DWRR deficit and credit flops, from +5.7 to +240.3 ps), kept because the landing correction and credit inputs feed the same sums. The worst path from one unit to another is not named, and every endpoint outside those flops has at least +240.3 ps (listed by OpenSTA run by hand on the buffered netlist). Release 1.0 gave +447.0 ps | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (940 of 940) and 100.0% of branches (1,068 of 1,068) with 30 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once a stale exclusion had been removed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row. Two full-size proofs for the waived mutants also run here (mutants row) | `make formal` |
