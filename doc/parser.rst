@@ -477,11 +477,40 @@ The two step rows come from earlier runs and were not run again when the
 transition tables moved onto macros at full size, which left the step RTL
 unchanged. The whole parser is not placed by the script.
 
-The figures above were measured on the ingress parser before the window
-length input and the egress mode were added, and they have not been
-measured again since. The parse limit now comes from a flop loaded from
-``i_window_len`` instead of a compare of the frame length, and the egress
-build adds the metadata flops beside the walk.
+The whole-parser rows above were measured on the ingress parser before the
+window length input and the egress mode were added. The parse limit now
+comes from a flop loaded from ``i_window_len`` instead of a compare of the
+frame length, and the egress parser adds the metadata flops beside the
+walk. Both parsers were run again on ``2a8f5cf`` with ``make synth
+SYNTH_UNITS="parser parser_egress"``, the egress one through ``make
+parser-timing PARSER_EGRESS=1``, which times ``mns_parser`` with
+``EGRESS`` set and writes its reports to ``build/timing_egress``.
+
+.. list-table:: Whole parser on ``2a8f5cf``, after ``repair_design``
+   :header-rows: 1
+
+   * - parser
+     - slack (ps)
+     - as mapped (ps)
+     - cells
+     - flops
+     - run time and memory
+   * - ingress
+     - +245.4
+     - -481.5
+     - 647,203
+     - 73,348
+     - 14.2 minutes, 2.8 GB
+   * - egress
+     - +235.2
+     - -481.5
+     - 647,595
+     - 74,206
+     - 13.3 minutes, 2.8 GB
+
+The worst path of each is a transition row read from its macro through
+its SECDED syndrome to the ECC event flop, as before. The parse step has
+no ``EGRESS`` parameter, so its rows hold for both parsers.
 
 Verification
 ------------

@@ -1723,17 +1723,27 @@ largest resident memory of one process of the run.
        forwarding compare to ``hv_result[1514]``. -2,402.2 ps as mapped,
        before buffering
    * - ``parser``
-     - 646,380
-     - 105,622
-     - +261.6
-     - 21.7 min
+     - 647,203
+     - 105,828
+     - +245.4
+     - 14.2 min
      - 2.8 GB
-     - ``725531d``
+     - ``2a8f5cf``
      - the read data of a transition RAM macro
-       (``u_program.g_transition[29]``) through its SECDED syndrome to the
-       ECC event flop ``program_ecc[7]``. -483.8 ps as mapped, before
+       (``u_program.g_transition[31]``) through its SECDED syndrome to the
+       ECC event flop ``program_ecc[7]``. -481.5 ps as mapped, before
        buffering, on the module ID ahead that drives the read address of
        all 80 program RAM macros
+   * - ``parser_egress``
+     - 647,595
+     - 106,088
+     - +235.2
+     - 13.3 min
+     - 2.8 GB
+     - ``2a8f5cf``
+     - the read data of a transition RAM macro
+       (``u_program.g_transition[30]``) through its SECDED syndrome to
+       ``program_ecc[7]``. -481.5 ps as mapped, before buffering
    * - ``core`` (paths between units)
      - 840,772
      - 1,796,471
