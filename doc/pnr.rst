@@ -2027,28 +2027,50 @@ largest resident memory of one process of the run.
        (``u_vliw.u_ram.u_ram.g_macro.rd_row_r[0]``) through the tile read
        mux and the SECDED correction to ``operands[1239]``. -17,967.7 ps
        as mapped, before buffering
+   * - ``stage_egress``
+     - 444,601
+     - 162,885
+     - +335.7
+     - 12.5 min
+     - 2.1 GB
+     - ``9053b8a``
+     - the write address of stateful array 0
+       (``g_stateful[0].u_stateful.u_ram.i_wr_addr[4]``) through the
+       forwarding compare to ``hv_result[1514]``. -2,402.2 ps as mapped,
+       before buffering
    * - ``parser``
-     - 646,380
-     - 105,622
-     - +261.6
-     - 21.7 min
+     - 647,203
+     - 105,828
+     - +245.4
+     - 14.2 min
      - 2.8 GB
-     - ``725531d``
+     - ``2a8f5cf``
      - the read data of a transition RAM macro
-       (``u_program.g_transition[29]``) through its SECDED syndrome to the
-       ECC event flop ``program_ecc[7]``. -483.8 ps as mapped, before
+       (``u_program.g_transition[31]``) through its SECDED syndrome to the
+       ECC event flop ``program_ecc[7]``. -481.5 ps as mapped, before
        buffering, on the module ID ahead that drives the read address of
        all 80 program RAM macros
+   * - ``parser_egress``
+     - 647,595
+     - 106,088
+     - +235.2
+     - 13.3 min
+     - 2.8 GB
+     - ``2a8f5cf``
+     - the read data of a transition RAM macro
+       (``u_program.g_transition[30]``) through its SECDED syndrome to
+       ``program_ecc[7]``. -481.5 ps as mapped, before buffering
    * - ``core`` (paths between units)
-     - 507,532
-     - 1,624,261
-     - +447.0
-     - 42.4 min
-     - 3.2 GB
-     - ``ab4ba93``
-     - ``u_buffer.g_free_list[0].u_free_list.count_r[2]`` to
-       ``u_buffer.u_admission.usage_r[44]``. -1,534.9 ps as mapped,
-       before buffering
+     - 840,772
+     - 1,796,471
+     - +5.7
+     - 36.6 min
+     - 4.6 GB
+     - ``ef3c9ff``
+     - ``u_egress.g_output[0].u_dwrr.deficit_r[80]`` to
+       ``u_egress.g_output[0].u_dwrr.deficit_r[619]``, kept in the egress
+       model because the landing correction feeds the same sum. +226.8 ps
+       as mapped, before buffering
 
 Every unit meets the clock. The stage, which missed it by 13.3 ps with a
 carry-select adder in its container ALUs, meets it with the Kogge-Stone
