@@ -267,7 +267,7 @@ block.
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock: `ingress` +533.2 ps, `egress` +500.2 ps, `buffer` +311.9 ps and `stage` +302.1 ps on the RTL with the registers between ports and macros (`7157c1d` and `14d3209`), `parser` +261.6 ps with its table RAMs on macros at every size but before those registers (`725531d`), `cfg` +697.3 ps and `core` (paths between units) +447.0 ps on the RTL of release 1.0, and `deparser` +417.0 ps on an earlier commit whose deparser RTL differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). The parser, deparser and core have not been run on the RTL with the port registers (known issues), so no single table has passed with every unit on today's RTL. Run one at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
-| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | With the egress pipeline in both tops, 8 cores (`taskset -c 0-7`, fresh clone and empty `HOME`, but the machine's shared compiler cache warm from the unit builds of the day, and no other work on the machine): 1,316 s (21.9 minutes) and passed whole: 10 s Python environment, 249 s top builds, 1,049 s tests and mutants (307 passed, longest `acceptance_tb.dwrr_backpressured_tenant` and `acceptance_tb.dwrr_shares` at about 360 s each), lint, elaboration and the proofs in the background in 925 s, coverage 8 s at 100% of 1,062 lines and 1,260 branches with 32 points excluded by 13 entries and 112 of 112 cover points. An earlier run of the same tree with an empty compiler cache took 471 s for its top builds beside other work and was stopped at 47% of its tests when the machine's disk filled. The 2-core run was not repeated with the egress pipeline. Scaled by the ratio of the release 1.0 runs (2.7), it would take about 60 minutes, computed and not run. Release 1.0 figures: 8 cores (`taskset -c 0-7`, alone on the machine but for the last minutes of one synthesis's timing step): 1,177 s (19.6 minutes), 12 s Python environment, 285 s top builds, 874 s tests and mutants (258 passed: 33 NIC top, 33 switch top, 30 mutant tests, 92 model tests, the rest unit tests, longest `acceptance_tb.dwrr_shares` and `acceptance_tb.dwrr_backpressured_tenant` at about 348 s each), and lint, elaboration and the proofs in the background in 419 s (proofs 273 s). 2 cores (`taskset -c 0,1`, every other process on the machine held to cores 2 to 7, where syntheses and other tests ran): 3,213 s (53.6 minutes), 13 s Python environment, 1,021 s top builds, 2,172 s tests and mutants (257 passed), the checks in the background in 861 s. Both runs stopped at the coverage step on an exclusion whose line had moved (the bank arbiter's in the 2-core run, the stage's in the 8-core run). Each was fixed in `dv/coverage_exclusions.txt`, and the report then passed on the same counter files. The 2-core run read the commit before the stage size parameters, and it was not repeated. A last 8-core run on the commit with both fixes passed whole in 1,641 s (27.4 minutes): 435 s top builds, 1,185 s tests and mutants (258 passed, the two DWRR tests about 485 s each), checks 637 s in the background, coverage 8 s at 100% of 940 lines and 1,068 branches. Its builds and tests ran about a third slower than in the first 8-core run on the same machine, which had no other work on it in either run. The earlier figures were 106 minutes on 2 cores and 41 minutes on 6 cores beside it. What cut them: the model rewrites that a profile of the Verilated model led to (`top_tb.random_traffic` from 0.92 to 0.69 ms of CPU per simulated cycle, `doc/verification.rst`, Model profile), top builds that split their generated functions (a quarter less C++ compile), and the checks run beside the builds and the tests | `bash .ci/run` under `taskset` |
+| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | With the egress pipeline, on the same tree, both passed whole (314 tests and mutants): 2 cores (`taskset -c 6,7`, empty compiler cache, other work on the machine for its first half hour) in 4,578 s (76.3 minutes): 1,040 s top builds, 3,519 s tests and mutants, checks in the background, coverage 10 s. 6 cores (`taskset -c 0-5`, beside the 2-core run, the machine's compiler cache warm) in 1,512 s (25.2 minutes): 84 s top builds, 1,410 s tests and mutants. No 8-core run was made of this tree. An earlier run of it with two failing tests, on 8 cores beside two other engineers' work, took 1,816 s | `bash .ci/run` under `taskset` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
@@ -409,7 +409,6 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
 | long top-level runs | the Verilated NIC top takes about 0.7 ms of CPU per cycle on a quiet machine and 1.1 ms or more on a busy one. About 72% of a top-level test's CPU time is spent in the Verilated model and the rest mostly in Python (perf on `random_traffic`, `doc/verification.rst`, Model profile, Testbench speed and Reference model speed). A profile by RTL module (`make model-profile`) found the deparser's byte select (20.5% of the model) and the table RAMs' write port mux, which ran on every input change, as the largest costs. Their rewrite in forms that Verilator evaluates cheaply took about 25% off the CPU time of `top_tb.random_traffic` (21.05 to 15.86 s, 0.92 to 0.69 ms per cycle) and of `top_tb.latency`, and 19% off `switch_tb.random_traffic` (1.40 to 1.14 ms per cycle), with identical logs. The rest of the model's time is spread over the design, no RTL module holding more than about 9% of it. The init sweep and the image load are 46% of the cycles of a short test and are repeated by every top-level test, and the image load is bound by the management stream. A faster testbench and reference model left the CPU time of each measured test within about 5%. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level). With the egress pipeline, the deparser's write-back builds its byte masks without shifting the whole window, and the RAM wrapper's address checks count their first two edges instead of starting with `##2`. Together they took 14.2% off the CPU time of `top_tb.random_traffic` in a pair of runs (30.94 to 26.55 s, 805 to 939 cycles per CPU second) with identical logs (`doc/verification.rst`, Byte masks of the write-back and Address checks of the RAM wrapper) |
-| CI with the egress pipeline not run on two cores | the egress pipeline makes a simulated cycle of either top about 1.5 times as costly and the C++ of each top build about 1.6 times as large (`doc/verification.rst`, CI time with the egress pipeline). On eight cores `bash .ci/run` passed in 1,316 s with a warm compiler cache (Measured results). The 2-core run, which took 3,213 s before the egress pipeline, was not repeated, and about 60 minutes is computed from the ratio of the earlier runs. With an empty cache the top builds take about twice as long. A full-size elaboration passed 8.7 GiB, so the elaborations of CI now run one at a time |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs. That order passed once, with egress programs on every module, when `dwrr_shares` had been given the same pytest worker after it |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
