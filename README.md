@@ -423,7 +423,7 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model predicts whether an issue spent a credit from its own drop mode, and the testbench checks that against the bit seen at the launch, except while a drop mode record is on its way, when the model takes the bit. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | M4 not always checked against the buffer counts | the top-level testbenches fail on an M4 outside the model's bound, on both builds. The bound comes from the module's counts one cycle either side of the issue, but only the static quota bounds it more than 1,024 cycles back, or behind the latest admission request while the module has a packet whose admission is still open. Of the 18,588 launches of `dwrr_shares`, 3,413 are of packets with a decided admission, and 3,079 of those are checked against the counts. The others, of modules at their quota with open admissions, are checked by the model mostly against the quota (`doc/verification.rst`, Egress pass) |
-| egress pipeline timing runs not finished | `make unit-timing` ran at full size on the landing unit, configuration controller, buffer, egress, ingress, ingress deparser, ingress stage, egress stage, egress parser and the paths between units (`UNIT=core`), and each meets 2,500 ps (Measured results). The ingress parser (`make parser-timing`) was stopped unfinished at the end of the run, and the egress deparser was not run. The egress (+6.2 ps) and the paths between units (+5.7 ps) meet with little margin. The deparser row predates the write-back byte mask rewrite, which was timed alone (`doc/verification.rst`, Byte masks of the write-back) |
+| egress pipeline timing runs not finished | `make unit-timing` ran at full size on the landing unit, configuration controller, buffer, egress, ingress, ingress deparser, ingress stage, egress stage, ingress and egress parser and the paths between units (`UNIT=core`), and each meets 2,500 ps (Measured results). The ingress parser was timed whole (`make parser-timing`). The egress deparser was not run, because the session ended first. The egress (+6.2 ps) and the paths between units (+5.7 ps) meet with little margin. The deparser row predates the write-back byte mask rewrite, which was timed alone (`doc/verification.rst`, Byte masks of the write-back) |
 | other modules wait behind a large backlog's landing slots | DWRR orders the issues of an output, but the output sends its landing slots in ring order, so a packet of another module waits behind every slot of its output reserved before it. In `drop_mode_on_large_backlog` the other modules' latency (first beat to last beat) was 183.7 cycles on average and at most 206 on the NIC build while the held backlog built up to 7,004 cells, and 2,932.7 and 5,270 while it drained, dropped or sent alike. On the switch build it was 204.3 and 273, then 5,964.7 and 8,720. No figure of the specification bounds this wait |
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
