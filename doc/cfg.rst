@@ -474,6 +474,13 @@ ingress drop RAM has a row per module and reason 1 to 11, the pipeline
 drop RAM a row per module and reason 12 to 17, and the egress drop RAM a
 row per module for reason 3 and reasons 12 to 16.
 
+Drops for reason ECC (15) are counted in flops instead, one 64-bit count
+per module, because the ingress (a VLAN map row with a double-bit error)
+and the pipeline can each report one in the same cycle. The count
+takes one or two in a cycle, and it is updated two cycles later than the
+RAM rows would be, so a read sees an event in the same cycle as it sees
+the other counters. The pipeline drop RAM's rows for reason 15 stay zero.
+
 .. list-table::
    :header-rows: 1
 
@@ -513,7 +520,8 @@ for events and can never be starved, even with events on every port in
 every cycle.
 
 An event with a module above 32, or with a reason outside its port's
-range, is ignored. Events are also ignored until the counter sweep has
+range, is ignored. The ingress port takes reasons 1 to 11 and 15, the
+pipeline port reasons 12 to 17. Events are also ignored until the counter sweep has
 finished, because every stream is closed until then.
 
 A counter is read low word first. Reading the low word returns bits 31:0

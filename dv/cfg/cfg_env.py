@@ -84,6 +84,7 @@ class CfgEnv:
         # Stimulus controls
         self.event_rate = 0.0
         self.bad_event_rate = 0.0
+        self.ecc_drop_module = None
         self.maint_ready_rate = 1.0
         self.maint_ready = 1
         self.egress_maint_ready_rate = 1.0
@@ -369,15 +370,16 @@ class CfgEnv:
             self.counters.tx(cycle, module, length)
         else:
             dut.tx_valid.value = 0
-        if rate and rng.random() < rate:
+        ecc_burst = self.ecc_drop_module is not None
+        if rate and not ecc_burst and rng.random() < rate:
             module = module_id()
-            reason = rng.randrange(0, 32) if rng.random() < bad else rng.choice(m.INGRESS_REASONS)
+            reason = rng.randrange(0, 32) if rng.random() < bad else rng.choice(m.INGRESS_PORT_REASONS)
             dut.drop_ingress_valid.value, dut.drop_ingress_module.value = 1, module
             dut.drop_ingress_reason.value = reason
-            self.counters.drop(cycle, module, reason, m.INGRESS_REASONS)
+            self.counters.drop(cycle, module, reason, m.INGRESS_PORT_REASONS)
         else:
             dut.drop_ingress_valid.value = 0
-        if rate and rng.random() < rate:
+        if rate and not ecc_burst and rng.random() < rate:
             module = module_id()
             reason = rng.randrange(0, 32) if rng.random() < bad else rng.choice(m.PIPE_REASONS)
             dut.drop_pipe_valid.value, dut.drop_pipe_module.value = 1, module
@@ -385,6 +387,15 @@ class CfgEnv:
             self.counters.drop(cycle, module, reason, m.PIPE_REASONS)
         else:
             dut.drop_pipe_valid.value = 0
+
+        # ECC drops of one module on the ingress and the pipeline port at once
+        if ecc_burst:
+            module = self.ecc_drop_module
+            for port in ("ingress", "pipe"):
+                getattr(dut, f"drop_{port}_valid").value = 1
+                getattr(dut, f"drop_{port}_module").value = module
+                getattr(dut, f"drop_{port}_reason").value = m.ECC_REASON
+            self.counters.add(cycle, module, m.drop_index(m.ECC_REASON), 2)
 
         if rate and rng.random() < rate:
             module = module_id()
@@ -644,6 +655,11 @@ class CfgEnv:
         if index in (m.CTR_RX_PACKETS, m.CTR_RX_BYTES, m.CTR_TX_PACKETS, m.CTR_TX_BYTES):
             bank = counters.u_rx if index < m.CTR_TX_PACKETS else counters.u_tx
             row, lane, lanes = module, index % 2, 2
+        elif index == m.drop_index(m.ECC_REASON):
+            # ECC drops of both ports are counted in flops
+            counters.ecc_count_r[module].value = value
+            self.counters.preset[(module, index)] = value
+            return
         elif index - 3 in m.INGRESS_REASONS:
             bank, row, lane, lanes = counters.u_drop_ingress, module * 11 + index - 4, 0, 1
         elif index >= 21:

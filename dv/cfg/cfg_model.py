@@ -371,6 +371,9 @@ CTR_TX_BYTES = 3
 N_COUNTERS = 27
 INGRESS_REASONS = range(1, 12)
 PIPE_REASONS = range(12, 18)
+ECC_REASON = 15
+# The ingress drop port also carries ECC drops of the ingress tables
+INGRESS_PORT_REASONS = (*INGRESS_REASONS, ECC_REASON)
 EGRESS_REASONS = (3, 12, 13, 14, 15, 16)
 
 

@@ -813,6 +813,15 @@ async def test_counters(dut):
         reads += 1
     dut._log.info("%d counter reads checked under events every cycle", reads)
 
+    # Count ECC drops from the ingress and the pipeline in the same cycles
+    for module in (12, 32):
+        env.ecc_drop_module = module
+        await ClockCycles(dut.clk, 40)
+        env.ecc_drop_module = None
+        await ClockCycles(dut.clk, m.COUNTER_READ_LAG + 1)
+        value = await env.check_counter(module, m.drop_index(m.ECC_REASON))
+        dut._log.info("module %d ECC drops read %#x after 40 cycles on both ports", module, value)
+
     # Events that name no counter are ignored
     env.bad_event_rate = 0.3
     await ClockCycles(dut.clk, 300)

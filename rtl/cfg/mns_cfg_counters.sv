@@ -23,6 +23,8 @@ module mns_cfg_counters
   localparam int PIPE_ROWS = N_MODULES * N_PIPE_REASONS;
   localparam int TRAFFIC_ROW_W = $clog2(TRAFFIC_ROWS);
   localparam int INGRESS_ROW_W = $clog2(INGRESS_ROWS);
+  localparam int CTR_ECC_DROP = CTR_DROP_BASE + ECC_REASON;
+  localparam int ECC_ROW_W = $clog2(N_MODULES);
   localparam int PIPE_ROW_W = $clog2(PIPE_ROWS);
   localparam int EGRESS_ROWS = N_MODULES * N_EGRESS_REASONS;
   localparam int EGRESS_ROW_W = $clog2(EGRESS_ROWS);
@@ -57,6 +59,8 @@ module mns_cfg_counters
   logic                                            tx_valid;
   logic                                            ingress_valid;
   logic                                            pipe_valid;
+  logic                                            ingress_ecc_valid;
+  logic                                            pipe_ecc_valid;
   logic         [INGRESS_ROW_W-1:0]                ingress_row;
   logic         [   PIPE_ROW_W-1:0]                pipe_row;
 
@@ -71,6 +75,18 @@ module mns_cfg_counters
   logic         [              1:0][COUNTER_W-1:0] tx_data;
   logic         [    COUNTER_W-1:0]                ingress_data;
   logic         [    COUNTER_W-1:0]                pipe_data;
+
+  // ECC drop counts, taken from both event ports
+  logic                                            ingress_ecc_r;
+  module_id_t                                      ingress_ecc_module_r;
+  logic                                            pipe_ecc_r;
+  module_id_t                                      pipe_ecc_module_r;
+  logic         [    N_MODULES-1:0]                ingress_ecc_hit_r;
+  logic         [    N_MODULES-1:0]                pipe_ecc_hit_r;
+  logic         [    COUNTER_W-1:0]                ecc_count_r          [N_MODULES];
+  logic         [    COUNTER_W-1:0]                ecc_data_r;
+  logic                                            read_ecc;
+  logic                                            read_ecc_r;
 
   // Zero every row after reset
   always_ff @(posedge i_clk) begin
@@ -117,7 +133,12 @@ module mns_cfg_counters
       ingress_r.reason < drop_reason_t'(FIRST_INGRESS_REASON + N_INGRESS_REASONS);
   assign pipe_valid = pipe_r.valid && pipe_r.module_id <= module_id_t'(OPERATOR_MODULE) &&
       pipe_r.reason >= drop_reason_t'(FIRST_PIPE_REASON) &&
-      pipe_r.reason < drop_reason_t'(FIRST_PIPE_REASON + N_PIPE_REASONS);
+      pipe_r.reason < drop_reason_t'(FIRST_PIPE_REASON + N_PIPE_REASONS) &&
+      pipe_r.reason != drop_reason_t'(ECC_REASON);
+  assign ingress_ecc_valid = ingress_r.valid && ingress_r.module_id <= module_id_t'(OPERATOR_MODULE) &&
+      ingress_r.reason == drop_reason_t'(ECC_REASON);
+  assign pipe_ecc_valid = pipe_r.valid && pipe_r.module_id <= module_id_t'(OPERATOR_MODULE) &&
+      pipe_r.reason == drop_reason_t'(ECC_REASON);
   assign egress_valid = egress_r.valid && egress_r.module_id <= module_id_t'(OPERATOR_MODULE) &&
       (egress_r.reason == drop_reason_t'(EGRESS_RELOAD_REASON) ||
        (egress_r.reason >= drop_reason_t'(FIRST_EGRESS_PIPE_REASON) &&
@@ -159,6 +180,8 @@ module mns_cfg_counters
     end
   end
 
+  assign read_ecc = read_select == SEL_PIPE && i_read_index == COUNTER_INDEX_W'(CTR_ECC_DROP);
+
   assign read_ingress_row = INGRESS_ROW_W'(i_read_module) * INGRESS_ROW_W'(N_INGRESS_REASONS) +
       INGRESS_ROW_W'(i_read_index) - INGRESS_ROW_W'(CTR_FIRST_INGRESS_DROP);
   assign read_pipe_row = PIPE_ROW_W'(i_read_module) * PIPE_ROW_W'(N_PIPE_REASONS) +
@@ -171,9 +194,11 @@ module mns_cfg_counters
     if (!i_rst_n) begin
       read_select_r    <= SEL_NONE;
       read_high_lane_r <= 1'b0;
+      read_ecc_r       <= 1'b0;
     end else begin
       read_select_r    <= sweep_done_r ? read_select : SEL_NONE;
       read_high_lane_r <= read_high_lane;
+      read_ecc_r       <= read_ecc;
     end
   end
 
@@ -231,6 +256,61 @@ module mns_cfg_counters
       .o_read_data  (ingress_data)
   );
 
+  // Count ECC drops of both ports in flops, because the ingress and the
+  // pipeline can each drop a packet for an ECC error in the same cycle. The
+  // two stages before the count make it visible to reads in the same cycle
+  // as a count in the RAMs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ingress_ecc_r <= 1'b0;
+      pipe_ecc_r    <= 1'b0;
+    end else begin
+      ingress_ecc_r <= ingress_ecc_valid;
+      pipe_ecc_r    <= pipe_ecc_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ingress_ecc_module_r <= ingress_r.module_id;
+    pipe_ecc_module_r    <= pipe_r.module_id;
+  end
+
+  for (genvar module_index = 0; module_index < N_MODULES; module_index++) begin : g_ecc
+    logic count_ingress;
+    logic count_pipe;
+
+    assign count_ingress = ingress_ecc_hit_r[module_index];
+    assign count_pipe = pipe_ecc_hit_r[module_index];
+
+    // Decode the module
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ingress_ecc_hit_r[module_index] <= 1'b0;
+        pipe_ecc_hit_r[module_index]    <= 1'b0;
+      end else begin
+        ingress_ecc_hit_r[module_index] <= ingress_ecc_r &&
+            ingress_ecc_module_r == MODULE_W'(module_index);
+        pipe_ecc_hit_r[module_index] <= pipe_ecc_r && pipe_ecc_module_r == MODULE_W'(module_index);
+      end
+    end
+
+    // Add one or two
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ecc_count_r[module_index] <= '0;
+      end else if (count_ingress || count_pipe) begin
+        ecc_count_r[module_index] <= ecc_count_r[module_index] +
+            COUNTER_W'({count_ingress && count_pipe, count_ingress != count_pipe});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_ecc) begin
+      ecc_data_r <= ecc_count_r[ECC_ROW_W'(i_read_module)];
+    end
+  end
+
   // Drops after launch
   mns_cfg_counter_bank #(
       .ROWS (PIPE_ROWS),
@@ -273,7 +353,7 @@ module mns_cfg_counters
       SEL_RX:      o_read_data = rx_data[read_high_lane_r];
       SEL_TX:      o_read_data = tx_data[read_high_lane_r];
       SEL_INGRESS: o_read_data = ingress_data;
-      SEL_PIPE:    o_read_data = pipe_data;
+      SEL_PIPE:    o_read_data = read_ecc_r ? ecc_data_r : pipe_data;
       SEL_EGRESS:  o_read_data = egress_data;
       default:     o_read_data = '0;
     endcase

@@ -149,6 +149,7 @@ package mns_cfg_pkg;
   localparam int N_INGRESS_REASONS = 11;
   localparam int FIRST_PIPE_REASON = 12;
   localparam int N_PIPE_REASONS = 6;
+  localparam int ECC_REASON = 15;
   localparam int CTR_FIRST_INGRESS_DROP = CTR_DROP_BASE + FIRST_INGRESS_REASON;
   localparam int CTR_FIRST_PIPE_DROP = CTR_DROP_BASE + FIRST_PIPE_REASON;
   localparam int CTR_FIRST_EGRESS_DROP = CTR_FIRST_PIPE_DROP + N_PIPE_REASONS;

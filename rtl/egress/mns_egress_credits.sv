@@ -36,8 +36,9 @@ module mns_egress_credits
     end
   end
 
-  assign o_credit_ready = ready_r;
-  assign accept = i_credit_valid && ready_r;
+  // Gate with the reset, so no credit is taken on the first reset edge
+  assign o_credit_ready = i_rst_n && ready_r;
+  assign accept = i_credit_valid && o_credit_ready;
 
   // Add returns and give-backs and take one per scheduled packet, saturating
   // at the top. Both counts are formed before the schedule is known, so the
