@@ -234,8 +234,8 @@ pnr:
 	  WORK_HOME=$(PNR_WORK) DESIGN=$(DESIGN) FLIST=$(CURDIR)/$(FLIST) PARAMS="$(PARAMS)" \
 	  LAYOUT_SMALL=$(PNR_SMALL) NUM_CORES=$(PNR_CORES) $(PNR_TARGET)
 
-# Figures of a finished block: unrouted nets, router DRC, setup slack at
-# WC and hold slack at BC with extracted parasitics, cells, area. With
+# Figures of a finished block: unrouted nets, router DRC, setup and hold
+# slack at both WC and BC with extracted parasitics, cells, area. With
 # PNR_TARGET=grt, the figures of a block stopped after global routing, with
 # wires estimated from its routing guides.
 OPENROAD ?= openroad

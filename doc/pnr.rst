@@ -681,8 +681,8 @@ final database with the extracted SPEF.
      - 3,668
      - 814 um\ :sup:`2`, 20%
      - 0 of 6,904, 0
-     - +1,194.6 ps
-     - +50.9 ps
+     - +1,194.6 ps, not recorded
+     - +50.9 ps, not recorded
      -
    * - ``mns_switch_port``, full
      - 44,754, 48,897
@@ -742,12 +742,12 @@ Its figures in detail:
      - none
      - 0 (10,818 after the first pass of detailed routing, 49 after the
        fourth)
-   * - worst setup slack, slow corner, extracted parasitics
-     - not negative
-     - +701.4 ps (+1,118.4 ps at the fast corner)
-   * - worst hold slack, fast corner, extracted parasitics
-     - not negative
-     - +31.1 ps (+93.7 ps at the slow corner)
+   * - worst setup slack, slow and fast corner, extracted parasitics
+     - not negative at either corner
+     - +701.4 ps and +1,118.4 ps
+   * - worst hold slack, slow and fast corner, extracted parasitics
+     - not negative at either corner
+     - +93.7 ps and +31.1 ps
    * - global routing estimate, both corners
      -
      - setup +638.2 ps, hold +37.5 ps, with 447 hold buffers for the
@@ -1450,12 +1450,15 @@ reduced size that keeps their bus widths (see Blocks and sizes):
    make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_TARGET=grt
    make pnr-report DESIGN=mns_egress PNR_TARGET=grt
 
-These are global-route figures. Setup slack is taken at the slow corner
-and hold slack at the fast corner, with wires estimated from the routing
+These are global-route figures, with wires estimated from the routing
 guides, and no block here is detail-routed or extracted. A block that did
 not reach the end of global routing is listed with its last finished flow
 step and the figures of that step, timed by the slack script with wires
-estimated from the placement. Run time and peak memory are from
+estimated from the placement. The egress row gives setup slack at the slow
+corner and hold slack at the fast corner (its hold slack at the slow
+corner is given below), and the buffer and stage rows give the flow's
+slacks over both corners together. No block here can therefore be judged
+on setup and hold at both corners. Run time and peak memory are from
 ``/usr/bin/time -v`` and the flow's step logs, on a machine shared with two
 unit syntheses and other builds at a load of 5 to 30.
 
@@ -1594,24 +1597,28 @@ the synthesis statistics (``synth_stat.txt``), the final report log
    * - router DRC violations
      - ``5_2_route.json``, equal to the count in ``5_route_drc.rpt``
      - 0
-   * - worst setup slack at the slow corner (WC)
+   * - worst setup slack at the slow (WC) and fast (BC) corner
      - ``6_final_corner_slack.rpt``
      - not negative
-   * - worst hold slack at the fast corner (BC)
+   * - worst hold slack at the slow (WC) and fast (BC) corner
      - ``6_final_corner_slack.rpt``
      - not negative
 
 The script fails on a missing file or figure, a line of the slack report
 that it cannot parse, a slack report that was not timed from the extracted
 parasitics, a net timed without wires at either corner, or a figure that
-misses its target.
+misses its target. Each of the four slacks must be present and numeric,
+so a slack of ``INF``, which the slack script writes when no path was
+timed, fails as an unparsed line. Every figure that misses its target gets
+its own line, for example ``FAIL hold worst slack at WC is -58.4 ps``.
 
 The fast-corner figures of ``mns_cfg``, ``mns_nic_port``,
 ``mns_switch_port`` and ``mns_ingress`` in Results were taken before this
 fix, so their fast-corner slacks (hold at BC, and setup at BC) were timed
-without wires. They have not been timed again. On ``mns_stage_layout_group`` the fix moved the hold slack at BC
-from +51.2 ps to +51.8 ps and the setup slack at BC from +1,524.8 ps to
-+1,500.2 ps, and left the slow corner as it was.
+without wires. They have not been timed again, so these blocks cannot be
+judged on all four slacks. On ``mns_stage_layout_group`` the fix moved the
+hold slack at BC from +51.2 ps to +51.8 ps and the setup slack at BC from
++1,524.8 ps to +1,500.2 ps, and left the slow corner as it was.
 
 A block stopped after global routing (``PNR_TARGET=grt``) is read with the
 same target:
@@ -1641,16 +1648,16 @@ prints:
      - the last ``report_design_area`` in ``5_1_grt.log``
    * - nets without a global route
      - ``5_1_grt_corner_slack.rpt``
-   * - worst setup slack at WC and worst hold slack at BC, from the
-       routing guides
+   * - worst setup and hold slack at WC and at BC, from the routing
+       guides
      - ``5_1_grt_corner_slack.rpt``
 
 It fails in the same way on a missing file, figure or line, on a slack
 report that was not timed from the routing guides, on a net without a
-global route and on a negative slack. When every figure is met, it ends
-by saying that the block is not detail-routed or extracted, and never
-prints ``PASS``, because unrouted nets and router violations are not
-measured. Without ``PNR_TARGET``, a block stopped after global routing
+global route and on a negative slack at either corner. When every figure
+is met, it ends by saying that the block is not detail-routed or
+extracted, and never prints ``PASS``, because unrouted nets and router
+violations are not measured. Without ``PNR_TARGET``, a block stopped after global routing
 fails on its missing final database.
 
 The slack script can also time an earlier stage without routing guides,

@@ -8,6 +8,10 @@ import re
 import sys
 
 
+SLACKS = [("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC")]
+NUMBER = r"([-+]?\d+(?:\.\d+)?)"
+
+
 class ReportError(Exception):
     pass
 
@@ -56,9 +60,13 @@ def corner_figures(path, wires):
         raise ReportError(f"{path} was not timed from {wires}")
     figures = {}
     for line in lines[1:]:
-        match = re.fullmatch(r"corner (WC|BC) (setup|hold) worst slack (\S+) tns (\S+)", line)
+        match = re.fullmatch(rf"corner (WC|BC) (setup|hold) worst slack {NUMBER} tns {NUMBER}",
+                             line)
         if match:
-            figures[(match.group(1), match.group(2))] = float(match.group(3))
+            key = (match.group(1), match.group(2))
+            if key in figures:
+                raise ReportError(f"{match.group(2)} slack at {match.group(1)} twice in {path}")
+            figures[key] = float(match.group(3))
             continue
         match = re.fullmatch(r"corner (WC|BC) nets with wires (\d+) of (\d+)", line)
         if match:
@@ -77,6 +85,22 @@ def require(figures, keys, path):
     for key in keys:
         if key not in figures:
             raise ReportError(f"no {key} figure in {path}")
+
+
+def require_slacks(figures, path):
+    for check, corner in SLACKS:
+        if (corner, check) not in figures:
+            raise ReportError(f"no {check} slack at {corner} in {path}")
+
+
+def slack_rows(figures, wires):
+    return [(f"{check} worst slack, {corner}{wires} (ps)", f"{figures[(corner, check)]:+.1f}")
+            for check, corner in SLACKS]
+
+
+def slack_misses(figures):
+    return [f"{check} worst slack at {corner} is {figures[(corner, check)]:+.1f} ps"
+            for check, corner in SLACKS if figures[(corner, check)] < 0]
 
 
 def require_wires(figures, path):
@@ -109,7 +133,8 @@ def routed_report(logs, reports):
     drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
     slack_path = reports / "6_final_corner_slack.rpt"
     corners = corner_figures(slack_path, r"== wires from \S+\.spef")
-    require(corners, [("WC", "setup"), ("BC", "hold"), "unrouted nets"], slack_path)
+    require(corners, ["unrouted nets"], slack_path)
+    require_slacks(corners, slack_path)
     require_wires(corners, slack_path)
     area, utilization = design_area(logs / "6_report.log")
     final = read_metrics(logs / "6_report.json", ["finish__design__instance__count"])
@@ -121,20 +146,26 @@ def routed_report(logs, reports):
         ("utilization (%)", f"{utilization:.0f}"),
         ("unrouted nets", f"{corners['unrouted nets']} of {corners['nets']}"),
         ("router DRC violations", f"{drc}"),
-        ("setup worst slack, WC (ps)", f"{corners[('WC', 'setup')]:+.1f}"),
-        ("hold worst slack, BC (ps)", f"{corners[('BC', 'hold')]:+.1f}"),
+        *slack_rows(corners, ""),
     ])
-    met = (corners["unrouted nets"] == 0 and drc == 0 and corners[("WC", "setup")] >= 0
-           and corners[("BC", "hold")] >= 0)
-    print("PASS" if met else "FAIL figures miss their targets")
-    return met
+    misses = slack_misses(corners)
+    if corners["unrouted nets"]:
+        misses.append(f"{corners['unrouted nets']} unrouted nets")
+    if drc:
+        misses.append(f"{drc} router DRC violations")
+    for miss in misses:
+        print(f"FAIL {miss}")
+    if not misses:
+        print("PASS")
+    return not misses
 
 
 def global_route_report(logs, reports):
     cells = synth_cells(reports / "synth_stat.txt")
     slack_path = reports / "5_1_grt_corner_slack.rpt"
     corners = corner_figures(slack_path, r"== wires from global routing")
-    require(corners, [("WC", "setup"), ("BC", "hold"), "nets without a global route"], slack_path)
+    require(corners, ["nets without a global route"], slack_path)
+    require_slacks(corners, slack_path)
     require_wires(corners, slack_path)
     area, utilization = design_area(logs / "5_1_grt.log")
     grt = read_metrics(logs / "5_1_grt.json", ["globalroute__design__instance__count"])
@@ -147,16 +178,16 @@ def global_route_report(logs, reports):
         ("utilization (%)", f"{utilization:.0f}"),
         ("nets without a global route",
          f"{corners['nets without a global route']} of {corners['nets']}"),
-        ("setup worst slack, WC, global routing (ps)", f"{corners[('WC', 'setup')]:+.1f}"),
-        ("hold worst slack, BC, global routing (ps)", f"{corners[('BC', 'hold')]:+.1f}"),
+        *slack_rows(corners, ", global routing"),
     ])
-    met = (corners["nets without a global route"] == 0 and corners[("WC", "setup")] >= 0
-           and corners[("BC", "hold")] >= 0)
-    if met:
+    misses = slack_misses(corners)
+    if corners["nets without a global route"]:
+        misses.append(f"{corners['nets without a global route']} nets without a global route")
+    for miss in misses:
+        print(f"FAIL {miss}")
+    if not misses:
         print("global-route figures met, the block is not detail-routed or extracted")
-    else:
-        print("FAIL figures miss their targets")
-    return met
+    return not misses
 
 
 def main():

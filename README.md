@@ -86,7 +86,7 @@ mutants build without counters. It prints the elapsed time of each step.
 | `make soak SEEDS="11 12 13"` | the random-traffic, host backpressure and reset-under-traffic tests of both builds once per seed (`MNS_SEED`), one line per run with seed, test, outcome and packets checked, failing if any run fails (outside CI) |
 | `make synth TOP=... FLIST=...` | one block, Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=... FLIST=...` | the OpenROAD flow on one block, `PNR_SMALL=1` at reduced sizes, `PNR_TARGET=synth` to stop after synthesis (outside CI) |
-| `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, setup slack at the slow corner and hold slack at the fast corner with extracted parasitics, cells, area and utilization, failing on a missing report or a missed target (outside CI) |
+| `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, worst setup and hold slack at the slow (WC) and fast (BC) corners with extracted parasitics, cells, area and utilization, failing on a missing report, a missing or unparsed slack, or a missed target. `PNR_TARGET=grt` reads a block stopped after global routing, with wires estimated from its routing guides (outside CI) |
 | `make netlist-test UNIT=... [SMALL=1]` | the NIC top with one unit's full-size netlist from `make synth` in place of its RTL, flattened to gates by Yosys with the ASAP7 Liberty functions and the project's macro models, under 300 frames of `top_tb`'s random traffic. With `SMALL=1` the unit is synthesized at the reduced sizes by the flow's synthesis step and runs in the reduced NIC top under the reduced-size traffic (outside CI) |
 | `make macro-inputs` | every unit of both builds at full and reduced sizes read by Yosys with the RAM macros as black boxes, failing if an input other than the clock reaches a macro input pin without a flop (outside CI) |
 | `make netlist-reset DESIGN=...` | the block's synthesized netlist from `make pnr` started from X in Icarus with its testbench in `dv/netlist`, failing if a control output is unknown after reset, and with `NO_RESET=1` a copy of the testbench that never asserts reset, failing if the check then passes (outside CI) |
@@ -286,9 +286,10 @@ size and two metadata containers, two parse steps, and a few entries in each
 parse, push and match table. The bus widths (1,024-bit words, the 2,048-bit
 header window, the 231-bit match key), the pipeline depth and the RAM macro
 mapping stay as in the full build. `make pnr-report DESIGN=...` prints the
-figures of a finished block, with setup slack at the slow corner (WC) and
-hold slack at the fast corner (BC) after detailed routing with extracted
-parasitics. `doc/pnr.rst` has the details. The buffer, stage, parser and
+figures of a finished block, with the worst setup and hold slack at the
+slow corner (WC) and at the fast corner (BC) after detailed routing with
+extracted parasitics, and fails if any of these four slacks is negative or
+missing. `doc/pnr.rst` has the details. The buffer, stage, parser and
 deparser stay above 40,000 cells even at the reduced sizes, so they are
 laid out one submodule, or one group of small submodules, at a time, with
 the parameters that the unit gives each instance. The egress scheduler and
@@ -317,29 +318,31 @@ egress that still held the cell reader and output streams. The blocks of a
 unit follow its row. They were laid out on the RTL of `1e16ae9` at 4
 threads, and a block that stopped is given at its last finished step. Only
 blocks of the stage have been started, and the layout group, lookup group
-and ALU array have changed since their layout. The fast-corner slacks of
-the configuration controller, the two port stages and the ingress were
-timed before the report script read the extracted wires at the fast
-corner, so they were taken without wires there (`doc/pnr.rst`, Checking a
-run).
+and ALU array have changed since their layout. The table gives the worst
+setup and hold slack of each block at both corners, and "not recorded"
+where a run did not take a figure. The fast-corner slacks of the
+configuration controller, the two port stages and the ingress were timed
+before the report script read the extracted wires at the fast corner, so
+they were taken without wires there and are marked so (`doc/pnr.rst`,
+Checking a run).
 
-| block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | run time, peak memory | make target |
-|---|---|---|---|---|---|---|---|---|---|
-| `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +31.1 ps | 9,827 s at 6 threads, 15.5 GB | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
-| `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | +50.9 ps | not recorded | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
-| `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +49.8 ps | 3,821 s at 6 threads, 16.0 GB | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
-| `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +31.5 ps | 6,680 s at 6 threads, 23.4 GB | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
-| `mns_egress`, with the cell reader and output streams | reduced, `HOLD_SLACK_MARGIN=-1000` | 52,525 (61 macros) | 15,979, 41% after clock tree synthesis | not routed: global routing ended after 91 minutes with overflow 1,317 | | +419.4 ps after clock tree synthesis, placement parasitics (best figure, not a global-route figure) | -180.1 ps, hold not repaired | 130 minutes to the end of global routing, 1.8 GB | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000` |
-| `mns_buffer` | reduced | 59,412 (56 macros) | 104,590, 40% at the floorplan | not routed, stopped in global placement | | +527.8 ps at the floorplan, ideal clock (best figure) | +1.9 ps at the floorplan | 19 minutes, 0.8 GB | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement | | +579.1 ps at the floorplan, ideal clock (best figure) | +23.6 ps at the floorplan | 7 minutes, 0.7 GB | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_stage_layout_group` (stage: scrub, range check, stash, crossbar) | reduced, `STAGE_ID=0` | 7,365 | 1,114, 46% | 0 of 9,817 | 0 | +1,043.7 ps | +51.8 ps | 28.4 minutes at 4 threads, 3.9 GB | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
-| `mns_stage_exact` (stage: exact match) | reduced, `HOLD_SLACK_MARGIN=-1000` | 21,961 (32 macros) | 12,512, 41% after global routing | 0 without a global route, detailed routing not finished | | +0.9 ps after global routing | -6.7 ps after global routing, hold not repaired (-58.4 ps at WC, from the `i_key` port) | 12 minutes and 1.3 GB through global routing, 13.0 GB in detailed routing | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact HOLD_SLACK_MARGIN=-1000`, then `make pnr-report ... PNR_TARGET=grt` |
-| `mns_stage_lookup_group` (stage: key extractor, ternary match, configuration decoder) | reduced, `STAGE_ID=0`, `CORE_UTILIZATION=25` | 10,156 | 1,941, 29% | 0 of 13,597 | 0 | +1,122.0 ps | +51.9 ps | 46.2 minutes at 4 threads, 6.2 GB | `make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
-| `mns_stage_alu_array` (stage: container ALUs) | reduced | 8,612 | 864, 40% | 0 of 8,409 | 0 | +1,023.0 ps | +112.2 ps | 17.0 minutes at 4 threads, 3.6 GB | `make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
-| `mns_stage_vliw` (stage: VLIW RAM) | reduced | 1,836 (2 macros) | 862, 43% | 0 of 2,571 | 0 | +685.3 ps | +46.2 ps | 7.9 minutes at 4 threads, 2.5 GB | `make pnr DESIGN=mns_stage_vliw FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_vliw`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
-| `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_landing` | reduced, NIC and switch | 62,862 (98 macros) and 106,693 (266 macros) | not laid out, planned by submodule (`doc/pnr.rst`, Layout by submodule) | | | | | | `make pnr DESIGN=mns_landing_reader FLIST=rtl/nic.f PARAMS="N_OUTPUTS=1 RETURN_DEPTH=8" PNR_SMALL=1 PNR_CORES=2 PNR_TARGET=synth PNR_WORK=$PWD/build/pnr/mns_landing_reader` and the like for each block |
+| block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | setup WNS, BC | hold WNS, WC | hold WNS, BC | run time, peak memory | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +1,118.4 ps, without wires | +93.7 ps | +31.1 ps, without wires | 9,827 s at 6 threads, 15.5 GB | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
+| `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | not recorded | not recorded | +50.9 ps, without wires | not recorded | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
+| `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +1,094.8 ps, without wires | +101.7 ps | +49.8 ps, without wires | 3,821 s at 6 threads, 16.0 GB | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
+| `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +1,028.2 ps, without wires | +96.5 ps | +31.5 ps, without wires | 6,680 s at 6 threads, 23.4 GB | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
+| `mns_egress`, with the cell reader and output streams | reduced, `HOLD_SLACK_MARGIN=-1000` | 52,525 (61 macros) | 15,979, 41% after clock tree synthesis | not routed: global routing ended after 91 minutes with overflow 1,317 | | +419.4 ps after clock tree synthesis, placement parasitics (not a global-route figure) | not recorded | -279.2 ps, hold not repaired | -180.1 ps, hold not repaired | 130 minutes to the end of global routing, 1.8 GB | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000` |
+| `mns_buffer` | reduced | 59,412 (56 macros) | 104,590, 40% at the floorplan | not routed, stopped in global placement. At the floorplan, with an ideal clock and both corners together: setup +527.8 ps, hold +1.9 ps | | not recorded | not recorded | not recorded | not recorded | 19 minutes, 0.8 GB | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement. At the floorplan, with an ideal clock and both corners together: setup +579.1 ps, hold +23.6 ps | | not recorded | not recorded | not recorded | not recorded | 7 minutes, 0.7 GB | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_stage_layout_group` (stage: scrub, range check, stash, crossbar) | reduced, `STAGE_ID=0` | 7,365 | 1,114, 46% | 0 of 9,817 | 0 | +1,043.7 ps | +1,500.2 ps | +103.0 ps | +51.8 ps | 28.4 minutes at 4 threads, 3.9 GB | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_stage_exact` (stage: exact match) | reduced, `HOLD_SLACK_MARGIN=-1000` | 21,961 (32 macros) | 12,512, 41% after global routing | 0 without a global route, detailed routing not finished | | +0.9 ps after global routing | +843.8 ps after global routing | -58.4 ps after global routing, hold not repaired, from the `i_key` port | -6.7 ps after global routing, hold not repaired | 12 minutes and 1.3 GB through global routing, 13.0 GB in detailed routing | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact HOLD_SLACK_MARGIN=-1000`, then `make pnr-report ... PNR_TARGET=grt` |
+| `mns_stage_lookup_group` (stage: key extractor, ternary match, configuration decoder) | reduced, `STAGE_ID=0`, `CORE_UTILIZATION=25` | 10,156 | 1,941, 29% | 0 of 13,597 | 0 | +1,122.0 ps | +1,543.4 ps | +100.8 ps | +51.9 ps | 46.2 minutes at 4 threads, 6.2 GB | `make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_stage_alu_array` (stage: container ALUs) | reduced | 8,612 | 864, 40% | 0 of 8,409 | 0 | +1,023.0 ps | +1,466.3 ps | +195.1 ps | +112.2 ps | 17.0 minutes at 4 threads, 3.6 GB | `make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_stage_vliw` (stage: VLIW RAM) | reduced | 1,836 (2 macros) | 862, 43% | 0 of 2,571 | 0 | +685.3 ps | +1,188.4 ps | +106.5 ps | +46.2 ps | 7.9 minutes at 4 threads, 2.5 GB | `make pnr DESIGN=mns_stage_vliw FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_vliw`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_landing` | reduced, NIC and switch | 62,862 (98 macros) and 106,693 (266 macros) | not laid out, planned by submodule (`doc/pnr.rst`, Layout by submodule) | | | | | | | | `make pnr DESIGN=mns_landing_reader FLIST=rtl/nic.f PARAMS="N_OUTPUTS=1 RETURN_DEPTH=8" PNR_SMALL=1 PNR_CORES=2 PNR_TARGET=synth PNR_WORK=$PWD/build/pnr/mns_landing_reader` and the like for each block |
 
 The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
@@ -350,10 +353,20 @@ violations after the first pass, none after the fifth). The ingress took
 detailed routing at 5 threads (13,197 violations after the first pass, none
 after the seventh). It was laid out before the header-vector containers
 were cut, so its sideband is 193 bits wide instead of 116 and it has 74
-cells more than at today's reduced sizes. The slacks are from
-the final database with the extracted SPEF, at the slow corner for setup
-and the fast corner for hold. The other corner of each is in
-`doc/pnr.rst`.
+cells more than at today's reduced sizes. The slacks of a routed block are
+from the final database with the extracted SPEF.
+
+Judged on all four slacks, the stage's layout group, lookup group, ALU
+array and VLIW RAM meet every target. The exact match unit misses hold at
+both corners after global routing, and the egress of the earlier RTL missed
+it at both after clock tree synthesis (known issues). The configuration
+controller, the two port stages and the ingress cannot be judged on all
+four, because their fast-corner slacks were taken without wires, and the
+NIC port stage has no setup slack at BC or hold slack at WC on record.
+Every slow-corner slack on record for these four was taken with wires and
+is met. The whole buffer and stage have only a slack over both corners
+together at the floorplan, and the parser, deparser and landing unit have
+not been laid out.
 
 Cells are counted after the flow's synthesis (`make pnr ... PNR_TARGET=synth`,
 with `PNR_SMALL=1` for the reduced sizes). The synthesized netlist of every
@@ -413,7 +426,9 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
 | four units not laid out to a routing figure, and the egress not laid out on today's RTL | the buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are planned as 21 blocks, groups of small submodules among them, each with its make command (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM met every target, but all of them except the VLIW RAM have changed since and are to be laid out again. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. No other block has been started. The egress, now 16,251 cells without the cell reader and output streams, is laid out whole and has not been started either. The logic in the module body of each unit and of the deparser's checksum unit is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. Several blocks take inputs to RAM macro pins without a flop (the stage's overlays, action, VLIW, stateful and exact RAMs, the buffer's link RAMs and free-list rings, the parser's program RAMs), which a block laid out alone must close with hold repair. The cell store and the egress now register every input before their macros (`doc/pnr.rst`, Inputs at macro pins) |
-| fast-corner layout slacks of four blocks taken without wires | the report script read the extracted SPEF once without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_cfg`, `mns_nic_port`, `mns_switch_port` and `mns_ingress` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. Those four blocks have not been laid out or timed again (`doc/pnr.rst`, Checking a run) |
+| fast-corner layout slacks of four blocks taken without wires | the report script read the extracted SPEF once without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_cfg`, `mns_nic_port`, `mns_switch_port` and `mns_ingress` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. Those four blocks have not been laid out or timed again, so none of them can be judged on setup and hold at both corners. The NIC port stage also has no setup slack at BC or hold slack at WC on record (`doc/pnr.rst`, Checking a run) |
+| exact match unit misses hold at both corners | after global routing, run without hold repair, `mns_stage_exact` has a worst hold slack of -58.4 ps at WC (231 key register bits loaded straight from `i_key`) and -6.7 ps at BC (11 macro write data pins of way 1). It has not been detail-routed (`doc/pnr.rst`, Results by submodule) |
+| egress of the earlier RTL missed hold at both corners | the whole egress, with its cell reader and output streams, had a worst hold slack of -279.2 ps at WC and -180.1 ps at BC after clock tree synthesis, run without hold repair, on the input paths to its cell macros. Those macros have since moved to the landing unit, and the egress of today's RTL has not been laid out (`doc/pnr.rst`, Global-route figures) |
 | netlist reset check cannot see the reset of some blocks | a flop that idle inputs reload in every cycle becomes known without reset, so `make netlist-reset ... NO_RESET=1`, which runs a copy of the testbench that never asserts reset, finds that the outputs of the buffer's payload and header writers and cell reader, the two parse steps and the stage's scrub sequencer stay known without reset. Their groups' checks fail without reset only through other members. The stage layout group's testbench now looks up its empty stash in every cycle, so its check fails without reset as it must (`doc/pnr.rst`, Netlist out of reset) |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, and the egress, without its cell reader and output streams, to 16,251, but leaves the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on the RTL before the egress pipeline, which were not counted again because a synthesis that large needs the machine's heavy slot (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule or group, every block of these units is at most 38,164 cells on today's RTL except two of the deparser, counted on the RTL of `1e16ae9`: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
