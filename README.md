@@ -256,7 +256,7 @@ block.
 | ingress, full size, same method, with the window length output | 2,500 ps | +522.6 ps (`i_word` to `u_classify.vni_r[4]`), +690.9 ps before buffering. 91,134 cells, 1.6 minutes, 0.6 GB, on `9053b8a`, with the VLAN read registered from the port stage's head. Release 1.0 gave +533.2 ps | `make synth SYNTH_UNITS=ingress` (`make unit-timing UNIT=ingress`) |
 | buffer, full size, same method, with the two read ports and the module usage | 2,500 ps | +350.9 ps (`i_admit_module` to `u_admission.usage_r`, the flops behind `o_module_usage`), -828.8 ps before buffering. 168,591 cells, 4.0 minutes, 1.2 GB, on `86543ed`. Release 1.0 gave +311.9 ps. It was -562.8 ps at first and met after the admission sums moved beside the decision | `make synth SYNTH_UNITS=buffer` (`make unit-timing UNIT=buffer`) |
 | egress, full size, same method, with the launch and its registered outputs | 2,500 ps | +6.2 ps (`g_output[0].u_queues.head_r` to the signed deficit `g_output[0].u_dwrr.deficit_r`, 35 logic cells and 32 buffers, the ten worst endpoints within 28.8 ps), -1,008.7 ps before buffering. 89,217 cells, 3.2 minutes, 0.6 GB, on `d14415e`. Before the launch outputs were registered it gave +5.9 ps on the same path (`dcf5c98`). Release 1.0 gave +500.2 ps | `make synth SYNTH_UNITS=egress` (`make unit-timing UNIT=egress`) |
-| configuration controller, same method, with the bank counts | 2,500 ps | +523.7 ps (`u_irq.ecc_valid_r` to the corrected-error count `u_irq.corrected_count_r`), +640.5 ps before buffering. 41,182 cells, 1.1 minutes, 0.4 GB, on `86543ed`. Release 1.0 gave +697.3 ps | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
+| configuration controller, same method, with the ECC drop counts in flops | 2,500 ps | +424.6 ps (`u_irq.ecc_valid_r[15]` to the corrected-error count output `ecc_corrected_count[31]`), +616.3 ps before buffering. 52,912 cells, about 1 minute, on `6c8602a`. Before the ECC drop counts it gave +523.7 ps with 41,182 cells (`86543ed`), and release 1.0 gave +697.3 ps | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
 | landing buffer and output join, full size, same method | 2,500 ps | +1,175.2 ps (`land_egress_r` to the `o_land` output), -809.3 ps before buffering. 63,229 cells with 10,048 flops and 98 macros, 0.8 minutes, 0.5 GB, on `86543ed` | `make synth SYNTH_UNITS=landing` (`make unit-timing UNIT=landing`) |
 | deparser, full size, same method, with the window length input | 2,500 ps | +445.5 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +627.5 ps before buffering. 661,739 cells, 36.5 minutes, 3.5 GB, on `dcf5c98` (RTL of `86543ed`). Release 1.0 gave +417.0 ps. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, egress pipeline and landing unit included, same method | 2,500 ps | +5.7 ps, +226.8 ps before buffering. 840,772 cells with 160,244 flops and 3,766 macros, 36.6 minutes, 4.6 GB, on `ef3c9ff` (with the registered egress launch outputs). The 400 worst endpoints all lie in `mns_egress` (its DWRR deficit and credit flops, from +5.7 to +240.3 ps), kept because the landing correction and credit inputs feed the same sums. The worst path from one unit to another is not named, and every endpoint outside those flops has at least +240.3 ps (listed by OpenSTA run by hand on the buffered netlist). Release 1.0 gave +447.0 ps | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
