@@ -279,7 +279,9 @@ These records are held, and the stream waits behind them:
   fields name the module's old bank while its commit is pending. Software
   can therefore also protect a partition that is still in use by labelling
   its writes with the old bank. Writes to the new bank, and records for
-  other modules, pass,
+  other modules, pass. The rule also covers resources without banks,
+  whose owning unit ignores the bank field, so you label a write to them
+  with the new bank to avoid the hold,
 * a second commit of a module whose first commit is pending. Commits of
   different modules overlap,
 * drop mode off, until both counts of the module are zero,
@@ -296,8 +298,11 @@ an event in cycle ``X`` is seen as zero from ``X + 2``, as for commit
 done. A refused record has no effect. It
 is logged like a malformed record with cause 12, and the next record may be
 issued in ``c + 1``, so one module whose packets cannot leave does not stall
-the stream for the others. The limit is read in every cycle, and a new
-value also applies to a record that already waits.
+the stream for the others. ``MGMT_ERROR_COUNT``, ``MGMT_ERROR_CAUSE`` and
+``MGMT_ERROR_HEADER`` show the refusal from cycle ``c + 1``, so a read
+whose address is accepted in cycle ``c`` or later returns it, and
+``IRQ_STATUS.MGMT_ERROR`` is set in cycle ``c + 2``. The limit is read in
+every cycle, and a new value also applies to a record that already waits.
 
 Drop mode on sets ``o_drop_mode[module]``, which goes to ingress and to the
 egress launch. Ingress drops the module's new packets as module reloading,
@@ -368,6 +373,13 @@ incremented, ``MGMT_ERROR_HEADER`` receives the logged word,
 ``MGMT_ERROR_CAUSE`` the cause, and the record-error interrupt cause is
 set. When a header word fails several checks, the lowest code is logged.
 
+The decoder checks a word in cycle ``v``, the cycle after the word is
+accepted on the stream, or later while a complete record ahead of it
+waits to be issued or refused. When the word checked in ``v`` shows the
+fault, the count, cause and logged word show it from cycle ``v + 1`` and
+``IRQ_STATUS.MGMT_ERROR`` is set in cycle ``v + 2``, as for a refusal in
+cycle ``v``.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 52 40
@@ -379,7 +391,7 @@ set. When a header word fails several checks, the lowest code is logged.
      - opcode not 1 to 5
      - header
    * - 2
-     - a zero field (bits 51:48, 37:32 or 15:5) is not zero
+     - a zero field (bits 51:49, 37:32 or 15:5) is not zero
      - header
    * - 3
      - module above 32

@@ -178,12 +178,14 @@ Checksums are handled for parsed headers whose ``header_kind`` is
 Every standard encapsulation keeps these headers at even offsets. A header
 at an odd offset, an IPv4 header that extends past the window, and a TCP
 or UDP header whose checksum field lies past the window keep the bytes
-they have after write-back.
+they have after write-back. So does an IPv4 header shorter than 20 bytes
+(IHL below 5) or of odd length, stale checksum included, because RFC 791
+makes 20 bytes the smallest correct header.
 
-The IPv4 header checksum of a parsed IPv4 header is recomputed from
-scratch over ``header_len`` bytes when any byte of the header differs from
-the raw window after write-back. An unchanged header keeps its checksum,
-even a wrong one.
+The IPv4 header checksum of a parsed IPv4 header of at least 20 bytes and
+of even length is recomputed from scratch over ``header_len`` bytes when
+any byte of the header differs from the raw window after write-back. An
+unchanged header keeps its checksum, even a wrong one.
 
 The TCP and UDP checksums are updated incrementally as in RFC 1624,
 equation 3: the new checksum is ``~(~HC + D)`` in ones' complement
@@ -293,6 +295,10 @@ sees a half-written program.
 A single-bit error is corrected and reported on ``o_ecc``. A double-bit
 error is reported and drops the packet. The event carries ``RAM_ID``
 0x30 at ingress and 0xB0 at egress, and the row ``module * 2 + bank``. A
+packet that arrives with ``drop`` set still reads its program row, unlike
+a stage. An error in that row is reported in the same way, so a
+single-bit error is counted in ``ECC_CORRECTED`` and a double-bit error
+flags the packet's module. The packet keeps its earlier drop reason. A
 packet whose ``i_ahead`` has ``bypass`` set reads no program row and
 raises no event. A scrub request is answered only when its ``egress`` bit
 equals ``EGRESS``, so each instance answers for its own program rows.

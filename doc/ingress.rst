@@ -229,7 +229,8 @@ Checks
 ------
 
 At the end of a frame the checks below run in order, and the first failure
-names the drop reason.
+names the drop reason. A cut frame is the exception. It is always dropped
+with reason MAC error, whatever checks 1 to 4 would find.
 
 .. list-table::
    :header-rows: 1

@@ -22,11 +22,17 @@ queue, clears the free lists, sets every module to bank 0 with drop mode
 off, and zeroes the counters and host credits. Table contents are not reset
 by ``i_rst_n``. When reset is released each unit sweeps its RAMs, writing
 zero data with valid check bits to every row, and the buffer refills its
-free lists. The sweep is done when ``STATUS.INIT_DONE`` reads 1, about
-5,000 cycles after reset on the NIC build (5,038 in ``top_tb.latency``).
-The ingress VLAN map sets it, with 4,096 rows written one per cycle,
-because the stage's action RAM and stateful arrays sweep all of their
-macro tiles at once.
+free lists. The sweep is done when ``STATUS.INIT_DONE`` reads 1. Counting
+the first cycle with ``i_rst_n`` high as cycle 0, ``INIT_DONE`` is set
+from cycle 4,099 on both builds and at the reduced sizes, so a read whose
+address is accepted in cycle 4,098 or later returns 1. The ingress VLAN
+map sets it, with its 4,096 rows written one per cycle in cycles 1 to
+4,096 and two register stages before ``INIT_DONE``, because the stage's
+action RAM and stateful arrays sweep all of their macro tiles at once.
+``o_rx_tready`` of the NIC build and ``o_mgmt_tready`` rise in cycle
+4,099 and ``o_credit_tready`` in cycle 4,100. Receive port ``p`` of the
+switch build is first ready in cycle ``4,099 + p``, the first cycle of
+its phase (see :doc:`switch`, Phase rule).
 
 While ``i_rst_n`` is low and until the sweep is done, ``o_rx_tready``,
 ``o_mgmt_tready`` and ``o_credit_tready`` are low, so no stream accepts a

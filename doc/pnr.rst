@@ -376,8 +376,8 @@ width are the same at both sizes.
      - 31:0, module 32 in bit 0 of ``_HI``
      - 2:0, ``_HI`` reads zero and ignores writes
    * - counters (``0x1000 + m * 0x100 + index * 8``)
-     - 0x1000 to 0x30A7
-     - 0x1000 to 0x12A7, offsets 0x1300 to 0x30A7 are unmapped
+     - 0x1000 to 0x30D7
+     - 0x1000 to 0x12D7, offsets 0x1300 to 0x30D7 are unmapped
    * - rows walked by the scrubber in the overlay classes (parser,
        deparser, key extractor, key mask, segment)
      - 66

@@ -140,7 +140,8 @@ changed per instance.
      - 12
    * - stateful address width
      - ``log2(STATEFUL_DEPTH)``, kept at 15 (13 with ``EGRESS``) under
-       ``MNS_LAYOUT_SMALL``
+       ``MNS_LAYOUT_SMALL``. With ``EGRESS`` the 13 bits are the address
+       width only, and the segment offsets are 10 bits
      - 15
      - 13
    * - segment entry

@@ -107,7 +107,9 @@ Phase rule
 ----------
 
 A beat that can begin a word of a new frame is a first beat. It is a beat
-with the start bit set, or any beat while the port is outside a frame. Port
+with the start bit set, or the first beat after a reset or after a beat
+with ``tlast`` set. The later beats of a run without a start bit are not
+first beats, even though the ingress discards them. Port
 ``p`` accepts a first beat only in a cycle ``n`` with ``(n + 1) mod 4 = p``,
 the cycle that loads the port's word for its next slot, and only when the
 port holds no beat of an incomplete word and at most one complete word,

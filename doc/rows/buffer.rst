@@ -4,11 +4,14 @@ Buffer rows
 The buffer owns one resource, the buffer quota (``RES_BUFFER_QUOTA``,
 0x07). It has one row per module, so a record names the module in its
 module field and must carry index 0. The bank and stage fields are ignored,
-because quotas are not double-banked. A record with another index, or with
-a module number above 32, is ignored. The row is written whole and takes
-effect for admission requests two cycles after it is on the configuration
-bus. Bit 0 of the row is bit 0 of data word 0 of the record, and a field
-occupies the bits given, least significant bit at the lower number.
+because quotas are not double-banked, but the bank field still decides
+whether the write is held behind a pending commit of the module (see
+:doc:`../cfg`, Commit, drop mode and sync). A record with another index,
+or with a module number above 32, is ignored. The row is written whole and
+takes effect for admission requests two cycles after it is on the
+configuration bus. Bit 0 of the row is bit 0 of data word 0 of the record,
+and a field occupies the bits given, least significant bit at the lower
+number.
 
 The row is 19 bits wide. Quota rows are kept in flops, carry no check bits
 and return to their reset values on reset: every module may use all 8,192

@@ -12,7 +12,9 @@ DWRR quantum
 The quantum (``RES_DWRR_QUANTUM``, 0x08, egress select clear) has one row
 per output and module. The record's index is the output (0 on the NIC
 build, 0 to 3 on the switch build) and its module field is the queue. The
-bank and the stage are ignored, because the quanta are not banked. A
+bank and the stage are ignored, because the quanta are not banked, but
+the bank field still decides whether the write is held behind a pending
+commit of the module (see :doc:`../cfg`, Commit, drop mode and sync). A
 record with an index at or above the number of outputs, or with a module
 above 32, is ignored, and so is code 0x08 with the egress select set.
 

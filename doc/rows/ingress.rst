@@ -4,7 +4,10 @@ Ingress rows
 Ingress owns six resources of the configuration bus. Every write replaces a
 whole row. Bit 0 of a row is bit 0 of the record's first data word. Ingress
 resources are not double-banked, so the ``bank`` and ``stage`` fields of a
-record are ignored. A write whose row index is out of range is ignored.
+record are ignored, except that the module and bank fields still decide
+whether the write is held behind a pending commit (see :doc:`../cfg`,
+Commit, drop mode and sync). A write whose row index is out of range is
+ignored.
 
 A row whose ``module_id`` is above 32 is stored with ``valid`` cleared, so it
 never classifies a frame.

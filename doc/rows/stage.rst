@@ -446,4 +446,53 @@ from bits 12:0.
 
 Under ``MNS_LAYOUT_SMALL`` each egress size is the smaller of its egress
 value and the reduced ingress size, and the segment fields follow those
-sizes. The stateful rows keep the numbering ``alu * 8192 + word``.
+sizes. The stateful rows keep the numbering ``alu * 8192 + word``. Each
+stateful array then has 1,024 words, so its offset is 10 bits and its
+range 11 bits, and ``sfk_offset + index`` must be below 1,024. The egress
+segment entry is 83 bits at these sizes.
+
+.. list-table:: Egress segment entry under ``MNS_LAYOUT_SMALL`` (83 bits)
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``exact_base``
+     - 7:0
+     - first bucket of the module in both ways
+   * - ``exact_count``
+     - 16:8
+     - buckets, a power of two up to 256
+   * - ``stash_base``
+     - 17
+     - first stash entry
+   * - ``stash_count``
+     - 19:18
+     - stash entries (0 to 2)
+   * - ``ternary_base``
+     - 21:20
+     - first ternary entry
+   * - ``ternary_count``
+     - 24:22
+     - ternary entries (0 to 4)
+   * - ``default_action``
+     - 28:25
+     - action index used on a miss
+   * - ``sf0_offset``
+     - 38:29
+     - first word of stateful array 0
+   * - ``sf0_range``
+     - 49:39
+     - words of array 0 (0 to 1,024)
+   * - ``sf0_container``
+     - 55:50
+     - word number of the container holding the array 0 index
+   * - ``sf1_offset``
+     - 65:56
+     - first word of stateful array 1
+   * - ``sf1_range``
+     - 76:66
+     - words of array 1
+   * - ``sf1_container``
+     - 82:77
+     - word number of the container holding the array 1 index
