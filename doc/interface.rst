@@ -469,7 +469,8 @@ row of its own module and of the bank sampled when it was admitted. A
 partitioned table is addressed by its absolute index, and the module's
 segment entry gives the part that its packets may use. Global and
 per-module rows have no bank, so a write to them takes effect for the next
-packet.
+packet. Such a write is still held behind its module's pending commit when
+its bank field names the old bank (:doc:`cfg`, Commit, drop mode and sync).
 
 Configuration image
 -------------------

@@ -649,7 +649,7 @@ You run them with ``pytest dv/switch_top``. The switch top is built once
 into ``build/top_switch`` and each test runs in its own simulation, as for
 the NIC build. The simulation runs at about 250 to 750 cycles per second
 of one core, depending on the load on the machine, and each test spends
-about 5,000 cycles in the init sweep. The figures of the latency, line rate and
+4,099 cycles in the init sweep after each reset. The figures of the latency, line rate and
 backpressure tables below come from ``make test``, which runs these tests
 and logs each figure as it is measured.
 

@@ -1973,10 +1973,11 @@ the values that ``MGMT_ERROR_COUNT``, ``MGMT_ERROR_HEADER_LO``,
      - ``o_busy`` is clear when no record is being received or waits and
        no word was accepted in the cycle before
 
-:doc:`cfg` gives no cycle in which the log is written after a word is
-accepted, and :doc:`registers` does not say whether ``BUSY`` covers a word
-that is being checked or discarded. The checker therefore lets the log
-trail the stream by the last word, which it can only do while ``o_busy``
+:doc:`cfg` gives the log one cycle after the decoder checks a word, but the
+decoder checks a word in the cycle after it is accepted or later, while a
+record ahead of it waits, and :doc:`registers` does not say whether
+``BUSY`` covers a word that is being checked or discarded. The checker
+therefore lets the log trail the stream by the last word, which it can only do while ``o_busy``
 is set, and leaves ``o_busy`` free in the cycle after each accepted word.
 Because ``o_busy`` must clear one cycle after the last word unless a
 record waits, the log is then up to date. While a record waits to be
@@ -3850,7 +3851,8 @@ same log. A top-level test therefore costs what its simulated cycles cost
 in the model. In the tests above, the first 33,000
 or so cycles were the initialization sweep after reset. The stage's action
 RAM and stateful arrays now sweep all of their macro tiles at once, and
-the sweep ends after about 5,000 cycles (5,038 in ``top_tb.latency``),
+the sweep ends when ``INIT_DONE`` is set, 4,099 cycles after reset is
+released (:doc:`interface`, Clock and reset),
 which took ``top_tb.first_cycle_after_reset`` from about 70 CPU seconds to
 13 seconds of wall time on the loaded machine.
 
