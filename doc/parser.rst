@@ -540,5 +540,8 @@ random bytes past it, and checks that a header, lookahead, length field or
 extraction that ends at the window length is accepted and one that crosses
 it is a parse error. The selection tests write records and scrub requests
 with the other pipeline's egress bit, including injected errors, and check
-that the unit ignores them.
+that the unit ignores them. ``one_cycle_reset_in_traffic`` holds reset
+for a single cycle while a packet arrives in every cycle, and the
+testbench checks that every slot without a packet from the reset on
+carries a zero vector.
 

@@ -571,7 +571,9 @@ Reset and init sweep
 --------------------
 
 Reset clears the control pipeline and the stash and ternary valid bits,
-so no vector, ahead or event leaves the stage in the cycles after reset.
+so no vector, maintenance slot, ahead or event leaves the stage in the
+cycles after reset. This holds for a reset of a single cycle too, and the
+assertion ``a_no_slot_after_reset`` fails otherwise.
 The contents of the table RAMs and stateful arrays are not reset. When
 reset is released, every table RAM and both stateful arrays write zero
 data with valid check bits to each of their own rows, all starting
@@ -773,8 +775,8 @@ mode from the parameters of the build. Three builds run the tests:
    * - ``test_stage_egress``
      - egress sizes, ``EGRESS`` set, ``STAGE_ID`` 2
      - ``random_traffic``, ``partitions``, ``ecc_errors``,
-       ``reset_in_traffic``, ``stateful``, ``segment_fields``,
-       ``pipeline_select``, ``bypass``, ``read_only_m``
+       ``reset_in_traffic``, ``one_cycle_reset_in_traffic``, ``stateful``,
+       ``segment_fields``, ``pipeline_select``, ``bypass``, ``read_only_m``
 
 The other tests hold entries at indices that the egress tables do not
 have. ``dv/stage/stage_scrub_tb.py`` runs on its own build at the default
@@ -838,6 +840,10 @@ time.
    * - ``reset_in_traffic``
      - reset with vectors in flight, no output after it, a new sweep, and
        configuration and traffic from the first cycle after the sweep
+   * - ``one_cycle_reset_in_traffic``
+     - a reset of one cycle while maintenance writes for the next stage
+       fill the pipeline, no vector or maintenance slot after it, a new
+       sweep, and traffic after the sweep
    * - ``segment_fields``
      - the width of the segment entry (125 or 109 bits), and a module whose
        partitions end at the last bucket, stash entry, ternary entry and

@@ -89,7 +89,7 @@ class ParserEnv:
         self.skip_check = -1
         self.results = []
         self.ecc_seen = []
-        self.checked = {"packets": 0, "drops": 0, "maint": 0, "idle": 0, "reads": 0, "ecc": 0}
+        self.checked = {"packets": 0, "drops": 0, "maint": 0, "idle": 0, "quiet": 0, "reads": 0, "ecc": 0}
         for signal in ("i_ahead", "i_window", "i_window_len", "i_side", "i_meta", "i_cfg", "i_scrub", "i_rd_en", "i_rd_slot"):
             getattr(dut, signal).value = 0
         dut.i_rst_n.value = 0
@@ -107,6 +107,9 @@ class ParserEnv:
         self.cfg_queue.clear()
         while self.reset_cycles:
             await self.tick()
+
+        # Let the last reset edge pass, so that o_init_done has fallen
+        await self.tick()
         await self.wait_init()
 
     async def wait_init(self):
@@ -335,6 +338,8 @@ class ParserEnv:
             assert t.SIDE.unpack(side_word)["valid"] == 0, f"cycle {cycle}: o_side valid during reset"
             assert t.AHEAD.unpack(ahead_word)["valid"] == 0, f"cycle {cycle}: o_ahead valid during reset"
             assert ecc_word == 0, f"cycle {cycle}: o_ecc during reset"
+            assert hv_word == 0, f"cycle {cycle}: idle slot after reset carries a non-zero vector"
+            self.checked["quiet"] += 1
             self.inflight.pop(cycle - t.PARSER_LATENCY, None)
             return
 

@@ -386,6 +386,38 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def one_cycle_reset_in_traffic(dut):
+    """A reset of one cycle with a packet in every slot: every idle slot after
+    it carries a zero vector, and traffic parses again after the sweep."""
+    env = await started(dut)
+    rng = random.Random(9)
+    env.load(standard_program(), 11, 0)
+    await env.flush_cfg()
+    frames = [frame_bytes(p) for _, p in protocol_frames()]
+    for index in range(40):
+        env.send(packet_item(11, 0, rng.choice(frames), name=f"before_{index}", rng=rng))
+    for _ in range(t.PARSER_LATENCY + 8):
+        await env.tick()
+    before = len(env.results)
+    assert 0 < before < 40, f"{before} packets left before the reset"
+    quiet_checked = env.checked["quiet"]
+    await env.reset(1)
+    quiet = env.checked["quiet"] - quiet_checked
+    assert quiet > t.PARSER_LATENCY, "no idle slot checked after the reset"
+    dut._log.info("%d slots after the one-cycle reset carried a zero vector", quiet)
+
+    env.load(standard_program(), 11, 0)
+    await env.flush_cfg()
+    for index in range(20):
+        env.send(packet_item(11, 0, rng.choice(frames), name=f"after_{index}", rng=rng))
+        env.idle(index % 3)
+    await env.drain()
+    after = [side for item, hv, side in env.results if item["name"].startswith("after_")]
+    assert len(after) == 20 and not any(side["drop"] for side in after)
+    env.summary()
+
+
+@cocotb.test()
 async def bank_update_under_traffic(dut):
     """Rewrite bank 1 while bank 0 carries traffic, then move the traffic over."""
     env = await started(dut)

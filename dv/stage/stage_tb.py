@@ -718,6 +718,55 @@ def maint_side(op, alu, addr, data=0, inject=None, stage=None):
 
 
 @cocotb.test()
+async def one_cycle_reset_in_traffic(dut):
+    """A reset of one cycle with maintenance slots for the next stage in every
+    pipeline cycle: no vector or maintenance slot leaves after it, and traffic
+    passes again after the sweep."""
+    bench, model, stim = await start(dut)
+    rng = new_rng(709)
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    module_id, bank = 14, 0
+    tables.module(module_id, bank, segment(exact_base=0, exact_count=16, default_action=2))
+    tables.vliw(module_id, bank, 2, MARKER_VLIW)
+    hv = random_hv(rng)
+    stop = TRAFFIC_START + 100
+    maint_start = stop - 2 * sm.STAGE_LATENCY
+    for cycle in range(TRAFFIC_START, maint_start):
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+    for cycle in range(maint_start, stop):
+        write = maint_side(sm.MAINT_WRITE, cycle % 2, 100 + cycle % 8, rng.getrandbits(32), stage=(STAGE_ID + 1) % 8)
+        stim.packet(cycle, {}, write)
+    await bench.run(stim, model, "before reset", stop_at=stop)
+    side = sm.SIDE.unpack(int(dut.o_side.value))
+    assert sm.MAINT.unpack(side["maint"])["op"] == sm.MAINT_WRITE, "no maintenance slot in flight at the reset"
+
+    # Reset for exactly one clock edge
+    dut.i_rst_n.value = 0
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    for cycle in range(sm.STAGE_LATENCY + 5):
+        side = sm.SIDE.unpack(int(dut.o_side.value))
+        op = sm.MAINT.unpack(side["maint"])["op"]
+        assert side["valid"] == 0 and op == 0, f"cycle {cycle} after reset: slot with valid {side['valid']} op {op}"
+        assert int(dut.o_ahead.value) == 0 and int(dut.o_ecc.value) == 0
+        assert int(dut.o_init_done.value) == 0, "sweep must restart after reset"
+        await FallingEdge(dut.i_clk)
+    dut._log.info("no slot left the stage in %d cycles after a one-cycle reset", sm.STAGE_LATENCY + 5)
+    await bench.wait_init()
+
+    # Configuration and traffic after the sweep
+    model = sm.StageModel(STAGE_ID, SIZES, EGRESS)
+    stim = Stimulus()
+    tables = TableBuilder(model, stim, rng, STAGE_ID)
+    tables.module(module_id, bank, segment(exact_base=0, exact_count=16, default_action=2))
+    tables.vliw(module_id, bank, 2, MARKER_VLIW)
+    for cycle in range(sm.T_AHEAD_STAGE, 40):
+        stim.packet(cycle, hv, packet_side(module_id, bank, rng))
+    results = await bench.run(stim, model, "after reset")
+    assert all(results[cycle].side["written"] & 1 for cycle in range(30, 40))
+
+
+@cocotb.test()
 async def stateful(dut):
     """Stateful ALUs: same-word updates every cycle, maintenance writes and scrubs, ECC."""
     bench, model, stim = await start(dut)

@@ -12,6 +12,7 @@ EGRESS_TESTS = [
     "partitions",
     "ecc_errors",
     "reset_in_traffic",
+    "one_cycle_reset_in_traffic",
     "stateful",
     "segment_fields",
     "pipeline_select",

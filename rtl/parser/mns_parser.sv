@@ -359,9 +359,10 @@ module mns_parser
   assign o_hc_wr_window_len = hc_wr_window_len_r;
   assign o_hc_wr_record     = hc_wr_record_r;
 
-  // Output registers, an idle slot carries a zero vector also right after reset
+  // Register the outputs. Reset selects the zero vector as well, because
+  // side_r still holds the old valid bit on the edge of a one-cycle reset.
   always_ff @(posedge i_clk) begin
-    hv_out_r <= side_r.valid ? hv_r : '0;
+    hv_out_r <= i_rst_n && side_r.valid ? hv_r : '0;
   end
 
   always_ff @(posedge i_clk) begin

@@ -727,18 +727,23 @@ module mns_stage
     end
   end
 
-  // Cycle 9: vector out
+  // Cycle 9: vector out. Reset the fields taken from control_r as well,
+  // because on the edge of a one-cycle reset it still holds the old slot, and
+  // the next stage would carry out its maintenance write during the sweep.
   always_ff @(posedge i_clk) begin
     hv_out_r <= hv_result;
     side_out_r <= side_result_r;
-    side_out_r.drop <= control_r[LAST_CYCLE].drop;
-    side_out_r.reason <= control_r[LAST_CYCLE].reason;
-    side_out_r.maint.op <= control_r[LAST_CYCLE].maint_op;
     side_out_r.written <= written_result;
     if (!i_rst_n) begin
-      side_out_r.valid <= 1'b0;
+      side_out_r.valid    <= 1'b0;
+      side_out_r.drop     <= 1'b0;
+      side_out_r.reason   <= DROP_NONE;
+      side_out_r.maint.op <= MAINT_NONE;
     end else begin
-      side_out_r.valid <= control_r[LAST_CYCLE].valid;
+      side_out_r.valid    <= control_r[LAST_CYCLE].valid;
+      side_out_r.drop     <= control_r[LAST_CYCLE].drop;
+      side_out_r.reason   <= control_r[LAST_CYCLE].reason;
+      side_out_r.maint.op <= control_r[LAST_CYCLE].maint_op;
     end
   end
 
@@ -823,6 +828,9 @@ module mns_stage
                    o_side.valid == $past(
       i_side.valid, STAGE_LATENCY
   ));
+  a_no_slot_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(settle_r) < STAGE_LATENCY |-> !o_side.valid && o_side.maint.op == MAINT_NONE);
   a_one_action_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) action_read_r |-> control_r[4].live);
   a_ecc_needs_packet :
