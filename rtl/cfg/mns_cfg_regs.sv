@@ -435,9 +435,11 @@ module mns_cfg_regs
     end
   end
 
-  assign o_axil_bvalid   = bvalid_r;
+  // Gate the response valids with the reset, so the master takes no
+  // response on the first reset edge
+  assign o_axil_bvalid   = i_rst_n && bvalid_r;
   assign o_axil_bresp    = bresp_r;
-  assign o_axil_rvalid   = rvalid_r;
+  assign o_axil_rvalid   = i_rst_n && rvalid_r;
   assign o_axil_rdata    = rdata_r;
   assign o_axil_rresp    = rresp_r;
   assign o_mgmt_pause    = mgmt_pause_r;
