@@ -172,6 +172,61 @@ async def test_first_cycle_and_reset_values(dut):
 
 
 @cocotb.test()
+async def test_responses_withdrawn_in_reset(dut):
+    """A write or read response that the master has not taken is low in
+    every cycle with reset low and is not given again after the reset, so
+    the master takes no response on a reset edge."""
+    env = CfgEnv(dut, seed=16, connect_axil=False)
+    await env.start()
+    for signal in ("awvalid", "wvalid", "arvalid", "awprot", "arprot"):
+        getattr(dut, f"s_axil_{signal}").value = 0
+
+    for kind in ("write", "read"):
+        for cycles in (1, 2, 5):
+            # Post one access and hold its response
+            dut.s_axil_bready.value = 0
+            dut.s_axil_rready.value = 0
+            await FallingEdge(dut.clk)
+            if kind == "write":
+                dut.s_axil_awaddr.value = m.REG_IRQ_ENABLE
+                dut.s_axil_wdata.value = 0x5
+                dut.s_axil_wstrb.value = 0xF
+                dut.s_axil_awvalid.value = 1
+                dut.s_axil_wvalid.value = 1
+                response = dut.s_axil_bvalid
+            else:
+                dut.s_axil_araddr.value = m.REG_ID
+                dut.s_axil_arvalid.value = 1
+                response = dut.s_axil_rvalid
+            await FallingEdge(dut.clk)
+            for signal in ("awvalid", "wvalid", "arvalid"):
+                getattr(dut, f"s_axil_{signal}").value = 0
+            for _ in range(8):
+                await FallingEdge(dut.clk)
+                if int(response.value):
+                    break
+            assert int(response.value), f"no {kind} response before the reset"
+
+            # Reset with the response pending and check it in every cycle
+            reset = cocotb.start_soon(env.reset(cycles=cycles))
+            low_cycles = 0
+            for _ in range(cycles + 4):
+                await Timer(100, "ps")
+                assert not int(response.value), (
+                    f"{kind} response valid with reset {'low' if low_cycles else 'released'}, "
+                    f"{cycles}-cycle reset, cycle {env.cycle}"
+                )
+                low_cycles += not int(dut.rst_n.value)
+                await FallingEdge(dut.clk)
+            await reset
+            assert low_cycles == cycles, f"reset low in {low_cycles} checked cycles"
+            dut.s_axil_bready.value = 1
+            dut.s_axil_rready.value = 1
+            await env.wait_init()
+            dut._log.info("%s response withdrawn in a %d-cycle reset", kind, cycles)
+
+
+@cocotb.test()
 async def test_every_record_type(dut):
     """Random writes to every resource, stateful writes, commits, drop mode
     and sync, checked in order and value against the model, with the
