@@ -32,24 +32,28 @@ module tb_switch_top (
     output logic [255:0] tx0_tdata,
     output logic [ 31:0] tx0_tkeep,
     output logic         tx0_tlast,
+    output logic         tx0_tuser,
     output logic [  5:0] tx0_tdest,
     output logic         tx1_tvalid,
     input  logic         tx1_tready,
     output logic [255:0] tx1_tdata,
     output logic [ 31:0] tx1_tkeep,
     output logic         tx1_tlast,
+    output logic         tx1_tuser,
     output logic [  5:0] tx1_tdest,
     output logic         tx2_tvalid,
     input  logic         tx2_tready,
     output logic [255:0] tx2_tdata,
     output logic [ 31:0] tx2_tkeep,
     output logic         tx2_tlast,
+    output logic         tx2_tuser,
     output logic [  5:0] tx2_tdest,
     output logic         tx3_tvalid,
     input  logic         tx3_tready,
     output logic [255:0] tx3_tdata,
     output logic [ 31:0] tx3_tkeep,
     output logic         tx3_tlast,
+    output logic         tx3_tuser,
     output logic [  5:0] tx3_tdest,
     input  logic         mgmt_tvalid,
     output logic         mgmt_tready,
@@ -89,6 +93,7 @@ module tb_switch_top (
   logic [1023:0] tx_tdata;
   logic [ 127:0] tx_tkeep;
   logic [   3:0] tx_tlast;
+  logic [   3:0] tx_tuser;
   logic [  23:0] tx_tdest;
 
   // Pack the receive ports, port p in the p-th lane
@@ -120,6 +125,10 @@ module tb_switch_top (
   assign tx1_tlast  = tx_tlast[1];
   assign tx2_tlast  = tx_tlast[2];
   assign tx3_tlast  = tx_tlast[3];
+  assign tx0_tuser  = tx_tuser[0];
+  assign tx1_tuser  = tx_tuser[1];
+  assign tx2_tuser  = tx_tuser[2];
+  assign tx3_tuser  = tx_tuser[3];
   assign tx0_tdest  = tx_tdest[5:0];
   assign tx1_tdest  = tx_tdest[11:6];
   assign tx2_tdest  = tx_tdest[17:12];
@@ -139,6 +148,7 @@ module tb_switch_top (
       .o_tx_tdata    (tx_tdata),
       .o_tx_tkeep    (tx_tkeep),
       .o_tx_tlast    (tx_tlast),
+      .o_tx_tuser    (tx_tuser),
       .o_tx_tdest    (tx_tdest),
       .i_mgmt_tvalid (mgmt_tvalid),
       .o_mgmt_tready (mgmt_tready),

@@ -34,6 +34,7 @@ module mns_landing
     output logic       [N_OUTPUTS*OUT_BYTES*8-1:0] o_tx_tdata,
     output logic       [  N_OUTPUTS*OUT_BYTES-1:0] o_tx_tkeep,
     output logic       [            N_OUTPUTS-1:0] o_tx_tlast,
+    output logic       [            N_OUTPUTS-1:0] o_tx_tuser,
     output logic       [   N_OUTPUTS*MODULE_W-1:0] o_tx_tdest,
     output count_ev_t                              o_tx_event,
     output logic                                   o_init_done
@@ -333,6 +334,7 @@ module mns_landing
         .o_tx_tdata    (o_tx_tdata[out*OUT_W+:OUT_W]),
         .o_tx_tkeep    (o_tx_tkeep[out*OUT_BYTES+:OUT_BYTES]),
         .o_tx_tlast    (o_tx_tlast[out]),
+        .o_tx_tuser    (o_tx_tuser[out]),
         .o_tx_tdest    (o_tx_tdest[out*MODULE_W+:MODULE_W]),
         .o_end         (packet_end[out])
     );

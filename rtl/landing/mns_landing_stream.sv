@@ -24,6 +24,7 @@ module mns_landing_stream
     output logic        [OUT_BYTES*8-1:0] o_tx_tdata,
     output logic        [  OUT_BYTES-1:0] o_tx_tkeep,
     output logic                          o_tx_tlast,
+    output logic                          o_tx_tuser,
     output module_id_t                    o_tx_tdest,
     output packet_end_t                   o_end
 );
@@ -62,6 +63,7 @@ module mns_landing_stream
 
   typedef struct packed {
     owner_t           owner;
+    logic             first;
     logic             last;
     count_t           count;
     logic [OUT_W-1:0] data;
@@ -134,6 +136,7 @@ module mns_landing_stream
   logic         [             2*OUT_W-1:0] shifted;
   logic         [               OUT_W-1:0] merged;
   logic         [               COUNT_W:0] total;
+  logic                                    beat_open_r;
   logic                                    beat_push;
   beat_t                                   beat_in;
   logic                                    beat_full;
@@ -323,6 +326,7 @@ module mns_landing_stream
     beat_push     = 1'b0;
     chunk_consume = 1'b0;
     beat_in       = '0;
+    beat_in.first = !beat_open_r;
     if (flush_r) begin
       beat_push     = !beat_full;
       beat_in.owner = flush_owner_r;
@@ -376,6 +380,15 @@ module mns_landing_stream
     end
   end
 
+  // Track whether a beat of the current packet is already queued
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_open_r <= 1'b0;
+    end else if (beat_push) begin
+      beat_open_r <= !beat_in.last;
+    end
+  end
+
   // Output beats
   mns_fifo #(
       .WIDTH(BEAT_W),
@@ -398,6 +411,7 @@ module mns_landing_stream
   assign o_tx_tvalid = !beat_empty && !beat_out.owner.discard;
   assign o_tx_tdata = beat_out.data;
   assign o_tx_tlast = beat_out.last;
+  assign o_tx_tuser = beat_out.first;
   assign o_tx_tdest = beat_out.owner.module_id;
 
   always_comb begin
@@ -431,6 +445,8 @@ module mns_landing_stream
       o_tx_tkeep
   ) && $stable(
       o_tx_tlast
+  ) && $stable(
+      o_tx_tuser
   ) && $stable(
       o_tx_tdest
   ));

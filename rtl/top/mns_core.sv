@@ -19,6 +19,7 @@ module mns_core
     output logic       [N_OUTPUTS*OUT_BYTES*8-1:0] o_tx_tdata,
     output logic       [  N_OUTPUTS*OUT_BYTES-1:0] o_tx_tkeep,
     output logic       [            N_OUTPUTS-1:0] o_tx_tlast,
+    output logic       [            N_OUTPUTS-1:0] o_tx_tuser,
     output logic       [   N_OUTPUTS*MODULE_W-1:0] o_tx_tdest,
     // Host credits
     input  logic                                   i_credit_valid,
@@ -590,6 +591,7 @@ module mns_core
       .o_tx_tdata       (o_tx_tdata),
       .o_tx_tkeep       (o_tx_tkeep),
       .o_tx_tlast       (o_tx_tlast),
+      .o_tx_tuser       (o_tx_tuser),
       .o_tx_tdest       (o_tx_tdest),
       .o_tx_event       (tx_event),
       .o_init_done      (unit_init_done[INIT_LANDING])

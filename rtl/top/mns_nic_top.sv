@@ -18,6 +18,7 @@ module mns_nic_top
     output logic [1023:0] o_tx_tdata,
     output logic [ 127:0] o_tx_tkeep,
     output logic          o_tx_tlast,
+    output logic          o_tx_tuser,
     output logic [   5:0] o_tx_tdest,
     // Credit return from host DMA
     input  logic          i_credit_tvalid,
@@ -91,6 +92,7 @@ module mns_nic_top
       .o_tx_tdata    (o_tx_tdata),
       .o_tx_tkeep    (o_tx_tkeep),
       .o_tx_tlast    (o_tx_tlast),
+      .o_tx_tuser    (o_tx_tuser),
       .o_tx_tdest    (o_tx_tdest),
       .i_credit_valid(i_credit_tvalid),
       .o_credit_ready(o_credit_tready),

@@ -19,6 +19,7 @@ module mns_switch_top
     output logic [    SWITCH_PORTS*BEAT_W-1:0] o_tx_tdata,
     output logic [SWITCH_PORTS*BEAT_BYTES-1:0] o_tx_tkeep,
     output logic [           SWITCH_PORTS-1:0] o_tx_tlast,
+    output logic [           SWITCH_PORTS-1:0] o_tx_tuser,
     output logic [  SWITCH_PORTS*MODULE_W-1:0] o_tx_tdest,
     // Management stream
     input  logic                               i_mgmt_tvalid,
@@ -85,6 +86,7 @@ module mns_switch_top
       .o_tx_tdata    (o_tx_tdata),
       .o_tx_tkeep    (o_tx_tkeep),
       .o_tx_tlast    (o_tx_tlast),
+      .o_tx_tuser    (o_tx_tuser),
       .o_tx_tdest    (o_tx_tdest),
       .i_credit_valid(1'b0),
       .o_credit_ready(credit_ready_unused),
