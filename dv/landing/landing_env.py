@@ -4,7 +4,7 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, FallingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly
 
 from dv.common.tb import parameter, start_clock, value
 from dv.landing.landing_model import (
@@ -87,6 +87,8 @@ class LandingEnv:
         # Knobs
         self.read_ready_rate = 1.0
         self.tready_rate = [1.0] * self.n_outputs
+        self.tready_pattern = None
+        self.receiver_in_reset = False
         self.land_rate = 1.0
         self.probe = None
 
@@ -95,6 +97,7 @@ class LandingEnv:
         self.reset_cycles = 1 << 30
         self.after_reset = None
         self.reset_done = None
+        self.tready_driven = 0
         self.serial = 0
         self.reset_state()
         start_clock(dut.i_clk)
@@ -142,7 +145,8 @@ class LandingEnv:
         dut.i_read_data_valid.value = 0
         dut.i_read_data.value = 0
         dut.i_read_next.value = 0
-        dut.i_tx_tready.value = 0
+        if not self.receiver_in_reset:
+            dut.i_tx_tready.value = 0
 
     async def reset(self, cycles: int = 5, after=None):
         """Hold reset for some cycles and drop every expectation.
@@ -150,13 +154,17 @@ class LandingEnv:
         after() runs at the release, so that it can drive the first cycle
         after reset.
         """
+        self.start_reset(cycles, after)
+        await self.reset_done.wait()
+
+    def start_reset(self, cycles: int, after=None):
+        """Assert reset now. Called from a probe, it holds reset for exactly cycles rising edges."""
         self.in_reset = True
         self.dut.i_rst_n.value = 0
         self.drive_idle()
         self.reset_cycles = cycles
         self.after_reset = after
         self.reset_done = Event()
-        await self.reset_done.wait()
 
     def release_reset(self):
         self.reset_state()
@@ -286,6 +294,8 @@ class LandingEnv:
             if self.in_reset:
                 self.reset_cycles -= 1
                 if self.reset_cycles > 0:
+                    if self.receiver_in_reset:
+                        dut.i_tx_tready.value = self.next_tready()
                     continue
                 self.release_reset()
             self.step()
@@ -391,12 +401,21 @@ class LandingEnv:
             else:
                 assert packet.end_cycle == self.cycle - 1, f"output {output}: packet {packet.serial} freed late"
 
+    def next_tready(self) -> int:
+        """tready of every output for the next rising edge, from the pattern or the rates."""
+        if self.tready_pattern is not None:
+            tready = self.tready_pattern(self.cycle)
+        else:
+            tready = 0
+            for output in range(self.n_outputs):
+                if self.rng.random() < self.tready_rate[output]:
+                    tready |= 1 << output
+        self.tready_driven = tready
+        return tready
+
     def sample_outputs(self):
         dut = self.dut
-        tready = 0
-        for output in range(self.n_outputs):
-            if self.rng.random() < self.tready_rate[output]:
-                tready |= 1 << output
+        tready = self.next_tready()
         dut.i_tx_tready.value = tready
         tvalid = value(dut.o_tx_tvalid)
         if not tvalid & tready:
@@ -517,3 +536,73 @@ class LandingEnv:
             self.read_stalls,
             self.event_delay,
         )
+
+
+class StartReceiver:
+    """A receiver of every output that is not reset with the block.
+
+    It takes a beat on every rising edge with tvalid and tready high,
+    whatever i_rst_n is. It ends a packet on tlast and, on a beat with the
+    start bit while it holds a packet without tlast, discards the held
+    packet as cut by a reset. It records every fault that it sees instead of
+    stopping the test, so that one run reports all of them.
+    """
+
+    def __init__(self, env: LandingEnv):
+        self.env = env
+        self.dut = env.dut
+        n_outputs = env.n_outputs
+        self.held = [None] * n_outputs
+        self.held_dest = [None] * n_outputs
+        self.expect_start = [True] * n_outputs
+        self.delivered = [[] for _ in range(n_outputs)]
+        self.cut = [0] * n_outputs
+        self.beats = [0] * n_outputs
+        self.reset_cycles = 0
+        self.tvalid_in_reset = []
+        self.start_faults = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        width = self.env.out_bytes
+        while True:
+            # Sample what the next rising edge will see
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            cycle = self.env.cycle
+            in_reset = not value(dut.i_rst_n)
+            tvalid = value(dut.o_tx_tvalid)
+            taken = tvalid & value(dut.i_tx_tready)
+            if in_reset:
+                self.reset_cycles += 1
+            for output in range(self.env.n_outputs):
+                if in_reset and (tvalid >> output) & 1:
+                    self.tvalid_in_reset.append((cycle, output))
+                if (taken >> output) & 1:
+                    self.take(cycle, output, width)
+                if in_reset:
+                    self.expect_start[output] = True
+
+    def take(self, cycle: int, output: int, width: int):
+        dut = self.dut
+        start = (value(dut.o_tx_tuser) >> output) & 1
+        last = (value(dut.o_tx_tlast) >> output) & 1
+        keep = (value(dut.o_tx_tkeep) >> (output * width)) & ((1 << width) - 1)
+        data = (value(dut.o_tx_tdata) >> (output * width * 8)) & ((1 << (width * 8)) - 1)
+        dest = (value(dut.o_tx_tdest) >> (output * 6)) & 0x3F
+        self.beats[output] += 1
+        if start != self.expect_start[output]:
+            self.start_faults.append((cycle, output, start))
+        if start and self.held[output] is not None:
+            self.cut[output] += 1
+            self.held[output] = None
+        if self.held[output] is None:
+            self.held[output] = bytearray()
+            self.held_dest[output] = dest
+        count = bin(keep).count("1")
+        self.held[output] += data.to_bytes(width, "little")[:count]
+        self.expect_start[output] = bool(last)
+        if last:
+            self.delivered[output].append((self.held_dest[output], bytes(self.held[output])))
+            self.held[output] = None

@@ -4,12 +4,16 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from dv.common.tb import value
-from dv.landing.landing_env import N_MODULES, LandingEnv
+from dv.landing.landing_env import N_MODULES, LandingEnv, StartReceiver
 
 # Cycles from the deparser output (K + 60) to the last beat of a 60-byte
 # packet: the join reads in K + 62, and the last beat may leave at Q + 75 on
 # the NIC build and Q + 76 on the switch build, with K = Q + 4
 LAST_BEAT_LIMIT = {1: 11, 4: 12}
+
+# A 9,000-byte packet cut by a reset
+LONG_HEADER_BYTES = 64
+LONG_PAYLOAD_BYTES = 8936
 
 
 async def started(dut, seed: int) -> LandingEnv:
@@ -387,3 +391,100 @@ async def reset_mid_traffic(dut):
         env.send(env.random_packet(module, output_of(env, index), drop_rate=0.2, max_payload=3000))
     await env.wait_idle(timeout=80000)
     env.audit()
+
+
+@cocotb.test()
+async def reset_cuts_packet(dut):
+    """A reset in mid-packet takes no beat, and the start bit lets a receiver that was not reset drop the cut packet."""
+    env = await started(dut, 33)
+    all_outputs = (1 << env.n_outputs) - 1
+    env.receiver_in_reset = True
+    env.tready_pattern = lambda cycle: all_outputs if cycle % 3 == 0 else 0
+    receiver = StartReceiver(env)
+    expected = [[] for _ in range(env.n_outputs)]
+    wrong = []
+
+    def send(packet):
+        env.send(packet)
+        if not packet.dropped:
+            expected[packet.output].append((packet.module, packet.wire))
+
+    def check_delivered(label):
+        for output in range(env.n_outputs):
+            got, want = receiver.delivered[output], expected[output]
+            if got != want:
+                wrong.append(
+                    f"{label}, output {output}: packets of {[len(data) for _, data in got]} bytes,"
+                    f" expected {[len(data) for _, data in want]}"
+                )
+            receiver.delivered[output] = []
+            expected[output] = []
+
+    # Start bits on ordinary traffic with dropped packets between
+    for index in range(80):
+        send(env.random_packet(env.rng.randrange(N_MODULES), output_of(env, index), drop_rate=0.2))
+    await env.wait_idle(timeout=100000)
+    env.audit()
+    check_delivered("traffic before the resets")
+    dut._log.info("%d beats of ordinary traffic taken, start bits checked", sum(receiver.beats))
+
+    # Cut a long packet after 3 to 10 beats with a reset of 1 to 5 cycles
+    trials = [(beats, cycles) for beats in range(3, 11) for cycles in range(1, 6)]
+    hits = 0
+    for trial, (beats, cycles) in enumerate(trials):
+        output = trial % env.n_outputs
+        hit = trial % 4 != 3
+        first = receiver.beats[output]
+        cuts = receiver.cut[output]
+        env.send(env.make_packet(0, output, LONG_HEADER_BYTES, LONG_PAYLOAD_BYTES))
+
+        # Assert reset when the receiver's tready at the first reset edge is high with a beat waiting, or is low
+        def probe(output=output, beats=beats, cycles=cycles, hit=hit, first=first):
+            if receiver.beats[output] - first < beats:
+                return
+            ready = (env.tready_driven >> output) & 1
+            waiting = (value(dut.o_tx_tvalid) >> output) & 1
+            if hit != bool(ready and waiting):
+                return
+            env.probe = None
+            env.start_reset(cycles)
+
+        env.probe = probe
+        start = env.cycle
+        while not env.in_reset:
+            await FallingEdge(dut.i_clk)
+            assert env.cycle - start < 2000, f"trial {trial}: {beats} beats not taken in 2,000 cycles"
+        await env.reset_done.wait()
+        hits += hit
+
+        # Send a short packet of module 1 and one more on the same output
+        length = env.rng.randint(60, 460)
+        send(env.make_packet(1, output, min(length, 128), length - min(length, 128)))
+        send(env.random_packet(2, output, max_payload=600))
+        await env.wait_idle()
+        env.audit()
+        if receiver.cut[output] - cuts != 1:
+            wrong.append(f"trial {trial}: the receiver found {receiver.cut[output] - cuts} cut packets, expected 1")
+        check_delivered(f"trial {trial} ({beats} beats, reset {cycles} cycles)")
+
+    dut._log.info(
+        "%d trials, %d with tready high at the first reset edge, %d reset cycles seen by the receiver",
+        len(trials),
+        hits,
+        receiver.reset_cycles,
+    )
+    faults = []
+    if receiver.tvalid_in_reset:
+        cycle, output = receiver.tvalid_in_reset[0]
+        count = len(receiver.tvalid_in_reset)
+        faults.append(f"tvalid high in {count} reset cycles, first at cycle {cycle} on output {output}")
+    if receiver.start_faults:
+        cycle, output, start = receiver.start_faults[0]
+        count = len(receiver.start_faults)
+        faults.append(f"{count} beats with a wrong start bit, first at cycle {cycle} on output {output}, start {start}")
+    if wrong:
+        faults.append(f"{len(wrong)} receiver checks failed")
+        faults.extend(wrong[:2])
+    for fault in faults:
+        dut._log.error(fault)
+    assert not faults, f"{len(faults)} faults, first: {faults[0]}"

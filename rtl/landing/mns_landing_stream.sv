@@ -408,7 +408,10 @@ module mns_landing_stream
   // Drop the beats of a discarded packet at one per cycle, without tvalid
   assign beat_out = beat_t'(beat_bits);
   assign beat_pop = !beat_empty && (beat_out.owner.discard || i_tx_tready);
-  assign o_tx_tvalid = !beat_empty && !beat_out.owner.discard;
+
+  // Hold tvalid low in reset, because the receiver is not reset with the
+  // block and would otherwise take the beat at the head of the FIFO
+  assign o_tx_tvalid = i_rst_n && !beat_empty && !beat_out.owner.discard;
   assign o_tx_tdata = beat_out.data;
   assign o_tx_tlast = beat_out.last;
   assign o_tx_tuser = beat_out.first;
@@ -450,6 +453,8 @@ module mns_landing_stream
   ) && $stable(
       o_tx_tdest
   ));
+  a_tx_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_tx_tvalid);
   a_beat_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat_push |-> beat_in.count != '0 && (beat_in.last || beat_in.count == FULL_BEAT));
