@@ -39,6 +39,16 @@ Because a reset can cut a frame or a management record in half, the
 receive and management streams carry a start bit in ``tuser``. After reset
 the block discards beats until one has its start bit set.
 
+A reset also cuts the packet that each transmit stream is sending when
+``i_rst_n`` goes low. The beats sent before reset stay sent, and the packet
+never gets its ``tlast`` beat. ``o_tx_tvalid`` is low in every cycle with
+``i_rst_n`` low, so a receiver that was not reset takes no beat during
+reset. The start bit of the transmit streams (``o_tx_tuser``) is set on the
+first beat of every packet and on no other beat, so the first beat after
+reset always has it. If your receiver holds a packet without ``tlast`` and
+then sees a beat with the start bit set, the held packet was cut by a reset
+of the block and must be discarded.
+
 NIC build ports
 ---------------
 
@@ -103,6 +113,10 @@ NIC build ports
      - out
      - 1
      - last beat of a packet
+   * - ``o_tx_tuser``
+     - out
+     - 1
+     - start, set on the first beat of every packet
    * - ``o_tx_tdest``
      - out
      - 6
@@ -162,7 +176,8 @@ interrupt ports. Its receive ports are ``i_rx_tvalid[3:0]``,
 ``i_rx_tlast[3:0]`` and ``i_rx_tuser[4*2-1:0]``, one 256-bit AXI4-Stream
 per port with the same ``tuser`` bits as the NIC build. Its transmit ports
 are ``o_tx_tvalid[3:0]``, ``i_tx_tready[3:0]``, ``o_tx_tdata[4*256-1:0]``,
-``o_tx_tkeep[4*32-1:0]``, ``o_tx_tlast[3:0]`` and ``o_tx_tdest[4*6-1:0]``.
+``o_tx_tkeep[4*32-1:0]``, ``o_tx_tlast[3:0]``, ``o_tx_tuser[3:0]`` and
+``o_tx_tdest[4*6-1:0]``, with the same start bit as the NIC build.
 It has no credit port. The output port of a packet comes from M1, and a
 port number of 4 or more drops the packet as an invalid egress port.
 

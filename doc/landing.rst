@@ -79,7 +79,11 @@ Ports
      - the cell and its payload link, two cycles after a taken read
    * - ``o_tx_tvalid``, ``i_tx_tready``, ``o_tx_tlast``
      - ``logic [N_OUTPUTS-1:0]``
-     - transmit streams, AXI4-Stream
+     - transmit streams, AXI4-Stream. ``o_tx_tvalid`` is low while
+       ``i_rst_n`` is low
+   * - ``o_tx_tuser``
+     - ``logic [N_OUTPUTS-1:0]``
+     - start, set on the first beat of every packet
    * - ``o_tx_tdata``
      - ``logic [N_OUTPUTS*OUT_BYTES*8-1:0]``
      - output ``o`` at bits ``[o*OUT_BYTES*8 +: OUT_BYTES*8]``, byte 0 of
@@ -214,7 +218,9 @@ Each output stream keeps its headers and cells in two regions of one RAM
 its own tag FIFO, and takes a header and then the cells of its packet. It
 cuts each piece into ``OUT_BYTES`` chunks, shifts each chunk behind the
 bytes already waiting and packs the chunks into beats, as in release 1.0.
-The last chunk of a packet ends a beat with ``tlast``. An output held by
+The last chunk of a packet ends a beat with ``tlast``, and the first beat
+pushed after a ``tlast`` beat or after reset has the start bit. Both bits
+are stored with the beat in the output's two-beat FIFO. An output held by
 ``tready`` stops its own stream, its reads and its slot reads, and the other
 outputs go on.
 
@@ -314,6 +320,12 @@ the unit has no init sweep. ``o_init_done`` rises in the second cycle after
 reset. A header on the deparser outputs in the first cycle after reset
 lands.
 
+A packet that an output is sending when reset is asserted is cut without
+its ``tlast`` beat. ``o_tx_tvalid`` is gated with ``i_rst_n``, and the next
+beat of the output after reset has the start bit, which is what a receiver
+that was not reset needs to discard the cut packet (:doc:`interface`,
+Clock and reset).
+
 Verification
 ------------
 
@@ -364,6 +376,12 @@ every test under ``make test`` (``pytest dv/landing``).
    * - ``reset_mid_traffic``
      - reset with packets in flight, a landing in the first cycle after
        reset, then traffic
+   * - ``reset_cuts_packet``
+     - start bits on 80 packets, then 40 resets of 1 to 5 cycles, each 3 to
+       10 beats into a 9,000-byte packet with ``tready`` high one cycle in
+       three. A receiver that is not reset sees no ``tvalid`` in reset, the
+       start bit on exactly the first beat of every packet, and every packet
+       after the cut intact once it discards the cut one
 
 Every test ends with a cell audit. Each cell was read and released exactly
 once, by its owner, and none is left held.
