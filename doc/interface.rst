@@ -36,8 +36,12 @@ its phase (see :doc:`switch`, Phase rule).
 
 While ``i_rst_n`` is low and until the sweep is done, ``o_rx_tready``,
 ``o_mgmt_tready`` and ``o_credit_tready`` are low, so no stream accepts a
-transfer. The transmit streams are idle. The AXI4-Lite port answers from
-the first cycle after reset, also during the sweep. Host credits are zero
+transfer. The transmit streams are idle. On the AXI4-Lite port
+``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
+``o_axil_bvalid`` and ``o_axil_rvalid`` are low while ``i_rst_n`` is low,
+and a response that the master had not taken when reset was asserted is
+not given. The port answers from the first cycle after reset, also during
+the sweep. Host credits are zero
 after reset, so the host must post its receive descriptors again after
 every reset of the block.
 
