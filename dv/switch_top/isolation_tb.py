@@ -47,10 +47,13 @@ from dv.top.isolation_tb import (
     read_counters,
     reserved_frames,
     stateful_double_bit_sequence,
+    vlan_map_double_bit_sequence,
 )
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "vlan_map_double_bit_error": "a frame dropped for a double-bit error in its VLAN map row is not counted in counter 18 of the operator module",
+}
 
 # Frames of other modules around each reserved-port frame
 BACKGROUND_PER_ATTACK = 2
@@ -394,3 +397,9 @@ async def parser_double_bit_error(dut):
 async def stateful_word_double_bit_error(dut):
     """A double-bit error in one word of a flow counter's packet array, traffic on four ports."""
     await stateful_double_bit_sequence(await SwitchEnv.create(dut), SwitchPorts())
+
+
+@cocotb.test()
+async def vlan_map_double_bit_error(dut):
+    """Frames whose VID reads a VLAN map row with a double-bit error, on four ports, are counted as ECC drops of the operator module."""
+    await vlan_map_double_bit_sequence(await SwitchEnv.create(dut), SwitchPorts())

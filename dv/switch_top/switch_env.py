@@ -104,13 +104,14 @@ class SwitchEnv(NicEnv):
 
     def attach(self):
         dut = self.dut
+        host_reset = dut.rst_n if self.host_reset else None
         self.rx_ports = [
-            BeatAxiStreamSource(AxiStreamBus.from_prefix(dut, f"rx{port}"), dut.clk, dut.rst_n, reset_active_level=False)
+            BeatAxiStreamSource(AxiStreamBus.from_prefix(dut, f"rx{port}"), dut.clk, host_reset, reset_active_level=False)
             for port in range(N_PORTS)
         ]
-        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, host_reset, reset_active_level=False)
         self.tx_ports = [
-            BeatAxiStreamSink(AxiStreamBus.from_prefix(dut, f"tx{port}"), dut.clk, dut.rst_n, reset_active_level=False)
+            self.tx_sink_class(AxiStreamBus.from_prefix(dut, f"tx{port}"), dut.clk, host_reset, reset_active_level=False)
             for port in range(N_PORTS)
         ]
         for stream in (*self.rx_ports, self.mgmt, *self.tx_ports):

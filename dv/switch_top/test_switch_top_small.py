@@ -1,4 +1,4 @@
-"""Switch top-level random traffic at the reduced sizes
+"""Switch top-level tests at the reduced sizes
 
 The top is built with MNS_LAYOUT_SMALL defined into its own folder, and the
 model in the simulation takes the same sizes from MNS_LAYOUT_SMALL=1. The
@@ -13,8 +13,10 @@ from dv.switch_top.test_switch_top import PUBLIC_SIGNALS, SOURCES, TOPLEVEL
 BUILD_DIR = "top_switch_small"
 
 # Cocotb tests run at the reduced sizes, and those that fail there on a listed fault
-TESTS = ["random_traffic"]
-KNOWN_FAILURES = {}
+TESTS = [("dv.switch_top.switch_tb", "random_traffic"), ("dv.switch_top.reset_tb", "short_resets_under_traffic")]
+KNOWN_FAILURES = {
+    "short_resets_under_traffic": "a one-cycle reset under traffic fails the egress parser assertion a_idle_vector_zero in the first cycle after it",
+}
 
 
 def build():
@@ -24,8 +26,7 @@ def build():
 def params():
     marks = {name: [pytest.mark.xfail(reason=reason, strict=False)] for name, reason in KNOWN_FAILURES.items()}
     return [
-        pytest.param("dv.switch_top.switch_tb", name, id=f"switch_tb.{name}", marks=marks.get(name, []))
-        for name in TESTS
+        pytest.param(module, name, id=f"{module.rsplit('.', 1)[1]}.{name}", marks=marks.get(name, [])) for module, name in TESTS
     ]
 
 

@@ -21,7 +21,9 @@ from dv.top.top_env import NicEnv
 from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, pass_through_image, tagged_frame, wire_cycles
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "vlan_map_double_bit_error": "a frame dropped for a double-bit error in its VLAN map row is not counted in counter 18 of the operator module",
+}
 
 RESERVED_PORT = 19790
 RELOAD_MODULE = 6
@@ -835,6 +837,104 @@ async def stateful_array_1_ecc_row(dut):
     assert frames and dropped == 0
     await env.finish([ARRAY_ECC_MODULE])
     env.report_outcomes()
+
+
+# A VLAN map row with a double-bit error, at the full and the reduced sizes
+ECC_VID = 342
+VID_MODULE = 1
+VID_FRAMES = 5
+VID_SIZES = (60, 64, 100, 128, 129, 150, 200)
+VID_BACKGROUND = 200
+UNMAPPED_VNI = 0xFEDCB
+
+
+def vid_frame(generator: random.Random, size: int, tunnel: bool = False) -> bytes:
+    """A frame tagged with ECC_VID, plain UDP or VXLAN with a VNI that no entry holds."""
+    inner = UDP(sport=generator.randrange(1024, 65535), dport=80)
+    if tunnel:
+        inner = UDP(sport=generator.randrange(49152, 65535), dport=4789, chksum=0) / VXLAN(vni=UNMAPPED_VNI, flags=0x08)
+    packet = Ether(src="02:00:00:00:00:fe", dst="02:00:00:00:00:fd") / Dot1Q(vlan=ECC_VID) / IP(src="10.9.9.9", dst="10.8.8.8") / inner
+    data = bytes(packet)
+    return data + generator.randbytes(max(0, size - len(data)))
+
+
+def vid_stimulus(members, generator: random.Random) -> list:
+    """Other modules' traffic with VID_FRAMES frames tagged with ECC_VID spread through it."""
+    frames = []
+    for _ in range(VID_BACKGROUND):
+        tenant = generator.choice(members)
+        size = random_size(generator, 0.0 if c.LAYOUT_SMALL else 0.05)
+        frames.append((frame_for(tenant, generator, size, hit=generator.random() < 0.9), f"{tenant.module}:other"))
+    for index, position in enumerate(sorted(generator.sample(range(10, VID_BACKGROUND - 10), VID_FRAMES))):
+        frame = vid_frame(generator, generator.choice(VID_SIZES), tunnel=index == VID_FRAMES - 1)
+        frames.insert(position + index, (frame, f"{c.OPERATOR_MODULE}:vid"))
+    return frames
+
+
+async def check_conservation(env: NicEnv):
+    """Received packets equal transmitted plus dropped packets on every module."""
+    for module in range(c.N_MODULES):
+        counts = [await env.read_counter(module, index) for index in range(c.N_ALL_COUNTERS)]
+        dropped = sum(counts[3 + reason] for reason in range(1, c.N_DROP_REASONS + 1))
+        dropped += sum(counts[index] for index in c.EGRESS_DROP_COUNTER.values())
+        if counts[c.COUNTER_RX_PACKETS] != counts[c.COUNTER_TX_PACKETS] + dropped:
+            env.error(
+                f"module {module}: {counts[c.COUNTER_RX_PACKETS]} received, {counts[c.COUNTER_TX_PACKETS]} transmitted, "
+                f"{dropped} dropped"
+            )
+
+
+async def vlan_map_double_bit_sequence(env: NicEnv, ports: PortSet):
+    """One VLAN map row written with a double-bit error, then its frames among the other modules' traffic over the ports."""
+    await env.start()
+    await ports.load_image(env, TENANT_IMAGE)
+    await ports.post_credits(env)
+    members = placed_tenants()
+    generator = random.Random(19)
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_ECC_DOUBLE)
+
+    # Map the VID to a tenant with two check bits flipped
+    row = ImageBuilder()
+    row.vlan_map(ECC_VID, VID_MODULE)
+    await inject_double(env, row)
+    assert await env.read(c.REG_ECC_LOG) == 0, "ECC_LOG valid before any frame read the row"
+
+    # Frames of the VID among the others, each dropped as ECC against the operator module
+    await ports.offer_list(env, vid_stimulus(members, generator))
+    await env.drain()
+    env.report_outcomes()
+    tagged = [frame for frame in env.rx_done if frame.note.endswith(":vid")]
+    env.log.info("%d frames tagged with VID %d, outcomes %s", len(tagged), ECC_VID, [(frame.outcome.module, frame.outcome.reason) for frame in tagged])
+    assert len(tagged) == VID_FRAMES
+    assert all((frame.outcome.module, frame.outcome.reason) == (c.OPERATOR_MODULE, c.DROP_ECC) for frame in tagged), "the model does not drop every frame of the VID as ECC against the operator module"
+    predicted = env.model.counters[c.OPERATOR_MODULE][3 + c.DROP_ECC]
+    assert predicted == VID_FRAMES, f"the model counts {predicted} ECC drops against module {c.OPERATOR_MODULE}"
+
+    # The drop counter, the log and the flags
+    counts = [await env.read_counter(c.OPERATOR_MODULE, index) for index in range(c.N_ALL_COUNTERS)]
+    log = await env.read(c.REG_ECC_LOG)
+    env.log.info("module %d counters %s, model %s", c.OPERATOR_MODULE, counts, env.model.counters[c.OPERATOR_MODULE])
+    env.log.info("ECC_LOG %#x, model %s", log, env.model.ecc_log)
+    counted = counts[3 + c.DROP_ECC]
+    assert counted == VID_FRAMES, f"counter {3 + c.DROP_ECC} of module {c.OPERATOR_MODULE} reads {counted}, {VID_FRAMES} frames of VID {ECC_VID} dropped"
+    expected_log = (c.RES_VLAN_MAP, ECC_VID, None)
+    assert env.model.ecc_log == expected_log, f"model log {env.model.ecc_log}, the specification gives {expected_log}"
+    assert log == ecc_log_value(expected_log), f"ECC_LOG {log:#x}, expected {ecc_log_value(expected_log):#x}"
+    flags = await env.read(c.REG_ECC_DOUBLE_LO) | await env.read(c.REG_ECC_DOUBLE_HI) << 32
+    assert flags == 0, f"ECC_DOUBLE {flags:#x}, a VLAN map report names no module"
+    assert await env.read(c.REG_IRQ_STATUS) & c.IRQ_ECC_DOUBLE, "no double-bit interrupt cause"
+
+    # Every packet leaves or is counted with its reason, on every module
+    await check_conservation(env)
+    await env.check_counters()
+    await env.audit_cells()
+    env.assert_clean()
+
+
+@cocotb.test()
+async def vlan_map_double_bit_error(dut):
+    """Frames whose VID reads a VLAN map row with a double-bit error are counted as ECC drops of the operator module."""
+    await vlan_map_double_bit_sequence(await IsolationEnv.create(dut), PortSet())
 
 
 # Policers with every other module at line rate

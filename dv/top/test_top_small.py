@@ -13,8 +13,16 @@ from dv.top.test_top import PUBLIC_SIGNALS, SOURCES, TOPLEVEL
 BUILD_DIR = "top_nic_small"
 
 # Cocotb tests run at the reduced sizes, and those that fail there on a listed fault
-TESTS = [("dv.top.top_tb", "random_traffic"), ("dv.top.isolation_tb", "stateful_array_1_ecc_row")]
-KNOWN_FAILURES = {}
+TESTS = [
+    ("dv.top.top_tb", "random_traffic"),
+    ("dv.top.isolation_tb", "stateful_array_1_ecc_row"),
+    ("dv.top.isolation_tb", "vlan_map_double_bit_error"),
+    ("dv.top.reset_tb", "short_resets_under_traffic"),
+]
+KNOWN_FAILURES = {
+    "vlan_map_double_bit_error": "a frame dropped for a double-bit error in its VLAN map row is not counted in counter 18 of the operator module",
+    "short_resets_under_traffic": "a one-cycle reset under traffic fails an RTL assertion in the first cycle after it (mns_cfg_irq a_status_sticky)",
+}
 
 
 def build():

@@ -154,6 +154,8 @@ class NicEnv:
 
     rx_source_class = BeatAxiStreamSource
     tx_sink_class = BeatAxiStreamSink
+    # Stream models that follow the block's reset, or hold their state through it as a host that is not reset
+    host_reset = True
     IDLE_INPUTS = ("rx_tvalid", "mgmt_tvalid", "credit_tvalid", "axil_arvalid", "axil_awvalid", "axil_wvalid")
 
     def __init__(self, dut, connect_axil: bool = True):
@@ -211,12 +213,13 @@ class NicEnv:
 
     def attach(self):
         dut = self.dut
-        self.rx = self.rx_source_class(AxiStreamBus.from_prefix(dut, "rx"), dut.clk, dut.rst_n, reset_active_level=False)
-        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, dut.rst_n, reset_active_level=False)
+        host_reset = dut.rst_n if self.host_reset else None
+        self.rx = self.rx_source_class(AxiStreamBus.from_prefix(dut, "rx"), dut.clk, host_reset, reset_active_level=False)
+        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, host_reset, reset_active_level=False)
         self.credit_source = AxiStreamSource(
-            AxiStreamBus.from_prefix(dut, "credit"), dut.clk, dut.rst_n, reset_active_level=False
+            AxiStreamBus.from_prefix(dut, "credit"), dut.clk, host_reset, reset_active_level=False
         )
-        self.tx = self.tx_sink_class(AxiStreamBus.from_prefix(dut, "tx"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.tx = self.tx_sink_class(AxiStreamBus.from_prefix(dut, "tx"), dut.clk, host_reset, reset_active_level=False)
         for source in (self.rx, self.mgmt, self.credit_source):
             source.log.setLevel("WARNING")
         self.tx.log.setLevel("WARNING")

@@ -1,0 +1,219 @@
+"""NIC top-level reset tests"""
+
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import AxiStreamFrame
+
+from dv.model.image import ImageBuilder
+from dv.model.mns_model import constants as c
+from dv.model.mns_model.records import Record
+from dv.model.programs import PassThrough, build_image
+from dv.top.fast_axis import reader
+from dv.top.port_set import PortSet
+from dv.top.top_env import NicEnv, SentFrame, frame_tuser, record_frame
+from dv.top.top_tb import IMAGE_DIR, pass_through_image, tagged_frame
+
+# Tests that fail on a known design fault, each with its reason
+KNOWN_FAILURES = {
+    "readies_low_in_reset": "o_credit_tready is high in the first cycle with i_rst_n low, so a credit offered then is taken on the first reset edge",
+    "short_resets_under_traffic": "a one-cycle reset under traffic fails the egress parser assertion a_idle_vector_zero in the first cycle after it",
+}
+
+RESET_LENGTHS = (1, 2, 3, 4, 5)
+SYNC_WORDS = Record(c.OP_SYNC).words()
+SETTLE_CYCLES = 200
+
+# Streams held through the reset, and the queue of the held credit
+READIES = ("rx_tready", "mgmt_tready", "credit_tready")
+VALIDS = ("rx_tvalid", "mgmt_tvalid", "credit_tvalid")
+HELD_QUEUE = 5
+HELD_BYTES = 60
+CREDIT_WAIT_CYCLES = 400
+
+# Traffic around the short resets, long enough for frames to fill the parser
+TRAFFIC_CYCLES = 600
+TRAFFIC_SIZES = (60, 64, 100, 128, 129, 200, 256)
+FINAL_FRAMES = 300
+
+
+class ResetWatch:
+    """Outputs that must be low in every cycle with i_rst_n low.
+
+    Each is read after both clock edges of such a cycle, once the inputs of
+    the cycle have settled, so the value that the next rising edge takes is
+    never missed. The inputs named as offered must be high at the start of
+    every reset, so that a ready seen high there would take a transfer.
+    """
+
+    def __init__(self, env: NicEnv, names, offered=()):
+        self.env = env
+        self.outputs = {name: reader(getattr(env.dut, name)) for name in names}
+        self.inputs = {name: reader(getattr(env.dut, name)) for name in offered}
+        self.high = []
+        self.unoffered = set()
+
+    def sample(self, edge: int, length: int, start: bool = False):
+        for name, read in self.outputs.items():
+            if read():
+                self.high.append((self.env.cycle, edge, length, name))
+        if start:
+            self.unoffered.update(name for name, read in self.inputs.items() if not read())
+
+    def failures(self, label: str) -> list:
+        """One line per output and reset length, and a summary in the log either way."""
+        cycles = {}
+        for _, edge, length, name in self.high:
+            cycles.setdefault((name, length), set()).add(edge + 1)
+        self.env.log.info("%s high with i_rst_n low, by (output, reset length): reset cycles %s", label, cycles or "none")
+        lines = [f"{name} high in cycles {sorted(edges)} of a {length}-cycle reset" for (name, length), edges in sorted(cycles.items())]
+        if self.unoffered:
+            lines.append(f"{sorted(self.unoffered)} not offered at the start of a reset")
+        return lines
+
+
+async def pulse_reset(env: NicEnv, cycles: int, watch: ResetWatch | None = None, flush: bool = False):
+    """Hold i_rst_n low for exactly cycles rising edges, checking the watched outputs while it is low.
+
+    i_rst_n falls just after a rising edge, so the monitor, which samples at
+    the falling edge, already counts a transfer at the first reset edge as
+    one in reset. It rises at a falling edge, as in NicEnv.reset, so the
+    monitor and the switch slot count see the release where they expect it.
+    flush drops every frame, record and credit not yet sent. Transfers seen
+    in reset are kept for the final check.
+    """
+    dut = env.dut
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    if flush:
+        for source in env.input_sources():
+            source.clear()
+    for edge in range(cycles + 1):
+        await ReadOnly()
+        if watch is not None:
+            watch.sample(min(edge, cycles - 1), cycles, start=edge == 0)
+        await FallingEdge(dut.clk)
+        if edge == cycles:
+            break
+        await ReadOnly()
+        if watch is not None:
+            watch.sample(edge, cycles)
+        await RisingEdge(dut.clk)
+
+    # Forget the traffic that the reset cut
+    accepted = dict(env.accepted_in_reset)
+    env.model.reset()
+    env.launches.clear()
+    env.board.forget()
+    env.frames.clear()
+    env.clear_traffic()
+    env.clear_first_transfers()
+    env.accepted_in_reset = accepted
+    dut.rst_n.value = 1
+
+
+def check_held(env: NicEnv, names, length: int):
+    """Each held transfer taken once, in the first ready cycle after the sweep."""
+    for name in names:
+        first_ready, accepted_at = env.first_ready[name], env.first_accept[name]
+        env.log.info("%d-cycle reset, %s: first ready in cycle %s, first transfer in cycle %s", length, name, first_ready, accepted_at)
+        if accepted_at is None or accepted_at != first_ready:
+            env.error(f"{name}: the transfer held through a {length}-cycle reset was not taken in the first ready cycle after it")
+
+
+class HeldHostEnv(NicEnv):
+    """NIC environment whose stream models hold their state through the block's reset."""
+
+    host_reset = False
+
+
+@cocotb.test()
+async def readies_low_in_reset(dut):
+    """Every ready low in every cycle with i_rst_n low, for resets of 1 to 5 cycles, with a frame, a record and a credit offered."""
+    env = await HeldHostEnv.create(dut)
+    await env.start()
+    watch = ResetWatch(env, READIES, VALIDS)
+    generator = random.Random(31)
+    for length in RESET_LENGTHS:
+        # Offer a frame, a sync record and a credit from the cycle before the reset
+        await FallingEdge(dut.clk)
+        frame = tagged_frame(HELD_QUEUE, HELD_BYTES, generator)
+        env.rx.send_nowait(AxiStreamFrame(frame, tuser=frame_tuser(len(frame))))
+        env.mgmt.send_nowait(record_frame(SYNC_WORDS))
+        env.credit_source.send_nowait(env.credit_frame(HELD_QUEUE, 1))
+        await pulse_reset(env, length, watch)
+        dut._log.info("cycle %d: released after %d cycles of reset with every stream offering a transfer", env.cycle, length)
+
+        # The held transfers belong to the run after the reset
+        env.sent.append(SentFrame(frame, note="held"))
+        env.model.load_words(SYNC_WORDS)
+        await env.wait_init()
+        await ClockCycles(dut.clk, SETTLE_CYCLES)
+        check_held(env, ("rx", "mgmt", "credit"), length)
+        sync_count = await env.read(c.REG_SYNC_COUNT)
+        if sync_count != 1:
+            env.error(f"SYNC_COUNT {sync_count} after the sync record held through a {length}-cycle reset")
+    for line in watch.failures("readies"):
+        env.error(line)
+    env.assert_clean()
+
+    # The credit held through the last reset lets exactly one packet of its queue leave
+    builder = ImageBuilder()
+    builder.vlan_map(100 + HELD_QUEUE, HELD_QUEUE)
+    builder.module_enable(HELD_QUEUE)
+    build_image([PassThrough(HELD_QUEUE, 0)], builder)
+    await env.configure(builder)
+    for _ in range(2):
+        await env.send(tagged_frame(HELD_QUEUE, HELD_BYTES, generator), note="after")
+    await ClockCycles(dut.clk, CREDIT_WAIT_CYCLES)
+    assert len(env.tx_checked) == 1, f"{len(env.tx_checked)} packets left on the one credit held through the reset"
+    await env.post_credits(HELD_QUEUE, 1)
+    await env.finish()
+    env.report_outcomes()
+
+
+def reset_image() -> Path:
+    """Every module passes its frames through, in a file of its own for each size."""
+    name = "reset_pass_through_small.img" if c.LAYOUT_SMALL else "reset_pass_through.img"
+    return pass_through_image(IMAGE_DIR / name)
+
+
+async def short_resets_sequence(env: NicEnv, ports: PortSet, image: Path):
+    """Resets of 1 to 5 cycles with frames in the pipeline, then traffic after the sweep checked against the model."""
+    dut = env.dut
+    await env.start()
+    generator = random.Random(33)
+
+    def choose(index):
+        module = generator.randrange(c.N_MODULES)
+        return tagged_frame(module, generator.choice(TRAFFIC_SIZES), generator), f"{module}:traffic"
+
+    for length in RESET_LENGTHS:
+        await ports.load_image(env, image)
+        await ports.post_credits(env)
+        traffic = cocotb.start_soon(ports.offer(env, choose).run())
+        await ClockCycles(dut.clk, TRAFFIC_CYCLES)
+
+        # Reset with frames in every part of the pipeline
+        traffic.cancel()
+        checked = len(env.tx_checked)
+        env.check_tx = False
+        await pulse_reset(env, length, flush=True)
+        env.check_tx = True
+        dut._log.info("cycle %d: %d-cycle reset under traffic, %d packets checked before it", env.cycle, length, checked)
+        await env.wait_init()
+
+    # Traffic after the last reset, checked to the end
+    await ports.load_image(env, image)
+    await ports.post_credits(env)
+    await ports.offer(env, choose, FINAL_FRAMES).run()
+    await env.finish()
+    env.report_outcomes()
+
+
+@cocotb.test()
+async def short_resets_under_traffic(dut):
+    """Resets of 1 to 5 cycles in the middle of line-rate traffic, each followed by the sweep, then checked traffic."""
+    await short_resets_sequence(await NicEnv.create(dut), PortSet(), reset_image())

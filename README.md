@@ -182,6 +182,8 @@ packet and counter with the reference model.
 | a stateful index exactly on the segment limit | `dv/top/stateful_tb.py::segment_limit`, `dv/switch_top/stateful_tb.py::segment_limit`, `dv/stage/stage_tb.py::partitions` |
 | a double-bit error in an action entry | `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/switch_top/isolation_tb.py::action_entry_double_bit_error` |
 | reset in mid-traffic, and a transfer on every port in the first cycle after reset | `dv/top/top_tb.py::reset_mid_traffic`, `dv/top/top_tb.py::first_cycle_after_reset`, `dv/switch_top/switch_tb.py::reset_mid_traffic`, `dv/switch_top/switch_tb.py::first_cycle_after_reset`, each unit's reset test (for example `dv/cfg/cfg_tb.py::test_reset_mid_traffic`) |
+| every ready low in every cycle of a reset of 1 to 5 cycles while each stream offers a transfer, and resets of 1 to 5 cycles under line-rate traffic, the shortest at the full and the reduced sizes | `dv/top/reset_tb.py::readies_low_in_reset`, `dv/switch_top/reset_tb.py::readies_low_in_reset`, `dv/top/reset_tb.py::short_resets_under_traffic`, `dv/switch_top/reset_tb.py::short_resets_under_traffic`, `dv/top/test_top_small.py::test_top_small[reset_tb.short_resets_under_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[reset_tb.short_resets_under_traffic]` |
+| a double-bit error in a VLAN map row, whose frames are counted as ECC drops of the operator module, with received packets equal to transmitted plus dropped on every module | `dv/top/isolation_tb.py::vlan_map_double_bit_error`, `dv/switch_top/isolation_tb.py::vlan_map_double_bit_error`, `dv/top/test_top_small.py::test_top_small[isolation_tb.vlan_map_double_bit_error]` |
 
 ### Deliverables and checks
 
@@ -396,6 +398,9 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 
 | issue | reason |
 |---|---|
+| VLAN map double-bit drops not counted | `vlan_map_double_bit_error` fails on both builds and at the reduced sizes. A frame whose VLAN map row holds a double-bit error is dropped and logged in `ECC_LOG`, and the operator module counts it as received, but its counter 18 (reason 15) stays at zero and no other drop counter counts it |
+| credit port ready in the first cycle of reset | `dv/top/reset_tb.py::readies_low_in_reset` fails. `o_credit_tready` is still high in the first cycle with `i_rst_n` low, so a credit offered then is taken on the first reset edge and lost. The receive and management readies are low |
+| one-cycle reset fails an RTL assertion | `short_resets_under_traffic` fails on both builds and at the reduced sizes. After a reset of one cycle under traffic, the egress parser's `a_idle_vector_zero` fails in the first cycle after the reset (the reduced-size NIC build stops first on `a_status_sticky` of `mns_cfg_irq` in the same cycle) |
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. A hierarchical synthesis of the whole top (the OpenROAD flow's `SYNTH_HIERARCHICAL`, which synthesizes each unique module once) has not been tried, because it must run alone on the machine and a layout and other runs were on it. `make synth` instead synthesizes and times every unit and the paths between them one by one at full size (measured results above) |
