@@ -6,16 +6,20 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.axi import AxiStreamFrame
 
+from dv.model.image import ImageBuilder
 from dv.model.mns_model import constants as c
+from dv.model.programs import build_image
 from dv.switch_top.switch_env import N_PORTS, SwitchEnv, beat_tuser
 from dv.switch_top.switch_ports import SwitchPorts
-from dv.switch_top.switch_tb import IMAGE_DIR, forward_image, tagged_frame
+from dv.switch_top.switch_tb import IMAGE_DIR, PortForward, classify_all, forward_image, tagged_frame
+from dv.top.fast_axis import StartBitSink
 from dv.top.reset_tb import (
     RESET_LENGTHS,
     SETTLE_CYCLES,
     SYNC_WORDS,
     ResetWatch,
     check_held,
+    cut_packet_sequence,
     pulse_reset,
     short_resets_sequence,
 )
@@ -23,6 +27,7 @@ from dv.top.top_env import SentFrame, record_frame
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {
+    "reset_cuts_transmit_packet": "o_tx_tvalid is high in the first cycle with i_rst_n low, so a receiver that was not reset takes one more beat of the cut packet, and a one-cycle reset fails the assertion a_status_sticky of mns_cfg_irq",
     "short_resets_under_traffic": "a one-cycle reset under traffic fails the egress parser assertion a_idle_vector_zero in the first cycle after it",
 }
 
@@ -30,12 +35,13 @@ READIES = (*(f"rx{port}_tready" for port in range(N_PORTS)), "mgmt_tready")
 VALIDS = (*(f"rx{port}_tvalid" for port in range(N_PORTS)), "mgmt_tvalid")
 HELD_MODULE = 5
 AFTER_MODULES = (5, 6, 7, 8)
+CUT_OUTPUT = 1
 
 
 class HeldHostSwitchEnv(SwitchEnv):
     """Switch environment whose stream models hold their state through the block's reset."""
 
-    host_reset = False
+    source_reset = False
 
 
 @cocotb.test()
@@ -86,3 +92,25 @@ async def short_resets_under_traffic(dut):
     """Resets of 1 to 5 cycles in the middle of traffic on four ports, each followed by the sweep, then checked traffic."""
     name = "forward_short_resets_small.img" if c.LAYOUT_SMALL else "forward_short_resets.img"
     await short_resets_sequence(await SwitchEnv.create(dut), SwitchPorts(), forward_image(IMAGE_DIR / name))
+
+
+class CutReceiverSwitchEnv(SwitchEnv):
+    """Switch environment whose receivers are not reset with the block and discard a cut packet at the next start beat."""
+
+    sink_reset = False
+    tx_sink_class = StartBitSink
+
+
+def forward_module(module: int) -> ImageBuilder:
+    builder = ImageBuilder()
+    classify_all(builder, [module])
+    build_image([PortForward(module, module % c.N_STAGES, CUT_OUTPUT)], builder)
+    return builder
+
+
+@cocotb.test()
+async def reset_cuts_transmit_packet(dut):
+    """Resets of 1 to 5 cycles after 3 to 10 beats of a 9,000-byte packet on one output, with receivers that are not reset."""
+    env = await CutReceiverSwitchEnv.create(dut)
+    valids = [f"tx{port}_tvalid" for port in range(N_PORTS)]
+    await cut_packet_sequence(env, SwitchPorts(), forward_module, env.tx_ports[CUT_OUTPUT], f"tx{CUT_OUTPUT}", valids)

@@ -104,14 +104,15 @@ class SwitchEnv(NicEnv):
 
     def attach(self):
         dut = self.dut
-        host_reset = dut.rst_n if self.host_reset else None
+        source_reset = dut.rst_n if self.source_reset else None
+        sink_reset = dut.rst_n if self.sink_reset else None
         self.rx_ports = [
-            BeatAxiStreamSource(AxiStreamBus.from_prefix(dut, f"rx{port}"), dut.clk, host_reset, reset_active_level=False)
+            BeatAxiStreamSource(AxiStreamBus.from_prefix(dut, f"rx{port}"), dut.clk, source_reset, reset_active_level=False)
             for port in range(N_PORTS)
         ]
-        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, host_reset, reset_active_level=False)
+        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, source_reset, reset_active_level=False)
         self.tx_ports = [
-            self.tx_sink_class(AxiStreamBus.from_prefix(dut, f"tx{port}"), dut.clk, host_reset, reset_active_level=False)
+            self.tx_sink_class(AxiStreamBus.from_prefix(dut, f"tx{port}"), dut.clk, sink_reset, reset_active_level=False)
             for port in range(N_PORTS)
         ]
         for stream in (*self.rx_ports, self.mgmt, *self.tx_ports):
@@ -201,7 +202,7 @@ class SwitchEnv(NicEnv):
         rx_last = [reader(getattr(dut, f"rx{port}_tlast")) for port in range(N_PORTS)]
         rx_keep = [reader(getattr(dut, f"rx{port}_tkeep")) for port in range(N_PORTS)]
         tx = [
-            tuple(reader(getattr(dut, f"tx{port}_{name}")) for name in ("tvalid", "tready", "tlast", "tdest", "tkeep"))
+            tuple(reader(getattr(dut, f"tx{port}_{name}")) for name in ("tvalid", "tready", "tlast", "tdest", "tkeep", "tuser"))
             for port in range(N_PORTS)
         ]
         launch_valid = self.launch_readers()
@@ -253,10 +254,13 @@ class SwitchEnv(NicEnv):
             if self.handoff or self.long_frames:
                 self.hand_over()
 
-            # Transmit beats
-            for port, (valid, ready, last, dest, keep) in enumerate(tx):
+            # Transmit beats, the start bit on the first beat of each packet only
+            for port, (valid, ready, last, dest, keep, user) in enumerate(tx):
                 if not (valid() and ready()):
                     continue
+                start = bool(user())
+                if start != (self.tx_open[port] is None):
+                    self.start_bit_error(start, 0 if self.tx_open[port] is None else self.tx_open[port].beats, port)
                 if self.tx_open[port] is None:
                     self.tx_open[port] = PortTx(self.cycle, self.cycle, dest(), 0, port)
                 packet = self.tx_open[port]

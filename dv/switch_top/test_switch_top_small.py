@@ -13,8 +13,13 @@ from dv.switch_top.test_switch_top import PUBLIC_SIGNALS, SOURCES, TOPLEVEL
 BUILD_DIR = "top_switch_small"
 
 # Cocotb tests run at the reduced sizes, and those that fail there on a listed fault
-TESTS = [("dv.switch_top.switch_tb", "random_traffic"), ("dv.switch_top.reset_tb", "short_resets_under_traffic")]
+TESTS = [
+    ("dv.switch_top.switch_tb", "random_traffic"),
+    ("dv.switch_top.reset_tb", "short_resets_under_traffic"),
+    ("dv.switch_top.reset_tb", "reset_cuts_transmit_packet"),
+]
 KNOWN_FAILURES = {
+    "reset_cuts_transmit_packet": "o_tx_tvalid is high in the first cycle with i_rst_n low, so a receiver that was not reset takes one more beat of the cut packet, and a one-cycle reset fails the assertion a_status_sticky of mns_cfg_irq",
     "short_resets_under_traffic": "a one-cycle reset under traffic fails the egress parser assertion a_idle_vector_zero in the first cycle after it",
 }
 

@@ -85,6 +85,14 @@ class BeatAxiStreamSink(AxiStreamSink):
     its bytes and one tdest value per beat.
     """
 
+    # Drop a held frame without tlast when a beat with the start bit arrives
+    discard_on_start = False
+
+    def __init__(self, *args, **kwargs):
+        # Beats of each frame dropped that way
+        self.discarded = []
+        super().__init__(*args, **kwargs)
+
     async def _run(self):
         frame = None
         self.active = False
@@ -93,6 +101,7 @@ class BeatAxiStreamSink(AxiStreamSink):
         tready, tvalid, tkeep, tdata, tdest, tlast = (
             reader(getattr(self.bus, name)) for name in ("tready", "tvalid", "tkeep", "tdata", "tdest", "tlast")
         )
+        tuser = reader(self.bus.tuser) if self.discard_on_start else None
         ready_level = None
         clock_edge_event = RisingEdge(self.clock)
         wake_event = self.wake_event.wait()
@@ -104,6 +113,9 @@ class BeatAxiStreamSink(AxiStreamSink):
             tvalid_sample = tvalid()
 
             if tready_sample and tvalid_sample:
+                if frame is not None and tuser is not None and tuser() & 1:
+                    self.discarded.append(len(frame.tdest))
+                    frame = None
                 if frame is None:
                     frame = AxiStreamFrame(bytearray(), [], [], [], [])
                     frame.sim_time_start = get_sim_time()
@@ -134,3 +146,9 @@ class BeatAxiStreamSink(AxiStreamSink):
             if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
                 self.wake_event.clear()
                 await wake_event
+
+
+class StartBitSink(BeatAxiStreamSink):
+    """A receiver that was not reset with the block, which discards a packet cut by the reset at the next start beat."""
+
+    discard_on_start = True

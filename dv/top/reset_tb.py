@@ -1,5 +1,6 @@
 """NIC top-level reset tests"""
 
+import itertools
 import random
 from pathlib import Path
 
@@ -11,7 +12,7 @@ from dv.model.image import ImageBuilder
 from dv.model.mns_model import constants as c
 from dv.model.mns_model.records import Record
 from dv.model.programs import PassThrough, build_image
-from dv.top.fast_axis import reader
+from dv.top.fast_axis import StartBitSink, reader
 from dv.top.port_set import PortSet
 from dv.top.top_env import NicEnv, SentFrame, frame_tuser, record_frame
 from dv.top.top_tb import IMAGE_DIR, pass_through_image, tagged_frame
@@ -20,6 +21,7 @@ from dv.top.top_tb import IMAGE_DIR, pass_through_image, tagged_frame
 KNOWN_FAILURES = {
     "readies_low_in_reset": "o_credit_tready is high in the first cycle with i_rst_n low, so a credit offered then is taken on the first reset edge",
     "short_resets_under_traffic": "a one-cycle reset under traffic fails the egress parser assertion a_idle_vector_zero in the first cycle after it",
+    "reset_cuts_transmit_packet": "o_tx_tvalid is high in the first cycle with i_rst_n low, so a receiver that was not reset takes one more beat of the cut packet, and a one-cycle reset fails the assertion a_status_sticky of mns_cfg_irq",
 }
 
 RESET_LENGTHS = (1, 2, 3, 4, 5)
@@ -37,6 +39,25 @@ CREDIT_WAIT_CYCLES = 400
 TRAFFIC_CYCLES = 600
 TRAFFIC_SIZES = (60, 64, 100, 128, 129, 200, 256)
 FINAL_FRAMES = 300
+
+# A transmit packet cut by a reset: (beats sent before the reset, delay, reset cycles, module sending
+# after it). The first reset edge comes delay + 1 cycles after the edge that takes the last beat, so a
+# delay of two puts it on a cycle with tready high.
+CUT_MODULE = 0
+CUT_BYTES = 1500 if c.LAYOUT_SMALL else 9000
+CUT_CASES = (
+    (3, 0, 1, 1),
+    (4, 2, 2, 0),
+    (5, 1, 3, 1),
+    (6, 2, 4, 0),
+    (7, 0, 5, 1),
+    (8, 2, 1, 0),
+    (9, 1, 2, 1),
+    (10, 2, 5, 0),
+)
+AFTER_SIZES = (60, 61, 129, 200, 257, 333, 460)
+# Pauses of the receiver, which holds tready high one cycle in three
+RECEIVER_PAUSES = (True, True, False)
 
 
 class ResetWatch:
@@ -126,7 +147,7 @@ def check_held(env: NicEnv, names, length: int):
 class HeldHostEnv(NicEnv):
     """NIC environment whose stream models hold their state through the block's reset."""
 
-    host_reset = False
+    source_reset = False
 
 
 @cocotb.test()
@@ -217,3 +238,84 @@ async def short_resets_sequence(env: NicEnv, ports: PortSet, image: Path):
 async def short_resets_under_traffic(dut):
     """Resets of 1 to 5 cycles in the middle of line-rate traffic, each followed by the sweep, then checked traffic."""
     await short_resets_sequence(await NicEnv.create(dut), PortSet(), reset_image())
+
+
+class CutReceiverEnv(NicEnv):
+    """NIC environment whose receiver is not reset with the block and discards a cut packet at the next start beat."""
+
+    sink_reset = False
+    tx_sink_class = StartBitSink
+
+
+def pass_through_module(module: int) -> ImageBuilder:
+    builder = ImageBuilder()
+    builder.classify_modules([module])
+    build_image([PassThrough(module, module % c.N_STAGES)], builder)
+    return builder
+
+
+async def until_beat(env: NicEnv, stream: str, beats: int):
+    """Return in the cycle whose rising edge takes the given beat of the stream, counted from now."""
+    valid, ready = reader(getattr(env.dut, f"{stream}_tvalid")), reader(getattr(env.dut, f"{stream}_tready"))
+    taken = 0
+    while taken < beats:
+        await FallingEdge(env.dut.clk)
+        await ReadOnly()
+        taken += valid() and ready()
+
+
+async def cut_packet_sequence(env: NicEnv, ports: PortSet, program, sink, stream: str, valids):
+    """Resets after a few beats of a long packet, each followed by one packet of a module on the same output.
+
+    program(module) gives the records that send the module's frames to the
+    output, sink is the receiver of that output and stream the prefix of its
+    signals, and valids names the tvalid outputs that must be low in reset.
+    """
+    dut = env.dut
+    await env.start()
+    generator = random.Random(35)
+    sink.set_pause_generator(itertools.cycle(RECEIVER_PAUSES))
+    watch = ResetWatch(env, valids)
+    for beats, delay, length, after in CUT_CASES:
+        # Reset after some beats of the long packet
+        await env.configure(program(CUT_MODULE))
+        await ports.post_credits(env, [CUT_MODULE])
+        await ports.send(env, tagged_frame(CUT_MODULE, CUT_BYTES, generator), note="cut")
+        await until_beat(env, stream, beats)
+        if delay:
+            await ClockCycles(dut.clk, delay)
+        env.check_tx = False
+        await pulse_reset(env, length, watch)
+        env.check_tx = True
+        await env.wait_init()
+
+        # The next packet on the output arrives alone and intact
+        await env.configure(program(after))
+        await ports.post_credits(env, [after])
+        checked, discarded = len(env.tx_checked), len(sink.discarded)
+        await ports.send(env, tagged_frame(after, generator.choice(AFTER_SIZES), generator), note="after")
+        await env.drain()
+        dut._log.info(
+            "reset of %d cycles after %d beats of module %d: the receiver dropped held packets of %s beats, then took %d packets of module %d",
+            length,
+            beats,
+            CUT_MODULE,
+            sink.discarded[discarded:],
+            len(env.tx_checked) - checked,
+            after,
+        )
+        if sink.discarded[discarded:] != [beats]:
+            env.error(f"the receiver dropped held packets of {sink.discarded[discarded:]} beats, {beats} beats were sent before a {length}-cycle reset")
+        if len(env.tx_checked) != checked + 1:
+            env.error(f"{len(env.tx_checked) - checked} packets checked after a {length}-cycle reset, one was sent")
+    for line in watch.failures("tvalid"):
+        env.error(line)
+    await env.finish()
+    env.report_outcomes()
+
+
+@cocotb.test()
+async def reset_cuts_transmit_packet(dut):
+    """Resets of 1 to 5 cycles after 3 to 10 beats of a 9,000-byte packet, with a receiver that is not reset."""
+    env = await CutReceiverEnv.create(dut)
+    await cut_packet_sequence(env, PortSet(), pass_through_module, env.tx, "tx", ["tx_tvalid"])

@@ -155,7 +155,8 @@ class NicEnv:
     rx_source_class = BeatAxiStreamSource
     tx_sink_class = BeatAxiStreamSink
     # Stream models that follow the block's reset, or hold their state through it as a host that is not reset
-    host_reset = True
+    source_reset = True
+    sink_reset = True
     IDLE_INPUTS = ("rx_tvalid", "mgmt_tvalid", "credit_tvalid", "axil_arvalid", "axil_awvalid", "axil_wvalid")
 
     def __init__(self, dut, connect_axil: bool = True):
@@ -213,13 +214,14 @@ class NicEnv:
 
     def attach(self):
         dut = self.dut
-        host_reset = dut.rst_n if self.host_reset else None
-        self.rx = self.rx_source_class(AxiStreamBus.from_prefix(dut, "rx"), dut.clk, host_reset, reset_active_level=False)
-        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, host_reset, reset_active_level=False)
+        source_reset = dut.rst_n if self.source_reset else None
+        sink_reset = dut.rst_n if self.sink_reset else None
+        self.rx = self.rx_source_class(AxiStreamBus.from_prefix(dut, "rx"), dut.clk, source_reset, reset_active_level=False)
+        self.mgmt = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mgmt"), dut.clk, source_reset, reset_active_level=False)
         self.credit_source = AxiStreamSource(
-            AxiStreamBus.from_prefix(dut, "credit"), dut.clk, host_reset, reset_active_level=False
+            AxiStreamBus.from_prefix(dut, "credit"), dut.clk, source_reset, reset_active_level=False
         )
-        self.tx = self.tx_sink_class(AxiStreamBus.from_prefix(dut, "tx"), dut.clk, host_reset, reset_active_level=False)
+        self.tx = self.tx_sink_class(AxiStreamBus.from_prefix(dut, "tx"), dut.clk, sink_reset, reset_active_level=False)
         for source in (self.rx, self.mgmt, self.credit_source):
             source.log.setLevel("WARNING")
         self.tx.log.setLevel("WARNING")
@@ -280,8 +282,8 @@ class NicEnv:
         mgmt_valid, mgmt_ready = inputs["mgmt"]
         credit_valid, credit_ready = inputs["credit"]
         rx_user, rx_last = reader(dut.rx_tuser), reader(dut.rx_tlast)
-        tx_valid, tx_ready, tx_dest, tx_keep, tx_last = (
-            reader(getattr(dut, f"tx_{name}")) for name in ("tvalid", "tready", "tdest", "tkeep", "tlast")
+        tx_valid, tx_ready, tx_dest, tx_keep, tx_last, tx_user = (
+            reader(getattr(dut, f"tx_{name}")) for name in ("tvalid", "tready", "tdest", "tkeep", "tlast", "tuser")
         )
         mgmt_user, mgmt_data, credit_data = reader(dut.mgmt_tuser), reader(dut.mgmt_tdata), reader(dut.credit_tdata)
         launch_valid = self.launch_readers()
@@ -314,10 +316,13 @@ class NicEnv:
             credit_ready_now = credit_ready() if credit_valid_now or self.first_ready["credit"] is None else 0
             credit_beat = self.input_handshake("credit", credit_valid_now, credit_ready_now)
 
-            # Transmit beats
+            # Transmit beats, the start bit on the first beat of each packet only
             if tx_valid() and tx_ready():
                 tdest = tx_dest()
                 last = bool(tx_last())
+                start = bool(tx_user())
+                if start != (self.tx_first is None):
+                    self.start_bit_error(start, self.tx_beats)
                 if self.tx_first is None:
                     self.tx_first = self.cycle
                     self.tx_module = tdest
@@ -344,6 +349,13 @@ class NicEnv:
             if frame is not None and frame.started is None and len(frame.data) > c.WINDOW_BYTES and frame.note != "side":
                 if len(frame.beats) >= 2 and self.cycle >= frame.beats[1] + c.LONG_REQUEST_DELAY:
                     self.start_long_frame(frame)
+
+    def start_bit_error(self, start: bool, beats: int, port: int | None = None):
+        where = "" if port is None else f" of output {port}"
+        if start:
+            self.error(f"beat {beats + 1} of a packet{where} has the start bit")
+        else:
+            self.error(f"the first beat of a packet{where} has no start bit")
 
     def note_drop_mode_records(self, words):
         """Remember until when the block may not yet show each drop mode record that the model has taken."""

@@ -183,6 +183,7 @@ packet and counter with the reference model.
 | a double-bit error in an action entry | `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/switch_top/isolation_tb.py::action_entry_double_bit_error` |
 | reset in mid-traffic, and a transfer on every port in the first cycle after reset | `dv/top/top_tb.py::reset_mid_traffic`, `dv/top/top_tb.py::first_cycle_after_reset`, `dv/switch_top/switch_tb.py::reset_mid_traffic`, `dv/switch_top/switch_tb.py::first_cycle_after_reset`, each unit's reset test (for example `dv/cfg/cfg_tb.py::test_reset_mid_traffic`) |
 | every ready low in every cycle of a reset of 1 to 5 cycles while each stream offers a transfer, and resets of 1 to 5 cycles under line-rate traffic, the shortest at the full and the reduced sizes | `dv/top/reset_tb.py::readies_low_in_reset`, `dv/switch_top/reset_tb.py::readies_low_in_reset`, `dv/top/reset_tb.py::short_resets_under_traffic`, `dv/switch_top/reset_tb.py::short_resets_under_traffic`, `dv/top/test_top_small.py::test_top_small[reset_tb.short_resets_under_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[reset_tb.short_resets_under_traffic]` |
+| a transmit packet cut by a reset of 1 to 5 cycles after 3 to 10 beats, with a receiver that is not reset: `o_tx_tvalid` low in every cycle of the reset, the start bit on the first beat of every packet and on no other beat (checked on every packet of every top-level test), and the next packet on the output intact and alone once the receiver discards the cut one | `dv/top/reset_tb.py::reset_cuts_transmit_packet`, `dv/switch_top/reset_tb.py::reset_cuts_transmit_packet` and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py` |
 | a double-bit error in a VLAN map row, whose frames are counted as ECC drops of the operator module, with received packets equal to transmitted plus dropped on every module | `dv/top/isolation_tb.py::vlan_map_double_bit_error`, `dv/switch_top/isolation_tb.py::vlan_map_double_bit_error`, `dv/top/test_top_small.py::test_top_small[isolation_tb.vlan_map_double_bit_error]` |
 
 ### Deliverables and checks
@@ -400,6 +401,7 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 |---|---|
 | VLAN map double-bit drops not counted | `vlan_map_double_bit_error` fails on both builds and at the reduced sizes. A frame whose VLAN map row holds a double-bit error is dropped and logged in `ECC_LOG`, and the operator module counts it as received, but its counter 18 (reason 15) stays at zero and no other drop counter counts it |
 | credit port ready in the first cycle of reset | `dv/top/reset_tb.py::readies_low_in_reset` fails. `o_credit_tready` is still high in the first cycle with `i_rst_n` low, so a credit offered then is taken on the first reset edge and lost. The receive and management readies are low |
+| transmit valid in the first cycle of reset | `reset_cuts_transmit_packet` fails on both builds. `o_tx_tvalid` is still high in the first cycle with `i_rst_n` low, so a receiver that was not reset and holds `tready` high then takes one more beat of the cut packet |
 | one-cycle reset fails an RTL assertion | `short_resets_under_traffic` fails on both builds and at the reduced sizes. After a reset of one cycle under traffic, the egress parser's `a_idle_vector_zero` fails in the first cycle after the reset (the reduced-size NIC build stops first on `a_status_sticky` of `mns_cfg_irq` in the same cycle) |
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
