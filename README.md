@@ -86,7 +86,7 @@ mutants build without counters. It prints the elapsed time of each step.
 | `make soak SEEDS="11 12 13"` | the random-traffic, host backpressure and reset-under-traffic tests of both builds once per seed (`MNS_SEED`), one line per run with seed, test, outcome and packets checked, failing if any run fails (outside CI) |
 | `make synth TOP=... FLIST=...` | one block, Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=... FLIST=...` | the OpenROAD flow on one block, `PNR_SMALL=1` at reduced sizes, `PNR_TARGET=synth` to stop after synthesis (outside CI) |
-| `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, setup slack at the slow corner and hold slack at the fast corner with extracted parasitics, cells, area and utilization, failing on a missing report or a missed target (outside CI) |
+| `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, worst setup and hold slack at the slow (WC) and fast (BC) corners with extracted parasitics, cells, area and utilization, failing on a missing report, a missing or unparsed slack, or a missed target. `PNR_TARGET=grt` reads a block stopped after global routing, with wires estimated from its routing guides (outside CI) |
 | `make netlist-test UNIT=... [SMALL=1]` | the NIC top with one unit's full-size netlist from `make synth` in place of its RTL, flattened to gates by Yosys with the ASAP7 Liberty functions and the project's macro models, under 300 frames of `top_tb`'s random traffic. With `SMALL=1` the unit is synthesized at the reduced sizes by the flow's synthesis step and runs in the reduced NIC top under the reduced-size traffic (outside CI) |
 | `make macro-inputs` | every unit of both builds at full and reduced sizes read by Yosys with the RAM macros as black boxes, failing if an input other than the clock reaches a macro input pin without a flop (outside CI) |
 | `make netlist-reset DESIGN=...` | the block's synthesized netlist from `make pnr` started from X in Icarus with its testbench in `dv/netlist`, failing if a control output is unknown after reset, and with `NO_RESET=1` a copy of the testbench that never asserts reset, failing if the check then passes (outside CI) |
@@ -259,7 +259,7 @@ block.
 | ingress, full size, same method, with the window length output | 2,500 ps | +522.6 ps (`i_word` to `u_classify.vni_r[4]`), +690.9 ps before buffering. 91,134 cells, 1.6 minutes, 0.6 GB, on `9053b8a`, with the VLAN read registered from the port stage's head. Release 1.0 gave +533.2 ps | `make synth SYNTH_UNITS=ingress` (`make unit-timing UNIT=ingress`) |
 | buffer, full size, same method, with the two read ports and the module usage | 2,500 ps | +350.9 ps (`i_admit_module` to `u_admission.usage_r`, the flops behind `o_module_usage`), -828.8 ps before buffering. 168,591 cells, 4.0 minutes, 1.2 GB, on `86543ed`. Release 1.0 gave +311.9 ps. It was -562.8 ps at first and met after the admission sums moved beside the decision | `make synth SYNTH_UNITS=buffer` (`make unit-timing UNIT=buffer`) |
 | egress, full size, same method, with the launch and its registered outputs | 2,500 ps | +6.2 ps (`g_output[0].u_queues.head_r` to the signed deficit `g_output[0].u_dwrr.deficit_r`, 35 logic cells and 32 buffers, the ten worst endpoints within 28.8 ps), -1,008.7 ps before buffering. 89,217 cells, 3.2 minutes, 0.6 GB, on `d14415e`. Before the launch outputs were registered it gave +5.9 ps on the same path (`dcf5c98`). Release 1.0 gave +500.2 ps | `make synth SYNTH_UNITS=egress` (`make unit-timing UNIT=egress`) |
-| configuration controller, same method, with the bank counts | 2,500 ps | +523.7 ps (`u_irq.ecc_valid_r` to the corrected-error count `u_irq.corrected_count_r`), +640.5 ps before buffering. 41,182 cells, 1.1 minutes, 0.4 GB, on `86543ed`. Release 1.0 gave +697.3 ps | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
+| configuration controller, same method, with the ECC drop counts in flops | 2,500 ps | +424.6 ps (`u_irq.ecc_valid_r[15]` to the corrected-error count output `ecc_corrected_count[31]`), +616.3 ps before buffering. 52,912 cells, about 1 minute, on `6c8602a`. Before the ECC drop counts it gave +523.7 ps with 41,182 cells (`86543ed`), and release 1.0 gave +697.3 ps | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
 | landing buffer and output join, full size, same method | 2,500 ps | +1,175.2 ps (`land_egress_r` to the `o_land` output), -809.3 ps before buffering. 63,229 cells with 10,048 flops and 98 macros, 0.8 minutes, 0.5 GB, on `86543ed` | `make synth SYNTH_UNITS=landing` (`make unit-timing UNIT=landing`) |
 | deparser, full size, same method, with the window length input | 2,500 ps | +445.5 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +627.5 ps before buffering. 661,739 cells, 36.5 minutes, 3.5 GB, on `dcf5c98` (RTL of `86543ed`). Release 1.0 gave +417.0 ps. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, egress pipeline and landing unit included, same method | 2,500 ps | +5.7 ps, +226.8 ps before buffering. 840,772 cells with 160,244 flops and 3,766 macros, 36.6 minutes, 4.6 GB, on `ef3c9ff` (with the registered egress launch outputs). The 400 worst endpoints all lie in `mns_egress` (its DWRR deficit and credit flops, from +5.7 to +240.3 ps), kept because the landing correction and credit inputs feed the same sums. The worst path from one unit to another is not named, and every endpoint outside those flops has at least +240.3 ps (listed by OpenSTA run by hand on the buffered netlist). Release 1.0 gave +447.0 ps | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
@@ -289,9 +289,10 @@ size and two metadata containers, two parse steps, and a few entries in each
 parse, push and match table. The bus widths (1,024-bit words, the 2,048-bit
 header window, the 231-bit match key), the pipeline depth and the RAM macro
 mapping stay as in the full build. `make pnr-report DESIGN=...` prints the
-figures of a finished block, with setup slack at the slow corner (WC) and
-hold slack at the fast corner (BC) after detailed routing with extracted
-parasitics. `doc/pnr.rst` has the details. The buffer, stage, parser and
+figures of a finished block, with the worst setup and hold slack at the
+slow corner (WC) and at the fast corner (BC) after detailed routing with
+extracted parasitics, and fails if any of these four slacks is negative or
+missing. `doc/pnr.rst` has the details. The buffer, stage, parser and
 deparser stay above 40,000 cells even at the reduced sizes, so they are
 laid out one submodule, or one group of small submodules, at a time, with
 the parameters that the unit gives each instance. The egress scheduler and
@@ -320,29 +321,31 @@ egress that still held the cell reader and output streams. The blocks of a
 unit follow its row. They were laid out on the RTL of `1e16ae9` at 4
 threads, and a block that stopped is given at its last finished step. Only
 blocks of the stage have been started, and the layout group, lookup group
-and ALU array have changed since their layout. The fast-corner slacks of
-the configuration controller, the two port stages and the ingress were
-timed before the report script read the extracted wires at the fast
-corner, so they were taken without wires there (`doc/pnr.rst`, Checking a
-run).
+and ALU array have changed since their layout. The table gives the worst
+setup and hold slack of each block at both corners, and "not recorded"
+where a run did not take a figure. The fast-corner slacks of the
+configuration controller, the two port stages and the ingress were timed
+before the report script read the extracted wires at the fast corner, so
+they were taken without wires there and are marked so (`doc/pnr.rst`,
+Checking a run).
 
-| block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | hold WNS, BC | run time, peak memory | make target |
-|---|---|---|---|---|---|---|---|---|---|
-| `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +31.1 ps | 9,827 s at 6 threads, 15.5 GB | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
-| `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | +50.9 ps | not recorded | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
-| `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +49.8 ps | 3,821 s at 6 threads, 16.0 GB | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
-| `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +31.5 ps | 6,680 s at 6 threads, 23.4 GB | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
-| `mns_egress`, with the cell reader and output streams | reduced, `HOLD_SLACK_MARGIN=-1000` | 52,525 (61 macros) | 15,979, 41% after clock tree synthesis | not routed: global routing ended after 91 minutes with overflow 1,317 | | +419.4 ps after clock tree synthesis, placement parasitics (best figure, not a global-route figure) | -180.1 ps, hold not repaired | 130 minutes to the end of global routing, 1.8 GB | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000` |
-| `mns_buffer` | reduced | 59,412 (56 macros) | 104,590, 40% at the floorplan | not routed, stopped in global placement | | +527.8 ps at the floorplan, ideal clock (best figure) | +1.9 ps at the floorplan | 19 minutes, 0.8 GB | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement | | +579.1 ps at the floorplan, ideal clock (best figure) | +23.6 ps at the floorplan | 7 minutes, 0.7 GB | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_stage_layout_group` (stage: scrub, range check, stash, crossbar) | reduced, `STAGE_ID=0` | 7,365 | 1,114, 46% | 0 of 9,817 | 0 | +1,043.7 ps | +51.8 ps | 28.4 minutes at 4 threads, 3.9 GB | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
-| `mns_stage_exact` (stage: exact match) | reduced, `HOLD_SLACK_MARGIN=-1000` | 21,961 (32 macros) | 12,512, 41% after global routing | 0 without a global route, detailed routing not finished | | +0.9 ps after global routing | -6.7 ps after global routing, hold not repaired (-58.4 ps at WC, from the `i_key` port) | 12 minutes and 1.3 GB through global routing, 13.0 GB in detailed routing | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact HOLD_SLACK_MARGIN=-1000`, then `make pnr-report ... PNR_TARGET=grt` |
-| `mns_stage_lookup_group` (stage: key extractor, ternary match, configuration decoder) | reduced, `STAGE_ID=0`, `CORE_UTILIZATION=25` | 10,156 | 1,941, 29% | 0 of 13,597 | 0 | +1,122.0 ps | +51.9 ps | 46.2 minutes at 4 threads, 6.2 GB | `make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
-| `mns_stage_alu_array` (stage: container ALUs) | reduced | 8,612 | 864, 40% | 0 of 8,409 | 0 | +1,023.0 ps | +112.2 ps | 17.0 minutes at 4 threads, 3.6 GB | `make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
-| `mns_stage_vliw` (stage: VLIW RAM) | reduced | 1,836 (2 macros) | 862, 43% | 0 of 2,571 | 0 | +685.3 ps | +46.2 ps | 7.9 minutes at 4 threads, 2.5 GB | `make pnr DESIGN=mns_stage_vliw FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_vliw`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
-| `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
-| `mns_landing` | reduced, NIC and switch | 62,862 (98 macros) and 106,693 (266 macros) | not laid out, planned by submodule (`doc/pnr.rst`, Layout by submodule) | | | | | | `make pnr DESIGN=mns_landing_reader FLIST=rtl/nic.f PARAMS="N_OUTPUTS=1 RETURN_DEPTH=8" PNR_SMALL=1 PNR_CORES=2 PNR_TARGET=synth PNR_WORK=$PWD/build/pnr/mns_landing_reader` and the like for each block |
+| block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | setup WNS, BC | hold WNS, WC | hold WNS, BC | run time, peak memory | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +1,118.4 ps, without wires | +93.7 ps | +31.1 ps, without wires | 9,827 s at 6 threads, 15.5 GB | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
+| `mns_nic_port` | full | 3,668 | 814, 20% (`CORE_UTILIZATION=15`, because its 2,198 pins need a die perimeter of 211 um and the first attempt at 40% stopped in pin placement) | 0 of 6,904 | 0 | +1,194.6 ps | not recorded | not recorded | +50.9 ps, without wires | not recorded | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
+| `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +1,094.8 ps, without wires | +101.7 ps | +49.8 ps, without wires | 3,821 s at 6 threads, 16.0 GB | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
+| `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +1,028.2 ps, without wires | +96.5 ps | +31.5 ps, without wires | 6,680 s at 6 threads, 23.4 GB | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
+| `mns_egress`, with the cell reader and output streams | reduced, `HOLD_SLACK_MARGIN=-1000` | 52,525 (61 macros) | 15,979, 41% after clock tree synthesis | not routed: global routing ended after 91 minutes with overflow 1,317 | | +419.4 ps after clock tree synthesis, placement parasitics (not a global-route figure) | not recorded | -279.2 ps, hold not repaired | -180.1 ps, hold not repaired | 130 minutes to the end of global routing, 1.8 GB | `make pnr DESIGN=mns_egress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt HOLD_SLACK_MARGIN=-1000` |
+| `mns_buffer` | reduced | 59,412 (56 macros) | 104,590, 40% at the floorplan | not routed, stopped in global placement. At the floorplan, with an ideal clock and both corners together: setup +527.8 ps, hold +1.9 ps | | not recorded | not recorded | not recorded | not recorded | 19 minutes, 0.8 GB | `make pnr DESIGN=mns_buffer FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_parser` | reduced | 80,153 (flow synthesis for `make netlist-test UNIT=parser SMALL=1`) | not laid out | | | | | | | | `make pnr DESIGN=mns_parser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_stage` | reduced, `STAGE_ID=0` | 80,724 (89 macros) | 34,801, 40% at the floorplan | not routed, stopped in macro placement. At the floorplan, with an ideal clock and both corners together: setup +579.1 ps, hold +23.6 ps | | not recorded | not recorded | not recorded | not recorded | 7 minutes, 0.7 GB | `make pnr DESIGN=mns_stage FLIST=rtl/nic.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_stage_layout_group` (stage: scrub, range check, stash, crossbar) | reduced, `STAGE_ID=0` | 7,365 | 1,114, 46% | 0 of 9,817 | 0 | +1,043.7 ps | +1,500.2 ps | +103.0 ps | +51.8 ps | 28.4 minutes at 4 threads, 3.9 GB | `make pnr DESIGN=mns_stage_layout_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_layout_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_stage_exact` (stage: exact match) | reduced, `HOLD_SLACK_MARGIN=-1000` | 21,961 (32 macros) | 12,512, 41% after global routing | 0 without a global route, detailed routing not finished | | +0.9 ps after global routing | +843.8 ps after global routing | -58.4 ps after global routing, hold not repaired, from the `i_key` port | -6.7 ps after global routing, hold not repaired | 12 minutes and 1.3 GB through global routing, 13.0 GB in detailed routing | `make pnr DESIGN=mns_stage_exact FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_exact HOLD_SLACK_MARGIN=-1000`, then `make pnr-report ... PNR_TARGET=grt` |
+| `mns_stage_lookup_group` (stage: key extractor, ternary match, configuration decoder) | reduced, `STAGE_ID=0`, `CORE_UTILIZATION=25` | 10,156 | 1,941, 29% | 0 of 13,597 | 0 | +1,122.0 ps | +1,543.4 ps | +100.8 ps | +51.9 ps | 46.2 minutes at 4 threads, 6.2 GB | `make pnr DESIGN=mns_stage_lookup_group FLIST=syn/orfs/groups/groups.f PARAMS="STAGE_ID=0" PNR_SMALL=1 PNR_CORES=4 CORE_UTILIZATION=25 PNR_WORK=$PWD/build/pnr/mns_stage_lookup_group`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_stage_alu_array` (stage: container ALUs) | reduced | 8,612 | 864, 40% | 0 of 8,409 | 0 | +1,023.0 ps | +1,466.3 ps | +195.1 ps | +112.2 ps | 17.0 minutes at 4 threads, 3.6 GB | `make pnr DESIGN=mns_stage_alu_array FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_alu_array`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_stage_vliw` (stage: VLIW RAM) | reduced | 1,836 (2 macros) | 862, 43% | 0 of 2,571 | 0 | +685.3 ps | +1,188.4 ps | +106.5 ps | +46.2 ps | 7.9 minutes at 4 threads, 2.5 GB | `make pnr DESIGN=mns_stage_vliw FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_CORES=4 PNR_WORK=$PWD/build/pnr/mns_stage_vliw`, then `make pnr-report` with the same `DESIGN` and `PNR_WORK` |
+| `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
+| `mns_landing` | reduced, NIC and switch | 62,862 (98 macros) and 106,693 (266 macros) | not laid out, planned by submodule (`doc/pnr.rst`, Layout by submodule) | | | | | | | | `make pnr DESIGN=mns_landing_reader FLIST=rtl/nic.f PARAMS="N_OUTPUTS=1 RETURN_DEPTH=8" PNR_SMALL=1 PNR_CORES=2 PNR_TARGET=synth PNR_WORK=$PWD/build/pnr/mns_landing_reader` and the like for each block |
 
 The configuration controller went through the whole flow at full size,
 alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
@@ -353,10 +356,20 @@ violations after the first pass, none after the fifth). The ingress took
 detailed routing at 5 threads (13,197 violations after the first pass, none
 after the seventh). It was laid out before the header-vector containers
 were cut, so its sideband is 193 bits wide instead of 116 and it has 74
-cells more than at today's reduced sizes. The slacks are from
-the final database with the extracted SPEF, at the slow corner for setup
-and the fast corner for hold. The other corner of each is in
-`doc/pnr.rst`.
+cells more than at today's reduced sizes. The slacks of a routed block are
+from the final database with the extracted SPEF.
+
+Judged on all four slacks, the stage's layout group, lookup group, ALU
+array and VLIW RAM meet every target. The exact match unit misses hold at
+both corners after global routing, and the egress of the earlier RTL missed
+it at both after clock tree synthesis (known issues). The configuration
+controller, the two port stages and the ingress cannot be judged on all
+four, because their fast-corner slacks were taken without wires, and the
+NIC port stage has no setup slack at BC or hold slack at WC on record.
+Every slow-corner slack on record for these four was taken with wires and
+is met. The whole buffer and stage have only a slack over both corners
+together at the floorplan, and the parser, deparser and landing unit have
+not been laid out.
 
 Cells are counted after the flow's synthesis (`make pnr ... PNR_TARGET=synth`,
 with `PNR_SMALL=1` for the reduced sizes). The synthesized netlist of every
@@ -414,13 +427,15 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | landing slot proofs split at the ports | the launch (`egress_launch`) and the landing buffer (`landing_slots`) are proved each with the other's rule assumed, the launch at 4 slots on one output and 2 slots on each of four outputs with its queues cut out, and the landing buffer with its output streams and cell reader cut out. That the egress pipeline carries each launch's `egress_desc` to the landing unchanged is not proved. Both checkers run in both top builds, where each asserts the rule that the other proof assumes (`doc/verification.rst`, Landing slots and the bank at the egress launch) |
 | mutant M012 proved equivalent only with the push length clamped | The editor check holds while the push length stays within the 64-byte template. The deparser clamps it, which `deparser_push` proves, but the editor alone is not equivalent for longer pushes. The editor check takes about 5 minutes and runs under `make mutant-proofs`, outside CI |
 | formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
-| busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word, because the specification gives no cycle for either |
+| busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word. The specification gives the log's cycle from the cycle in which the decoder checks a word, which a waiting record can delay, and no cycle for busy |
 | long top-level runs | the Verilated NIC top takes about 0.7 ms of CPU per cycle on a quiet machine and 1.1 ms or more on a busy one. About 72% of a top-level test's CPU time is spent in the Verilated model and the rest mostly in Python (perf on `random_traffic`, `doc/verification.rst`, Model profile, Testbench speed and Reference model speed). A profile by RTL module (`make model-profile`) found the deparser's byte select (20.5% of the model) and the table RAMs' write port mux, which ran on every input change, as the largest costs. Their rewrite in forms that Verilator evaluates cheaply took about 25% off the CPU time of `top_tb.random_traffic` (21.05 to 15.86 s, 0.92 to 0.69 ms per cycle) and of `top_tb.latency`, and 19% off `switch_tb.random_traffic` (1.40 to 1.14 ms per cycle), with identical logs. The rest of the model's time is spread over the design, no RTL module holding more than about 9% of it. The init sweep and the image load are 46% of the cycles of a short test and are repeated by every top-level test, and the image load is bound by the management stream. A faster testbench and reference model left the CPU time of each measured test within about 5%. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level). With the egress pipeline, the deparser's write-back builds its byte masks without shifting the whole window, and the RAM wrapper's address checks count their first two edges instead of starting with `##2`. Together they took 14.2% off the CPU time of `top_tb.random_traffic` in a pair of runs (30.94 to 26.55 s, 805 to 939 cycles per CPU second) with identical logs (`doc/verification.rst`, Byte masks of the write-back and Address checks of the RAM wrapper) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs. That order passed once, with egress programs on every module, when `dwrr_shares` had been given the same pytest worker after it |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
 | four units not laid out to a routing figure, and the egress not laid out on today's RTL | the buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are planned as 21 blocks, groups of small submodules among them, each with its make command (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM met every target, but all of them except the VLIW RAM have changed since and are to be laid out again. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. No other block has been started. The egress, now 16,251 cells without the cell reader and output streams, is laid out whole and has not been started either. The logic in the module body of each unit and of the deparser's checksum unit is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. Several blocks take inputs to RAM macro pins without a flop (the stage's overlays, action, VLIW, stateful and exact RAMs, the buffer's link RAMs and free-list rings, the parser's program RAMs), which a block laid out alone must close with hold repair. The cell store and the egress now register every input before their macros (`doc/pnr.rst`, Inputs at macro pins) |
-| fast-corner layout slacks of four blocks taken without wires | the report script read the extracted SPEF once without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_cfg`, `mns_nic_port`, `mns_switch_port` and `mns_ingress` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. Those four blocks have not been laid out or timed again (`doc/pnr.rst`, Checking a run) |
+| fast-corner layout slacks of four blocks taken without wires | the report script read the extracted SPEF once without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_cfg`, `mns_nic_port`, `mns_switch_port` and `mns_ingress` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. Those four blocks have not been laid out or timed again, so none of them can be judged on setup and hold at both corners. The NIC port stage also has no setup slack at BC or hold slack at WC on record (`doc/pnr.rst`, Checking a run) |
+| exact match unit misses hold at both corners | after global routing, run without hold repair, `mns_stage_exact` has a worst hold slack of -58.4 ps at WC (231 key register bits loaded straight from `i_key`) and -6.7 ps at BC (11 macro write data pins of way 1). It has not been detail-routed (`doc/pnr.rst`, Results by submodule) |
+| egress of the earlier RTL missed hold at both corners | the whole egress, with its cell reader and output streams, had a worst hold slack of -279.2 ps at WC and -180.1 ps at BC after clock tree synthesis, run without hold repair, on the input paths to its cell macros. Those macros have since moved to the landing unit, and the egress of today's RTL has not been laid out (`doc/pnr.rst`, Global-route figures) |
 | netlist reset check cannot see the reset of some blocks | a flop that idle inputs reload in every cycle becomes known without reset, so `make netlist-reset ... NO_RESET=1`, which runs a copy of the testbench that never asserts reset, finds that the outputs of the buffer's payload and header writers and cell reader, the two parse steps and the stage's scrub sequencer stay known without reset. Their groups' checks fail without reset only through other members. The stage layout group's testbench now looks up its empty stash in every cycle, so its check fails without reset as it must (`doc/pnr.rst`, Netlist out of reset) |
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, and the egress, without its cell reader and output streams, to 16,251, but leaves the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on the RTL before the egress pipeline, which were not counted again because a synthesis that large needs the machine's heavy slot (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule or group, every block of these units is at most 38,164 cells on today's RTL except two of the deparser, counted on the RTL of `1e16ae9`: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
@@ -434,4 +449,5 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | other modules wait behind a large backlog's landing slots | DWRR orders the issues of an output, but the output sends its landing slots in ring order, so a packet of another module waits behind every slot of its output reserved before it. In `drop_mode_on_large_backlog` the other modules' latency (first beat to last beat) was 183.7 cycles on average and at most 206 on the NIC build while the held backlog built up to 7,004 cells, and 2,932.7 and 5,270 while it drained, dropped or sent alike. On the switch build it was 204.3 and 273, then 5,964.7 and 8,720. No figure of the specification bounds this wait |
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
+| scrubber reads the egress segment entry with full-size fields at the reduced sizes | under `MNS_LAYOUT_SMALL` the egress stage stores its segment entry with 10-bit stateful offsets and 11-bit ranges (`doc/rows/stage.rst`), but the scrubber's `egress_segment_t` (`rtl/cfg/mns_cfg_pkg.sv`) decodes it with the 13-bit full-size offsets, so the owner that a scrub finding names for an egress table row or stateful word can be wrong at the reduced sizes. The full-size build is consistent. Found by reading the RTL, no test shows it yet |
 | landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so it is planned submodule by submodule like the other large units, with no block above 20,521 cells (`doc/pnr.rst`, Layout by submodule). None of its blocks has been laid out, and the body of its NIC output stream, like the other module bodies, needs the abstract views that the config does not read yet. Counted whole, the NIC stream holds about 21,100 cells more than its parts counted apart, which has not been traced |
