@@ -427,7 +427,9 @@ stream with ``AxiStreamSink`` and reaches the registers with
 cycle. It hands each received frame to the model with the accept cycle of
 every beat, as soon as its last beat is taken, gives a long frame's
 admission request to the model in the cycle in which the block makes it,
-and passes every credit return to the model. A scoreboard compares each transmitted packet, byte
+and passes every credit return to the model. It also checks that the
+start bit (``o_tx_tuser``) is set on the first beat of every transmitted
+packet and on no other beat. A scoreboard compares each transmitted packet, byte
 for byte, with the next packet the model expects for its ``tdest``. The
 order between modules is not compared, because DWRR decides it from timing
 that the model does not follow, but the order within each module is. A
@@ -627,6 +629,45 @@ Test plan
      - no drop, every frame delivered, processed at egress and checked,
        ``rx_tready`` never low, delivered rate and latency spread
        (acceptance target 1, design review 7 and 9)
+
+.. list-table:: Reset tests (``dv/top/reset_tb.py``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - test
+     - drives
+     - checks and covers
+   * - ``readies_low_in_reset``
+     - after the sweep, a frame, a sync record and a credit of one offered
+       from the cycle before each of five resets of 1 to 5 cycles, by
+       stream models that are not reset
+     - every ready, read after both clock edges, low in every cycle with
+       ``i_rst_n`` low, no transfer in reset, each held transfer taken in
+       its first ready cycle after the sweep, the sync counted, and the
+       credit letting exactly one packet of its queue leave
+   * - ``short_resets_under_traffic``
+     - resets of 1 to 5 cycles, each after 600 cycles of 60 to 256-byte
+       frames of every module at 200 Gb/s, then 300 frames after the last
+       sweep
+     - the RTL assertions through every reset, every packet before each
+       reset and after the last one against the model, counters and the
+       cell audit
+   * - ``reset_cuts_transmit_packet``
+     - eight resets of 1 to 5 cycles after 3 to 10 beats of a 9,000-byte
+       packet of module 0, the host holding ``tready`` high one cycle in
+       three and not reset, some of them with ``tready`` high in the first
+       reset cycle. After each sweep one packet of 60 to 460 bytes of
+       module 1 or of module 0 again
+     - ``o_tx_tvalid`` low in every cycle with ``i_rst_n`` low, the host
+       dropping exactly the beats sent before the reset when the next start
+       beat arrives, and the next packet intact, alone and equal to the
+       model
+
+The switch build runs the same three tests in ``dv/switch_top/reset_tb.py``
+with the four receive readies, a frame held on every port and the long
+packet sent to output 1. The reduced-size builds run
+``short_resets_under_traffic`` and ``reset_cuts_transmit_packet``, the
+latter with a long packet of 1,500 bytes.
 
 .. list-table:: Stateful top-level tests (``dv/top/stateful_tb.py``)
    :header-rows: 1
@@ -1015,6 +1056,16 @@ frames on all four ports up to the limit.
        module other than 12 the bytes of a model run without the error.
        ``ECC_DOUBLE`` of module 12 alone, ``ECC_LOG``, the interrupt and
        its clear
+   * - ``vlan_map_double_bit_error``
+     - the VLAN map row of VID 342 written with a double-bit error, then
+       200 frames of every module with five frames of 60 to 200 bytes
+       tagged with VID 342 among them, one of them VXLAN with a VNI that no
+       entry holds. Also on the switch build and at the reduced sizes
+     - each of the five dropped as ECC and counted in counter 18 of the
+       operator module, ``ECC_LOG`` naming RAM 1 and row 342 without a
+       module, no ``ECC_DOUBLE`` flag, the interrupt cause, received
+       packets equal to transmitted plus dropped on every module, and every
+       counter against the model
    * - ``parser_double_bit_error``
      - frames of every module at line rate in four runs of 300, module 2
        in about a sixth of them. Before the second run a double-bit error

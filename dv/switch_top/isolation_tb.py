@@ -51,9 +51,7 @@ from dv.top.isolation_tb import (
 )
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "vlan_map_double_bit_error": "a frame dropped for a double-bit error in its VLAN map row is not counted in counter 18 of the operator module",
-}
+KNOWN_FAILURES = {}
 
 # Frames of other modules around each reserved-port frame
 BACKGROUND_PER_ATTACK = 2

@@ -27,8 +27,8 @@ from dv.top.top_env import SentFrame, record_frame
 
 # Tests that fail on a known design fault, each with its reason
 KNOWN_FAILURES = {
-    "reset_cuts_transmit_packet": "o_tx_tvalid is high in the first cycle with i_rst_n low, so a receiver that was not reset takes one more beat of the cut packet, and a one-cycle reset fails the assertion a_status_sticky of mns_cfg_irq",
-    "short_resets_under_traffic": "a one-cycle reset under traffic fails the egress parser assertion a_idle_vector_zero in the first cycle after it",
+    "short_resets_under_traffic": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
+    "reset_cuts_transmit_packet": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
 }
 
 READIES = (*(f"rx{port}_tready" for port in range(N_PORTS)), "mgmt_tready")

@@ -19,8 +19,8 @@ TESTS = [
     ("dv.switch_top.reset_tb", "reset_cuts_transmit_packet"),
 ]
 KNOWN_FAILURES = {
-    "reset_cuts_transmit_packet": "o_tx_tvalid is high in the first cycle with i_rst_n low, so a receiver that was not reset takes one more beat of the cut packet, and a one-cycle reset fails the assertion a_status_sticky of mns_cfg_irq",
-    "short_resets_under_traffic": "a one-cycle reset under traffic fails the egress parser assertion a_idle_vector_zero in the first cycle after it",
+    "short_resets_under_traffic": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
+    "reset_cuts_transmit_packet": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
 }
 
 

@@ -21,9 +21,7 @@ from dv.top.top_env import NicEnv
 from dv.top.top_tb import IMAGE_DIR, TENANT_IMAGE, TENANT_SEED, pass_through_image, tagged_frame, wire_cycles
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "vlan_map_double_bit_error": "a frame dropped for a double-bit error in its VLAN map row is not counted in counter 18 of the operator module",
-}
+KNOWN_FAILURES = {}
 
 RESERVED_PORT = 19790
 RELOAD_MODULE = 6

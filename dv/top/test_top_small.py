@@ -21,9 +21,8 @@ TESTS = [
     ("dv.top.reset_tb", "reset_cuts_transmit_packet"),
 ]
 KNOWN_FAILURES = {
-    "reset_cuts_transmit_packet": "o_tx_tvalid is high in the first cycle with i_rst_n low, so a receiver that was not reset takes one more beat of the cut packet, and a one-cycle reset fails the assertion a_status_sticky of mns_cfg_irq",
-    "vlan_map_double_bit_error": "a frame dropped for a double-bit error in its VLAN map row is not counted in counter 18 of the operator module",
-    "short_resets_under_traffic": "a one-cycle reset under traffic fails an RTL assertion in the first cycle after it (mns_cfg_irq a_status_sticky)",
+    "short_resets_under_traffic": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
+    "reset_cuts_transmit_packet": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
 }
 
 
