@@ -13,8 +13,17 @@ from dv.top.test_top import PUBLIC_SIGNALS, SOURCES, TOPLEVEL
 BUILD_DIR = "top_nic_small"
 
 # Cocotb tests run at the reduced sizes, and those that fail there on a listed fault
-TESTS = [("dv.top.top_tb", "random_traffic"), ("dv.top.isolation_tb", "stateful_array_1_ecc_row")]
-KNOWN_FAILURES = {}
+TESTS = [
+    ("dv.top.top_tb", "random_traffic"),
+    ("dv.top.isolation_tb", "stateful_array_1_ecc_row"),
+    ("dv.top.isolation_tb", "vlan_map_double_bit_error"),
+    ("dv.top.reset_tb", "short_resets_under_traffic"),
+    ("dv.top.reset_tb", "reset_cuts_transmit_packet"),
+]
+KNOWN_FAILURES = {
+    "short_resets_under_traffic": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
+    "reset_cuts_transmit_packet": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
+}
 
 
 def build():
