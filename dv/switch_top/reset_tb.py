@@ -26,10 +26,7 @@ from dv.top.reset_tb import (
 from dv.top.top_env import SentFrame, record_frame
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "short_resets_under_traffic": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
-    "reset_cuts_transmit_packet": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
-}
+KNOWN_FAILURES = {}
 
 READIES = (*(f"rx{port}_tready" for port in range(N_PORTS)), "mgmt_tready")
 VALIDS = (*(f"rx{port}_tvalid" for port in range(N_PORTS)), "mgmt_tvalid")

@@ -18,10 +18,7 @@ TESTS = [
     ("dv.switch_top.reset_tb", "short_resets_under_traffic"),
     ("dv.switch_top.reset_tb", "reset_cuts_transmit_packet"),
 ]
-KNOWN_FAILURES = {
-    "short_resets_under_traffic": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
-    "reset_cuts_transmit_packet": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
-}
+KNOWN_FAILURES = {}
 
 
 def build():

@@ -18,10 +18,7 @@ from dv.top.top_env import NicEnv, SentFrame, frame_tuser, record_frame
 from dv.top.top_tb import IMAGE_DIR, pass_through_image, tagged_frame
 
 # Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "short_resets_under_traffic": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
-    "reset_cuts_transmit_packet": "a one-cycle reset with a bit of IRQ_STATUS set fails the assertion a_status_sticky of mns_cfg_irq in the first cycle after it",
-}
+KNOWN_FAILURES = {}
 
 RESET_LENGTHS = (1, 2, 3, 4, 5)
 SYNC_WORDS = Record(c.OP_SYNC).words()

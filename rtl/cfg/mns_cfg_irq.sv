@@ -148,8 +148,11 @@ module mns_cfg_irq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == ($past(
       irq_status_r & irq_enable_r
   ) != '0));
+  // Skip the cycle after a reset, whose past lies in the reset
   a_status_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> $past(
       irq_status_r & ~i_irq_status_clear
   ) == ($past(
       irq_status_r & ~i_irq_status_clear

@@ -412,7 +412,6 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 
 | issue | reason |
 |---|---|
-| one-cycle reset fails an RTL assertion | `short_resets_under_traffic` and `reset_cuts_transmit_packet` fail on both builds and at the reduced sizes. A reset of one cycle while a bit of `IRQ_STATUS` is set (the sync cause, which every configuration through the management stream sets) fails `a_status_sticky` of `mns_cfg_irq` in the first cycle after the reset, although `IRQ_STATUS` then reads 0 as it must. With the error limit of the simulation raised, every other check of both tests passes |
 | stash and ternary entries are not scrubbed | they are flops without check bits (the TCAM and the 16-entry stash). Their action rows are SECDED-protected and scrubbed. Check bits and a scrub read would cost about 21,600 flops and 990,000 two-input muxes over the eight stages, mostly the 256-to-1 ternary read mux (computed, not built) |
 | a scrub pass over every stateful word is long | 524,288 words at about 112 cycles or more each is about 59 M cycles at the fastest rate, computed and not measured. Tests shorten a pass with `SCRUB_SELECT` and `SCRUB_ROW_LIMIT` |
 | whole `mns_nic_top` not synthesized | `make synth TOP=mns_nic_top FLIST=rtl/nic.f PARAMS=` ran for 48 minutes, reached Yosys `share` in the coarse part of `synth` (before techmap and ABC) at 9.2 GB resident, peaked at 6.0 GB earlier in `check`, and was stopped when the machine's free memory fell below 3 GiB with other runs on it. A hierarchical synthesis of the whole top (the OpenROAD flow's `SYNTH_HIERARCHICAL`, which synthesizes each unique module once) has not been tried, because it must run alone on the machine and a layout and other runs were on it. `make synth` instead synthesizes and times every unit and the paths between them one by one at full size (measured results above) |
