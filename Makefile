@@ -166,8 +166,9 @@ soak: venv
 # the table of results (make synth), or one block when TOP is given on the
 # command line (make synth TOP=... FLIST=... PARAMS=...). SYNTH_UNITS picks
 # the units to run again, and the table still lists every unit.
-SYNTH_UNITS ?= cfg ingress egress landing buffer deparser deparser_egress stage stage_egress \
-  parser parser_egress core
+SYNTH_UNITS ?= cfg ingress ingress_switch egress egress_switch landing landing_switch buffer \
+  buffer_switch deparser deparser_switch deparser_egress stage stage_egress parser parser_egress \
+  core core_switch
 
 synth:
 ifeq ($(origin TOP),file)
@@ -187,7 +188,8 @@ endif
 # make unit-timing UNIT=buffer. The stage takes about an hour. UNIT=core
 # joins the interface logic of every unit to time the paths between them.
 UNIT ?= stage
-TIMING_UNITS := stage stage_egress ingress buffer deparser deparser_egress egress landing cfg core
+TIMING_UNITS := stage stage_egress ingress buffer deparser deparser_egress egress landing cfg core \
+  ingress_switch buffer_switch deparser_switch egress_switch landing_switch core_switch
 # Source counts as mns_core sets them
 cfg_TIMING_PARAMS := N_ECC_SOURCES=17 N_INIT_SOURCES=20
 # Egress instances with the parameters mns_core gives them
@@ -196,6 +198,20 @@ stage_egress_TIMING_PARAMS := EGRESS=1 EXACT_BUCKETS=256 STASH_ENTRIES=16 TERNAR
   STATEFUL_DEPTH=8192
 deparser_egress_TIMING_TOP := mns_deparser
 deparser_egress_TIMING_PARAMS := EGRESS=1
+# Switch build instances with the parameters mns_switch_top gives mns_core.
+# The egress deparser reads N_OUTPUTS only in ingress mode, so it has none.
+ingress_switch_TIMING_TOP := mns_ingress
+ingress_switch_TIMING_PARAMS := N_PORTS=4
+buffer_switch_TIMING_TOP := mns_buffer
+buffer_switch_TIMING_PARAMS := N_PORTS=4
+deparser_switch_TIMING_TOP := mns_deparser
+deparser_switch_TIMING_PARAMS := N_OUTPUTS=4
+egress_switch_TIMING_TOP := mns_egress
+egress_switch_TIMING_PARAMS := N_OUTPUTS=4
+landing_switch_TIMING_TOP := mns_landing
+landing_switch_TIMING_PARAMS := N_OUTPUTS=4 OUT_BYTES=32
+core_switch_TIMING_TOP := mns_core
+core_switch_TIMING_PARAMS := N_PORTS=4 N_OUTPUTS=4 OUT_BYTES=32
 
 unit-timing:
 	$(if $(filter $(UNIT),$(TIMING_UNITS)),,$(error UNIT must be one of $(TIMING_UNITS)))

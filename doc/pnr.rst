@@ -1902,8 +1902,13 @@ Each unit is run through ``make unit-timing``, and the parser through
 and a load given to ABC, OpenROAD buffers its nets before placement, and
 OpenSTA times its data pins at the slow corner. The ``core`` run keeps
 only the interface logic of every unit, joined in ``mns_core``, so it
-times the paths between units. ``SYNTH_UNITS`` names the units to run
-again. Before a unit starts, its old results are removed, and a unit is
+times the paths between units. A unit whose instance in ``mns_core`` takes
+other parameters in the switch build (the ingress, buffer, ingress
+deparser, egress, landing unit and the core itself) is run a second time
+with them, under its name with ``_switch`` (``egress_switch`` is
+``mns_egress`` with ``N_OUTPUTS`` 4). The egress deparser reads
+``N_OUTPUTS`` only in ingress mode, so it has no such run. ``SYNTH_UNITS``
+names the units to run again. Before a unit starts, its old results are removed, and a unit is
 left out when less than 8 GB of memory is available
 (``MIN_AVAILABLE_GB``). ``syn/synth_table.py`` then reads the result
 files of every unit and prints one table. It fails on a unit without

@@ -533,8 +533,9 @@ Timing between units
 Each unit is timed alone at full size with ``make unit-timing
 UNIT=<unit>``, which gives 600 ps of every cycle to the logic beyond each
 port. The paths between units are timed with ``make unit-timing
-UNIT=core``. It synthesizes ``mns_core`` from an interface logic model of
-every unit and times the joined netlist with the same pre-placement method
+UNIT=core``, and with the parameters of the switch build with ``make
+unit-timing UNIT=core_switch``. Either run synthesizes ``mns_core`` from
+an interface logic model of every unit and times the joined netlist with the same pre-placement method
 (``syn/unit_timing.tcl``). Nothing is reduced in size. Every unit is read
 at full size with the parameters its instance has, so the configuration
 bus fans out to the same units and every bus has its real width. Each of

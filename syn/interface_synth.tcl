@@ -93,14 +93,22 @@ proc header_parameters {unit} {
   return [regexp -all -inline {\mparameter\s+\w+\s+(\w+)\s*=} $header]
 }
 
-# Elaborate the core with every unit as a black box
+# Elaborate the core with every unit as a black box, with the requested
+# parameters, if any
 puts "== core $top with black-box units ([clock format [clock seconds] -format %T])"
 read_libraries
 set blackbox_args {}
 foreach unit $units {
   lappend blackbox_args --blackboxed-module $unit
 }
-yosys read_slang -F $flist --top $top --ignore-assertions --no-implicit-memories {*}$blackbox_args
+set top_param_args {}
+if {[info exists ::env(PARAMS)]} {
+  foreach param $::env(PARAMS) {
+    lappend top_param_args -G $param
+  }
+}
+yosys read_slang -F $flist --top $top --ignore-assertions --no-implicit-memories {*}$blackbox_args \
+  {*}$top_param_args
 yosys hierarchy -top $top
 
 # Find each distinct unit instance by its type and parameters

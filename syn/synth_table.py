@@ -9,16 +9,22 @@ from pathlib import Path
 UNITS = [
     "cfg",
     "ingress",
+    "ingress_switch",
     "egress",
+    "egress_switch",
     "landing",
+    "landing_switch",
     "buffer",
+    "buffer_switch",
     "deparser",
+    "deparser_switch",
     "deparser_egress",
     "stage",
     "stage_egress",
     "parser",
     "parser_egress",
     "core",
+    "core_switch",
 ]
 
 
@@ -75,8 +81,8 @@ def end_points(out_dir: Path, top: str, unit: str) -> str:
 
 
 def result(build: Path, unit: str) -> list[str]:
-    # An egress instance is its module run with the egress parameters
-    top = f"mns_{unit.removesuffix('_egress')}"
+    # An egress or switch instance is its module run with that instance's parameters
+    top = f"mns_{unit.removesuffix('_switch').removesuffix('_egress')}"
     out_dir = result_dir(build, unit)
     times = out_dir / f"{top}.time"
     if not times.is_file():

@@ -5,19 +5,22 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build
-units=${UNITS-cfg ingress egress landing buffer deparser deparser_egress stage stage_egress parser parser_egress core}
+units=${UNITS-cfg ingress ingress_switch egress egress_switch landing landing_switch buffer buffer_switch
+  deparser deparser_switch deparser_egress stage stage_egress parser parser_egress core core_switch}
 min_available_gb=${MIN_AVAILABLE_GB:-8}
 make=${MAKE:-make}
 
 status=0
 for unit in $units; do
-  # An egress instance is timed as its module with the egress parameters
+  # An egress or switch instance is timed as its module with that
+  # instance's parameters
   case $unit in
     parser) out_dir=$build/timing ;;
     parser_egress) out_dir=$build/timing_egress ;;
     *) out_dir=$build/unit_timing/$unit ;;
   esac
-  top=mns_${unit%_egress}
+  module=${unit%_switch}
+  top=mns_${module%_egress}
   mkdir -p "$out_dir"
 
   # Leave a unit out rather than start it short of memory, because each

@@ -79,7 +79,7 @@ mutants build without counters. It prints the elapsed time of each step.
 | `make mutant-proofs` | the equivalence proofs of the two waived mutants, M012 and M112, each on a copy of its module (about 5 minutes, outside CI) |
 | `make coverage` | every test except the mutants on coverage builds (`MNS_COVERAGE=1`), then the report |
 | `make coverage-report` | merges the counter files of the tests, writes `build/coverage/report` and fails below 90% of lines or branches, on an exclusion without a reason, a stale or unreadable counter file, or a cover point missed that `dv/cover/known_misses.txt` does not list |
-| `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units |
+| `make unit-timing UNIT=...` | one unit at full size, Yosys and OpenROAD pre-placement buffering, OpenSTA at the slow corner (outside CI). `UNIT=core` joins the interface logic of every unit to time the paths between units. A unit whose instance takes other parameters in the switch build is also timed with them under its name with `_switch` (for example `UNIT=egress_switch` or `UNIT=core_switch`) |
 | `make synth` | every unit at full size and the paths between units, one after the other through `make unit-timing` and `make parser-timing`, then one table of cells, area, worst slack, critical path, run time and peak memory read from their result files, failing on a missing or unparsed result or a negative slack (outside CI). `SYNTH_UNITS` picks the units to run again |
 | `make model-profile` | the NIC top built with Verilator's `--prof-cfuncs` and `top_tb.random_traffic` sampled with perf, its model time charged to RTL modules, lines and Verilator functions, then `top_tb.latency` split into phases by CPU seconds and cycles (`scripts/model_profile.py`, outside CI) |
 | `make model-speed` | the reference model alone on 20,000 frames of the tenant set, five passes, their CPU time and a digest of every outcome and counter, which must not change between commits (`MODEL_SPEED_ARGS="--launch"` also launches every packet at egress with every enable clear, outside CI) |
