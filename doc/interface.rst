@@ -22,22 +22,42 @@ queue, clears the free lists, sets every module to bank 0 with drop mode
 off, and zeroes the counters and host credits. Table contents are not reset
 by ``i_rst_n``. When reset is released each unit sweeps its RAMs, writing
 zero data with valid check bits to every row, and the buffer refills its
-free lists. The sweep is done when ``STATUS.INIT_DONE`` reads 1, about
-5,000 cycles after reset on the NIC build (5,038 in ``top_tb.latency``).
-The ingress VLAN map sets it, with 4,096 rows written one per cycle,
-because the stage's action RAM and stateful arrays sweep all of their
-macro tiles at once.
+free lists. The sweep is done when ``STATUS.INIT_DONE`` reads 1. Counting
+the first cycle with ``i_rst_n`` high as cycle 0, ``INIT_DONE`` is set
+from cycle 4,099 on both builds and at the reduced sizes, so a read whose
+address is accepted in cycle 4,098 or later returns 1. The ingress VLAN
+map sets it, with its 4,096 rows written one per cycle in cycles 1 to
+4,096 and two register stages before ``INIT_DONE``, because the stage's
+action RAM and stateful arrays sweep all of their macro tiles at once.
+``o_rx_tready`` of the NIC build and ``o_mgmt_tready`` rise in cycle
+4,099 and ``o_credit_tready`` in cycle 4,100. Receive port ``p`` of the
+switch build is first ready in cycle ``4,099 + p``, the first cycle of
+its phase (see :doc:`switch`, Phase rule).
 
 While ``i_rst_n`` is low and until the sweep is done, ``o_rx_tready``,
 ``o_mgmt_tready`` and ``o_credit_tready`` are low, so no stream accepts a
-transfer. The transmit streams are idle. The AXI4-Lite port answers from
-the first cycle after reset, also during the sweep. Host credits are zero
+transfer. The transmit streams are idle. On the AXI4-Lite port
+``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
+``o_axil_bvalid`` and ``o_axil_rvalid`` are low while ``i_rst_n`` is low,
+and a response that the master had not taken when reset was asserted is
+not given. The port answers from the first cycle after reset, also during
+the sweep. Host credits are zero
 after reset, so the host must post its receive descriptors again after
 every reset of the block.
 
 Because a reset can cut a frame or a management record in half, the
 receive and management streams carry a start bit in ``tuser``. After reset
 the block discards beats until one has its start bit set.
+
+A reset also cuts the packet that each transmit stream is sending when
+``i_rst_n`` goes low. The beats sent before reset stay sent, and the packet
+never gets its ``tlast`` beat. ``o_tx_tvalid`` is low in every cycle with
+``i_rst_n`` low, so a receiver that was not reset takes no beat during
+reset. The start bit of the transmit streams (``o_tx_tuser``) is set on the
+first beat of every packet and on no other beat, so the first beat after
+reset always has it. If your receiver holds a packet without ``tlast`` and
+then sees a beat with the start bit set, the held packet was cut by a reset
+of the block and must be discarded.
 
 NIC build ports
 ---------------
@@ -103,6 +123,10 @@ NIC build ports
      - out
      - 1
      - last beat of a packet
+   * - ``o_tx_tuser``
+     - out
+     - 1
+     - start, set on the first beat of every packet
    * - ``o_tx_tdest``
      - out
      - 6
@@ -162,7 +186,8 @@ interrupt ports. Its receive ports are ``i_rx_tvalid[3:0]``,
 ``i_rx_tlast[3:0]`` and ``i_rx_tuser[4*2-1:0]``, one 256-bit AXI4-Stream
 per port with the same ``tuser`` bits as the NIC build. Its transmit ports
 are ``o_tx_tvalid[3:0]``, ``i_tx_tready[3:0]``, ``o_tx_tdata[4*256-1:0]``,
-``o_tx_tkeep[4*32-1:0]``, ``o_tx_tlast[3:0]`` and ``o_tx_tdest[4*6-1:0]``.
+``o_tx_tkeep[4*32-1:0]``, ``o_tx_tlast[3:0]``, ``o_tx_tuser[3:0]`` and
+``o_tx_tdest[4*6-1:0]``, with the same start bit as the NIC build.
 It has no credit port. The output port of a packet comes from M1, and a
 port number of 4 or more drops the packet as an invalid egress port.
 
@@ -463,7 +488,8 @@ row of its own module and of the bank sampled when it was admitted. A
 partitioned table is addressed by its absolute index, and the module's
 segment entry gives the part that its packets may use. Global and
 per-module rows have no bank, so a write to them takes effect for the next
-packet.
+packet. Such a write is still held behind its module's pending commit when
+its bank field names the old bank (:doc:`cfg`, Commit, drop mode and sync).
 
 Configuration image
 -------------------

@@ -107,7 +107,9 @@ Phase rule
 ----------
 
 A beat that can begin a word of a new frame is a first beat. It is a beat
-with the start bit set, or any beat while the port is outside a frame. Port
+with the start bit set, or the first beat after a reset or after a beat
+with ``tlast`` set. The later beats of a run without a start bit are not
+first beats, even though the ingress discards them. Port
 ``p`` accepts a first beat only in a cycle ``n`` with ``(n + 1) mod 4 = p``,
 the cycle that loads the port's word for its next slot, and only when the
 port holds no beat of an incomplete word and at most one complete word,
@@ -647,7 +649,7 @@ You run them with ``pytest dv/switch_top``. The switch top is built once
 into ``build/top_switch`` and each test runs in its own simulation, as for
 the NIC build. The simulation runs at about 250 to 750 cycles per second
 of one core, depending on the load on the machine, and each test spends
-about 5,000 cycles in the init sweep. The figures of the latency, line rate and
+4,099 cycles in the init sweep after each reset. The figures of the latency, line rate and
 backpressure tables below come from ``make test``, which runs these tests
 and logs each figure as it is measured.
 
