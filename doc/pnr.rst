@@ -472,7 +472,7 @@ The cells of each block after the flow's synthesis step were counted with
      - not needed
    * - ``mns_nic_port``
      - ``rtl/nic.f``
-     - 3,668
+     - 3,729
      - the same, it holds no sized table
    * - ``mns_switch_port``
      - ``rtl/switch.f``
@@ -678,12 +678,12 @@ final database with the extracted SPEF.
      - +31.1 ps, +93.7 ps
      - 9,827 s at 6 threads, 15.5 GB
    * - ``mns_nic_port``, full, ``CORE_UTILIZATION=15``
-     - 3,668
-     - 814 um\ :sup:`2`, 20%
-     - 0 of 6,904, 0
-     - +1,194.6 ps, not recorded
-     - +50.9 ps, not recorded
-     -
+     - 3,729, 6,585
+     - 820 um\ :sup:`2`, 20%
+     - 0 of 6,977, 0
+     - +762.8 ps, +1,046.2 ps
+     - +52.0 ps, +104.1 ps
+     - 1,432 s at 2 threads, 3.5 GB
    * - ``mns_switch_port``, full
      - 44,754, 48,897
      - 7,020 um\ :sup:`2`, 43%
