@@ -717,7 +717,9 @@ The NIC port stage needs ``CORE_UTILIZATION=15``, because its 2,198 pins
 need a die perimeter of 211 um, and the first attempt at 40% stopped in pin
 placement.
 
-The configuration controller was laid out at full size with
+The configuration controller was laid out at full size on an earlier RTL,
+before the egress pipeline raised its ECC and init sources to 17 and 20 and
+before the ECC drop counts moved into flops, with
 ``make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13" PNR_CORES=6``.
 Its figures in detail:
 
@@ -771,6 +773,32 @@ those macros by up to 23 ps (-23.3 ps on 25 endpoints in an earlier run
 without a margin). Hold is therefore repaired to 50 ps
 (``HOLD_SLACK_MARGIN``), which took 447 hold buffers and 22 minutes in the
 global routing stage of the run above.
+
+Today's configuration controller (``PARAMS="N_ECC_SOURCES=17
+N_INIT_SOURCES=20"``, commit ``9faa7f9``) has 58,955 cells after the
+flow's synthesis at full size and 71,380 at the reduced sizes, where the
+counter RAMs fall below the macro limit and are built of flops. It is not
+routed. Two runs at full size stopped:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - last finished step and its figures
+   * - ``CORE_UTILIZATION`` 40 (the default), 6 threads
+     - clock tree synthesis: 75,931 instances, setup +249.8 ps and hold
+       +50.0 ps with placement parasitics, 11,500 hold buffers. Global
+       routing then ended with congestion (total overflow 56, at most 3
+       on one layer) after 22 minutes, at 1.8 GB
+   * - ``CORE_UTILIZATION=30``, 7 threads
+     - detailed placement. Clock tree synthesis stopped when the hold
+       repair reached its buffer limit after 13,097 buffers, with -71.1 ps
+       left on the ECC event registers of ``u_irq``, which take their
+       inputs straight from the ports
+
+A third attempt, with the block split by submodule as the 40,000-cell
+rule asks, was not made.
 
 Layout by submodule
 -------------------
@@ -1612,11 +1640,12 @@ so a slack of ``INF``, which the slack script writes when no path was
 timed, fails as an unparsed line. Every figure that misses its target gets
 its own line, for example ``FAIL hold worst slack at WC is -58.4 ps``.
 
-The fast-corner figures of ``mns_cfg``, ``mns_nic_port``,
-``mns_switch_port`` and ``mns_ingress`` in Results were taken before this
-fix, so their fast-corner slacks (hold at BC, and setup at BC) were timed
-without wires. They have not been timed again, so these blocks cannot be
-judged on all four slacks. On ``mns_stage_layout_group`` the fix moved the
+The fast-corner figures of the earlier ``mns_cfg``, ``mns_switch_port``
+and ``mns_ingress`` in Results were taken before this fix, so their
+fast-corner slacks (hold at BC, and setup at BC) were timed without wires.
+They have not been timed again, so these blocks cannot be judged on all
+four slacks. ``mns_nic_port`` was laid out again with the fix and meets
+all four. On ``mns_stage_layout_group`` the fix moved the
 hold slack at BC from +51.2 ps to +51.8 ps and the setup slack at BC from
 +1,524.8 ps to +1,500.2 ps, and left the slow corner as it was.
 

@@ -332,7 +332,8 @@ Checking a run).
 
 | block | sizes | cells after synthesis | area (um2), utilization | unrouted nets | router DRC | setup WNS, WC | setup WNS, BC | hold WNS, WC | hold WNS, BC | run time, peak memory | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `mns_cfg` | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +1,118.4 ps, without wires | +93.7 ps | +31.1 ps, without wires | 9,827 s at 6 threads, 15.5 GB | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
+| `mns_cfg` | full, `N_ECC_SOURCES=17 N_INIT_SOURCES=20` (today's RTL) | 58,955 (22 macros) | 43.9% after clock tree synthesis | not routed: global routing ended with congestion (overflow 56) | | +249.8 ps after clock tree synthesis, placement parasitics (best figure, not a global-route figure) | not recorded | +50.0 ps after clock tree synthesis, placement parasitics | not recorded | about 1 hour to the end of global routing at 6 threads, 1.8 GB | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=17 N_INIT_SOURCES=20"` (`doc/pnr.rst`, Results) |
+| `mns_cfg`, earlier RTL | full, `N_ECC_SOURCES=11 N_INIT_SOURCES=13` | 27,851 (18 macros) | 9,903, 45% | 0 of 39,888 | 0 | +701.4 ps | +1,118.4 ps, without wires | +93.7 ps | +31.1 ps, without wires | 9,827 s at 6 threads, 15.5 GB | `make pnr DESIGN=mns_cfg FLIST=rtl/nic.f PARAMS="N_ECC_SOURCES=11 N_INIT_SOURCES=13"`, then `make pnr-report DESIGN=mns_cfg` |
 | `mns_nic_port` | full | 3,729 | 820, 20% (`CORE_UTILIZATION=15`, because its pins need a die perimeter of about 211 um) | 0 of 6,977 | 0 | +762.8 ps | +1,046.2 ps | +104.1 ps | +52.0 ps | 1,432 s at 2 threads, 3.5 GB, on `934c00d` | `CORE_UTILIZATION=15 make pnr DESIGN=mns_nic_port FLIST=rtl/nic.f PARAMS=`, then `make pnr-report DESIGN=mns_nic_port` |
 | `mns_switch_port` | full | 44,754 | 7,020, 43% | 0 of 47,492 | 0 | +845.9 ps | +1,094.8 ps, without wires | +101.7 ps | +49.8 ps, without wires | 3,821 s at 6 threads, 16.0 GB | `make pnr DESIGN=mns_switch_port FLIST=rtl/switch.f PARAMS=`, then `make pnr-report DESIGN=mns_switch_port` |
 | `mns_ingress` | reduced | 41,833 (32 macros) as laid out, 41,759 at today's reduced sizes | 17,706, 44% | 0 of 60,271 | 0 | +396.2 ps | +1,028.2 ps, without wires | +96.5 ps | +31.5 ps, without wires | 6,680 s at 6 threads, 23.4 GB | `make pnr DESIGN=mns_ingress FLIST=rtl/nic.f PARAMS= PNR_SMALL=1`, then `make pnr-report DESIGN=mns_ingress` |
@@ -348,9 +349,11 @@ Checking a run).
 | `mns_deparser` | reduced | 323,181 (flow synthesis for `make netlist-test UNIT=deparser SMALL=1`) | not laid out | | | | | | | | `make pnr DESIGN=mns_deparser FLIST=rtl/nic.f PARAMS= PNR_SMALL=1 PNR_TARGET=grt` |
 | `mns_landing` | reduced, NIC and switch | 62,862 (98 macros) and 106,693 (266 macros) | not laid out, planned by submodule (`doc/pnr.rst`, Layout by submodule) | | | | | | | | `make pnr DESIGN=mns_landing_reader FLIST=rtl/nic.f PARAMS="N_OUTPUTS=1 RETURN_DEPTH=8" PNR_SMALL=1 PNR_CORES=2 PNR_TARGET=synth PNR_WORK=$PWD/build/pnr/mns_landing_reader` and the like for each block |
 
-The configuration controller went through the whole flow at full size,
-alone on the machine's layout slot at 6 threads, in 9,827 s (2.7 hours)
-with a peak of 15.5 GB during detailed routing. The switch port stage took
+The configuration controller of the earlier RTL went through the whole
+flow at full size, alone on the machine's layout slot at 6 threads, in
+9,827 s (2.7 hours) with a peak of 15.5 GB during detailed routing. Today's
+controller is not routed (known issues). The NIC port stage of today's RTL
+took 1,432 s at 2 threads with a peak of 3.5 GB. The switch port stage took
 3,821 s at 6 threads with a peak of 16.0 GB in detailed routing (9,359
 violations after the first pass, none after the fifth). The ingress took
 6,680 s, with 600 hold buffers in global routing and a peak of 23.4 GB in
@@ -363,12 +366,12 @@ from the final database with the extracted SPEF.
 Judged on all four slacks, the stage's layout group, lookup group, ALU
 array and VLIW RAM meet every target. The exact match unit misses hold at
 both corners after global routing, and the egress of the earlier RTL missed
-it at both after clock tree synthesis (known issues). The configuration
-controller, the two port stages and the ingress cannot be judged on all
-four, because their fast-corner slacks were taken without wires, and the
-NIC port stage has no setup slack at BC or hold slack at WC on record.
-Every slow-corner slack on record for these four was taken with wires and
-is met. The whole buffer and stage have only a slack over both corners
+it at both after clock tree synthesis (known issues). The NIC port stage
+of today's RTL meets all four. The switch port stage, the ingress and the
+configuration controller of the earlier RTL cannot be judged on all four,
+because their fast-corner slacks were taken without wires. Every
+slow-corner slack on record for these three was taken with wires and is
+met. The whole buffer and stage have only a slack over both corners
 together at the floorplan, and the parser, deparser and landing unit have
 not been laid out.
 
@@ -430,7 +433,8 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
 | parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
 | four units not laid out to a routing figure, and the egress not laid out on today's RTL | the buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are planned as 21 blocks, groups of small submodules among them, each with its make command (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM met every target, but all of them except the VLIW RAM have changed since and are to be laid out again. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. No other block has been started. The egress, now 16,251 cells without the cell reader and output streams, is laid out whole and has not been started either. The logic in the module body of each unit and of the deparser's checksum unit is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. Several blocks take inputs to RAM macro pins without a flop (the stage's overlays, action, VLIW, stateful and exact RAMs, the buffer's link RAMs and free-list rings, the parser's program RAMs), which a block laid out alone must close with hold repair. The cell store and the egress now register every input before their macros (`doc/pnr.rst`, Inputs at macro pins) |
-| fast-corner layout slacks of four blocks taken without wires | the report script read the extracted SPEF once without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_cfg`, `mns_nic_port`, `mns_switch_port` and `mns_ingress` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. Those four blocks have not been laid out or timed again, so none of them can be judged on setup and hold at both corners. The NIC port stage also has no setup slack at BC or hold slack at WC on record (`doc/pnr.rst`, Checking a run) |
+| fast-corner layout slacks of three blocks taken without wires | the report script once read the extracted SPEF without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_switch_port`, `mns_ingress` and the earlier `mns_cfg` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. The NIC port stage was laid out again on today's RTL and meets all four slacks. The switch port stage (about an hour at 16 GB) and the ingress (about two hours at 23.4 GB) were not laid out again, because the machine's one layout slot went to the configuration controller, so they cannot be judged on setup and hold at both corners. Their RTL is unchanged since their layout except the ingress sideband noted above (`doc/pnr.rst`, Checking a run) |
+| configuration controller of today's RTL not routed | with the egress pipeline's ECC and init sources and the ECC drop counts in flops, `mns_cfg` holds 58,955 cells after the flow's synthesis at full size and 71,380 at the reduced sizes, above the 40,000-cell rule. Two full-size runs stopped: at the default utilization global routing ended with congestion (total overflow 56) after clock tree synthesis at +249.8 ps setup and +50.0 ps hold (placement parasitics, 11,500 hold buffers), and at 30% clock tree synthesis hit the hold buffer limit with -71.1 ps left on the ECC event registers, which take their inputs straight from the ports. It is to be laid out by submodule, which was not started (`doc/pnr.rst`, Results). Its netlist reset check was not run on today's RTL |
 | exact match unit misses hold at both corners | after global routing, run without hold repair, `mns_stage_exact` has a worst hold slack of -58.4 ps at WC (231 key register bits loaded straight from `i_key`) and -6.7 ps at BC (11 macro write data pins of way 1). It has not been detail-routed (`doc/pnr.rst`, Results by submodule) |
 | egress of the earlier RTL missed hold at both corners | the whole egress, with its cell reader and output streams, had a worst hold slack of -279.2 ps at WC and -180.1 ps at BC after clock tree synthesis, run without hold repair, on the input paths to its cell macros. Those macros have since moved to the landing unit, and the egress of today's RTL has not been laid out (`doc/pnr.rst`, Global-route figures) |
 | netlist reset check cannot see the reset of some blocks | a flop that idle inputs reload in every cycle becomes known without reset, so `make netlist-reset ... NO_RESET=1`, which runs a copy of the testbench that never asserts reset, finds that the outputs of the buffer's payload and header writers and cell reader, the two parse steps and the stage's scrub sequencer stay known without reset. Their groups' checks fail without reset only through other members. The stage layout group's testbench now looks up its empty stash in every cycle, so its check fails without reset as it must (`doc/pnr.rst`, Netlist out of reset) |
