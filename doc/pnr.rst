@@ -1989,6 +1989,15 @@ largest resident memory of one process of the run.
      - ``9053b8a``
      - ``i_word[1030]`` to ``u_classify.vni_r[4]``. +690.9 ps as mapped,
        before buffering
+   * - ``ingress_switch``
+     - 120,973
+     - 28,067
+     - +377.3
+     - 2.2 min
+     - 0.7 GB
+     - ``848b598``
+     - ``i_word[1030]`` to ``u_classify.dst_port_r[13]``. +139.8 ps as
+       mapped, before buffering
    * - ``egress``
      - 89,217
      - 65,111
@@ -2008,6 +2017,15 @@ largest resident memory of one process of the run.
      - ``86543ed``
      - ``land_egress_r[22]`` to the output ``o_land[10]``. -809.3 ps as
        mapped, before buffering
+   * - ``landing_switch``
+     - 101,093
+     - 42,658
+     - +1,085.6
+     - 1.4 min
+     - 0.7 GB
+     - ``848b598``
+     - ``i_tx_tready[0]`` to ``open_r[2][3]``. -1,247.7 ps as mapped,
+       before buffering
    * - ``buffer``
      - 168,591
      - 776,439
@@ -2018,6 +2036,15 @@ largest resident memory of one process of the run.
      - ``i_admit_module[3]`` to the ``u_admission.usage_r`` flop that
        drives ``o_module_usage[246]``. -828.8 ps as mapped, before
        buffering
+   * - ``buffer_switch``
+     - 185,947
+     - 779,002
+     - +397.1
+     - 4.1 min
+     - 1.3 GB
+     - ``848b598``
+     - ``i_admit_module[0]`` to the flop that drives
+       ``o_module_usage[299]``. -828.8 ps as mapped, before buffering
    * - ``deparser``
      - 661,739
      - 81,459
@@ -2073,16 +2100,26 @@ largest resident memory of one process of the run.
        (``u_program.g_transition[30]``) through its SECDED syndrome to
        ``program_ecc[7]``. -481.5 ps as mapped, before buffering
    * - ``core`` (paths between units)
-     - 840,772
-     - 1,796,471
-     - +5.7
-     - 36.6 min
-     - 4.6 GB
-     - ``ef3c9ff``
-     - ``u_egress.g_output[0].u_dwrr.deficit_r[80]`` to
-       ``u_egress.g_output[0].u_dwrr.deficit_r[619]``, kept in the egress
-       model because the landing correction feeds the same sum. +226.8 ps
-       as mapped, before buffering
+     - 847,985
+     - 1,797,188
+     - +181.0
+     - 37.3 min
+     - 4.8 GB
+     - ``848b598``
+     - ``u_egress.g_credits.u_credits.credit_r[489]`` through the DWRR
+       decision to ``u_egress.g_credits.u_credits.credit_r[252]``, kept in
+       the egress model because the credit give-back feeds the same
+       counts. +320.2 ps as mapped, before buffering
+   * - ``core_switch``
+     - 980,831
+     - 1,817,784
+     - +273.6
+     - 42.0 min
+     - 5.2 GB
+     - ``848b598``
+     - ``u_egress.g_output[2].u_queues.deq_list_r[13]`` through the DWRR
+       decision to ``u_egress.g_output[2].u_dwrr.deficit_r[278]``. +463.1
+       ps as mapped, before buffering
 
 Every unit meets the clock. The stage, which missed it by 13.3 ps with a
 carry-select adder in its container ALUs, meets it with the Kogge-Stone

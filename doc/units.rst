@@ -580,39 +580,44 @@ cell count from the classification it holds since the first word (not
 from the VNI match of the cycle), and the buffer still decides in the
 cycle the request arrives and answers in the cycle after it.
 
-The figures below come from ``make synth SYNTH_UNITS=core`` on commit
-``ef3c9ff``, with the egress pipeline, the landing unit and the registered
-outputs of the egress launch.
+The figures below come from ``make synth SYNTH_UNITS=core`` and ``make
+synth SYNTH_UNITS=core_switch`` on commit ``848b598``.
 
-.. list-table:: ``make unit-timing UNIT=core`` at 2,500 ps, slow corner
+.. list-table:: ``make unit-timing UNIT=core`` and ``UNIT=core_switch`` at 2,500 ps, slow corner
    :header-rows: 1
 
    * - result
-     - value
+     - ``core`` (NIC)
+     - ``core_switch``
    * - worst setup slack
-     - +5.7 ps, total negative slack 0 ps. Before buffering +226.8 ps
+     - +181.0 ps, total negative slack 0 ps. Before buffering +320.2 ps
+     - +273.6 ps, total negative slack 0 ps. Before buffering +463.1 ps
    * - worst path
-     - ``u_egress.g_output[0].u_dwrr.deficit_r`` through the deficit sum
-       back to ``deficit_r``, inside ``mns_egress``
-   * - worst endpoints
-     - the 400 worst endpoints, from +5.7 to +240.3 ps, are the DWRR
-       deficit and credit flops of ``mns_egress``. Every other endpoint
-       has at least +240.3 ps
+     - ``u_egress.g_credits.u_credits.credit_r`` through the DWRR
+       decision back to ``credit_r``, inside ``mns_egress``
+     - ``u_egress.g_output[2].u_queues.deq_list_r`` through the DWRR
+       decision to ``u_egress.g_output[2].u_dwrr.deficit_r``, inside
+       ``mns_egress``
+   * - ten worst endpoints
+     - +181.0 to +183.9 ps, host credit counts of ``mns_egress``
+     - +273.6 to +303.4 ps, the deficit above and entries of the issue
+       FIFO of the same output (``u_egress.g_output[2].u_issue.data_r``)
    * - cells
-     - 840,772 after synthesis (160,244 flops and 3,766 macros), plus
-       110,303 buffers
+     - 847,985 after synthesis (160,246 flops and 3,766 macros), plus
+       110,721 buffers
+     - 980,831 after synthesis (185,244 flops and 3,766 macros), plus
+       125,575 buffers
    * - run time and memory
-     - 36.6 minutes in all (synthesis 28 minutes), 4.6 GB peak
+     - 37.3 minutes in all (synthesis 30 minutes), 4.8 GB peak
+     - 42.0 minutes in all (synthesis 33 minutes), 5.2 GB peak
 
-The deficit and credit sums of ``mns_egress`` also take the landing
-correction and the credit give-back from ``i_land``, so their whole logic
-is kept in the egress model, and the worst paths of the core are those of
-the unit's own run (+6.2 ps on the same RTL). The 400 endpoints were
-listed by OpenSTA, run by hand on the buffered netlist of this run. The
-buffer's read answer is timed in this run from the launch and join flops
-through ``mns_buffer`` back to ``mns_egress`` and ``mns_landing``, and
-none of its endpoints is among the 400. Release 1.0 gave +491.1 ps by
-this method, on the path from the core input ``i_word`` to
+The DWRR deficits and the host credit counts of ``mns_egress`` also take
+the landing correction and the credit give-back from ``i_land``, so their
+whole logic is kept in the egress model, and the worst paths of the core
+are paths of that unit. The buffer's read answer is timed in this run
+from the launch and join flops through ``mns_buffer`` back to
+``mns_egress`` and ``mns_landing``. Release 1.0 gave +491.1 ps by this
+method, on the path from the core input ``i_word`` to
 ``u_classify.dst_port_r``.
 
 The run leaves out the following, and you should not read it as a sign-off
@@ -625,5 +630,4 @@ of the core:
   times, except where it feeds an interface path as in the deficit sums
 - the deparser logic behind its header inputs, left to its own run
 - the worst path from one unit to another, which is not named. Its slack
-  is at least the +5.7 ps above, and at least +240.3 ps where it ends
-  outside the egress deficit and credit flops
+  is at least the worst slack above

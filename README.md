@@ -254,12 +254,17 @@ block.
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering, with the window length input | 2,500 ps | +245.4 ps (a transition row read from its macro through its SECDED syndrome to `program_ecc[7]`), -481.5 ps as mapped before buffering. 647,203 cells with 73,348 flops and 80 macros, 14.2 minutes, 2.8 GB, on `2a8f5cf`. Release 1.0 gave +261.6 ps | `make synth SYNTH_UNITS=parser` (`make parser-timing`) |
 | egress parser (`EGRESS` set), same method | 2,500 ps | +235.2 ps (a transition row read from its macro through its SECDED syndrome to `program_ecc[7]`), -481.5 ps as mapped before buffering. 647,595 cells with 74,206 flops and 80 macros, 13.3 minutes, 2.8 GB, on `2a8f5cf`. The parse step has no `EGRESS` parameter, so the step figure covers both parsers | `make synth SYNTH_UNITS=parser_egress` (`make parser-timing PARSER_EGRESS=1`) |
 | ingress, full size, same method, with the window length output | 2,500 ps | +522.6 ps (`i_word` to `u_classify.vni_r[4]`), +690.9 ps before buffering. 91,134 cells, 1.6 minutes, 0.6 GB, on `9053b8a`, with the VLAN read registered from the port stage's head. Release 1.0 gave +533.2 ps | `make synth SYNTH_UNITS=ingress` (`make unit-timing UNIT=ingress`) |
+| ingress with the parameters of the switch build (`N_PORTS` 4), same method | 2,500 ps | +377.3 ps (`i_word` to `u_classify.dst_port_r[13]`), +139.8 ps before buffering. 120,973 cells, 2.2 minutes, 0.7 GB, on `848b598` | `make synth SYNTH_UNITS=ingress_switch` (`make unit-timing UNIT=ingress_switch`) |
 | buffer, full size, same method, with the two read ports and the module usage | 2,500 ps | +350.9 ps (`i_admit_module` to `u_admission.usage_r`, the flops behind `o_module_usage`), -828.8 ps before buffering. 168,591 cells, 4.0 minutes, 1.2 GB, on `86543ed`. Release 1.0 gave +311.9 ps. It was -562.8 ps at first and met after the admission sums moved beside the decision | `make synth SYNTH_UNITS=buffer` (`make unit-timing UNIT=buffer`) |
-| egress, full size, same method, with the launch and its registered outputs | 2,500 ps | +6.2 ps (`g_output[0].u_queues.head_r` to the signed deficit `g_output[0].u_dwrr.deficit_r`, 35 logic cells and 32 buffers, the ten worst endpoints within 28.8 ps), -1,008.7 ps before buffering. 89,217 cells, 3.2 minutes, 0.6 GB, on `d14415e`. Before the launch outputs were registered it gave +5.9 ps on the same path (`dcf5c98`). Release 1.0 gave +500.2 ps | `make synth SYNTH_UNITS=egress` (`make unit-timing UNIT=egress`) |
+| buffer with the parameters of the switch build (`N_PORTS` 4), same method | 2,500 ps | +397.1 ps (`i_admit_module` to the flops behind `o_module_usage`), -828.8 ps before buffering. 185,947 cells, 4.1 minutes, 1.3 GB, on `848b598` | `make synth SYNTH_UNITS=buffer_switch` (`make unit-timing UNIT=buffer_switch`) |
+| egress, full size, same method, with the launch and its registered outputs | 2,500 ps | +241.7 ps (`g_output[0].u_queues.deq_list_r` through the DWRR decision to the host credit count `g_credits.u_credits.credit_r`, 32 logic cells and 27 buffers, the ten worst endpoints all at +241.7 ps), -1,008.7 ps before buffering. 94,541 cells, 3.5 minutes, 0.7 GB, on `848b598`. Release 1.0 gave +500.2 ps | `make synth SYNTH_UNITS=egress` (`make unit-timing UNIT=egress`) |
+| egress with the parameters of the switch build (`N_OUTPUTS` 4), same method | 2,500 ps | +264.5 ps (`g_output[2].u_queues.head_r` through the DWRR decision to the signed deficit `g_output[2].u_dwrr.deficit_r`, 38 logic cells and 15 buffers, the ten worst endpoints within 27.1 ps), -1,839.1 ps before buffering. 293,444 cells, 12.5 minutes, 1.6 GB, on `848b598` | `make synth SYNTH_UNITS=egress_switch` (`make unit-timing UNIT=egress_switch`) |
 | configuration controller, same method, with the ECC drop counts in flops | 2,500 ps | +424.6 ps (`u_irq.ecc_valid_r[15]` to the corrected-error count output `ecc_corrected_count[31]`), +616.3 ps before buffering. 52,912 cells, about 1 minute, on `6c8602a`. Before the ECC drop counts it gave +523.7 ps with 41,182 cells (`86543ed`), and release 1.0 gave +697.3 ps | `make synth SYNTH_UNITS=cfg` (`make unit-timing UNIT=cfg`) |
 | landing buffer and output join, full size, same method | 2,500 ps | +1,175.2 ps (`land_egress_r` to the `o_land` output), -809.3 ps before buffering. 63,229 cells with 10,048 flops and 98 macros, 0.8 minutes, 0.5 GB, on `86543ed` | `make synth SYNTH_UNITS=landing` (`make unit-timing UNIT=landing`) |
+| landing unit with the parameters of the switch build (`N_OUTPUTS` 4, `OUT_BYTES` 32), same method | 2,500 ps | +1,085.6 ps (`i_tx_tready` to the open packet count `open_r`), -1,247.7 ps before buffering. 101,093 cells with 13,003 flops and 266 macros, 1.4 minutes, 0.7 GB, on `848b598` | `make synth SYNTH_UNITS=landing_switch` (`make unit-timing UNIT=landing_switch`) |
 | deparser, full size, same method, with the window length input | 2,500 ps | +445.5 ps (`u_checksum.u_delta_prefix.block_sum` to `delta_prefix`), +627.5 ps before buffering. 661,739 cells, 36.5 minutes, 3.5 GB, on `dcf5c98` (RTL of `86543ed`). Release 1.0 gave +417.0 ps. It was -510.3 ps at first and met after the checksum prefix selects were registered one-hot and the checksum sums moved to carry-save form | `make synth SYNTH_UNITS=deparser` (`make unit-timing UNIT=deparser`) |
-| paths between units: the interface logic of every unit at full size joined in `mns_core`, egress pipeline and landing unit included, same method | 2,500 ps | +5.7 ps, +226.8 ps before buffering. 840,772 cells with 160,244 flops and 3,766 macros, 36.6 minutes, 4.6 GB, on `ef3c9ff` (with the registered egress launch outputs). The 400 worst endpoints all lie in `mns_egress` (its DWRR deficit and credit flops, from +5.7 to +240.3 ps), kept because the landing correction and credit inputs feed the same sums. The worst path from one unit to another is not named, and every endpoint outside those flops has at least +240.3 ps (listed by OpenSTA run by hand on the buffered netlist). Release 1.0 gave +447.0 ps | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
+| paths between units: the interface logic of every unit at full size joined in `mns_core`, egress pipeline and landing unit included, same method | 2,500 ps | +181.0 ps, +320.2 ps before buffering. 847,985 cells with 160,246 flops and 3,766 macros, 37.3 minutes, 4.8 GB, on `848b598`. The ten worst endpoints, from +181.0 to +183.9 ps, are host credit counts of `mns_egress` (`u_egress.g_credits.u_credits.credit_r`), on the path from a credit count through the DWRR decision back to the counts, kept whole in the egress model because the credit give-back and the landing correction of `i_land` feed the same logic. The worst path from one unit to another is not named. Release 1.0 gave +447.0 ps | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
+| the same with the parameters of the switch build (four ports each way, 32-byte output beats) | 2,500 ps | +273.6 ps (`u_egress.g_output[2].u_queues.deq_list_r` through the DWRR decision to the signed deficit `u_egress.g_output[2].u_dwrr.deficit_r`, the next nine endpoints in that output's issue FIFO (`u_issue.data_r`) from +301.6 to +303.4 ps), +463.1 ps before buffering. 980,831 cells with 185,244 flops and 3,766 macros, 42.0 minutes, 5.2 GB, on `848b598`. The worst path from one unit to another is not named | `make synth SYNTH_UNITS=core_switch` (`make unit-timing UNIT=core_switch`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (940 of 940) and 100.0% of branches (1,068 of 1,068) with 30 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once a stale exclusion had been removed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row. Two full-size proofs for the waived mutants also run here (mutants row) | `make formal` |
@@ -438,7 +443,7 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model predicts whether an issue spent a credit from its own drop mode, and the testbench checks that against the bit seen at the launch, except while a drop mode record is on its way, when the model takes the bit. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
 | M4 not always checked against the buffer counts | the top-level testbenches fail on an M4 outside the model's bound, on both builds. The bound comes from the module's counts one cycle either side of the issue, but only the static quota bounds it more than 1,024 cycles back, or behind the latest admission request while the module has a packet whose admission is still open. Of the 18,588 launches of `dwrr_shares`, 3,413 are of packets with a decided admission, and 3,079 of those are checked against the counts. The others, of modules at their quota with open admissions, are checked by the model mostly against the quota (`doc/verification.rst`, Egress pass) |
-| egress pipeline timing runs not finished | `make unit-timing` ran at full size on the landing unit, configuration controller, buffer, egress, ingress, ingress deparser, ingress stage, egress stage, ingress and egress parser and the paths between units (`UNIT=core`), and each meets 2,500 ps (Measured results). The ingress parser was timed whole (`make parser-timing`). The egress deparser was not run, because the session ended first. The egress (+6.2 ps) and the paths between units (+5.7 ps) meet with little margin. The deparser row predates the write-back byte mask rewrite, which was timed alone (`doc/verification.rst`, Byte masks of the write-back) |
+| egress pipeline timing runs not finished | `make unit-timing` ran at full size on the landing unit, configuration controller, buffer, egress, ingress, ingress deparser, ingress stage, egress stage, ingress and egress parser and the paths between units (`UNIT=core`), and with the parameters of the switch build on the egress, landing unit, ingress, buffer and paths between units (`egress_switch`, `landing_switch`, `ingress_switch`, `buffer_switch`, `core_switch`), and each meets 2,500 ps (Measured results). The ingress parser was timed whole (`make parser-timing`). The egress deparser and the ingress deparser with the switch parameters (`deparser_switch`) were not run, because each takes about 36 minutes and 3.5 GB on a machine shared with other runs. The deparser row predates the write-back byte mask rewrite, which was timed alone (`doc/verification.rst`, Byte masks of the write-back) |
 | other modules wait behind a large backlog's landing slots | DWRR orders the issues of an output, but the output sends its landing slots in ring order, so a packet of another module waits behind every slot of its output reserved before it. In `drop_mode_on_large_backlog` the other modules' latency (first beat to last beat) was 183.7 cycles on average and at most 206 on the NIC build while the held backlog built up to 7,004 cells, and 2,932.7 and 5,270 while it drained, dropped or sent alike. On the switch build it was 204.3 and 273, then 5,964.7 and 8,720. No figure of the specification bounds this wait |
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
