@@ -15,9 +15,7 @@ a second parse, four egress stages and a deparser after the queues, with a
 landing buffer in front of the outputs. Release 1.0 has every feature of
 the specification, listed below with the tests that show each one. The
 known issues at the end list the targets that it misses and the checks
-that were not run, with the reason for each. The egress pipeline has not
-yet been synthesized or timed, and CI with it in the tops takes longer than
-its target (known issues).
+that were not run, with the reason for each.
 
 ```
              +---------+   window    +--------+   +---------+     +---------+   +----------+
@@ -123,7 +121,7 @@ packet and counter with the reference model.
 | feature | shown by |
 |---|---|
 | one header vector per cycle without a stall, frames of 64 to 9,216 bytes at 200 Gb/s with all 33 modules active | `dv/top/top_tb.py::line_rate`, `dv/switch_top/switch_tb.py::line_rate`, `dv/ingress/ingress_tb.py::back_to_back_minimum_frames`, `dv/stage/stage_tb.py::random_traffic` |
-| one 400 MHz clock (`i_clk`) for the pipeline, its streams and the AXI4-Lite port | no test. The units of the NIC build and the paths between them are timed at 2,500 ps before placement (`make unit-timing`, `make parser-timing`), and the configuration controller and NIC port stage after routing (`make pnr`), as listed under Measured results and Place and route. The switch port stage has no timing run before placement |
+| one 400 MHz clock (`i_clk`) for the pipeline, its streams and the AXI4-Lite port | no test. The units and the paths between them are timed at 2,500 ps before placement (`make unit-timing`, `make parser-timing`), with the parameters of the NIC build and, for the units whose parameters differ, of the switch build, and the NIC port stage after routing (`make pnr`), as listed under Measured results and Place and route. The switch port stage has no timing run before placement |
 
 ### Performance isolation
 
