@@ -453,5 +453,6 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | other modules wait behind a large backlog's landing slots | DWRR orders the issues of an output, but the output sends its landing slots in ring order, so a packet of another module waits behind every slot of its output reserved before it. In `drop_mode_on_large_backlog` the other modules' latency (first beat to last beat) was 183.7 cycles on average and at most 206 on the NIC build while the held backlog built up to 7,004 cells, and 2,932.7 and 5,270 while it drained, dropped or sent alike. On the switch build it was 204.3 and 273, then 5,964.7 and 8,720. No figure of the specification bounds this wait |
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
+| the top-level check that no stream accepts a transfer in reset is cleared by every reset | `NicEnv` counts transfers taken while `i_rst_n` is low, but `NicEnv.reset()` clears the count before it releases reset, so the check at the end of a test never fails for a reset made through `env.reset()`. `dv/top/reset_tb.py` and `dv/switch_top/reset_tb.py` keep their own counts through every reset and check every ready in every reset cycle, so the ports are checked there. The environment was left as it is, to keep every other test's behaviour unchanged |
 | scrubber reads the egress segment entry with full-size fields at the reduced sizes | under `MNS_LAYOUT_SMALL` the egress stage stores its segment entry with 10-bit stateful offsets and 11-bit ranges (`doc/rows/stage.rst`), but the scrubber's `egress_segment_t` (`rtl/cfg/mns_cfg_pkg.sv`) decodes it with the 13-bit full-size offsets, so the owner that a scrub finding names for an egress table row or stateful word can be wrong at the reduced sizes. The full-size build is consistent. Found by reading the RTL, no test shows it yet |
 | landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so it is planned submodule by submodule like the other large units, with no block above 20,521 cells (`doc/pnr.rst`, Layout by submodule). None of its blocks has been laid out, and the body of its NIC output stream, like the other module bodies, needs the abstract views that the config does not read yet. Counted whole, the NIC stream holds about 21,100 cells more than its parts counted apart, which has not been traced |
