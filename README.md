@@ -251,7 +251,7 @@ block.
 | scrub pass under 64-byte line rate | no change in latency, throughput or output | 4,652 frames at 200.0 Gb/s, `rx_tready` never low, 105 cycles to the enqueue port for every packet | `make test` (`dv/top/scrub_tb.py::scrub_under_line_rate`) |
 | one egress queue of 60-byte packets | one packet per cycle | 1.0 packet per cycle | `make test` (`dv/egress/egress_tb.py::single_queue_rate`) |
 | random traffic of both tops at the reduced sizes | every packet and counter equal to the model, every cell free after the drain | NIC 1,200 of 1,200 packets, all 16 stateful ALUs used. Switch 732 packets (327, 130, 135 and 140 per output). 1,024 cells free, none reserved or held, after each. Without pipeline drops and frames over 2,048 bytes (known issues) | `make test` (`dv/top/test_top_small.py`, `dv/switch_top/test_switch_top_small.py`) |
-| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +220.6 ps (the row select register of the VLIW RAM, `u_vliw.u_ram.u_ram.g_macro.rd_row_r`, through the tile read mux and SECDED correction to the operand register `operands[1239]`, 22 logic cells and 36 buffers), -17,967.7 ps as mapped before buffering. 921,364 cells with 141,610 flops and 1,127 macros, 32.9 minutes, 4.3 GB, on `b4e5406` (RTL of `86543ed`, with the table sizes as parameters). Release 1.0 gave +302.1 ps. With the earlier carry-select ALU it missed by 13.3 ps on a 64-bit ALU add. The ALUs now build their carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
+| full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +236.6 ps (the row select register of the VLIW RAM, `u_vliw.u_ram.u_ram.g_macro.rd_row_r[2]`, through the tile read mux and SECDED correction to the operand register `operands[1112]`), -12,949.3 ps as mapped before buffering. 921,528 cells, 33 minutes, on `814b124`, with the outputs reset on a one-cycle reset. Before that change it gave +220.6 ps with 921,364 cells (`b4e5406`). Release 1.0 gave +302.1 ps. With the earlier carry-select ALU it missed by 13.3 ps on a 64-bit ALU add. The ALUs now build their carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
 | egress match-action stage (`EGRESS` set, 256 buckets per way, 16 stash and 64 ternary entries, 8,192 stateful words), same method | 2,500 ps | +335.7 ps (the write address of stateful array 0, `g_stateful[0].u_stateful.u_ram.i_wr_addr`, through the forwarding compare to `hv_result[1514]`, 30 logic cells and 19 buffers), -2,402.2 ps before buffering. 444,601 cells with 53,294 flops and 412 macros, 12.5 minutes, 2.1 GB, on `9053b8a` | `make synth SYNTH_UNITS=stage_egress` (`make unit-timing UNIT=stage_egress`) |
 | whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering, with the window length input | 2,500 ps | +245.4 ps (a transition row read from its macro through its SECDED syndrome to `program_ecc[7]`), -481.5 ps as mapped before buffering. 647,203 cells with 73,348 flops and 80 macros, 14.2 minutes, 2.8 GB, on `2a8f5cf`. Release 1.0 gave +261.6 ps | `make synth SYNTH_UNITS=parser` (`make parser-timing`) |
 | egress parser (`EGRESS` set), same method | 2,500 ps | +235.2 ps (a transition row read from its macro through its SECDED syndrome to `program_ecc[7]`), -481.5 ps as mapped before buffering. 647,595 cells with 74,206 flops and 80 macros, 13.3 minutes, 2.8 GB, on `2a8f5cf`. The parse step has no `EGRESS` parameter, so the step figure covers both parsers | `make synth SYNTH_UNITS=parser_egress` (`make parser-timing PARSER_EGRESS=1`) |
