@@ -253,7 +253,7 @@ block.
 | random traffic of both tops at the reduced sizes | every packet and counter equal to the model, every cell free after the drain | NIC 1,200 of 1,200 packets, all 16 stateful ALUs used. Switch 732 packets (327, 130, 135 and 140 per output). 1,024 cells free, none reserved or held, after each. Without pipeline drops and frames over 2,048 bytes (known issues) | `make test` (`dv/top/test_top_small.py`, `dv/switch_top/test_switch_top_small.py`) |
 | full-size match-action stage at the ASAP7 slow corner, before placement, RAMs as macros | 2,500 ps | +236.6 ps (the row select register of the VLIW RAM, `u_vliw.u_ram.u_ram.g_macro.rd_row_r[2]`, through the tile read mux and SECDED correction to the operand register `operands[1112]`), -12,949.3 ps as mapped before buffering. 921,528 cells, 33 minutes, on `814b124`, with the outputs reset on a one-cycle reset. Before that change it gave +220.6 ps with 921,364 cells (`b4e5406`). Release 1.0 gave +302.1 ps. With the earlier carry-select ALU it missed by 13.3 ps on a 64-bit ALU add. The ALUs now build their carries on a Kogge-Stone tree, and the ALU array alone reads +950.6 ps | `make synth SYNTH_UNITS=stage`, and `syn/unit_timing.sh` with `TOPS=mns_stage_alu_array` for the array alone |
 | egress match-action stage (`EGRESS` set, 256 buckets per way, 16 stash and 64 ternary entries, 8,192 stateful words), same method | 2,500 ps | +335.7 ps (the write address of stateful array 0, `g_stateful[0].u_stateful.u_ram.i_wr_addr`, through the forwarding compare to `hv_result[1514]`, 30 logic cells and 19 buffers), -2,402.2 ps before buffering. 444,601 cells with 53,294 flops and 412 macros, 12.5 minutes, 2.1 GB, on `9053b8a` | `make synth SYNTH_UNITS=stage_egress` (`make unit-timing UNIT=stage_egress`) |
-| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering, with the window length input | 2,500 ps | +245.4 ps (a transition row read from its macro through its SECDED syndrome to `program_ecc[7]`), -481.5 ps as mapped before buffering. 647,203 cells with 73,348 flops and 80 macros, 14.2 minutes, 2.8 GB, on `2a8f5cf`. Release 1.0 gave +261.6 ps | `make synth SYNTH_UNITS=parser` (`make parser-timing`) |
+| whole parser at the ASAP7 slow corner, before placement, after pre-placement buffering, with the window length input | 2,500 ps | +201.6 ps (a transition row read from its macro, `u_program.g_transition[27]`, to a flop of the program check), -481.5 ps as mapped before buffering. 646,879 cells, about 16 minutes, on `814b124`, with the idle vector cleared on a one-cycle reset. Before that change it gave +245.4 ps with 647,203 cells (`2a8f5cf`), and release 1.0 gave +261.6 ps | `make synth SYNTH_UNITS=parser` (`make parser-timing`) |
 | egress parser (`EGRESS` set), same method | 2,500 ps | +235.2 ps (a transition row read from its macro through its SECDED syndrome to `program_ecc[7]`), -481.5 ps as mapped before buffering. 647,595 cells with 74,206 flops and 80 macros, 13.3 minutes, 2.8 GB, on `2a8f5cf`. The parse step has no `EGRESS` parameter, so the step figure covers both parsers | `make synth SYNTH_UNITS=parser_egress` (`make parser-timing PARSER_EGRESS=1`) |
 | ingress, full size, same method, with the window length output | 2,500 ps | +522.6 ps (`i_word` to `u_classify.vni_r[4]`), +690.9 ps before buffering. 91,134 cells, 1.6 minutes, 0.6 GB, on `9053b8a`, with the VLAN read registered from the port stage's head. Release 1.0 gave +533.2 ps | `make synth SYNTH_UNITS=ingress` (`make unit-timing UNIT=ingress`) |
 | ingress with the parameters of the switch build (`N_PORTS` 4), same method | 2,500 ps | +377.3 ps (`i_word` to `u_classify.dst_port_r[13]`), +139.8 ps before buffering. 120,973 cells, 2.2 minutes, 0.7 GB, on `848b598` | `make synth SYNTH_UNITS=ingress_switch` (`make unit-timing UNIT=ingress_switch`) |
@@ -271,7 +271,7 @@ block.
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (940 of 940) and 100.0% of branches (1,068 of 1,068) with 30 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once a stale exclusion had been removed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row. Two full-size proofs for the waived mutants also run here (mutants row) | `make formal` |
 | mutants run in CI | every one killed or proved equivalent, at most two waived, each with a reason | Of rows M001 to M032, 29 killed when last run (as tests of `dv/test_mutants.py`), M012 waived, M023 retired because its line is gone and M026 because it does not build. Two of the killed rows, M014 and M017, were retired since, because the egress pipeline removed their lines. Of the 13 egress pipeline rows M100 to M112, 11 killed, M112 waived and M110 retired because its line is gone (the refused header register has no reset now). The two waived rows are proved equivalent at full size, M112 by a SymbiYosys miter with k-induction (33 s) and M012 by a Yosys equivalence check (262 s) with a proof that the deparser clamps the push length (20 s). The older rows were not run again on the egress pipeline's RTL | `make test`, the egress rows with `pytest dv/test_mutants.py -k "M100 or ... or M112"`, the proofs with `make mutant-proofs` |
-| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit meets the clock: `ingress` +533.2 ps, `egress` +500.2 ps, `buffer` +311.9 ps and `stage` +302.1 ps on the RTL with the registers between ports and macros (`7157c1d` and `14d3209`), `parser` +261.6 ps with its table RAMs on macros at every size but before those registers (`725531d`), `cfg` +697.3 ps and `core` (paths between units) +447.0 ps on the RTL of release 1.0, and `deparser` +417.0 ps on an earlier commit whose deparser RTL differs only by a RAM wrapper input tied low (proved equal for the header cache, the deparser program RAM and a flop-built table RAM by a Yosys equivalence check, `doc/pnr.rst`, Unit synthesis). The parser, deparser and core have not been run on the RTL with the port registers (known issues), so no single table has passed with every unit on today's RTL. Run one at a time on a shared machine at a load of 4 to 40 | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
+| every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit and run listed above meets the clock. On today's RTL (`814b124`, or `848b598` with the same units): `stage` +236.6 ps, `parser` +201.6 ps, `cfg` +424.6 ps, `egress` +241.7 ps, `egress_switch` +264.5 ps, `core` +181.0 ps and `core_switch` +273.6 ps. The rows of `ingress`, `buffer`, `landing`, `deparser`, the egress stage, the egress parser and the other switch-parameter units are from the commits they name, whose RTL of that unit differs from today's at most by the one-cycle reset changes in the parser and stage and the transmit start bit in the landing unit, none of which was timed again there. The egress deparser and `deparser_switch` were not run (known issues), so no single `make synth` table has passed with every unit on today's RTL | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
 | `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | With the egress pipeline, on the same tree, both passed whole (314 tests and mutants): 2 cores (`taskset -c 6,7`, empty compiler cache, other work on the machine for its first half hour) in 4,578 s (76.3 minutes): 1,040 s top builds, 3,519 s tests and mutants, checks in the background, coverage 10 s. 6 cores (`taskset -c 0-5`, beside the 2-core run, the machine's compiler cache warm) in 1,512 s (25.2 minutes): 84 s top builds, 1,410 s tests and mutants. No 8-core run was made of this tree. An earlier run of it with two failing tests, on 8 cores beside two other engineers' work, took 1,816 s | `bash .ci/run` under `taskset` |
@@ -434,7 +434,7 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | long top-level runs | the Verilated NIC top takes about 0.7 ms of CPU per cycle on a quiet machine and 1.1 ms or more on a busy one. About 72% of a top-level test's CPU time is spent in the Verilated model and the rest mostly in Python (perf on `random_traffic`, `doc/verification.rst`, Model profile, Testbench speed and Reference model speed). A profile by RTL module (`make model-profile`) found the deparser's byte select (20.5% of the model) and the table RAMs' write port mux, which ran on every input change, as the largest costs. Their rewrite in forms that Verilator evaluates cheaply took about 25% off the CPU time of `top_tb.random_traffic` (21.05 to 15.86 s, 0.92 to 0.69 ms per cycle) and of `top_tb.latency`, and 19% off `switch_tb.random_traffic` (1.40 to 1.14 ms per cycle), with identical logs. The rest of the model's time is spread over the design, no RTL module holding more than about 9% of it. The init sweep and the image load are 46% of the cycles of a short test and are repeated by every top-level test, and the image load is bound by the management stream. A faster testbench and reference model left the CPU time of each measured test within about 5%. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level). With the egress pipeline, the deparser's write-back builds its byte masks without shifting the whole window, and the RAM wrapper's address checks count their first two edges instead of starting with `##2`. Together they took 14.2% off the CPU time of `top_tb.random_traffic` in a pair of runs (30.94 to 26.55 s, 805 to 939 cycles per CPU second) with identical logs (`doc/verification.rst`, Byte masks of the write-back and Address checks of the RAM wrapper) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs. That order passed once, with egress programs on every module, when `dwrr_shares` had been given the same pytest worker after it |
 | full-size netlist tests of the parser, deparser and stage not run | `make netlist-test` has run the configuration controller, ingress, egress and buffer netlists at full size, and the parser, deparser and stage at the reduced sizes only. The full-size deparser's Verilator build was stopped at 9.1 GB beside a layout after Yosys had flattened its netlist (7.8 GB, 4.5 minutes), the parser's flattening was stopped at 5.9 GB, and the stage's netlist is larger again. These ran before netlist builds split long C++ functions. Without the split one compiler process of the reduced-size parser build reached 7.9 GB and was killed, and with it the whole run peaked at 1.6 GB. The full-size builds have not been tried again with the split (`doc/verification.rst`, Synthesized netlists) |
-| parser, deparser and paths between units not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the parser and deparser and the ingress and buffer interfaces. `make synth` was run again for the ingress, egress, buffer and stage, which meet the clock. The parser and deparser take about 45 and 70 minutes on the machine's one synthesis slot and the `core` run about 42, and their figures above are from the RTL before the registers |
+| deparser not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the deparser, and its figure above is from `dcf5c98`. The deparser takes about 40 to 70 minutes on the machine's one synthesis slot. The parser, stage and paths between units have been timed since on today's RTL |
 | four units not laid out to a routing figure, and the egress not laid out on today's RTL | the buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are planned as 21 blocks, groups of small submodules among them, each with its make command (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM met every target, but all of them except the VLIW RAM have changed since and are to be laid out again. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. No other block has been started. The egress, now 16,251 cells without the cell reader and output streams, is laid out whole and has not been started either. The logic in the module body of each unit and of the deparser's checksum unit is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. Several blocks take inputs to RAM macro pins without a flop (the stage's overlays, action, VLIW, stateful and exact RAMs, the buffer's link RAMs and free-list rings, the parser's program RAMs), which a block laid out alone must close with hold repair. The cell store and the egress now register every input before their macros (`doc/pnr.rst`, Inputs at macro pins) |
 | fast-corner layout slacks of three blocks taken without wires | the report script once read the extracted SPEF without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_switch_port`, `mns_ingress` and the earlier `mns_cfg` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. The NIC port stage was laid out again on today's RTL and meets all four slacks. The switch port stage (about an hour at 16 GB) and the ingress (about two hours at 23.4 GB) were not laid out again, because the machine's one layout slot went to the configuration controller, so they cannot be judged on setup and hold at both corners. Their RTL is unchanged since their layout except the ingress sideband noted above (`doc/pnr.rst`, Checking a run) |
 | configuration controller of today's RTL not routed | with the egress pipeline's ECC and init sources and the ECC drop counts in flops, `mns_cfg` holds 58,955 cells after the flow's synthesis at full size and 71,380 at the reduced sizes, above the 40,000-cell rule. Two full-size runs stopped: at the default utilization global routing ended with congestion (total overflow 56) after clock tree synthesis at +249.8 ps setup and +50.0 ps hold (placement parasitics, 11,500 hold buffers), and at 30% clock tree synthesis hit the hold buffer limit with -71.1 ps left on the ECC event registers, which take their inputs straight from the ports. It is to be laid out by submodule, which was not started (`doc/pnr.rst`, Results). Its netlist reset check was not run on today's RTL |
