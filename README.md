@@ -444,7 +444,6 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | reduced sizes above 40,000 cells | `MNS_LAYOUT_SMALL` brings the ingress to 41,759 cells, about the 40,000 the layout rule asks for, and the egress, without its cell reader and output streams, to 16,251, but leaves the buffer at 59,412, the stage at 80,724, the parser at 80,153 and the deparser at 323,181 on the RTL before the egress pipeline, which were not counted again because a synthesis that large needs the machine's heavy slot (`make pnr ... PNR_SMALL=1 PNR_TARGET=synth`). What is left is logic on the widths that the reduced sizes must keep (`doc/pnr.rst`, Blocks and sizes). Split by submodule or group, every block of these units is at most 38,164 cells on today's RTL except two of the deparser, counted on the RTL of `1e16ae9`: the editor (129,781 cells), whose pop and push shifters sit in one module body with no submodule, and the body of the checksum unit outside its two prefix units (48,795). Neither can be split further without an RTL change (`doc/pnr.rst`, Layout by submodule) |
 | full-size egress stops in the flow's synthesis | Yosys infers the per-queue state arrays of 33 queues as memories of up to 6,912 bits, over the flow's `SYNTH_MEMORY_MAX_BITS` of 4,096. At the reduced sizes they have 4 rows and pass |
 | area of the stateful arrays and the parser | each 32,768-word stateful array maps to 256 `fakeregfile_128x64` tiles. The parser holds 72,954 flops in 646,380 cells at full size (`make synth SYNTH_UNITS=parser`), and 19,071 of the flops carry its program beside the packet through the eight steps |
-| unit synthesis not repeated after the model rewrites | the deparser's byte select and the write port of every ECC RAM were rewritten for the Verilated model (`doc/verification.rst`, Rewrites for the model). The two submodules were timed alone before and after with `syn/unit_timing.sh`: the byte select went from 185,166 to 185,513 cells and +1,448.2 to +1,427.2 ps, an action-sized ECC RAM from 3,433 to 3,141 cells and +542.1 to +521.8 ps. `make synth` has since run again for the stage, parser, configuration controller, egress and the paths between units. The ingress, buffer, landing and deparser rows under Measured results are of the RTL before the rewrites |
 | reduced-size traffic has no pipeline drops and no frame over 2,048 bytes | after a pipeline drop the model leaves cell frees open for up to 1,200 cycles, as the specification allows, and with 1,024 cells its buffer answers then become open at line rate, so the model stops on the stateful tenant's frames (frame 228 of 1,200 with drops, 840 with jumbo frames and no drops). Drops, jumbo frames and the segment limit are checked at full size. A tighter bound on when a release frees its cells would let them back in at the reduced sizes |
 | the reference model's egress pass takes some of its timing from the testbench | the launch order, M3, M4, the cycle of a commit's flip and the start of a record's hold are not visible at the ports or not predicted, so the testbench gives them. The model predicts whether an issue spent a credit from its own drop mode, and the testbench checks that against the bit seen at the launch, except while a drop mode record is on its way, when the model takes the bit. The model does not time the landing buffer, the output join, the launch arbitration, the egress maintenance slots or the egress enable's two-cycle delay, and it does not walk the egress scrub classes (`doc/verification.rst`, Egress pass). At the top level the testbench also gives the model the block's drop mode at a launch while a drop mode record that the model has already taken may not have reached the block, because the model applies a record when the test sends it |
 | unit models | each unit's own test model was written by the unit's designer from the unit's document. The top-level model and the top-level tests were written by verifiers who did not read the RTL |
