@@ -268,13 +268,13 @@ block.
 | paths between units: the interface logic of every unit at full size joined in `mns_core`, egress pipeline and landing unit included, same method | 2,500 ps | +181.0 ps, +320.2 ps before buffering. 847,985 cells with 160,246 flops and 3,766 macros, 37.3 minutes, 4.8 GB, on `848b598`. The ten worst endpoints, from +181.0 to +183.9 ps, are host credit counts of `mns_egress` (`u_egress.g_credits.u_credits.credit_r`), on the path from a credit count through the DWRR decision back to the counts, kept whole in the egress model because the credit give-back and the landing correction of `i_land` feed the same logic. The worst path from one unit to another is not named. Release 1.0 gave +447.0 ps | `make synth SYNTH_UNITS=core` (`make unit-timing UNIT=core`) |
 | the same with the parameters of the switch build (four ports each way, 32-byte output beats) | 2,500 ps | +273.6 ps (`u_egress.g_output[2].u_queues.deq_list_r` through the DWRR decision to the signed deficit `u_egress.g_output[2].u_dwrr.deficit_r`, the next nine endpoints in that output's issue FIFO (`u_issue.data_r`) from +301.6 to +303.4 ps), +463.1 ps before buffering. 980,831 cells with 185,244 flops and 3,766 macros, 42.0 minutes, 5.2 GB, on `848b598`. The worst path from one unit to another is not named | `make synth SYNTH_UNITS=core_switch` (`make unit-timing UNIT=core_switch`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
-| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (940 of 940) and 100.0% of branches (1,068 of 1,068) with 30 points excluded by 12 entries, each with its reason. 105 of 105 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once a stale exclusion had been removed | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
+| line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (1,073 of 1,073) and 100.0% of branches (1,274 of 1,274) with 32 points excluded by 13 entries, each with its reason. 112 of 112 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once an exclusion whose line had moved was corrected | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
 | formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row. Two full-size proofs for the waived mutants also run here (mutants row) | `make formal` |
 | mutants run in CI | every one killed or proved equivalent, at most two waived, each with a reason | Of rows M001 to M032, 29 killed when last run (as tests of `dv/test_mutants.py`), M012 waived, M023 retired because its line is gone and M026 because it does not build. Two of the killed rows, M014 and M017, were retired since, because the egress pipeline removed their lines. Of the 13 egress pipeline rows M100 to M112, 11 killed, M112 waived and M110 retired because its line is gone (the refused header register has no reset now). The two waived rows are proved equivalent at full size, M112 by a SymbiYosys miter with k-induction (33 s) and M012 by a Yosys equivalence check (262 s) with a proof that the deparser clamps the push length (20 s). The older rows were not run again on the egress pipeline's RTL | `make test`, the egress rows with `pytest dv/test_mutants.py -k "M100 or ... or M112"`, the proofs with `make mutant-proofs` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit and run listed above meets the clock. On today's RTL (`814b124`, or `848b598` with the same units): `stage` +236.6 ps, `parser` +201.6 ps, `cfg` +424.6 ps, `egress` +241.7 ps, `egress_switch` +264.5 ps, `core` +181.0 ps and `core_switch` +273.6 ps. The rows of `ingress`, `buffer`, `landing`, `deparser`, the egress stage, the egress parser and the other switch-parameter units are from the commits they name, whose RTL of that unit differs from today's at most by the one-cycle reset changes in the parser and stage and the transmit start bit in the landing unit, none of which was timed again there. The egress deparser and `deparser_switch` were not run (known issues), so no single `make synth` table has passed with every unit on today's RTL | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
-| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | With the egress pipeline, on the same tree, both passed whole (314 tests and mutants): 2 cores (`taskset -c 6,7`, empty compiler cache, other work on the machine for its first half hour) in 4,578 s (76.3 minutes): 1,040 s top builds, 3,519 s tests and mutants, checks in the background, coverage 10 s. 6 cores (`taskset -c 0-5`, beside the 2-core run, the machine's compiler cache warm) in 1,512 s (25.2 minutes): 84 s top builds, 1,410 s tests and mutants. No 8-core run was made of this tree. An earlier run of it with two failing tests, on 8 cores beside two other engineers' work, took 1,816 s | `bash .ci/run` under `taskset` |
+| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 8 cores, on `45cf567` (the RTL and tests of today's tree), beside a layout run of 7 threads: 1,377 s (23.0 minutes), 279 s top builds, 1,078 s tests and mutants (327 passed), checks in the background (752 s). Its coverage step stopped on one exclusion whose line had moved, and passed when run again with the line corrected. A 2-core run of this tree (`taskset -c 6,7`) was started beside other runs and had not finished when these figures were written. The last 2-core run that finished, of the tree before the reset tests (314 tests), took 4,578 s | `bash .ci/run` under `taskset` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
