@@ -274,7 +274,7 @@ block.
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit and run listed above meets the clock. On today's RTL (`814b124`, or `848b598` with the same units): `stage` +236.6 ps, `parser` +201.6 ps, `cfg` +424.6 ps, `egress` +241.7 ps, `egress_switch` +264.5 ps, `core` +181.0 ps and `core_switch` +273.6 ps. The rows of `ingress`, `buffer`, `landing`, `deparser`, the egress stage, the egress parser and the other switch-parameter units are from the commits they name, whose RTL of that unit differs from today's at most by the one-cycle reset changes in the parser and stage and the transmit start bit in the landing unit, none of which was timed again there. The egress deparser and `deparser_switch` were not run (known issues), so no single `make synth` table has passed with every unit on today's RTL | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
-| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 8 cores, on `45cf567` (the RTL and tests of today's tree), beside a layout run of 7 threads: 1,377 s (23.0 minutes), 279 s top builds, 1,078 s tests and mutants (327 passed), checks in the background (752 s). Its coverage step stopped on one exclusion whose line had moved, and passed when run again with the line corrected. A 2-core run of this tree (`taskset -c 6,7`) was started beside other runs and had not finished when these figures were written. The last 2-core run that finished, of the tree before the reset tests (314 tests), took 4,578 s | `bash .ci/run` under `taskset` |
+| `bash .ci/run`, fresh clone, empty `HOME` and empty compiler cache | at most 30 minutes on 8 cores and at most 90 on 2 | 8 cores, on `45cf567` (the RTL and tests of today's tree), beside a layout run of 7 threads: 1,377 s (23.0 minutes), 279 s top builds, 1,078 s tests and mutants (327 passed), checks in the background (752 s). Its coverage step stopped on one exclusion whose line had moved, and passed when run again with the line corrected. 2 cores (`taskset -c 6,7`), on `cdec4ba` (the same RTL and tests), empty `HOME`, beside timing runs on the other cores: passed whole in 3,395 s (56.6 minutes), 249 s top builds, 3,126 s tests and mutants (327 passed), checks in the background (1,116 s), coverage 13 s. Its top builds found the machine's compiler cache warm, and with an empty cache they took 1,040 s in the last such run | `bash .ci/run` under `taskset` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
