@@ -290,12 +290,14 @@ These records are held, and the stream waits behind them:
 A held record waits at most ``BANK_HOLD_LIMIT`` cycles (register 0x006C,
 4,096 after reset). Let ``w`` be the first cycle in which nothing but the
 hold keeps the record back. In each cycle ``c`` from ``w`` on, the record
-is issued if what it waits for happened before ``c``, refused if
-``c - w >= BANK_HOLD_LIMIT``, and otherwise waits. Commit done in
-``w + BANK_HOLD_LIMIT - 1`` therefore still issues a held write, and
-commit done in ``w + BANK_HOLD_LIMIT`` comes too late. A count emptied by
-an event in cycle ``X`` is seen as zero from ``X + 2``, as for commit
-done. A refused record has no effect. It
+leaves the hold if what it waits for is seen in ``c`` (commit done from the
+cycle in which it is posted, a count emptied by an event in cycle ``X``
+from ``X + 2``). It is refused if it does not and
+``c - w >= BANK_HOLD_LIMIT``, and otherwise waits. A record that leaves
+the hold in ``c`` is issued in ``c + 1``. Commit done in
+``w + BANK_HOLD_LIMIT`` therefore still releases a held write, which is
+issued in ``w + BANK_HOLD_LIMIT + 1``, and commit done in
+``w + BANK_HOLD_LIMIT + 1`` comes too late. A refused record has no effect. It
 is logged like a malformed record with cause 12, and the next record may be
 issued in ``c + 1``, so one module whose packets cannot leave does not stall
 the stream for the others. ``MGMT_ERROR_COUNT``, ``MGMT_ERROR_CAUSE`` and
@@ -348,8 +350,9 @@ port.
      - a waiting drop mode off clears ``o_drop_mode`` in ``X + 3``, or
        later when the drain after drop mode on still runs
    * - a held record, ``w`` as above
-     - issued in ``w + BANK_HOLD_LIMIT`` at the latest, or refused in that
-       cycle
+     - leaves the hold in ``w + BANK_HOLD_LIMIT`` at the latest, and a
+       write is then issued in the next cycle, or is refused in
+       ``w + BANK_HOLD_LIMIT``
    * - ``o_drop_mode`` set in cycle ``d``
      - the next record is issued no earlier than ``d + 106``, and equal to
        it when it was waiting
@@ -785,8 +788,9 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
        falls in one cycle, packets of the new bank and of another module,
        ``STATUS.BUSY`` and ``COMMIT_PENDING`` during the wait
    * - ``test_hold_limit_cycle_rule``
-     - a held write issued when commit done comes in ``w + LIMIT - 1`` and
-       refused in ``w + LIMIT``, with ``w`` set by a drop-mode drain, the
+     - a held write issued when commit done comes in ``w + LIMIT``, and
+       refused in ``w + LIMIT`` when commit done comes in ``w + LIMIT + 1``,
+       with ``w`` set by a drop-mode drain, the
        log, count and interrupt of the refusal, and a record of another
        module issued in the next cycle
    * - ``test_held_records_refused``

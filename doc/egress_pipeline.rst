@@ -602,9 +602,10 @@ each is held at most ``BANK_HOLD_LIMIT`` cycles:
 A count that an event empties in cycle ``X`` is seen as zero from
 ``X + 2``, as for commit done. With ``w`` the first cycle in which nothing
 but this hold keeps a record from being issued, the record is decided in
-each cycle ``c`` from ``w`` on as follows. It is issued if the condition
-it waits for was met in a cycle before ``c``. Otherwise it is refused if
-``c - w >= BANK_HOLD_LIMIT``. Otherwise it waits. A refused record is
+each cycle ``c`` from ``w`` on as follows. It leaves the hold if the
+condition it waits for is seen in ``c``, and is then issued in ``c + 1``.
+Otherwise it is refused if ``c - w >= BANK_HOLD_LIMIT``. Otherwise it
+waits. A refused record is
 discarded and logged like a malformed record with cause 12 (bank busy).
 ``MGMT_ERROR_COUNT`` counts it, its header word is logged and the
 record-error interrupt cause is set. The next record may be issued in
@@ -1248,9 +1249,9 @@ Where requests meet
        pipelines. Commit done follows the last old-bank packet's landing
        or ingress release
    * - commit done and the hold limit of a waiting record in one cycle
-     - a record is issued only if what it waits for happened in an earlier
-       cycle, so commit done in cycle ``w + BANK_HOLD_LIMIT - 1`` issues
-       it and commit done in ``w + BANK_HOLD_LIMIT`` comes too late
+     - the record leaves the hold when what it waits for is seen in that
+       cycle, so commit done in cycle ``w + BANK_HOLD_LIMIT`` releases it
+       and commit done in ``w + BANK_HOLD_LIMIT + 1`` comes too late
    * - drop mode on and an egress launch of the module in one cycle
      - the launch in cycle ``K`` is dropped when ``o_drop_mode`` is set
        in cycle ``K - 1``, in which its read is taken

@@ -412,8 +412,8 @@ values worked out by hand from :doc:`egress_pipeline` or built with scapy:
        ``test_ingress_pipeline_drop_leaves_the_count_at_its_release``,
        ``test_bank_hold_limit``,
        ``test_old_bank_write_refused_past_the_hold_limit``
-     - commit done from the last landing or release, the hold limit at
-       ``w + BANK_HOLD_LIMIT - 1`` and ``w + BANK_HOLD_LIMIT``, an old-bank
+     - commit done from the last landing or release, commit done at
+       ``w + BANK_HOLD_LIMIT`` and ``w + BANK_HOLD_LIMIT + 1``, an old-bank
        write refused and then issued
 
 Top-level testbench

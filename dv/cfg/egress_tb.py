@@ -345,9 +345,10 @@ async def test_commit_done_waits_for_counts(dut):
 
 @cocotb.test()
 async def test_hold_limit_cycle_rule(dut):
-    """A held write is issued when commit done comes in w + LIMIT - 1 and
-    refused as bank busy when it comes in w + LIMIT, and the next record of
-    another module is issued in the cycle after the refusal."""
+    """A held write is issued when commit done comes in w + LIMIT and
+    refused as bank busy in w + LIMIT when commit done comes in
+    w + LIMIT + 1, and the next record of another module is taken in the
+    cycle after the refusal."""
     env = CfgEnv(dut, seed=26)
     await env.start()
     rng = env.rng
@@ -375,8 +376,8 @@ async def test_hold_limit_cycle_rule(dut):
         await env.send_records([control(m.OP_COMMIT, module), control(m.OP_DROP_ON, 9), held, behind])
         await flip_of(env, flips)
         await wait_for(env, lambda: len(env.drops_seen) > drops, 100, "drop mode on")
-        w = env.drops_seen[drops][0] + P + 1
-        x = w + limit - 3 + late
+        w = env.drops_seen[drops][0] + P
+        x = w + limit - 2 + late
         env.bank_event(x, LEAVE_EGRESS, module, old)
         bank = 1 - old
         await env.drain_stream()
@@ -384,7 +385,7 @@ async def test_hold_limit_cycle_rule(dut):
         issued = [cycle for cycle, _ in env.cfg_seen[writes:]]
         if late:
             assert len(issued) == 1, f"bus writes {issued} after a refusal"
-            assert issued[0] == w + limit + 1, f"next record in cycle {issued[0]}, refusal in {w + limit}"
+            assert issued[0] == w + limit + 2, f"next record on the bus in cycle {issued[0]}, refusal in {w + limit}"
             assert await env.read(m.REG_MGMT_ERROR_COUNT) == errors + 1
             assert await env.read(m.REG_MGMT_ERROR_CAUSE) == m.ERR_BANK_BUSY
             low = await env.read(m.REG_MGMT_ERROR_HEADER_LO)
@@ -393,11 +394,11 @@ async def test_hold_limit_cycle_rule(dut):
             assert await env.read(m.REG_IRQ_STATUS) & m.IRQ_MGMT_ERROR
             assert int(dut.irq.value) == 1
             await env.write(m.REG_IRQ_STATUS, m.IRQ_ALL)
-            dut._log.info("commit done in w + LIMIT: write refused in cycle %d, next record in %d",
+            dut._log.info("commit done in w + LIMIT + 1: write refused in cycle %d, next record on the bus in %d",
                           w + limit, issued[0])
         else:
-            assert issued == [w + limit, w + limit + 1], f"writes in {issued}, w {w}"
-            dut._log.info("commit done in w + LIMIT - 1: write issued in cycle %d", issued[0])
+            assert issued == [w + limit + 1, w + limit + 2], f"writes in {issued}, w {w}"
+            dut._log.info("commit done in w + LIMIT: write issued in cycle %d", issued[0])
         await env.send_records([control(m.OP_DROP_OFF, 9)])
         await env.drain_stream()
     env.check_outputs()

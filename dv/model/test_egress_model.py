@@ -669,12 +669,14 @@ def test_counted_commit_done():
 
 
 def test_bank_hold_limit():
-    """Commit done in w + LIMIT - 1 issues the held record, in w + LIMIT it comes too late."""
+    """Commit done in w + LIMIT releases the held record, in w + LIMIT + 1 it comes too late."""
     assert held_record(1000, 1000 + 4095) == ("issued", 1000 + 4096)
-    assert held_record(1000, 1000 + 4096) == ("refused", 1000 + 4096)
+    assert held_record(1000, 1000 + 4096) == ("issued", 1000 + 4097)
+    assert held_record(1000, 1000 + 4097) == ("refused", 1000 + 4096)
     assert held_record(1000, 500) == ("issued", 1000)
     assert held_record(1000, None, limit=10) == ("refused", 1010)
-    assert held_record(1000, 1009, limit=10) == ("issued", 1010)
+    assert held_record(1000, 1010, limit=10) == ("issued", 1011)
+    assert held_record(1000, 1011, limit=10) == ("refused", 1010)
 
 
 def test_metadata_words_at_egress():

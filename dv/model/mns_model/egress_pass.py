@@ -155,9 +155,9 @@ def held_record(waiting_from: int, met: float | None, limit: int = c.BANK_HOLD_L
 
     waiting_from is w, the first cycle in which only the hold keeps the
     record back, and met the first cycle in which its condition holds, or
-    None when it never does. A condition met in cycle m lets the record go
-    in m + 1.
+    None when it never does. A condition met in cycle m releases the record
+    in m, the last cycle before it is refused, and the record goes in m + 1.
     """
-    if met is not None and met < waiting_from + limit:
+    if met is not None and met <= waiting_from + limit:
         return "issued", max(waiting_from, met + 1)
     return "refused", waiting_from + limit
