@@ -52,10 +52,13 @@ USE_TIMEOUT = 2000
 # Reset, first access and init
 
 
-async def raw_access(env, write_address=None, write_value=0, strobe=0xF, read_address=None, first_cycle=False):
+async def raw_access(
+    env, write_address=None, write_value=0, strobe=0xF, read_address=None, first_cycle=False, reset_cycles=4
+):
     """Drive the AXI4-Lite pins by hand, before the master is connected.
     With first_cycle the transfer is presented in the first cycle after a
-    reset, and both ready signals must be high in that cycle."""
+    reset of reset_cycles cycles, and both ready signals must be high in
+    that cycle."""
     dut = env.dut
     for signal in ("awvalid", "wvalid", "arvalid"):
         getattr(dut, f"s_axil_{signal}").value = 0
@@ -66,7 +69,7 @@ async def raw_access(env, write_address=None, write_value=0, strobe=0xF, read_ad
     if first_cycle:
         dut.rst_n.value = 0
         env.in_reset = True
-        await ClockCycles(dut.clk, 4)
+        await ClockCycles(dut.clk, reset_cycles)
     await FallingEdge(dut.clk)
     if first_cycle:
         env.decoder.reset()
@@ -948,3 +951,89 @@ async def test_reset_mid_traffic(dut):
     for module in range(0, m.N_MODULES, 8):
         await env.check_counter(module, m.CTR_RX_BYTES)
     dut._log.info("registers, counters and outputs at reset values, traffic resumed")
+
+
+@cocotb.test()
+async def test_one_cycle_reset_with_irq_raised(dut):
+    """A one-cycle reset while the sync interrupt is raised and events flow
+    clears IRQ_STATUS and IRQ_ENABLE and holds irq low from the first cycle
+    after it."""
+    env = CfgEnv(dut, seed=17)
+    await env.start()
+
+    # Raise the sync interrupt
+    await env.write(m.REG_IRQ_ENABLE, m.IRQ_SYNC)
+    await env.send(control_record(m.OP_SYNC))
+    await env.drain_stream()
+    assert await env.read(m.REG_IRQ_STATUS) == m.IRQ_SYNC
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.irq.value) == 1, "sync interrupt not raised"
+
+    # Reset for one cycle with events on every port
+    env.event_rate = 0.8
+    await ClockCycles(dut.clk, 20)
+    await FallingEdge(dut.clk)
+    await env.reset(cycles=1)
+    reset_cycle = env.cycle
+    assert int(dut.irq.value) == 0, "irq high in the first cycle after the reset"
+    dut._log.info("one-cycle reset ended in cycle %d with the sync interrupt raised", reset_cycle)
+    env.event_rate = 0.0
+    env.reset_models()
+
+    # Check the interrupt state after the sweep
+    await env.wait_init()
+    assert await env.read(m.REG_IRQ_STATUS) == 0, "IRQ_STATUS kept a cause over the reset"
+    assert await env.read(m.REG_IRQ_ENABLE) == 0, "IRQ_ENABLE kept its value over the reset"
+    raised = [cycle for cycle, level in env.irq_changes if cycle >= reset_cycle and level]
+    assert not raised, f"irq high after the reset in cycles {raised}"
+    assert int(dut.irq.value) == 0
+    dut._log.info("IRQ_STATUS and IRQ_ENABLE zero and irq low after the sweep")
+
+
+@cocotb.test()
+async def test_one_cycle_reset_during_writes(dut):
+    """A one-cycle reset while bus writes issue every second cycle returns
+    a committed module to bank 0, read in the first cycle after the reset,
+    and the writes left in the stream are decoded after the sweep."""
+    env = CfgEnv(dut, seed=18, connect_axil=False)
+    await env.start()
+    module = 3
+
+    # Commit the module onto bank 1 and wait for commit done
+    await env.send(control_record(m.OP_COMMIT, module))
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        if env.flips_seen:
+            break
+    assert env.flips_seen == [(env.flips_seen[0][0], module, 1)], f"flips seen: {env.flips_seen}"
+    await ClockCycles(dut.clk, P + 4)
+    assert await raw_access(env, read_address=m.REG_COMMIT_PENDING_LO) == 0
+    assert await raw_access(env, read_address=m.REG_ACTIVE_BANK_LO) == 1 << module
+
+    # Stream VLAN map writes of one data word each, back to back
+    rng = env.rng
+    records = [write_record(m.RES_VLAN_MAP, index, [rng.getrandbits(64)]) for index in range(300)]
+    await env.send_records(records)
+    await ClockCycles(dut.clk, 80)
+    await FallingEdge(dut.clk)
+    recent = [cycle for cycle, _ in env.cfg_seen if cycle >= env.cycle - 1]
+    assert recent, f"no bus write in the two cycles before the reset (cycle {env.cycle})"
+    dut._log.info("reset after %d of %d bus writes, the last in cycle %d", len(env.cfg_seen), len(records), recent[-1])
+
+    # Reset for one cycle and read ACTIVE_BANK in the first cycle after it
+    bank = await raw_access(env, read_address=m.REG_ACTIVE_BANK_LO, first_cycle=True, reset_cycles=1)
+    assert bank == 0, f"ACTIVE_BANK_LO read {bank:#x} in the first cycle after the reset"
+    env.reset_models()
+    dut._log.info("ACTIVE_BANK_LO read zero in the first cycle after the reset")
+
+    # The rest of the stream follows the model from a discarded partial record
+    env.connect_axil()
+    await env.wait_init()
+    await env.drain_stream()
+    env.check_outputs()
+    env.check_timing()
+    assert env.cfg_seen, "no bus write after the reset"
+    assert await env.read(m.REG_ACTIVE_BANK_LO) == 0
+    assert await env.read(m.REG_ACTIVE_BANK_HI) == 0
+    await env.check_errors()
+    dut._log.info("%d writes decoded after the reset, every module on bank 0", len(env.cfg_seen))
