@@ -144,11 +144,13 @@ module mns_cfg_irq
   assign o_irq                 = irq_r;
 
 `ifndef SYNTHESIS
+  // Skip the cycle after a reset, whose past lies in the reset
   a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_irq == ($past(
       irq_status_r & irq_enable_r
   ) != '0));
-  // Skip the cycle after a reset, whose past lies in the reset
   a_status_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n

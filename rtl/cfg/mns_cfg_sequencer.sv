@@ -259,8 +259,13 @@ module mns_cfg_sequencer
   a_no_stateful_on_bus :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cfg.valid |-> o_cfg.res != RES_STATEFUL);
+  // Skip two cycles after reset
   a_commit_waits_for_writes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_active_bank != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_active_bank != $past(
       o_active_bank
   ) |-> !$past(
       o_cfg.valid, 1
