@@ -724,6 +724,14 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
    * - ``test_reset_mid_traffic``
      - reset with records, events and reads in flight, reset values after
        it, traffic resumed
+   * - ``test_one_cycle_reset_with_irq_raised``
+     - a one-cycle reset with the sync interrupt raised and enabled and
+       events on every port, ``o_irq`` low from the first cycle after it,
+       ``IRQ_STATUS`` and ``IRQ_ENABLE`` zero after the sweep
+   * - ``test_one_cycle_reset_during_writes``
+     - a one-cycle reset while back-to-back writes are issued with one
+       module on bank 1, ``ACTIVE_BANK`` zero when read in the first cycle
+       after it, and the writes left in the stream applied after the sweep
    * - ``test_scrub_walk_order_and_rate`` (``scrub_tb.py``)
      - the rows of selected classes and stages up to the row limit in pass
        order, one request at a time, the interval and its floor of 16,
