@@ -757,6 +757,12 @@ counter RAMs as flops and as PDK macro tiles (``MNS_MACROS``).
      - egress scrub slots on the egress port with the ALU in bit 13, an
        egress stateful write taking the port from a waiting slot, results
        from egress stage reports, owners of egress stateful words
+   * - ``test_scrub_egress_stateful_owners_at_build_size``
+     - owners of egress stateful words in both arrays, found from the
+       stateful fields of the egress segment entry as the build lays it
+       out, ``SCRUB_LAST`` of the first and last finding and
+       ``ECC_DOUBLE`` of the two owners only, at full size and under
+       ``MNS_LAYOUT_SMALL``
    * - ``test_scrub_egress_stash_and_ternary_owners``
      - owners of egress exact, stash and ternary action rows in the last
        egress stage, with the egress row numbering and field widths
@@ -806,7 +812,12 @@ segment entries placed by each test, and checks against ``scrub_walk``,
 of the ingress walk clear ``SCRUB_EGRESS_SELECT``. ``scrub_tb.py`` and
 ``egress_tb.py`` each run in their own simulation with flop counters
 (``test_scrub``, ``test_egress``). Both builds pass all 16 tests of
-``cfg_tb.py``, the flop build passes the 11 scrubber tests and the 8 tests
-of ``egress_tb.py``.
+``cfg_tb.py``, the flop build passes the 12 scrubber tests and the 8 tests
+of ``egress_tb.py``. ``test_scrub_small`` builds the testbench with
+``MNS_LAYOUT_SMALL`` defined and runs
+``test_scrub_egress_stateful_owners_at_build_size`` there with
+``MNS_LAYOUT_SMALL=1`` set, which selects the reduced egress segment entry
+of :doc:`rows/stage`. The other scrubber tests take the full sizes. Like
+the reduced-size tops, this build has no coverage counters.
 ``test_regs_header.py`` checks the offsets and fields of ``sw/mns_regs.h``
 against the model and compiles the header.

@@ -2873,7 +2873,8 @@ checkers bound.
    * - ``mns_stage_stateful_check``
      - ``dv/stage`` ``test_stage``
    * - ``mns_cfg_decoder_check``, ``mns_cfg_sequencer_check``
-     - ``dv/cfg`` ``test_cfg`` (both builds), ``test_scrub``
+     - ``dv/cfg`` ``test_cfg`` (both builds), ``test_scrub``,
+       ``test_scrub_small``
 
 You run one proof with ``python3 dv/formal/run.py --only fifo`` or one
 task with ``--only egress_dwrr:bound3``. A task that times out (480 s),

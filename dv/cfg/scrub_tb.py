@@ -7,6 +7,7 @@ stage of the word, placed a fixed time after the scrub slot's handshake.
 An egress stage s is keyed as stage s + 8 in the tables and request log.
 """
 
+import os
 import random
 
 import cocotb
@@ -39,8 +40,33 @@ EGRESS_SEGMENT = Layout(
 )
 
 
+# The egress entry of a build with MNS_LAYOUT_SMALL, where each stateful
+# array has 1,024 words. test_scrub_small sets MNS_LAYOUT_SMALL=1 for it.
+LAYOUT_SMALL = os.environ.get("MNS_LAYOUT_SMALL", "") == "1"
+SMALL_EGRESS_SEGMENT = Layout(
+    [
+        ("exact_base", 8),
+        ("exact_count", 9),
+        ("stash_base", 1),
+        ("stash_count", 2),
+        ("ternary_base", 2),
+        ("ternary_count", 3),
+        ("default_action", 4),
+        ("sf0_offset", 10),
+        ("sf0_range", 11),
+        ("sf0_container", 6),
+        ("sf1_offset", 10),
+        ("sf1_range", 11),
+        ("sf1_container", 6),
+    ]
+)
+assert SMALL_EGRESS_SEGMENT.width == 83
+
+
 def segment_layout(stage_key):
-    return EGRESS_SEGMENT if stage_key >= m.EGRESS_STAGE_KEY else SEGMENT
+    if stage_key < m.EGRESS_STAGE_KEY:
+        return SEGMENT
+    return SMALL_EGRESS_SEGMENT if LAYOUT_SMALL else EGRESS_SEGMENT
 
 
 class ScrubResponder:
@@ -641,6 +667,53 @@ async def test_scrub_egress_stateful_words(dut):
     assert owners == {(key, m.EGRESS_STATEFUL_WORDS + 1): 5, (key, 2): 12}, owners
     await check_results(env, results, egress=True)
     dut._log.info("egress stateful walk of %d words, owners %s", len(walk), owners)
+
+
+@cocotb.test()
+async def test_scrub_egress_stateful_owners_at_build_size(dut):
+    """Owners of egress stateful words from the stateful fields of the
+    egress segment entry as the build lays it out, at full size in
+    test_scrub and under MNS_LAYOUT_SMALL in test_scrub_small."""
+    class_select = 1 << m.SCRUB_STATEFUL
+    env, responder = await start_env(dut, seed=42, egress_select=class_select | 1 << 16)
+    key = m.EGRESS_STAGE_KEY
+    limit = 12
+    array_1_word = m.EGRESS_STATEFUL_WORDS + 6
+    responder.stateful_errors = {(key, 10): "double", (key, array_1_word): "double"}
+    dut._log.info("egress segment entry of %d bits", segment_layout(key).width)
+
+    # Word 10 of array 0 in module 0 bank 0, word 6 of array 1 in module 1 bank 1
+    responder.segment(key, 0, 0, sf0_offset=3, sf0_range=180, sf0_container=63)
+    responder.segment(key, 1, 1, sf1_offset=5, sf1_range=7, sf1_container=63)
+    await env.write(m.REG_SCRUB_SELECT, 0)
+    await env.write(m.REG_SCRUB_ROW_LIMIT, limit)
+    await env.write(m.REG_SCRUB_INTERVAL, 16)
+    await env.write(m.REG_SCRUB_CONTROL, 1)
+
+    # Read the first finding before the walk reaches array 1
+    first = 0
+    for _ in range(300):
+        await ClockCycles(dut.clk, 16)
+        first = await env.read(m.REG_SCRUB_LAST)
+        if first >> 31:
+            break
+    expected = m.scrub_last_word(m.SCRUB_STATEFUL, 0, 10, 0, True, egress=True)
+    assert first == expected, f"SCRUB_LAST {first:#010x}, expected {expected:#010x}"
+    dut._log.info("first finding %#010x", first)
+
+    # Stop before the next pass reaches word 10 again
+    await wait_passes(env, 1, 200 * 2 * (limit + 1) + 2000)
+    await env.write(m.REG_SCRUB_CONTROL, 0)
+    lookups = [request[1:] for request in responder.requests]
+    assert lookups == [(m.SCRUB_SEGMENT, key, row) for row in (0, 0, 1, 2, 3)], f"owner lookups {lookups}"
+    last = await env.read(m.REG_SCRUB_LAST)
+    expected = m.scrub_last_word(m.SCRUB_STATEFUL, 0, array_1_word, 1, True, egress=True)
+    assert last == expected, f"SCRUB_LAST {last:#010x}, expected {expected:#010x}"
+    flagged = (await env.read(m.REG_ECC_DOUBLE_LO), await env.read(m.REG_ECC_DOUBLE_HI))
+    assert flagged == (0x3, 0), f"ECC_DOUBLE {flagged}"
+    count = await env.read(m.REG_SCRUB_EGRESS_UNCORRECTABLE + 4 * m.SCRUB_STATEFUL)
+    assert count == 2, f"SCRUB_EGRESS_UNCORRECTABLE(9) {count}"
+    dut._log.info("owners 0 and 1 flagged, last finding %#010x", last)
 
 
 @cocotb.test()

@@ -49,3 +49,23 @@ def test_egress():
         build_dir="cfg/egress",
         parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},
     )
+
+
+def test_scrub_small(monkeypatch):
+    """The scrubber's test of egress stateful owners on tb_cfg built with
+    MNS_LAYOUT_SMALL, where the egress segment entry has its reduced field
+    widths. The other scrubber tests take the full sizes."""
+    monkeypatch.setenv("MNS_LAYOUT_SMALL", "1")
+
+    # Build without coverage counters, because the reduced build's counters
+    # would be merged by line into the figures of the full-size one
+    monkeypatch.delenv("MNS_COVERAGE", raising=False)
+    run_unit(
+        toplevel="tb_cfg",
+        sources=[*SOURCES, *FORMAL_CHECKS],
+        test_module="dv.cfg.scrub_tb",
+        build_dir="cfg/scrub_small",
+        parameters={"N_ECC_SOURCES": 4, "N_INIT_SOURCES": 3},
+        defines={"MNS_LAYOUT_SMALL": 1},
+        testcase="test_scrub_egress_stateful_owners_at_build_size",
+    )

@@ -85,6 +85,7 @@ package mns_cfg_pkg;
   localparam int EGRESS_STATEFUL_WORDS = 8192;
   localparam int EGRESS_STATEFUL_ROWS = STATEFUL_ROWS < EGRESS_STATEFUL_WORDS ?
       STATEFUL_ROWS : EGRESS_STATEFUL_WORDS;
+  localparam int EGRESS_STATEFUL_ROW_W = $clog2(EGRESS_STATEFUL_ROWS);
   localparam int EGRESS_STAGE_CLASS_FIRST = 3;
 
   // Rows of each egress resource, zero for a code that has no egress table
@@ -111,9 +112,9 @@ package mns_cfg_pkg;
 
   // Egress segment entry, each field as wide as the egress sizes need
   typedef struct packed {
-    logic [WORD_SEL_W-1:0]             container;
-    logic [EGRESS_STATEFUL_ADDR_W:0]   range;
-    logic [EGRESS_STATEFUL_ADDR_W-1:0] offset;
+    logic [WORD_SEL_W-1:0]            container;
+    logic [EGRESS_STATEFUL_ROW_W:0]   range;
+    logic [EGRESS_STATEFUL_ROW_W-1:0] offset;
   } egress_stateful_segment_t;
 
   typedef struct packed {

@@ -195,7 +195,7 @@ packet and counter with the reference model.
 | line, branch and cover-point coverage | `make coverage-report` after a run with `MNS_COVERAGE=1` |
 | formal proofs at reduced sizes, each checker also run in simulation | `make formal` |
 | mutants | `dv/test_mutants.py::test_mutant_is_killed` under `make test`, `make mutants` |
-| the whole block at the reduced sizes of `MNS_LAYOUT_SMALL` (3 modules, 1,024 buffer cells, one container of each width, two parse steps, small stage tables, `doc/pnr.rst`, Blocks and sizes): both tops lint, elaborate and run random traffic against the model at the same sizes | `make lint`, `make elab`, `dv/top/test_top_small.py::test_top_small[top_tb.random_traffic]`, `dv/top/test_top_small.py::test_top_small[isolation_tb.stateful_array_1_ecc_row]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[switch_tb.random_traffic]`, `dv/model/test_model.py::test_small_sizes_and_traffic`, `dv/model/test_model.py::test_small_tenant_image_is_current` |
+| the whole block at the reduced sizes of `MNS_LAYOUT_SMALL` (3 modules, 1,024 buffer cells, one container of each width, two parse steps, small stage tables, `doc/pnr.rst`, Blocks and sizes): both tops lint, elaborate and run random traffic against the model at the same sizes | `make lint`, `make elab`, `dv/top/test_top_small.py::test_top_small[top_tb.random_traffic]`, `dv/top/test_top_small.py::test_top_small[isolation_tb.stateful_array_1_ecc_row]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[switch_tb.random_traffic]`, `dv/cfg/test_cfg.py::test_scrub_small`, `dv/model/test_model.py::test_small_sizes_and_traffic`, `dv/model/test_model.py::test_small_tenant_image_is_current` |
 | table RAMs swept after reset, the action RAM and stateful arrays one row of every macro tile per cycle | `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_tile_sweep]`, `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_macros_tile_sweep]`, `dv/top/top_tb.py::first_cycle_after_reset` |
 
 ### Egress match-action pipeline
@@ -453,5 +453,4 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
 | the top-level check that no stream accepts a transfer in reset is cleared by every reset | `NicEnv` counts transfers taken while `i_rst_n` is low, but `NicEnv.reset()` clears the count before it releases reset, so the check at the end of a test never fails for a reset made through `env.reset()`. `dv/top/reset_tb.py` and `dv/switch_top/reset_tb.py` keep their own counts through every reset and check every ready in every reset cycle, so the ports are checked there. The environment was left as it is, to keep every other test's behaviour unchanged |
-| scrubber reads the egress segment entry with full-size fields at the reduced sizes | under `MNS_LAYOUT_SMALL` the egress stage stores its segment entry with 10-bit stateful offsets and 11-bit ranges (`doc/rows/stage.rst`), but the scrubber's `egress_segment_t` (`rtl/cfg/mns_cfg_pkg.sv`) decodes it with the 13-bit full-size offsets, so the owner that a scrub finding names for an egress table row or stateful word can be wrong at the reduced sizes. The full-size build is consistent. Found by reading the RTL, no test shows it yet |
 | landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so it is planned submodule by submodule like the other large units, with no block above 20,521 cells (`doc/pnr.rst`, Layout by submodule). None of its blocks has been laid out, and the body of its NIC output stream, like the other module bodies, needs the abstract views that the config does not read yet. Counted whole, the NIC stream holds about 21,100 cells more than its parts counted apart, which has not been traced |
