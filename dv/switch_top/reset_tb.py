@@ -20,8 +20,10 @@ from dv.top.reset_tb import (
     ResetWatch,
     check_held,
     cut_packet_sequence,
+    irq_reset_sequence,
     pulse_reset,
     short_resets_sequence,
+    writes_reset_sequence,
 )
 from dv.top.top_env import SentFrame, record_frame
 
@@ -111,3 +113,15 @@ async def reset_cuts_transmit_packet(dut):
     env = await CutReceiverSwitchEnv.create(dut)
     valids = [f"tx{port}_tvalid" for port in range(N_PORTS)]
     await cut_packet_sequence(env, SwitchPorts(), forward_module, env.tx_ports[CUT_OUTPUT], f"tx{CUT_OUTPUT}", valids)
+
+
+@cocotb.test()
+async def one_cycle_reset_with_irq_raised(dut):
+    """A one-cycle reset with o_irq high on the sync cause and frames of module 1 in flight on four ports."""
+    await irq_reset_sequence(await SwitchEnv.create(dut), SwitchPorts(), forward_module)
+
+
+@cocotb.test()
+async def one_cycle_reset_during_writes(dut):
+    """A one-cycle reset 80 cycles into 300 back-to-back VLAN map writes, with module 1 on bank 1."""
+    await writes_reset_sequence(await SwitchEnv.create(dut), SwitchPorts(), forward_module)

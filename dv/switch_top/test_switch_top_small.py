@@ -17,6 +17,8 @@ TESTS = [
     ("dv.switch_top.switch_tb", "random_traffic"),
     ("dv.switch_top.reset_tb", "short_resets_under_traffic"),
     ("dv.switch_top.reset_tb", "reset_cuts_transmit_packet"),
+    ("dv.switch_top.reset_tb", "one_cycle_reset_with_irq_raised"),
+    ("dv.switch_top.reset_tb", "one_cycle_reset_during_writes"),
 ]
 KNOWN_FAILURES = {}
 

@@ -55,6 +55,14 @@ AFTER_SIZES = (60, 61, 129, 200, 257, 333, 460)
 # Pauses of the receiver, which holds tready high one cycle in three
 RECEIVER_PAUSES = (True, True, False)
 
+# One-cycle resets with the interrupt raised and with writes in flight, on a module of every size
+RESET_MODULE = 1
+AFTER_FRAMES = 100
+VLAN_WRITES = 300
+VLAN_WRITE_FIRST = 200
+WRITES_BEFORE_RESET_CYCLES = 80
+FIRST_READ_WAIT_CYCLES = 32
+
 
 class ResetWatch:
     """Outputs that must be low in every cycle with i_rst_n low.
@@ -315,3 +323,186 @@ async def reset_cuts_transmit_packet(dut):
     """Resets of 1 to 5 cycles after 3 to 10 beats of a 9,000-byte packet, with a receiver that is not reset."""
     env = await CutReceiverEnv.create(dut)
     await cut_packet_sequence(env, PortSet(), pass_through_module, env.tx, "tx", ["tx_tvalid"])
+
+
+class LevelWatch:
+    """Cycles in which an output reads high, sampled once per cycle after the falling edge."""
+
+    def __init__(self, env: NicEnv, name: str):
+        self.env = env
+        self.read = reader(getattr(env.dut, name))
+        self.high = []
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self.run())
+
+    def stop(self):
+        self.task.cancel()
+
+    async def run(self):
+        clock = self.env.dut.clk
+        while True:
+            await ReadOnly()
+            if self.read():
+                self.high.append(self.env.cycle)
+            await FallingEdge(clock)
+
+
+async def read_first_cycle(env: NicEnv, address: int) -> tuple[int, int]:
+    """Offer a register read in the cycle that pulse_reset releases i_rst_n in, and return (data, resp).
+
+    The AXI4-Lite master drives a read only in the cycle after it queues
+    one, so the address is driven by hand and the response is taken from
+    the master's own read sink. The master's address source drops arvalid
+    after the edge that takes it.
+    """
+    dut = env.dut
+    r_channel = env.axil.read_if.r_channel
+    async with env.register_lock:
+        dut.axil_araddr.value = address
+        dut.axil_arprot.value = 0
+        dut.axil_arvalid.value = 1
+        await ReadOnly()
+        offered_at = env.cycle
+        ready = bool(dut.axil_arready.value)
+        await FallingEdge(dut.clk)
+        dut.axil_arvalid.value = 0
+        if not ready:
+            env.error(f"arready low in cycle {offered_at}, the first cycle after a one-cycle reset")
+        for _ in range(FIRST_READ_WAIT_CYCLES):
+            if not r_channel.empty():
+                break
+            await FallingEdge(dut.clk)
+        else:
+            raise AssertionError(f"no response {FIRST_READ_WAIT_CYCLES} cycles after a read offered in the first cycle after reset")
+        response = r_channel.recv_nowait()
+    env.log.info("cycle %d: read of %#06x accepted in the first cycle after the reset", offered_at, address)
+    return int(response.rdata), int(response.rresp)
+
+
+async def traffic_after_reset(env: NicEnv, ports: PortSet, program, module: int, generator: random.Random):
+    """Program the module again after the sweep, send frames of it and run the final checks.
+
+    Only the counters of the module and of the operator module are read,
+    which keeps the run within a few thousand cycles after the sweep.
+    """
+    checked = len(env.tx_checked)
+    await env.configure(program(module))
+    await ports.post_credits(env, [module])
+    frames = [(tagged_frame(module, generator.choice(TRAFFIC_SIZES), generator), "after") for _ in range(AFTER_FRAMES)]
+    await ports.offer_list(env, frames)
+    await env.finish(modules=(module, c.OPERATOR_MODULE))
+    env.report_outcomes()
+    delivered = len(env.tx_checked) - checked
+    env.log.info("%d packets of module %d checked after the reset", delivered, module)
+    assert delivered == AFTER_FRAMES, f"{delivered} packets left after the reset, {AFTER_FRAMES} were sent"
+
+
+async def irq_reset_sequence(env: NicEnv, ports: PortSet, program):
+    """A one-cycle reset with the sync cause raised and enabled and frames of one module in flight."""
+    dut = env.dut
+    module = RESET_MODULE
+    await env.start()
+    generator = random.Random(37)
+
+    # Program the module and clear the causes of the load
+    await env.configure(program(module))
+    await ports.post_credits(env, [module])
+    await env.write(c.REG_IRQ_STATUS, await env.read(c.REG_IRQ_STATUS))
+    await env.write(c.REG_IRQ_ENABLE, c.IRQ_SYNC)
+    status = await env.read(c.REG_IRQ_STATUS)
+    if status or dut.irq.value:
+        env.error(f"IRQ_STATUS {status:#x} and o_irq {dut.irq.value} after the causes were cleared")
+
+    # Raise the sync cause
+    await env.sync()
+    status = await env.read(c.REG_IRQ_STATUS)
+    if status != c.IRQ_SYNC or not dut.irq.value:
+        env.error(f"IRQ_STATUS {status:#x} and o_irq {dut.irq.value} after a sync with the sync cause enabled")
+
+    # Send frames of the module, then reset for one cycle with them in flight
+    def choose(index):
+        return tagged_frame(module, generator.choice(TRAFFIC_SIZES), generator), "traffic"
+
+    traffic = cocotb.start_soon(ports.offer(env, choose).run())
+    await ClockCycles(dut.clk, TRAFFIC_CYCLES)
+    traffic.cancel()
+    checked = len(env.tx_checked)
+    if not checked or not dut.irq.value:
+        env.error(f"{checked} packets left and o_irq is {dut.irq.value} before the reset")
+    env.check_tx = False
+    await pulse_reset(env, 1, flush=True)
+    env.check_tx = True
+    watch = LevelWatch(env, "irq")
+    watch.start()
+    dut._log.info("cycle %d: one-cycle reset with o_irq high, %d packets checked before it", env.cycle, checked)
+
+    # Read the causes and enables after the sweep
+    await env.wait_init()
+    status = await env.read(c.REG_IRQ_STATUS)
+    enable = await env.read(c.REG_IRQ_ENABLE)
+    dut._log.info("after the sweep: IRQ_STATUS %#x, IRQ_ENABLE %#x", status, enable)
+    if status or enable:
+        env.error(f"IRQ_STATUS {status:#x} and IRQ_ENABLE {enable:#x} after the sweep, both reset to zero")
+
+    # Send frames again, with the sync cause of the reload left disabled
+    await traffic_after_reset(env, ports, program, module, generator)
+    watch.stop()
+    dut._log.info("o_irq high in %d cycles from the first cycle after the reset to the end", len(watch.high))
+    assert not watch.high, f"o_irq high in cycles {watch.high[0]} to {watch.high[-1]} ({len(watch.high)} cycles) after the reset"
+
+
+async def writes_reset_sequence(env: NicEnv, ports: PortSet, program):
+    """A one-cycle reset with a module on bank 1 and VLAN map writes issued every second cycle."""
+    dut = env.dut
+    module = RESET_MODULE
+    await env.start()
+    generator = random.Random(38)
+
+    # Program the module and flip it to bank 1
+    await env.configure(program(module))
+    commit = ImageBuilder()
+    commit.commit(module)
+    await env.configure(commit)
+    bank = await env.read(c.REG_ACTIVE_BANK_LO)
+    if bank != 1 << module:
+        env.error(f"ACTIVE_BANK_LO {bank:#x} after the commit of module {module}")
+
+    # Queue the writes, each a header and one data word, and reset while they are issued
+    writes = ImageBuilder()
+    for index in range(VLAN_WRITES):
+        writes.vlan_map(VLAN_WRITE_FIRST + index, module)
+    headers = len(env.mgmt_headers)
+    for record in writes.records:
+        env.mgmt.send_nowait(record_frame(record.words()))
+    while len(env.mgmt_headers) == headers:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, WRITES_BEFORE_RESET_CYCLES)
+    taken = len(env.mgmt_headers) - headers
+    if not 0 < taken < VLAN_WRITES:
+        env.error(f"{taken} of {VLAN_WRITES} writes taken before the reset, which must cut them")
+    await pulse_reset(env, 1, flush=True)
+    data, response = await read_first_cycle(env, c.REG_ACTIVE_BANK_LO)
+    dut._log.info("one-cycle reset after %d writes taken: ACTIVE_BANK_LO reads %#x in the first cycle after it", taken, data)
+    if (data, response) != (0, 0):
+        env.error(f"ACTIVE_BANK_LO read in the first cycle after the reset returned {data:#x} with response {response}")
+
+    # Check that every module is on bank 0 after the sweep, and send frames again
+    await env.wait_init()
+    banks = (await env.read(c.REG_ACTIVE_BANK_LO), await env.read(c.REG_ACTIVE_BANK_HI))
+    if banks != (0, 0):
+        env.error(f"ACTIVE_BANK_LO and ACTIVE_BANK_HI read {banks[0]:#x} and {banks[1]:#x} after the sweep")
+    await traffic_after_reset(env, ports, program, module, generator)
+
+
+@cocotb.test()
+async def one_cycle_reset_with_irq_raised(dut):
+    """A one-cycle reset with o_irq high on the sync cause and frames of module 1 in flight."""
+    await irq_reset_sequence(await NicEnv.create(dut), PortSet(), pass_through_module)
+
+
+@cocotb.test()
+async def one_cycle_reset_during_writes(dut):
+    """A one-cycle reset 80 cycles into 300 back-to-back VLAN map writes, with module 1 on bank 1."""
+    await writes_reset_sequence(await NicEnv.create(dut), PortSet(), pass_through_module)

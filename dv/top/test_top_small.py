@@ -19,6 +19,8 @@ TESTS = [
     ("dv.top.isolation_tb", "vlan_map_double_bit_error"),
     ("dv.top.reset_tb", "short_resets_under_traffic"),
     ("dv.top.reset_tb", "reset_cuts_transmit_packet"),
+    ("dv.top.reset_tb", "one_cycle_reset_with_irq_raised"),
+    ("dv.top.reset_tb", "one_cycle_reset_during_writes"),
 ]
 KNOWN_FAILURES = {}
 
