@@ -17,6 +17,7 @@ from dv.top.scrub_tb import (
     ScrubEnv,
     correction_race_sequence,
     double_bit_sequence,
+    egress_owner_sequence,
     pass_timeout,
     single_bit_sequence,
     slot_race_sequence,
@@ -153,3 +154,9 @@ async def correction_races_configuration_write(dut):
 async def scrub_slot_races_stateful_updates(dut):
     """A scrub write-back of a word between two updates of it, the counter's frames dealt over four ports."""
     await slot_race_sequence(await SwitchScrubEnv.create(dut), SwitchPorts())
+
+
+@cocotb.test()
+async def egress_stateful_word_owner(dut):
+    """A double-bit error in an egress stateful word names and flags the module whose partition holds it, on four ports."""
+    await egress_owner_sequence(await SwitchScrubEnv.create(dut))

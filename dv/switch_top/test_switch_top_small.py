@@ -15,6 +15,7 @@ BUILD_DIR = "top_switch_small"
 # Cocotb tests run at the reduced sizes, and those that fail there on a listed fault
 TESTS = [
     ("dv.switch_top.switch_tb", "random_traffic"),
+    ("dv.switch_top.scrub_tb", "egress_stateful_word_owner"),
     ("dv.switch_top.reset_tb", "short_resets_under_traffic"),
     ("dv.switch_top.reset_tb", "reset_cuts_transmit_packet"),
 ]

@@ -13,6 +13,7 @@ from dv.model.mns_model.stage import bucket_numbers
 from dv.model.programs import COUNT, COUNT_READ
 from dv.model.traffic import frame_for, stats_frame
 from dv.stage import stage_model as sm
+from dv.top.egress_programs_tb import ecc_flags, inject_egress_double
 from dv.top.isolation_tb import IsolationEnv, Offered, placed_tenants
 from dv.top.port_set import PortSet
 from dv.top.top_tb import (
@@ -33,9 +34,49 @@ SLOT_INTERVAL = 400
 SLOT_ROUNDS = 12
 SLOT_BURST = (150, 450)
 
-# The walk of the egress RAMs follows the ingress one in a pass. These tests
-# cover the ingress RAMs, so they turn it off.
+# The walk of the egress RAMs follows the ingress one in a pass, so the tests
+# of the ingress RAMs turn it off
 REG_SCRUB_EGRESS_SELECT = 0x00A0
+REG_SCRUB_EGRESS_UNCORRECTABLE = 0x01C0
+SCRUB_EGRESS_STAGE_LSB = 16
+SCRUB_LAST_EGRESS = 1 << 30
+EGRESS_ALU_BIT = 13
+
+# Width of the egress segment entry and its stateful fields as (lsb, width), at full size and under MNS_LAYOUT_SMALL
+EGRESS_STATEFUL_FIELDS = {
+    False: (
+        109,
+        {
+            "sf0_offset": (43, 13),
+            "sf0_range": (56, 14),
+            "sf0_container": (70, 6),
+            "sf1_offset": (76, 13),
+            "sf1_range": (89, 14),
+            "sf1_container": (103, 6),
+        },
+    ),
+    True: (
+        83,
+        {
+            "sf0_offset": (29, 10),
+            "sf0_range": (39, 11),
+            "sf0_container": (50, 6),
+            "sf1_offset": (56, 10),
+            "sf1_range": (66, 11),
+            "sf1_container": (77, 6),
+        },
+    ),
+}
+
+# Module 0 holds words of array 0 of egress stage 0, and module 1 words of array 1
+OWNER_STAGE = 0
+FIRST_PARTITION = {"sf0_offset": 3, "sf0_range": 180, "sf0_container": 63}
+SECOND_PARTITION = {"sf1_offset": 6, "sf1_range": 5, "sf1_container": 63}
+FIRST_WORD = 10
+FIRST_ROW_LIMIT = 12
+# Findings of one walk must be this many rows apart, so that each is read before the next
+FINDING_SPACING = 4
+FINDING_POLL_CYCLES = 40
 
 
 class ScrubEnv(IsolationEnv):
@@ -62,6 +103,45 @@ class ScrubEnv(IsolationEnv):
             interval,
             scrub.pass_rows(select, row_limit),
         )
+
+    async def egress_stateful_scrubber(self, stage: int, row_limit: int):
+        """Walk the stateful words of one egress stage and nothing else."""
+        egress_select = 1 << scrub.STATEFUL | 1 << (SCRUB_EGRESS_STAGE_LSB + stage)
+        await self.write(scrub.REG_SCRUB_SELECT, 0)
+        await self.write(REG_SCRUB_EGRESS_SELECT, egress_select)
+        await self.write(scrub.REG_SCRUB_ROW_LIMIT, row_limit)
+        await self.write(scrub.REG_SCRUB_INTERVAL, scrub.INTERVAL_MIN)
+        await self.write(scrub.REG_SCRUB_CONTROL, scrub.SCRUB_ENABLE)
+        self.log.info(
+            "cycle %d: egress scrubber on, select %#x, words 0 to %d of each array", self.cycle, egress_select, row_limit
+        )
+
+    async def stop_scrubber(self, timeout: int = 4000):
+        await self.write(scrub.REG_SCRUB_CONTROL, 0)
+        started = self.cycle
+        while await self.read(scrub.REG_SCRUB_STATUS) & scrub.SCRUB_STATUS_ACTIVE:
+            if self.cycle - started > timeout:
+                raise AssertionError(f"SCRUB_STATUS.ACTIVE still set {timeout} cycles after the enable was cleared")
+            await ClockCycles(self.dut.clk, FINDING_POLL_CYCLES)
+
+    async def egress_findings(self, count: int, base: int, timeout: int) -> list:
+        """SCRUB_LAST and ECC_DOUBLE after each egress stateful finding past base, the flags cleared after each."""
+        counter = REG_SCRUB_EGRESS_UNCORRECTABLE + 4 * scrub.STATEFUL
+        started = self.cycle
+        seen = []
+        while len(seen) < count:
+            found = await self.read(counter) - base
+            if found == len(seen):
+                if self.cycle - started > timeout:
+                    raise AssertionError(f"{len(seen)} of {count} egress stateful findings in {timeout} cycles")
+                await ClockCycles(self.dut.clk, FINDING_POLL_CYCLES)
+                continue
+            assert found == len(seen) + 1, f"{found - len(seen)} findings between two reads of the counter"
+            seen.append((await self.read(scrub.REG_SCRUB_LAST), await ecc_flags(self)))
+            await self.write(c.REG_ECC_DOUBLE_LO, 0xFFFFFFFF)
+            await self.write(c.REG_ECC_DOUBLE_HI, 1)
+            self.log.info("cycle %d: finding %d, SCRUB_LAST %#x, ECC_DOUBLE %#x", self.cycle, len(seen), *seen[-1])
+        return seen
 
     async def wait_passes(self, count: int, timeout: int) -> int:
         started = self.cycle
@@ -642,3 +722,147 @@ async def slot_race_sequence(env: ScrubEnv, ports: PortSet):
     await env.finish()
     words = [frame for frame in env.rx_done if frame.note == "17:word"]
     assert words and all(not frame.outcome.dropped for frame in words)
+
+
+def check_egress_segment_layout():
+    """The model packs the stateful fields of the egress segment entry where the row tables place them at this size."""
+    width, fields = EGRESS_STATEFUL_FIELDS[c.LAYOUT_SMALL]
+    packed = {name: lay.EGRESS_SEGMENT.fields[name] for name in fields}
+    assert lay.EGRESS_SEGMENT.width == width, f"egress segment entry of {lay.EGRESS_SEGMENT.width} bits, not {width}"
+    assert packed == fields, f"egress stateful fields at {packed}, not {fields}"
+
+
+def egress_word_owner(config, stage: int, alu: int, word: int) -> int:
+    """The lowest module with an egress segment entry of the stage, in either bank, whose range holds the word."""
+    tables = config.egress.stages[stage]
+    for module in range(c.N_MODULES):
+        for bank in range(2):
+            segment = lay.EGRESS_SEGMENT.unpack(tables.segment.get((module, bank), 0))
+            offset = segment[f"sf{alu}_offset"]
+            if offset <= word < offset + segment[f"sf{alu}_range"]:
+                return module
+    return c.OPERATOR_MODULE
+
+
+def egress_finding(stage: int, alu: int, word: int, owner: int) -> tuple:
+    """SCRUB_LAST and ECC_DOUBLE after a double-bit error in an egress stateful word."""
+    row = alu << EGRESS_ALU_BIT | word
+    return scrub.last_value(scrub.STATEFUL, stage, row, owner, True) | SCRUB_LAST_EGRESS, 1 << owner
+
+
+def egress_timeout(row_limit: int) -> int:
+    """Generous cycles for a whole pass over both arrays of one egress stage."""
+    return 2 * (row_limit + 1) * (scrub.INTERVAL_MIN + scrub.STATEFUL_WAIT + 16) + 4000
+
+
+def edge_walks():
+    """Words in error of the two walks over the partition edges, and the row limit that reaches them all."""
+    first, count = FIRST_PARTITION["sf0_offset"], FIRST_PARTITION["sf0_range"]
+    second, second_count = SECOND_PARTITION["sf1_offset"], SECOND_PARTITION["sf1_range"]
+    walks = (
+        [(0, first), (0, first + count // 2), (0, first + count), (1, second), (1, second + second_count)],
+        [(0, first - 1), (0, first + count - 1), (1, second - 1), (1, second + second_count - 1)],
+    )
+    row_limit = first + count
+    for words in walks:
+        positions = [alu * (row_limit + 1) + word for alu, word in words]
+        assert all(later - earlier >= FINDING_SPACING for earlier, later in zip(positions, positions[1:])), words
+    return walks, row_limit
+
+
+def egress_word_write(stage: int, alu: int, word: int) -> ImageBuilder:
+    builder = ImageBuilder()
+    builder.egress_view().stateful_word(stage, alu, word, 0x5C00_0000 | alu << 16 | word)
+    return builder
+
+
+async def inject_egress_words(env: ScrubEnv, stage: int, words):
+    """Write each egress stateful word with two check bits flipped, arming the injection for each."""
+    for alu, word in words:
+        await inject_egress_double(env, egress_word_write(stage, alu, word))
+
+
+async def rewrite_egress_words(env: ScrubEnv, stage: int, words):
+    """Write the words again without an error, which ends their errors."""
+    for alu, word in words:
+        await env.configure(egress_word_write(stage, alu, word), wait=False)
+    await env.sync()
+
+
+@cocotb.test()
+async def egress_stateful_word_owner(dut):
+    """A double-bit error in an egress stateful word names and flags the module whose segment partition holds it.
+
+    The first walk finds one word inside module 0's partition of array 0.
+    Two more walks find words on both edges of that partition and of
+    module 1's partition of array 1, and the words just outside them,
+    which belong to the operator module.
+    """
+    await egress_owner_sequence(await ScrubEnv.create(dut))
+
+
+async def egress_owner_sequence(env: ScrubEnv):
+    """Egress stateful words in error, one whole pass over the first and walks stopped after the last finding."""
+    stage = OWNER_STAGE
+    counter = REG_SCRUB_EGRESS_UNCORRECTABLE + 4 * scrub.STATEFUL
+    check_egress_segment_layout()
+    await env.start()
+    config = env.model.config
+
+    # Write module 0's egress segment entry, every other field zero
+    builder = ImageBuilder()
+    builder.egress_view().segment(stage, 0, 0, **FIRST_PARTITION)
+    await env.configure(builder)
+    env.log.info("egress segment entry of module 0 in stage %d: %#x", stage, config.egress.stages[stage].segment[(0, 0)])
+
+    # Find one word in error in a whole pass
+    await inject_egress_words(env, stage, [(0, FIRST_WORD)])
+    await env.egress_stateful_scrubber(stage, FIRST_ROW_LIMIT)
+    await env.wait_passes(1, egress_timeout(FIRST_ROW_LIMIT))
+    await env.stop_scrubber()
+    passes, count = await env.read(scrub.REG_SCRUB_PASS_COUNT), await env.read(counter)
+    seen = (await env.read(scrub.REG_SCRUB_LAST), await ecc_flags(env))
+    owner = egress_word_owner(config, stage, 0, FIRST_WORD)
+    expected = egress_finding(stage, 0, FIRST_WORD, owner)
+    env.log.info(
+        "word %d of array 0: %d pass, %d found, SCRUB_LAST %#x and ECC_DOUBLE %#x, module %d gives %#x and %#x",
+        FIRST_WORD,
+        passes,
+        count,
+        *seen,
+        owner,
+        *expected,
+    )
+    assert (passes, count) == (1, 1), f"{count} findings in {passes} passes"
+    assert seen == expected, (
+        f"SCRUB_LAST {seen[0]:#x} and ECC_DOUBLE {seen[1]:#x}, module {owner} gives {expected[0]:#x} and {expected[1]:#x}"
+    )
+    await rewrite_egress_words(env, stage, [(0, FIRST_WORD)])
+    await env.write(c.REG_ECC_DOUBLE_LO, 0xFFFFFFFF)
+    await env.write(c.REG_ECC_DOUBLE_HI, 1)
+
+    # Add module 1's entry, then find the words at the edges of both partitions in two walks
+    builder = ImageBuilder()
+    builder.egress_view().segment(stage, 1, 0, **SECOND_PARTITION)
+    await env.configure(builder)
+    walks, row_limit = edge_walks()
+    for number, words in enumerate(walks):
+        owners = [egress_word_owner(config, stage, alu, word) for alu, word in words]
+        expected = [egress_finding(stage, alu, word, owner) for (alu, word), owner in zip(words, owners)]
+        env.log.info("walk %d: words (array, word) %s in error, owners %s", number, words, owners)
+        await inject_egress_words(env, stage, words)
+        base = await env.read(counter)
+        await env.egress_stateful_scrubber(stage, row_limit)
+        seen = await env.egress_findings(len(words), base, egress_timeout(row_limit))
+        await env.stop_scrubber()
+        total = await env.read(counter) - base
+        wrong = [
+            f"word {word} of array {alu}: SCRUB_LAST {last:#x} and ECC_DOUBLE {flags:#x}, "
+            f"expected {want:#x} and {want_flags:#x}"
+            for (alu, word), (last, flags), (want, want_flags) in zip(words, seen, expected)
+            if (last, flags) != (want, want_flags)
+        ]
+        assert not wrong, f"walk {number}: " + "; ".join(wrong)
+        assert total == len(words), f"walk {number}: {total} findings of {len(words)} words in error"
+        await rewrite_egress_words(env, stage, words)
+    await env.finish((0, 1))

@@ -17,6 +17,7 @@ TESTS = [
     ("dv.top.top_tb", "random_traffic"),
     ("dv.top.isolation_tb", "stateful_array_1_ecc_row"),
     ("dv.top.isolation_tb", "vlan_map_double_bit_error"),
+    ("dv.top.scrub_tb", "egress_stateful_word_owner"),
     ("dv.top.reset_tb", "short_resets_under_traffic"),
     ("dv.top.reset_tb", "reset_cuts_transmit_packet"),
 ]
