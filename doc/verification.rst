@@ -662,12 +662,27 @@ Test plan
        dropping exactly the beats sent before the reset when the next start
        beat arrives, and the next packet intact, alone and equal to the
        model
+   * - ``one_cycle_reset_with_irq_raised``
+     - the sync cause alone enabled, a sync record, then a one-cycle reset
+       after 600 cycles of frames of module 1
+     - the RTL assertions through the reset, ``o_irq`` low in every cycle
+       from the first cycle after the reset, ``IRQ_STATUS`` and
+       ``IRQ_ENABLE`` zero after the sweep, and 100 frames after it
+       against the model
+   * - ``one_cycle_reset_during_writes``
+     - module 1 committed to bank 1, then 300 back-to-back VLAN map writes
+       of one data word and a one-cycle reset 80 cycles after the first is
+       taken
+     - the RTL assertions through the reset, a read of ``ACTIVE_BANK_LO``
+       accepted in the first cycle after the reset returning zero, both
+       halves zero after the sweep, and 100 frames after it against the
+       model
 
-The switch build runs the same three tests in ``dv/switch_top/reset_tb.py``
+The switch build runs the same five tests in ``dv/switch_top/reset_tb.py``
 with the four receive readies, a frame held on every port and the long
-packet sent to output 1. The reduced-size builds run
-``short_resets_under_traffic`` and ``reset_cuts_transmit_packet``, the
-latter with a long packet of 1,500 bytes.
+packet sent to output 1. The reduced-size builds run every test but
+``readies_low_in_reset``, ``reset_cuts_transmit_packet`` with a long
+packet of 1,500 bytes.
 
 .. list-table:: Stateful top-level tests (``dv/top/stateful_tb.py``)
    :header-rows: 1
@@ -1176,6 +1191,18 @@ the upper bound.
        the cycle after it, and the scrubber counts one correction per
        round. Every returned value equals sequential execution in the
        model, so a scrub write-back never replaces a newer value
+   * - ``egress_stateful_word_owner``
+     - module 0's egress segment entry in egress stage 0 with stateful
+       array 0 at words 3 to 182, and module 1's with array 1 at words 6
+       to 10, packed with the layout of :doc:`rows/stage` for the build's
+       size. Double-bit errors in word 10 of array 0, then in words at
+       both edges of each partition and just outside them, found by walks
+       of egress class 9
+     - ``SCRUB_LAST``, ``ECC_DOUBLE`` and ``SCRUB_EGRESS_UNCORRECTABLE``
+       of each finding naming the owner that the owner rule gives, the
+       operator module for the words outside both partitions. The switch
+       twin is in ``dv/switch_top/scrub_tb.py``, and both run at the
+       reduced sizes too
 
 The two race tests place the competing write or update by the pass
 interrupt. The one-row or one-word walk makes the next scrub read follow

@@ -157,7 +157,7 @@ packet and counter with the reference model.
 | egress scheduler: 33 queues per output as two interleaved lists, one packet a cycle from one queue, header and payload cells realigned | `dv/egress/egress_tb.py::single_queue_rate`, `dv/egress/egress_tb.py::mixed_traffic`, `dv/egress/egress_tb.py::long_packets`, `dv/formal/egress_queues.sby::queues2` |
 | configuration controller: management-stream decoder, commit, AXI4-Lite registers, 64-bit counters per module, interrupts | `dv/cfg/cfg_tb.py::test_every_record_type`, `dv/cfg/cfg_tb.py::test_malformed_records`, `dv/cfg/cfg_tb.py::test_register_access`, `dv/cfg/cfg_tb.py::test_counters`, `dv/cfg/cfg_tb.py::test_interrupts_and_ecc`, `dv/formal/cfg_decoder.sby::words2` |
 | malformed management records discarded and logged (count wrapping at 2^32, last cause and logged word, record-error interrupt), busy while a record is received or waits | `dv/cfg/cfg_tb.py::test_malformed_records`, `dv/cfg/cfg_tb.py::test_reset_mid_record`, `dv/formal/cfg_decoder.sby::words2`, `dv/formal/cfg_decoder.sby::cover` |
-| SECDED on every table and stateful RAM with a scrubber, a double-bit error dropping the packet and flagging only its module. Stash and ternary entries are flops without check bits (see known issues) | `dv/common_units/ecc_ram_tb.py::scrub_corrects_single_errors`, `dv/cfg/scrub_tb.py::test_scrub_errors_and_owners`, `dv/top/scrub_tb.py::single_bit_errors_corrected`, `dv/top/scrub_tb.py::double_bit_error_flags_owner`, `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/top/isolation_tb.py::parser_double_bit_error`, `dv/top/isolation_tb.py::stateful_word_double_bit_error`, `dv/top/isolation_tb.py::stateful_array_1_ecc_row` (also at the reduced sizes) |
+| SECDED on every table and stateful RAM with a scrubber, a double-bit error dropping the packet and flagging only its module. Stash and ternary entries are flops without check bits (see known issues) | `dv/common_units/ecc_ram_tb.py::scrub_corrects_single_errors`, `dv/cfg/scrub_tb.py::test_scrub_errors_and_owners`, `dv/top/scrub_tb.py::single_bit_errors_corrected`, `dv/top/scrub_tb.py::double_bit_error_flags_owner`, `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/top/isolation_tb.py::parser_double_bit_error`, `dv/top/isolation_tb.py::stateful_word_double_bit_error`, `dv/top/isolation_tb.py::stateful_array_1_ecc_row` (also at the reduced sizes), `dv/top/scrub_tb.py::egress_stateful_word_owner` and its switch twin (both also at the reduced sizes), `dv/cfg/scrub_tb.py::test_scrub_egress_stateful_owners_at_build_size` |
 
 ### Builds
 
@@ -180,7 +180,7 @@ packet and counter with the reference model.
 | a stateful index exactly on the segment limit | `dv/top/stateful_tb.py::segment_limit`, `dv/switch_top/stateful_tb.py::segment_limit`, `dv/stage/stage_tb.py::partitions` |
 | a double-bit error in an action entry | `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/switch_top/isolation_tb.py::action_entry_double_bit_error` |
 | reset in mid-traffic, and a transfer on every port in the first cycle after reset | `dv/top/top_tb.py::reset_mid_traffic`, `dv/top/top_tb.py::first_cycle_after_reset`, `dv/switch_top/switch_tb.py::reset_mid_traffic`, `dv/switch_top/switch_tb.py::first_cycle_after_reset`, each unit's reset test (for example `dv/cfg/cfg_tb.py::test_reset_mid_traffic`) |
-| every ready low in every cycle of a reset of 1 to 5 cycles while each stream offers a transfer, and resets of 1 to 5 cycles under line-rate traffic, the shortest at the full and the reduced sizes | `dv/top/reset_tb.py::readies_low_in_reset`, `dv/switch_top/reset_tb.py::readies_low_in_reset`, `dv/top/reset_tb.py::short_resets_under_traffic`, `dv/switch_top/reset_tb.py::short_resets_under_traffic`, `dv/top/test_top_small.py::test_top_small[reset_tb.short_resets_under_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[reset_tb.short_resets_under_traffic]`, and for one-cycle resets the units' own tests `dv/parser/parser_tb.py::one_cycle_reset_in_traffic` and `dv/stage/stage_tb.py::one_cycle_reset_in_traffic` |
+| every ready low in every cycle of a reset of 1 to 5 cycles while each stream offers a transfer, and resets of 1 to 5 cycles under line-rate traffic, the shortest at the full and the reduced sizes, also with an interrupt raised and with configuration writes issuing, the RTL assertions holding through each | `dv/top/reset_tb.py::readies_low_in_reset`, `dv/switch_top/reset_tb.py::readies_low_in_reset`, `dv/top/reset_tb.py::short_resets_under_traffic`, `dv/switch_top/reset_tb.py::short_resets_under_traffic`, `dv/top/test_top_small.py::test_top_small[reset_tb.short_resets_under_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[reset_tb.short_resets_under_traffic]`, and for one-cycle resets `dv/top/reset_tb.py::one_cycle_reset_with_irq_raised`, `dv/top/reset_tb.py::one_cycle_reset_during_writes`, their switch twins and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py`, and the units' own tests `dv/parser/parser_tb.py::one_cycle_reset_in_traffic`, `dv/stage/stage_tb.py::one_cycle_reset_in_traffic`, `dv/cfg/cfg_tb.py::test_one_cycle_reset_with_irq_raised` and `dv/cfg/cfg_tb.py::test_one_cycle_reset_during_writes` |
 | AXI4-Lite responses withdrawn in reset, and ECC drops of the ingress and the pipeline counted together in counter 18, also in the same cycle | `dv/cfg/cfg_tb.py::test_responses_withdrawn_in_reset`, `dv/cfg/cfg_tb.py::test_counters`, `dv/top/isolation_tb.py::vlan_map_double_bit_error` on both builds and at the reduced sizes |
 | a transmit packet cut by a reset of 1 to 5 cycles after 3 to 10 beats, with a receiver that is not reset: `o_tx_tvalid` low in every cycle of the reset, the start bit on the first beat of every packet and on no other beat (checked on every packet of every top-level test), and the next packet on the output intact and alone once the receiver discards the cut one | `dv/top/reset_tb.py::reset_cuts_transmit_packet`, `dv/switch_top/reset_tb.py::reset_cuts_transmit_packet` and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py`, `dv/landing/landing_tb.py::reset_cuts_packet` |
 | a double-bit error in a VLAN map row, whose frames are counted as ECC drops of the operator module, with received packets equal to transmitted plus dropped on every module | `dv/top/isolation_tb.py::vlan_map_double_bit_error`, `dv/switch_top/isolation_tb.py::vlan_map_double_bit_error`, `dv/top/test_top_small.py::test_top_small[isolation_tb.vlan_map_double_bit_error]` |
@@ -195,7 +195,7 @@ packet and counter with the reference model.
 | line, branch and cover-point coverage | `make coverage-report` after a run with `MNS_COVERAGE=1` |
 | formal proofs at reduced sizes, each checker also run in simulation | `make formal` |
 | mutants | `dv/test_mutants.py::test_mutant_is_killed` under `make test`, `make mutants` |
-| the whole block at the reduced sizes of `MNS_LAYOUT_SMALL` (3 modules, 1,024 buffer cells, one container of each width, two parse steps, small stage tables, `doc/pnr.rst`, Blocks and sizes): both tops lint, elaborate and run random traffic against the model at the same sizes | `make lint`, `make elab`, `dv/top/test_top_small.py::test_top_small[top_tb.random_traffic]`, `dv/top/test_top_small.py::test_top_small[isolation_tb.stateful_array_1_ecc_row]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[switch_tb.random_traffic]`, `dv/cfg/test_cfg.py::test_scrub_small`, `dv/model/test_model.py::test_small_sizes_and_traffic`, `dv/model/test_model.py::test_small_tenant_image_is_current` |
+| the whole block at the reduced sizes of `MNS_LAYOUT_SMALL` (3 modules, 1,024 buffer cells, one container of each width, two parse steps, small stage tables, `doc/pnr.rst`, Blocks and sizes): both tops lint, elaborate and run random traffic against the model at the same sizes | `make lint`, `make elab`, `dv/top/test_top_small.py::test_top_small[top_tb.random_traffic]`, `dv/top/test_top_small.py::test_top_small[isolation_tb.stateful_array_1_ecc_row]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[switch_tb.random_traffic]`, `dv/top/test_top_small.py::test_top_small[scrub_tb.egress_stateful_word_owner]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[scrub_tb.egress_stateful_word_owner]`, `dv/cfg/test_cfg.py::test_scrub_small`, `dv/model/test_model.py::test_small_sizes_and_traffic`, `dv/model/test_model.py::test_small_tenant_image_is_current` |
 | table RAMs swept after reset, the action RAM and stateful arrays one row of every macro tile per cycle | `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_tile_sweep]`, `dv/common_units/test_ecc_ram.py::test_ecc_ram[300x132_macros_tile_sweep]`, `dv/top/top_tb.py::first_cycle_after_reset` |
 
 ### Egress match-action pipeline
@@ -453,4 +453,5 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | switch build without the 20,000-packet DWRR run | the acceptance run of 20,000 packets at 1:2:4:8 runs on the NIC build only, with an egress program on every module. The switch build runs `switch_tb.py::dwrr_per_output` (5,400 frames on two outputs) with the same egress programs. `dwrr_per_output` took 159 s for its 5,400 frames and `dwrr_shares` 594 s on the NIC build, whose cycles cost less, so a 20,000-packet switch run would add more than 10 minutes to CI and was not written |
 | descriptor row read after its header cell 0 is freed | design review 17 asks for a check that no descriptor row is read after its header cell 0 is freed. `buffer_limit_behind_landing` checks every byte and owner after the buffer's limit on both builds, but no top-level test observes the row reads, because they are not at the tops' ports |
 | the top-level check that no stream accepts a transfer in reset is cleared by every reset | `NicEnv` counts transfers taken while `i_rst_n` is low, but `NicEnv.reset()` clears the count before it releases reset, so the check at the end of a test never fails for a reset made through `env.reset()`. `dv/top/reset_tb.py` and `dv/switch_top/reset_tb.py` keep their own counts through every reset and check every ready in every reset cycle, so the ports are checked there. The environment was left as it is, to keep every other test's behaviour unchanged |
+| reference model's ingress scrub walk and owner rule of the full sizes only | `dv/model/mns_model/scrub.py` takes the full-size row count of every ingress RAM class and decodes the bucket of an exact action row as `(row >> 2) & 0x3FF`, which at the reduced sizes is `(row >> 1) & 0xFF`. No reduced-size test walks the ingress classes through the model, so no test is wrong today, but such a test would predict the wrong rows and owners. The egress owner tests compute the owner from the specification's rule in the test (`dv/top/scrub_tb.py::egress_stateful_word_owner`), and the model does not walk the egress classes (see above) |
 | landing unit above 40,000 cells at the reduced sizes | the flow's synthesis gives 62,862 cells on the NIC build and 106,693 on the switch build, so it is planned submodule by submodule like the other large units, with no block above 20,521 cells (`doc/pnr.rst`, Layout by submodule). None of its blocks has been laid out, and the body of its NIC output stream, like the other module bodies, needs the abstract views that the config does not read yet. Counted whole, the NIC stream holds about 21,100 cells more than its parts counted apart, which has not been traced |
