@@ -775,9 +775,11 @@ without a margin). Hold is therefore repaired to 50 ps
 global routing stage of the run above.
 
 Today's configuration controller (``PARAMS="N_ECC_SOURCES=17
-N_INIT_SOURCES=20"``, commit ``9faa7f9``) has 58,955 cells after the
-flow's synthesis at full size and 71,380 at the reduced sizes, where the
-counter RAMs fall below the macro limit and are built of flops. It is not
+N_INIT_SOURCES=20"``) has 58,955 cells after the flow's synthesis at full
+size (commit ``9faa7f9``, whose full-size netlist is today's) and 71,263
+at the reduced sizes (``PNR_SMALL=1 PNR_TARGET=synth``, commit
+``755d3c7``), where the counter RAMs fall below the macro limit and are
+built of flops. It is not
 routed. Two runs at full size stopped:
 
 .. list-table::

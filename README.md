@@ -437,7 +437,7 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | deparser not synthesized with the port registers | the registers that keep unit inputs off the macro pins (`doc/pnr.rst`, Ports and macros) changed the deparser, and its figure above is from `dcf5c98`. The deparser takes about 40 to 70 minutes on the machine's one synthesis slot. The parser, stage and paths between units have been timed since on today's RTL |
 | four units not laid out to a routing figure, and the egress not laid out on today's RTL | the buffer, stage, parser and deparser do not fit detailed routing in 24 GiB at the reduced sizes as whole units (the ingress at 41,833 cells already took 23.4 GB), and their whole-unit runs stopped before a global-route figure (table above, `doc/pnr.rst`, Global-route figures). They are planned as 21 blocks, groups of small submodules among them, each with its make command (`doc/pnr.rst`, Layout by submodule). Of the stage's blocks, the group of scrub sequencer, range check, stash and crossbar, the group of key extractor, ternary match and configuration decoder, the container ALU array and the VLIW RAM met every target, but all of them except the VLIW RAM have changed since and are to be laid out again. The exact match unit stops short of routing: with the config's hold margin, clock tree synthesis stops when the hold repair reaches its buffer limit, because 231 key register bits loaded straight from `i_key` miss hold at the slow corner by up to 58.4 ps (the clock there arrives later than the 300 ps minimum input delay) and no register can go in front of them. Run without hold repair, it reaches global routing with +0.9 ps of setup slack and -6.7 ps of hold slack at the fast corner, on 11 macro write data pins driven by a flop of the RAM wrapper. Its detailed routing was killed once by the kernel at 13.0 GB when the machine ran out of memory and stopped once for time. No other block has been started. The egress, now 16,251 cells without the cell reader and output streams, is laid out whole and has not been started either. The logic in the module body of each unit and of the deparser's checksum unit is to be laid out as that module's top with its submodules as abstract views, which the config does not read yet. Several blocks take inputs to RAM macro pins without a flop (the stage's overlays, action, VLIW, stateful and exact RAMs, the buffer's link RAMs and free-list rings, the parser's program RAMs), which a block laid out alone must close with hold repair. The cell store and the egress now register every input before their macros (`doc/pnr.rst`, Inputs at macro pins) |
 | fast-corner layout slacks of three blocks taken without wires | the report script once read the extracted SPEF without a corner, which annotated the slow corner only, so the fast-corner slacks of `mns_switch_port`, `mns_ingress` and the earlier `mns_cfg` (hold at BC among them) were timed with no wire capacitance. The script now reads the SPEF at each corner and fails when a net has no wires at either corner. The NIC port stage was laid out again on today's RTL and meets all four slacks. The switch port stage (about an hour at 16 GB) and the ingress (about two hours at 23.4 GB) were not laid out again, because the machine's one layout slot went to the configuration controller, so they cannot be judged on setup and hold at both corners. Their RTL is unchanged since their layout except the ingress sideband noted above (`doc/pnr.rst`, Checking a run) |
-| configuration controller of today's RTL not routed | with the egress pipeline's ECC and init sources and the ECC drop counts in flops, `mns_cfg` holds 58,955 cells after the flow's synthesis at full size and 71,380 at the reduced sizes, above the 40,000-cell rule. Two full-size runs stopped: at the default utilization global routing ended with congestion (total overflow 56) after clock tree synthesis at +249.8 ps setup and +50.0 ps hold (placement parasitics, 11,500 hold buffers), and at 30% clock tree synthesis hit the hold buffer limit with -71.1 ps left on the ECC event registers, which take their inputs straight from the ports. It is to be laid out by submodule, which was not started (`doc/pnr.rst`, Results). Its netlist reset check was not run on today's RTL |
+| configuration controller of today's RTL not routed | with the egress pipeline's ECC and init sources and the ECC drop counts in flops, `mns_cfg` holds 58,955 cells after the flow's synthesis at full size and 71,263 at the reduced sizes (`make pnr DESIGN=mns_cfg ... PNR_SMALL=1 PNR_TARGET=synth`), above the 40,000-cell rule. Two full-size runs stopped: at the default utilization global routing ended with congestion (total overflow 56) after clock tree synthesis at +249.8 ps setup and +50.0 ps hold (placement parasitics, 11,500 hold buffers), and at 30% clock tree synthesis hit the hold buffer limit with -71.1 ps left on the ECC event registers, which take their inputs straight from the ports. It is to be laid out by submodule, which was not started (`doc/pnr.rst`, Results). Its netlist reset check was not run on today's RTL |
 | exact match unit misses hold at both corners | after global routing, run without hold repair, `mns_stage_exact` has a worst hold slack of -58.4 ps at WC (231 key register bits loaded straight from `i_key`) and -6.7 ps at BC (11 macro write data pins of way 1). It has not been detail-routed (`doc/pnr.rst`, Results by submodule) |
 | egress of the earlier RTL missed hold at both corners | the whole egress, with its cell reader and output streams, had a worst hold slack of -279.2 ps at WC and -180.1 ps at BC after clock tree synthesis, run without hold repair, on the input paths to its cell macros. Those macros have since moved to the landing unit, and the egress of today's RTL has not been laid out (`doc/pnr.rst`, Global-route figures) |
 | netlist reset check cannot see the reset of some blocks | a flop that idle inputs reload in every cycle becomes known without reset, so `make netlist-reset ... NO_RESET=1`, which runs a copy of the testbench that never asserts reset, finds that the outputs of the buffer's payload and header writers and cell reader, the two parse steps and the stage's scrub sequencer stay known without reset. Their groups' checks fail without reset only through other members. The stage layout group's testbench now looks up its empty stash in every cycle, so its check fails without reset as it must (`doc/pnr.rst`, Netlist out of reset) |
