@@ -39,6 +39,8 @@ class Proof:
     # Left out of make formal, run only when named with --only
     in_ci: bool = True
     timeout: int = TASK_TIMEOUT_SECONDS
+    # Keep the concurrent assertions of the RTL modules, rewritten for read_slang
+    rtl_asserts: bool = False
 
 
 # Each task may shrink sizes of mns_pkg, written into src/<task>/mns_pkg.sv
@@ -135,6 +137,29 @@ PROOFS = [
                 "DEPARSER_LATENCY": 1,
             },
         },
+    ),
+    Proof(
+        name="cfg_rtl_asserts",
+        sources=[
+            "stage/mns_stage_pkg.sv",
+            "cfg/mns_cfg_pkg.sv",
+            "cfg/mns_cfg_irq.sv",
+            "cfg/mns_cfg_sequencer.sv",
+        ],
+        tasks={
+            "irq": {},
+            "sequencer": {
+                "N_MODULES": 3,
+                "CFG_DATA_W": 64,
+                "T_AHEAD": 1,
+                "INGRESS_LATENCY": 1,
+                "PARSER_LATENCY": 1,
+                "N_STAGES": 1,
+                "STAGE_LATENCY": 1,
+                "DEPARSER_LATENCY": 1,
+            },
+        },
+        rtl_asserts=True,
     ),
     Proof(
         name="cfg_decoder",
@@ -298,6 +323,97 @@ def shrink_package(text: str, sizes: dict[str, int]) -> str:
     return "".join(lines)
 
 
+def closing(text: str, opening: int) -> int:
+    """Index of the parenthesis that closes the one at opening."""
+    depth = 0
+    for index in range(opening, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    raise RuntimeError(f"unbalanced parentheses after '{text[opening:opening + 40]}'")
+
+
+def expand_stable(text: str) -> str:
+    """Write $stable(x) as x == $past(x), because read_slang has no $stable."""
+    while (start := text.find("$stable(")) >= 0:
+        opening = start + len("$stable")
+        end = closing(text, opening)
+        argument = text[opening + 1 : end]
+        text = f"{text[:start]}(({argument}) == $past({argument})){text[end + 1:]}"
+    return text
+
+
+def split_implication(body: str) -> tuple[str, str, str]:
+    """Split a property at its first implication outside parentheses."""
+    depth = 0
+    for index, character in enumerate(body):
+        depth += {"(": 1, ")": -1}.get(character, 0)
+        if depth == 0 and body[index : index + 3] in ("|->", "|=>"):
+            return body[:index].strip(), body[index : index + 3], body[index + 3 :].strip()
+    return body.strip(), "", ""
+
+
+def one_expression(spec: str, name: str) -> str:
+    """Rewrite the property of one assertion as a single expression."""
+    clock = re.match(r"\s*@\s*\([^()]*\)\s*", spec)
+    if not clock:
+        raise RuntimeError(f"{name}: property without a clock: {spec.strip()}")
+    head, rest = spec[: clock.end()], spec[clock.end() :]
+    disable = ""
+    found = re.match(r"disable\s+iff\s*", rest)
+    if found:
+        end = closing(rest, found.end())
+        disable = rest[found.end() + 1 : end]
+        head += rest[: end + 1] + " "
+        rest = rest[end + 1 :]
+    if re.search(r"##|\[\*|\[=|\[->|\$(rose|fell|changed)\b", rest):
+        raise RuntimeError(f"{name}: sequence operators are not rewritten: {rest.strip()}")
+
+    # Collect the causes of a chain of implications, before and after its next-cycle step
+    earlier = []
+    later = []
+    body = rest.strip()
+    while True:
+        cause, operator, effect = split_implication(body)
+        if not operator:
+            break
+        later.append(cause)
+        if operator == "|=>":
+            if earlier or not disable or "$" in "".join(later):
+                raise RuntimeError(f"{name}: next-cycle implication not rewritten: {rest.strip()}")
+            earlier, later = later, []
+        body = effect
+        if body.startswith("(") and closing(body, 0) == len(body) - 1:
+            body = body[1:-1].strip()
+    if not earlier and not later:
+        return head + expand_stable(body)
+
+    # A next-cycle implication is also disabled by a reset in the cycle of its cause
+    guard = [f"({expand_stable(cause)})" for cause in later]
+    if earlier:
+        guard = [f"$past(!({disable}))", f"$past({' && '.join(f'({cause})' for cause in earlier)})"] + guard
+    return f"{head}!({' && '.join(guard)}) || ({expand_stable(body)})"
+
+
+def rewrite_assertions(text: str, name: str) -> tuple[str, int]:
+    """Rewrite every concurrent assertion of an RTL file and count them."""
+    pieces = []
+    position = 0
+    count = 0
+    for match in re.finditer(r"\bassert\s+property\s*\(", text):
+        opening = match.end() - 1
+        end = closing(text, opening)
+        pieces.append(text[position : opening + 1])
+        pieces.append(one_expression(text[opening + 1 : end], name))
+        position = end
+        count += 1
+    pieces.append(text[position:])
+    return "".join(pieces), count
+
+
 def limit_memory() -> None:
     resource.setrlimit(resource.RLIMIT_AS, (TASK_MEMORY_BYTES, TASK_MEMORY_BYTES))
 
@@ -330,6 +446,13 @@ def prepare(proof: Proof, rtl_root: Path, work: Path, check_depth: int | None) -
         shutil.copy(checker, work)
     for source in proof.sources:
         shutil.copy(rtl_root / source, work / "src")
+        if proof.rtl_asserts and not source.endswith("_pkg.sv"):
+            copy = work / "src" / Path(source).name
+            text, count = rewrite_assertions(copy.read_text(), source)
+            if count == 0:
+                raise RuntimeError(f"{source}: no concurrent assertion to prove")
+            copy.write_text(text)
+            print(f"   {count} assertions of {source} rewritten", flush=True)
     package = (rtl_root / "common" / "mns_pkg.sv").read_text()
     for task, sizes in proof.tasks.items():
         (work / "src" / task).mkdir()
