@@ -1788,6 +1788,19 @@ reset.
      - the same
      - k-induction, depth 2
      - 2
+   * - ``cfg_rtl_asserts`` ``irq``
+     - ``mns_cfg_irq`` at full size, the RTL's own assertions
+     - ``a_irq_level`` and ``a_status_sticky`` in every cycle with the
+       reset high, also after a reset of one cycle from any state
+     - k-induction, depth 3
+     - 1
+   * - ``cfg_rtl_asserts`` ``sequencer``
+     - ``mns_cfg_sequencer`` at the sizes of ``drain5``, the RTL's own
+       assertions with the sequencer checker bound
+     - every assertion of the sequencer's RTL, ``a_commit_waits_for_writes``
+       among them, in the same cycles
+     - k-induction, depth 3
+     - 1
    * - ``cfg_decoder`` ``words2``
      - ``mns_cfg_decoder``, records of up to 2 data words
      - every well-formed record of the stream is offered once, in stream
@@ -2444,6 +2457,10 @@ asserts them:
      - a record and its data are held until taken, and a record carries a
        known opcode and a module below ``N_MODULES``. ``i_maint_ready``,
        the error injection inputs and the reset are free
+   * - ``cfg_rtl_asserts``
+     - reset in the first cycle, free after it. The sequencer task adds the
+       rules of ``cfg_sequencer``, and the interrupt block's inputs are
+       free
    * - ``cfg_decoder``
      - a record is taken only while it is offered. The stream words,
        ``i_enable`` and the take are otherwise free, so malformed records,
@@ -2504,6 +2521,15 @@ What the reduced sizes leave out:
   112 cycles that it needs did not finish within 480 s. ``o_busy`` has no
   property, and the arm bit of ``ERR_INJECT`` lives in the register block,
   outside the proof.
+* ``cfg_rtl_asserts`` proves the RTL's own concurrent assertions, which
+  the other proofs leave out, because ``read_slang`` defines ``SYNTHESIS``
+  and rejects ``|->``. ``dv/formal/run.py`` copies the two RTL files,
+  writes each assertion as one expression (``A |-> B`` as ``!(A) || (B)``,
+  ``A |=> B`` also requiring that the reset was high in the cycle of
+  ``A``, ``$stable(x)`` as ``x == $past(x)``) and reads the copies with
+  ``SYNTHESIS`` undefined. It stops on a sequence operator or a file
+  without an assertion. The sequencer task at 33 modules took 129 s and
+  is left out of ``make formal`` for time.
 * ``cfg_decoder`` cuts the record data from 16 words to 2, which is
   enough for records with and without data words and for ``tlast`` one
   word early or late. The proof with 16 words, error log included, closed

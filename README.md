@@ -136,7 +136,7 @@ packet and counter with the reference model.
 | feature | shown by |
 |---|---|
 | configuration from the management stream only, data frames to the reserved UDP port dropped and counted, their records never decoded | `dv/top/isolation_tb.py::reserved_port_frames`, `dv/switch_top/isolation_tb.py::reserved_port_frames`, `dv/ingress/ingress_tb.py::drop_reasons` |
-| overlays double-banked per module and flipped by a commit at a packet boundary, never a mix of banks in one packet | `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/switch_top/stateful_tb.py::commit_mid_pipeline`, `dv/cfg/cfg_tb.py::test_commit_sequencing`, `dv/formal/overlay_bank.sby::ingress`, `dv/formal/cfg_sequencer.sby::modules33` |
+| overlays double-banked per module and flipped by a commit at a packet boundary, never a mix of banks in one packet | `dv/top/stateful_tb.py::commit_mid_pipeline`, `dv/switch_top/stateful_tb.py::commit_mid_pipeline`, `dv/cfg/cfg_tb.py::test_commit_sequencing`, `dv/formal/overlay_bank.sby::ingress`, `dv/formal/cfg_sequencer.sby::modules33`, `dv/formal/cfg_rtl_asserts.sby::sequencer` |
 | shadow partition of exact, stash and ternary entries swapped atomically by the same flip | `dv/stage/stage_tb.py::shadow_swap`, `dv/top/stateful_tb.py::shadow_swap`, `dv/switch_top/stateful_tb.py::shadow_swap` |
 | drop mode for a full reload | `dv/cfg/cfg_tb.py::test_drop_mode`, `dv/top/isolation_tb.py::drop_mode_around_reload`, `dv/top/acceptance_tb.py::full_reload`, `dv/switch_top/reload_tb.py::full_reload` |
 
@@ -155,7 +155,7 @@ packet and counter with the reference model.
 | stateful ALUs: two per stage, 32,768 words of 32 bits each, add, saturating add, min, max, conditional write and read, forwarding for back-to-back updates of one word | `dv/stage/stage_tb.py::stateful`, `dv/top/stateful_tb.py::same_word_line_rate`, `dv/model/test_model.py::test_tracker_operations`, `dv/formal/stage_stateful.sby::words4` |
 | deparser and editor: header rewrite, push and pop, IPv4 checksum, incremental TCP and UDP checksums | `dv/deparser/deparser_tb.py::test_header_rewrites`, `dv/deparser/deparser_tb.py::test_tunnels`, `dv/deparser/deparser_tb.py::test_vxlan_encapsulation`, `dv/deparser/deparser_tb.py::test_vxlan_decapsulation`, `dv/deparser/deparser_tb.py::test_random_rewrites_confirmed` |
 | egress scheduler: 33 queues per output as two interleaved lists, one packet a cycle from one queue, header and payload cells realigned | `dv/egress/egress_tb.py::single_queue_rate`, `dv/egress/egress_tb.py::mixed_traffic`, `dv/egress/egress_tb.py::long_packets`, `dv/formal/egress_queues.sby::queues2` |
-| configuration controller: management-stream decoder, commit, AXI4-Lite registers, 64-bit counters per module, interrupts | `dv/cfg/cfg_tb.py::test_every_record_type`, `dv/cfg/cfg_tb.py::test_malformed_records`, `dv/cfg/cfg_tb.py::test_register_access`, `dv/cfg/cfg_tb.py::test_counters`, `dv/cfg/cfg_tb.py::test_interrupts_and_ecc`, `dv/formal/cfg_decoder.sby::words2` |
+| configuration controller: management-stream decoder, commit, AXI4-Lite registers, 64-bit counters per module, interrupts | `dv/cfg/cfg_tb.py::test_every_record_type`, `dv/cfg/cfg_tb.py::test_malformed_records`, `dv/cfg/cfg_tb.py::test_register_access`, `dv/cfg/cfg_tb.py::test_counters`, `dv/cfg/cfg_tb.py::test_interrupts_and_ecc`, `dv/formal/cfg_decoder.sby::words2`, `dv/formal/cfg_rtl_asserts.sby::irq` |
 | malformed management records discarded and logged (count wrapping at 2^32, last cause and logged word, record-error interrupt), busy while a record is received or waits | `dv/cfg/cfg_tb.py::test_malformed_records`, `dv/cfg/cfg_tb.py::test_reset_mid_record`, `dv/formal/cfg_decoder.sby::words2`, `dv/formal/cfg_decoder.sby::cover` |
 | SECDED on every table and stateful RAM with a scrubber, a double-bit error dropping the packet and flagging only its module. Stash and ternary entries are flops without check bits (see known issues) | `dv/common_units/ecc_ram_tb.py::scrub_corrects_single_errors`, `dv/cfg/scrub_tb.py::test_scrub_errors_and_owners`, `dv/top/scrub_tb.py::single_bit_errors_corrected`, `dv/top/scrub_tb.py::double_bit_error_flags_owner`, `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/top/isolation_tb.py::parser_double_bit_error`, `dv/top/isolation_tb.py::stateful_word_double_bit_error`, `dv/top/isolation_tb.py::stateful_array_1_ecc_row` (also at the reduced sizes), `dv/top/scrub_tb.py::egress_stateful_word_owner` and its switch twin (both also at the reduced sizes), `dv/cfg/scrub_tb.py::test_scrub_egress_stateful_owners_at_build_size` |
 
@@ -180,7 +180,7 @@ packet and counter with the reference model.
 | a stateful index exactly on the segment limit | `dv/top/stateful_tb.py::segment_limit`, `dv/switch_top/stateful_tb.py::segment_limit`, `dv/stage/stage_tb.py::partitions` |
 | a double-bit error in an action entry | `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/switch_top/isolation_tb.py::action_entry_double_bit_error` |
 | reset in mid-traffic, and a transfer on every port in the first cycle after reset | `dv/top/top_tb.py::reset_mid_traffic`, `dv/top/top_tb.py::first_cycle_after_reset`, `dv/switch_top/switch_tb.py::reset_mid_traffic`, `dv/switch_top/switch_tb.py::first_cycle_after_reset`, each unit's reset test (for example `dv/cfg/cfg_tb.py::test_reset_mid_traffic`) |
-| every ready low in every cycle of a reset of 1 to 5 cycles while each stream offers a transfer, and resets of 1 to 5 cycles under line-rate traffic, the shortest at the full and the reduced sizes, also with an interrupt raised and with configuration writes issuing, the RTL assertions holding through each | `dv/top/reset_tb.py::readies_low_in_reset`, `dv/switch_top/reset_tb.py::readies_low_in_reset`, `dv/top/reset_tb.py::short_resets_under_traffic`, `dv/switch_top/reset_tb.py::short_resets_under_traffic`, `dv/top/test_top_small.py::test_top_small[reset_tb.short_resets_under_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[reset_tb.short_resets_under_traffic]`, and for one-cycle resets `dv/top/reset_tb.py::one_cycle_reset_with_irq_raised`, `dv/top/reset_tb.py::one_cycle_reset_during_writes`, their switch twins and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py`, and the units' own tests `dv/parser/parser_tb.py::one_cycle_reset_in_traffic`, `dv/stage/stage_tb.py::one_cycle_reset_in_traffic`, `dv/cfg/cfg_tb.py::test_one_cycle_reset_with_irq_raised` and `dv/cfg/cfg_tb.py::test_one_cycle_reset_during_writes` |
+| every ready low in every cycle of a reset of 1 to 5 cycles while each stream offers a transfer, and resets of 1 to 5 cycles under line-rate traffic, the shortest at the full and the reduced sizes, also with an interrupt raised and with configuration writes issuing, the RTL assertions holding through each | `dv/top/reset_tb.py::readies_low_in_reset`, `dv/switch_top/reset_tb.py::readies_low_in_reset`, `dv/top/reset_tb.py::short_resets_under_traffic`, `dv/switch_top/reset_tb.py::short_resets_under_traffic`, `dv/top/test_top_small.py::test_top_small[reset_tb.short_resets_under_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[reset_tb.short_resets_under_traffic]`, and for one-cycle resets `dv/top/reset_tb.py::one_cycle_reset_with_irq_raised`, `dv/top/reset_tb.py::one_cycle_reset_during_writes`, their switch twins and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py`, and the units' own tests `dv/parser/parser_tb.py::one_cycle_reset_in_traffic`, `dv/stage/stage_tb.py::one_cycle_reset_in_traffic`, `dv/cfg/cfg_tb.py::test_one_cycle_reset_with_irq_raised` and `dv/cfg/cfg_tb.py::test_one_cycle_reset_during_writes`, and the controller's own assertions after a one-cycle reset from any state in `dv/formal/cfg_rtl_asserts.sby` |
 | AXI4-Lite responses withdrawn in reset, and ECC drops of the ingress and the pipeline counted together in counter 18, also in the same cycle | `dv/cfg/cfg_tb.py::test_responses_withdrawn_in_reset`, `dv/cfg/cfg_tb.py::test_counters`, `dv/top/isolation_tb.py::vlan_map_double_bit_error` on both builds and at the reduced sizes |
 | a transmit packet cut by a reset of 1 to 5 cycles after 3 to 10 beats, with a receiver that is not reset: `o_tx_tvalid` low in every cycle of the reset, the start bit on the first beat of every packet and on no other beat (checked on every packet of every top-level test), and the next packet on the output intact and alone once the receiver discards the cut one | `dv/top/reset_tb.py::reset_cuts_transmit_packet`, `dv/switch_top/reset_tb.py::reset_cuts_transmit_packet` and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py`, `dv/landing/landing_tb.py::reset_cuts_packet` |
 | a double-bit error in a VLAN map row, whose frames are counted as ECC drops of the operator module, with received packets equal to transmitted plus dropped on every module | `dv/top/isolation_tb.py::vlan_map_double_bit_error`, `dv/switch_top/isolation_tb.py::vlan_map_double_bit_error`, `dv/top/test_top_small.py::test_top_small[isolation_tb.vlan_map_double_bit_error]` |
@@ -269,7 +269,7 @@ block.
 | the same with the parameters of the switch build (four ports each way, 32-byte output beats) | 2,500 ps | +273.6 ps (`u_egress.g_output[2].u_queues.deq_list_r` through the DWRR decision to the signed deficit `u_egress.g_output[2].u_dwrr.deficit_r`, the next nine endpoints in that output's issue FIFO (`u_issue.data_r`) from +301.6 to +303.4 ps), +463.1 ps before buffering. 980,831 cells with 185,244 flops and 3,766 macros, 42.0 minutes, 5.2 GB, on `848b598`. The worst path from one unit to another is not named | `make synth SYNTH_UNITS=core_switch` (`make unit-timing UNIT=core_switch`) |
 | parser flops | as few as the macros allow | 72,954 flops and 80 `fakeregfile_128x64` macros at full size, three for each of the 16 state tables and one for each of the 32 transition tables. 19,071 of the flops carry the program beside the packet through the eight steps | `make synth SYNTH_UNITS=parser` |
 | line and branch coverage, every unit and top-level test | 90% each, every exclusion with a reason, the test plan's cover points | 100.0% of lines (1,073 of 1,073) and 100.0% of branches (1,274 of 1,274) with 32 points excluded by 13 entries, each with its reason. 112 of 112 cover points hit, none listed as a known miss. The reduced-size tops are built without counters (reason in `dv/coverage_exclusions.txt`). From the counter files of the 8-core CI run below, once an exclusion whose line had moved was corrected | `bash .ci/run` (`make test` under `MNS_COVERAGE=1`, then `make coverage-report`) |
-| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row. Two full-size proofs for the waived mutants also run here (mutants row) | `make formal` |
+| formal proofs at reduced sizes | each property proved, or checked to a stated depth | FIFO, buffer free list (4 rows), buffer admission (4 banks of 4 rows, writers cut out, 23 to 26 s), egress queue order (2 queues, 8 cells, 22 s), DWRR turns and wait bound (3 queues), stateful forwarding window with the SECDED code and injected errors (4 words, 39 s), configuration sequencer (33 modules, drain of 105 cycles, 64-bit record data) and management decoder with its error log and busy flag (records of up to 2 data words) proved by k-induction, the RTL's own assertions of the interrupt block (full size) and of the sequencer (3 modules, drain of 5 cycles) proved by k-induction with the reset free after the first cycle, 1 s each, and a cover task reaching every error cause. Each property failed on a broken copy of the RTL. The overlay bank of a packet (ingress, parser, stage, deparser, table RAMs free) proved by k-induction, 45, 25, 20 and 23 s for its four tasks. Times of single tasks at a load of about 28; the whole `make formal` time is in the CI row. Two full-size proofs for the waived mutants also run here (mutants row) | `make formal` |
 | mutants run in CI | every one killed or proved equivalent, at most two waived, each with a reason | Of rows M001 to M032, 29 killed when last run (as tests of `dv/test_mutants.py`), M012 waived, M023 retired because its line is gone and M026 because it does not build. Two of the killed rows, M014 and M017, were retired since, because the egress pipeline removed their lines. Of the 13 egress pipeline rows M100 to M112, 11 killed, M112 waived and M110 retired because its line is gone (the refused header register has no reset now). The two waived rows are proved equivalent at full size, M112 by a SymbiYosys miter with k-induction (33 s) and M012 by a Yosys equivalence check (262 s) with a proof that the deparser clamps the push length (20 s). The older rows were not run again on the egress pipeline's RTL | `make test`, the egress rows with `pytest dv/test_mutants.py -k "M100 or ... or M112"`, the proofs with `make mutant-proofs` |
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit and run listed above meets the clock. On today's RTL (`814b124`, or `848b598` with the same units): `stage` +236.6 ps, `parser` +201.6 ps, `cfg` +424.6 ps, `egress` +241.7 ps, `egress_switch` +264.5 ps, `core` +181.0 ps and `core_switch` +273.6 ps. The rows of `ingress`, `buffer`, `landing`, `deparser`, the egress stage, the egress parser and the other switch-parameter units are from the commits they name, whose RTL of that unit differs from today's at most by the one-cycle reset changes in the parser and stage and the transmit start bit in the landing unit, none of which was timed again there. The egress deparser and `deparser_switch` were not run (known issues), so no single `make synth` table has passed with every unit on today's RTL | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
@@ -429,7 +429,7 @@ the others on earlier netlists (`doc/pnr.rst`, Netlist out of reset).
 | formal checks that are bounded or reduced | egress queue order is proved at 2 queues and 8 cells (16 cells did not close within 7 minutes). The stateful forwarding window is proved at 4 words (8 words closed in 117 s by hand), and its check-bit errors enter only through the injection path of a maintenance write (code bit 0, or bits 0 and 1), so errors at other bit positions are not formally checked. The free list is proved at 4 rows (8 rows ran past 5 minutes). The buffer admission proof uses 4 banks of 4 rows with the writers, release path, reader and cell store cut out, so it assumes the writers' rules that the tests assert. 8 rows closed in 161 s by hand and is left out of `make formal` for time. The DWRR wait bound is proved for 3 queues with restricted lengths and quanta. The sequencer proof uses 64-bit record data and the decoder proof records of 2 data words. The 1,024-bit form closed in 80 s and the 16-word form, error log included, in 18 s (Bitwuzla) when run by hand and are left out of `make formal` for time. The overlay bank is proved unit by unit, each unit assuming the rule that the one before it proves, with the outputs of every table RAM free. The four-port ingress of the switch build runs its checker in the switch top-level tests only, and a stage's instruction read is checked for its row address whatever its read enable (`doc/verification.rst`, Overlay bank of a packet) |
 | landing slot proofs split at the ports | the launch (`egress_launch`) and the landing buffer (`landing_slots`) are proved each with the other's rule assumed, the launch at 4 slots on one output and 2 slots on each of four outputs with its queues cut out, and the landing buffer with its output streams and cell reader cut out. That the egress pipeline carries each launch's `egress_desc` to the landing unchanged is not proved. Both checkers run in both top builds, where each asserts the rule that the other proof assumes (`doc/verification.rst`, Landing slots and the bank at the egress launch) |
 | mutant M012 proved equivalent only with the push length clamped | The editor check holds while the push length stays within the 64-byte template. The deparser clamps it, which `deparser_push` proves, but the editor alone is not equivalent for longer pushes. The editor check takes about 5 minutes and runs under `make mutant-proofs`, outside CI |
-| formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
+| formal rules that run in one form only | the free list's rule that every row is on the list exactly once reads the ring RAM and prefetch flops and runs only in the proof, and so do the egress queue rules on the lists, prefetch slots and link RAM and the stateful rules on the RAM words, the reads in flight and the window. The properties that they support run in both forms. The buffer admission checker runs only in the proof, and its properties run in simulation as the RTL's own assertions. Proofs define `SYNTHESIS` because `read_slang` rejects the RTL's own concurrent assertions, so those assertions run only in Verilator, except those of `mns_cfg_irq` and `mns_cfg_sequencer`, which `dv/formal/cfg_rtl_asserts.sby` proves from rewritten copies. The checker files in `dv/formal` are not Verible-formatted, because Verible cannot parse their conditional port lists |
 | busy flag and interrupt path after the decoder have no formal property | the sequencer's share of `STATUS.BUSY`, the OR that forms it, `IRQ_STATUS.MGMT_ERROR` and the register reads are checked only by the `dv/cfg` tests. The decoder proof lets the error log trail the stream by one word and leaves busy free in the cycle after each accepted word. The specification gives the log's cycle from the cycle in which the decoder checks a word, which a waiting record can delay, and no cycle for busy |
 | long top-level runs | the Verilated NIC top takes about 0.7 ms of CPU per cycle on a quiet machine and 1.1 ms or more on a busy one. About 72% of a top-level test's CPU time is spent in the Verilated model and the rest mostly in Python (perf on `random_traffic`, `doc/verification.rst`, Model profile, Testbench speed and Reference model speed). A profile by RTL module (`make model-profile`) found the deparser's byte select (20.5% of the model) and the table RAMs' write port mux, which ran on every input change, as the largest costs. Their rewrite in forms that Verilator evaluates cheaply took about 25% off the CPU time of `top_tb.random_traffic` (21.05 to 15.86 s, 0.92 to 0.69 ms per cycle) and of `top_tb.latency`, and 19% off `switch_tb.random_traffic` (1.40 to 1.14 ms per cycle), with identical logs. The rest of the model's time is spread over the design, no RTL module holding more than about 9% of it. The init sweep and the image load are 46% of the cycles of a short test and are repeated by every top-level test, and the image load is bound by the management stream. A faster testbench and reference model left the CPU time of each measured test within about 5%. C++ optimization does not shorten a run: -O1 (used for every build) runs within about 5% of Verilator's default -Os and compiles in about half the CPU time, -O2 runs up to 14% slower, and `--threads 2` costs 88% more CPU for no gain in wall time (`doc/verification.rst`, Model optimization level). With the egress pipeline, the deparser's write-back builds its byte masks without shifting the whole window, and the RAM wrapper's address checks count their first two edges instead of starting with `##2`. Together they took 14.2% off the CPU time of `top_tb.random_traffic` in a pair of runs (30.94 to 26.55 s, 805 to 939 cycles per CPU second) with identical logs (`doc/verification.rst`, Byte masks of the write-back and Address checks of the RAM wrapper) |
 | `dwrr_backpressured_tenant` depends on `dwrr_shares` | it takes its run without the backpressured module from `dwrr_shares` through a result file keyed by the build and the testbench sources, and waits up to 30 minutes for it. If `dwrr_shares` is killed hard, its marker can hold that wait. Run alone, the test simulates both runs. That order passed once, with egress programs on every module, when `dwrr_shares` had been given the same pytest worker after it |
