@@ -37,7 +37,7 @@ FLIST ?= rtl/common/common.f
 DESIGN ?= $(TOP)
 PARAMS ?= $(if $(filter mns_ram_1r1w,$(DESIGN)),DEPTH=1024 WIDTH=64)
 
-.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report model-speed formal mutants mutant-proofs soak model-profile synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset macro-inputs clean
+.PHONY: ci ci-checks venv lint lint-format elab tops test coverage coverage-report model-speed formal mutants mutant-proofs soak reset-probe model-profile synth netlist-test stage-timing unit-timing parser-timing pnr pnr-report netlist-reset macro-inputs clean
 
 # Parallel jobs, from the cores this run may use (nproc follows taskset).
 # At most four checks run beside the top builds and the tests, and the
@@ -145,6 +145,12 @@ mutants: venv
 mutant-proofs: venv
 	@echo "== mutant proofs"
 	$(PYTHON) dv/formal/run.py --build build/mutant_proofs --only mutant_cfg_banks deparser_push mutant_deparser_editor
+
+# Resets of 1 to 3 cycles placed in every activity of both tops at the
+# full and the reduced sizes, outside CI
+reset-probe: venv
+	@echo "== reset probe"
+	$(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -v --durations=10 dv/run_reset_probe.py $(if $(PROBE_BUILD),-k "test_$(PROBE_BUILD)[")
 
 # Profile of the Verilated NIC top with perf and the phase split of a short
 # test, outside CI

@@ -3501,6 +3501,80 @@ whether frames are left, and its runs on seeds 11 and 12 above are from
 that change. Seeds 13 to 16 ran with it in the first run. The seeded
 random traffic of ``make netlist-test`` has not been run.
 
+Reset probe
+-----------
+
+``make reset-probe`` places resets of 1, 2 and 3 cycles inside each kind
+of activity of both tops, at the full and the reduced sizes
+(``dv/top/reset_probe.py``, ``dv/switch_top/reset_probe.py``, run through
+``dv/run_reset_probe.py``). It looks for RTL assertions that read back
+into a reset and for state that a short reset leaves behind. Each
+placement is its own run: reset, sweep, set up the activity, wait a
+chosen number of cycles, pulse the reset and check the block. The
+offsets of each activity are in ``ACTIVITIES`` of
+``dv/top/reset_probe.py``, with a dense run of neighbouring offsets at
+one-cycle resets. ``MNS_RESET_PROBE`` selects placements by
+``activity:length:offset`` patterns (``!`` leaves one out), and the seeds
+are fixed per placement, so a failing placement can be run alone.
+``PROBE_BUILD`` (``nic``, ``switch``, ``nic_small`` or ``switch_small``)
+limits the target to one build.
+
+After each reset the probe checks:
+
+* every ready and every AXI4-Lite ready and valid low in each reset cycle,
+* a read and a write accepted in the first cycle after the reset, with
+  one correct answer each and no stale response,
+* every register, the scrubber's counts among them, at its reset value
+  during and after the sweep, the counters of its modules zero and the
+  cell audit,
+* ``o_irq`` low from the first cycle after the reset,
+* the readies first high in cycle 4,099 (the credit port in 4,100 and
+  switch receive port ``p`` in ``4,099 + p``),
+* frames dropped as unclassified until the image is loaded again, and on
+  the NIC build no packet leaving before credits are posted again,
+* traffic against the model afterwards, through an egress stateful
+  counter whose words must start from zero.
+
+The activities are traffic of five modules (three at the reduced sizes)
+on every receive port, transmit backpressure, host credit returns (NIC
+only), a commit pending and done, drop mode on, drain and off, sync
+records among ingress and egress stateful writes, a burst of records of
+every type with a malformed one, egress configuration and stateful
+writes under traffic, AXI4-Lite accesses with every RW register moved
+from its reset value and error injection armed, scrub passes over
+single-bit and double-bit errors, counter reads, every interrupt cause
+raised with and without its enable, and writes with a module on bank 1.
+
+.. list-table:: Last run of ``make reset-probe JOBS=5`` on today's RTL
+   :header-rows: 1
+
+   * - build
+     - tests
+     - placements
+     - result
+   * - NIC
+     - 14
+     - 396
+     - all passed
+   * - switch
+     - 13
+     - 374
+     - all passed
+   * - NIC, reduced sizes
+     - 14
+     - 396
+     - all passed
+   * - switch, reduced sizes
+     - 13
+     - 374
+     - all passed
+
+The 54 runs took 1,343 s at 5 jobs, the longest 345 s. On the RTL before
+the two guards of ``a_irq_level`` and ``a_commit_waits_for_writes``, the
+interrupt and bank-1 activities failed on those assertions at every
+one-cycle reset on all four builds, and no other assertion or check
+failed. The probe is not part of CI because of its length.
+
 Reduced sizes
 -------------
 

@@ -6,13 +6,8 @@ from dv.model.image import ImageBuilder
 from dv.switch_top.switch_env import N_PORTS, SwitchEnv
 from dv.switch_top.switch_ports import SwitchPorts
 from dv.switch_top.switch_tb import PortForward, classify_all
-from dv.top.reset_probe_tb import AXIL_WATCHED, INIT_DONE_CYCLE, probe_activity
+from dv.top.reset_probe import AXIL_WATCHED, INIT_DONE_CYCLE, probe_activity
 
-# Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "probe_interrupts_enabled": "a_irq_level compares o_irq after a one-cycle reset with the enabled causes of the reset cycle",
-    "probe_writes_after_commit": "a_commit_waits_for_writes takes the return to bank 0 of a one-cycle reset for a flip after a write",
-}
 
 
 class SwitchProbeBuild:

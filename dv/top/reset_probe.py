@@ -23,11 +23,6 @@ from dv.top.reset_tb import ResetWatch, pulse_reset
 from dv.top.top_env import NicEnv
 from dv.top.top_tb import tagged_frame
 
-# Tests that fail on a known design fault, each with its reason
-KNOWN_FAILURES = {
-    "probe_interrupts_enabled": "a_irq_level compares o_irq after a one-cycle reset with the enabled causes of the reset cycle",
-    "probe_writes_after_commit": "a_commit_waits_for_writes takes the return to bank 0 of a one-cycle reset for a flip after a write",
-}
 
 # Placements to run, as fnmatch patterns of "activity:length:offset", and
 # patterns after "!" to leave out, comma separated. Unset runs every one.

@@ -82,6 +82,7 @@ mutants build without counters. It prints the elapsed time of each step.
 | `make model-profile` | the NIC top built with Verilator's `--prof-cfuncs` and `top_tb.random_traffic` sampled with perf, its model time charged to RTL modules, lines and Verilator functions, then `top_tb.latency` split into phases by CPU seconds and cycles (`scripts/model_profile.py`, outside CI) |
 | `make model-speed` | the reference model alone on 20,000 frames of the tenant set, five passes, their CPU time and a digest of every outcome and counter, which must not change between commits (`MODEL_SPEED_ARGS="--launch"` also launches every packet at egress with every enable clear, outside CI) |
 | `make soak SEEDS="11 12 13"` | the random-traffic, host backpressure and reset-under-traffic tests of both builds once per seed (`MNS_SEED`), one line per run with seed, test, outcome and packets checked, failing if any run fails (outside CI) |
+| `make reset-probe` | resets of 1 to 3 cycles placed in 14 activities of both tops at the full and the reduced sizes, the readies, registers, counters, interrupt, cell audit and traffic checked after each, `PROBE_BUILD=nic` (or `switch`, `nic_small`, `switch_small`) for one build, failing if any placement fails (outside CI) |
 | `make synth TOP=... FLIST=...` | one block, Yosys synthesis to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr DESIGN=... FLIST=...` | the OpenROAD flow on one block, `PNR_SMALL=1` at reduced sizes, `PNR_TARGET=synth` to stop after synthesis (outside CI) |
 | `make pnr-report DESIGN=...` | the figures of a routed block from its flow reports: unrouted nets, router DRC count, worst setup and hold slack at the slow (WC) and fast (BC) corners with extracted parasitics, cells, area and utilization, failing on a missing report, a missing or unparsed slack, or a missed target. `PNR_TARGET=grt` reads a block stopped after global routing, with wires estimated from its routing guides (outside CI) |
