@@ -181,7 +181,7 @@ packet and counter with the reference model.
 | a stateful index exactly on the segment limit | `dv/top/stateful_tb.py::segment_limit`, `dv/switch_top/stateful_tb.py::segment_limit`, `dv/stage/stage_tb.py::partitions` |
 | a double-bit error in an action entry | `dv/top/isolation_tb.py::action_entry_double_bit_error`, `dv/switch_top/isolation_tb.py::action_entry_double_bit_error` |
 | reset in mid-traffic, and a transfer on every port in the first cycle after reset | `dv/top/top_tb.py::reset_mid_traffic`, `dv/top/top_tb.py::first_cycle_after_reset`, `dv/switch_top/switch_tb.py::reset_mid_traffic`, `dv/switch_top/switch_tb.py::first_cycle_after_reset`, each unit's reset test (for example `dv/cfg/cfg_tb.py::test_reset_mid_traffic`) |
-| every ready low in every cycle of a reset of 1 to 5 cycles while each stream offers a transfer, and resets of 1 to 5 cycles under line-rate traffic, the shortest at the full and the reduced sizes, also with an interrupt raised and with configuration writes issuing, the RTL assertions holding through each | `dv/top/reset_tb.py::readies_low_in_reset`, `dv/switch_top/reset_tb.py::readies_low_in_reset`, `dv/top/reset_tb.py::short_resets_under_traffic`, `dv/switch_top/reset_tb.py::short_resets_under_traffic`, `dv/top/test_top_small.py::test_top_small[reset_tb.short_resets_under_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[reset_tb.short_resets_under_traffic]`, and for one-cycle resets `dv/top/reset_tb.py::one_cycle_reset_with_irq_raised`, `dv/top/reset_tb.py::one_cycle_reset_during_writes`, their switch twins and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py`, and the units' own tests `dv/parser/parser_tb.py::one_cycle_reset_in_traffic`, `dv/stage/stage_tb.py::one_cycle_reset_in_traffic`, `dv/cfg/cfg_tb.py::test_one_cycle_reset_with_irq_raised` and `dv/cfg/cfg_tb.py::test_one_cycle_reset_during_writes`, and the controller's own assertions after a one-cycle reset from any state in `dv/formal/cfg_rtl_asserts.sby` |
+| every ready low in every cycle of a reset of 1 to 5 cycles while each stream offers a transfer, and resets of 1 to 5 cycles under line-rate traffic, the shortest at the full and the reduced sizes, also with an interrupt raised and with configuration writes issuing, the RTL assertions holding through each | `dv/top/reset_tb.py::readies_low_in_reset`, `dv/switch_top/reset_tb.py::readies_low_in_reset`, `dv/top/reset_tb.py::short_resets_under_traffic`, `dv/switch_top/reset_tb.py::short_resets_under_traffic`, `dv/top/test_top_small.py::test_top_small[reset_tb.short_resets_under_traffic]`, `dv/switch_top/test_switch_top_small.py::test_switch_top_small[reset_tb.short_resets_under_traffic]`, and for one-cycle resets `dv/top/reset_tb.py::one_cycle_reset_with_irq_raised`, `dv/top/reset_tb.py::one_cycle_reset_during_writes`, their switch twins and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py`, and the units' own tests `dv/parser/parser_tb.py::one_cycle_reset_in_traffic`, `dv/stage/stage_tb.py::one_cycle_reset_in_traffic`, `dv/cfg/cfg_tb.py::test_one_cycle_reset_with_irq_raised` and `dv/cfg/cfg_tb.py::test_one_cycle_reset_during_writes`, the controller's own assertions after a one-cycle reset from any state in `dv/formal/cfg_rtl_asserts.sby`, and resets of 1 to 3 cycles in 14 activities of both tops at both sizes in `make reset-probe` (outside CI) |
 | AXI4-Lite responses withdrawn in reset, and ECC drops of the ingress and the pipeline counted together in counter 18, also in the same cycle | `dv/cfg/cfg_tb.py::test_responses_withdrawn_in_reset`, `dv/cfg/cfg_tb.py::test_counters`, `dv/top/isolation_tb.py::vlan_map_double_bit_error` on both builds and at the reduced sizes |
 | a transmit packet cut by a reset of 1 to 5 cycles after 3 to 10 beats, with a receiver that is not reset: `o_tx_tvalid` low in every cycle of the reset, the start bit on the first beat of every packet and on no other beat (checked on every packet of every top-level test), and the next packet on the output intact and alone once the receiver discards the cut one | `dv/top/reset_tb.py::reset_cuts_transmit_packet`, `dv/switch_top/reset_tb.py::reset_cuts_transmit_packet` and their reduced-size runs in `dv/top/test_top_small.py` and `dv/switch_top/test_switch_top_small.py`, `dv/landing/landing_tb.py::reset_cuts_packet` |
 | a double-bit error in a VLAN map row, whose frames are counted as ECC drops of the operator module, with received packets equal to transmitted plus dropped on every module | `dv/top/isolation_tb.py::vlan_map_double_bit_error`, `dv/switch_top/isolation_tb.py::vlan_map_double_bit_error`, `dv/top/test_top_small.py::test_top_small[isolation_tb.vlan_map_double_bit_error]` |
