@@ -275,7 +275,7 @@ block.
 | every unit synthesized and timed at full size, ASAP7 slow corner, after pre-placement buffering | 2,500 ps, every result present | every unit and run listed above meets the clock. On today's RTL (`814b124`, or `848b598` with the same units): `stage` +236.6 ps, `parser` +201.6 ps, `cfg` +424.6 ps, `egress` +241.7 ps, `egress_switch` +264.5 ps, `core` +181.0 ps and `core_switch` +273.6 ps. The rows of `ingress`, `buffer`, `landing`, `deparser`, the egress stage, the egress parser and the other switch-parameter units are from the commits they name, whose RTL of that unit differs from today's at most by the one-cycle reset changes in the parser and stage and the transmit start bit in the landing unit, none of which was timed again there. The egress deparser and `deparser_switch` were not run (known issues), so no single `make synth` table has passed with every unit on today's RTL | `make synth` (`SYNTH_UNITS=<unit>` for one unit) |
 | random traffic, host backpressure and reset under traffic with other seeds, both builds | every run passes | 30 of 30 runs passed with seeds 11 to 16 (five tests each), 251 to 1,069 packets checked per run, after a testbench fix in `reset_mid_traffic` (`doc/verification.rst`, Runs with other seeds) | `make soak SEEDS="11 12 13 14 15 16"` (outside CI) |
 | unit netlist in place of its RTL in the NIC top, 300 frames of random traffic from all modules checked against the model | passes where the RTL passes | At full size `cfg`, `ingress`, `egress` and `buffer` passed, each with 265 frames transmitted and 35 dropped as the model predicted. At the reduced sizes the `parser` (80,153 cells), the `stage` in stage 0 (81,871 cells) and the `deparser` (323,181 cells) passed, each with 300 frames transmitted and checked, 63 counters equal to the model and every cell free after, at peaks of 1.6, 1.2 and 4.8 GB. The reduced traffic has no drops and no header push or pop, so the deparser netlist's shifters ran only with no shift. The full-size deparser, stage and parser were not run (known issues) | `make netlist-test UNIT=...` after `make synth`, `make netlist-test UNIT=... SMALL=1` (outside CI) |
-| `bash .ci/run`, fresh clone, empty `HOME` | at most 30 minutes on 8 cores and at most 90 on 2 | 8 cores, on `d8cc329` (the RTL and tests of today's tree), beside a test run of 2 jobs: passed whole in 1,384 s (23.1 minutes), 265 s top builds, 1,100 s tests and mutants (340 passed), checks in the background (667 s), coverage 9 s. 2 cores (`taskset -c 6,7`), on the same commit, beside a test run of 5 jobs on other cores: passed whole in 2,985 s (49.8 minutes), 199 s top builds, 2,769 s tests and mutants (340 passed), checks in the background (1,097 s), coverage 10 s. Both top builds found the machine's compiler cache (`/var/tmp/minas-rmt-ccache`, outside `HOME`) warm, and with an empty cache they took 1,040 s on 2 cores in an earlier run | `bash .ci/run` under `taskset` |
+| `bash .ci/run`, fresh clone, empty `HOME` | at most 30 minutes on 8 cores and at most 90 on 2 | 8 cores, on `6b4fa2b`, alone on the machine: passed whole in 786 s (13.1 minutes), 63 s top builds, 707 s tests and mutants (340 passed), checks in the background (593 s). 8 cores, on `d8cc329` (the same RTL and tests), beside a test run of 2 jobs: passed whole in 1,384 s (23.1 minutes), 265 s top builds, 1,100 s tests and mutants (340 passed), checks in the background (667 s), coverage 9 s. 2 cores (`taskset -c 6,7`), on the same commit, beside a test run of 5 jobs on other cores: passed whole in 2,985 s (49.8 minutes), 199 s top builds, 2,769 s tests and mutants (340 passed), checks in the background (1,097 s), coverage 10 s. Both top builds found the machine's compiler cache (`/var/tmp/minas-rmt-ccache`, outside `HOME`) warm, and with an empty cache they took 1,040 s on 2 cores in an earlier run | `bash .ci/run` under `taskset` |
 
 The timing figures leave out placement, wire delay, the clock tree and the
 fast corner. The other figures come from the last run of each test, as
